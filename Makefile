@@ -1,0 +1,67 @@
+# =============================================================================
+# Makefile : lint, test, elaboration, synthesis and layout
+# =============================================================================
+
+SHELL        := /bin/bash
+.SHELLFLAGS  := -eo pipefail -c
+BUILD        ?= build
+JOBS         ?= $(shell nproc)
+TOP_F        := rtl/dtq_top.f
+WAIVERS      := rtl/lint/dtq_waivers.vlt
+VERILATOR    ?= verilator
+YOSYS        ?= yosys
+
+RTL_FILES    := $(shell grep -v '^+' $(TOP_F))
+
+.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top \
+        test-model synth pnr clean
+
+all: ci
+ci: lint test elab
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(TOP_F) --top-module dtq_top
+
+lint-slang:
+	@mkdir -p $(BUILD)/lint
+	$(YOSYS) -q -l $(BUILD)/lint/slang.log -p \
+	  'read_slang -Irtl/common $(RTL_FILES) --top dtq_top; hierarchy -top dtq_top'
+
+# -----------------------------------------------------------------------------
+# Elaboration checks
+# -----------------------------------------------------------------------------
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -l $(BUILD)/elab/elab.log -s syn/elab.ys > /dev/null
+	python3 syn/check_elab.py $(BUILD)/elab/elab.log
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+test: test-model test-unit test-top
+
+test-model:
+	$(MAKE) -f dv/model/model.mk BUILD=$(BUILD)/model run
+
+test-unit:
+	$(MAKE) -f dv/unit/unit.mk BUILD=$(BUILD)/unit JOBS=$(JOBS) run
+
+test-top:
+	$(MAKE) -f dv/tb/tb.mk BUILD=$(BUILD)/tb JOBS=$(JOBS) run
+
+# -----------------------------------------------------------------------------
+# Synthesis and layout (outside CI)
+# -----------------------------------------------------------------------------
+synth:
+	$(MAKE) -C syn synth
+
+pnr:
+	$(MAKE) -C syn pnr
+
+clean:
+	rm -rf $(BUILD)

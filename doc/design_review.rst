@@ -1,0 +1,175 @@
+=======================================
+Dunbar-TQ Design Review
+=======================================
+
+.. sectnum::
+
+Review Table
+============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. A second review of the plan followed later. Each
+finding below was worked as a concrete case. The table gives the failing
+case, its severity, the fix now in the design or the reason for none, and the
+test or run that covers it. Test names refer to ``dv/tests.list`` and the
+unit test directories under ``dv/unit``.
+
+.. list-table:: Findings
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Two dense 32x32 blocks finish within a few cycles in both slots of one
+       lane, or one slot runs 32x32, then 4x4, then 8x8. With one survivor
+       region per slot, the next block overwrites stages that the previous
+       block's queued traceback has not read yet, and the wrong levels stay
+       self-consistent.
+     - high
+     - Survivor memory is a pool of 256-stage pages per lane. A slot takes
+       pages when it starts a block and waits if too few are free. Pages
+       return as the traceback reads them, tracebacks run in finish order,
+       and an assertion forbids a write into a page still owed to a
+       traceback.
+     - TBD
+   * - 2
+     - An error job retires before its coefficient block arrives, 32 more
+       descriptors wrap onto its ring entry, and the late block is written
+       into the new job. A reset in mid-block makes the remaining beats look
+       like the next job's block.
+     - high
+     - The stream carries the tag in TID and the first beat is marked in
+       TUSER. A job retires only after its block has been consumed. A block
+       whose TID differs from the oldest waiting job's tag is dropped and
+       counted, and beats are discarded until the next first beat.
+     - TBD
+   * - 3
+     - A second LOAD overwrites a bank that is loaded but not yet swapped
+       in, so a slice runs on the next slice's tables, and firmware has no
+       safe moment to load.
+     - high
+     - Table sets carry a 4-bit id in the LOAD command and in every
+       descriptor. A slice start naming another set waits for that set and
+       then swaps. The swap is reported by a status bit and an interrupt.
+       The refusal rule was later replaced (second review, case 2).
+     - TBD
+   * - 4
+     - A cancel arrives after a stream has raised TVALID for the job but
+       before the transfer, and AXI4-Stream forbids withdrawing the beat.
+     - medium
+     - A committed bit is set in the cycle a stream first raises TVALID for
+       the job. Only uncommitted jobs can be cancelled, and a cancel in the
+       same cycle as the first TVALID loses.
+     - TBD
+   * - 5
+     - A job's reader frees its pages at its last tile, a waiting job takes
+       them, and a cancel during traceback frees them again, so two jobs
+       share pages.
+     - high
+     - A holds-pages bit per job makes the reader's free and the cancel's
+       free exclusive. Every record downstream carries the job id, so a
+       cancelled job's results never reach another job.
+     - TBD
+   * - 6
+     - D leaves out the coefficients above the last possible position. An
+       8x8 block with small coefficients above position 5 reports D over
+       positions 0 to 5 only.
+     - high
+     - Each tile's sum of squares is stored beside it at input. The reader
+       totals the tiles above the last possible CG, and processing starts at
+       the top of the last possible CG, so D covers the whole coded region.
+     - TBD
+   * - 7
+     - Transform-skip blocks are processed in reverse with right and below
+       templates, where transform-skip residual coding runs forward with
+       left and above contexts, sign contexts, level remapping and its own
+       group-flag inference.
+     - medium
+     - Transform-skip jobs run forward from DC with a left and above
+       template and the transform-skip rules, in the lane and in the
+       accountant.
+     - TBD
+   * - 8
+     - With 32 job entries and 2,048-coefficient result rings, the fixed mix
+       reaches only 3.5 to 3.7 coefficients per cycle, because a dense 32x32
+       job holds its entry for about 2,400 cycles.
+     - high
+     - Result rings of 4,096 coefficients per lane. Traceback starts as the
+       loop ends, the output streams tiles as they are written, and the
+       accountant reads one tile per cycle. The 32-job limit stays.
+     - TBD
+   * - 9
+     - The 48-bit cost overflows at the ends of the QP range. At QP -12 and
+       10 bits a 32x32 block of full-scale coefficients drives the uncoded
+       path past 2^48, while QP 63 needs fine rate steps.
+     - high
+     - A per-job binary point chosen from max abs(c), the region size and
+       lambda, applied as shifts outside the loop, with saturating
+       distortions.
+     - TBD
+   * - 10
+     - Loop stage 1 holds the template class, the class select, a
+       five-operand sum and a 48-bit add, about 2.7 ns. Stage 2 is close to
+       the limit at a CG boundary.
+     - medium
+     - Template-independent sums are formed before the loop, stage 1 holds
+       the class select and one add, stage 2 compares all pairs, and the
+       next CG's set-up is prepared ahead.
+     - TBD
+   * - 11
+     - Cancelled jobs never return their survivor pages. After three
+       cancelled 32x32 jobs in one lane with 12 pages the free list is
+       empty, the next job waits forever, and every stream stops behind it.
+     - high
+     - An abandoned block returns all its unread survivor pages after its
+       last pending write. An assertion checks that every page is free when
+       the lane is idle.
+     - TBD
+   * - 12
+     - A set is loaded for a slice that is then dropped. The next slice
+       start names a third set and waits, and its LOAD is refused because
+       the unused set is ready but not swapped in. Only a reset recovers.
+     - high
+     - A LOAD is refused only while another LOAD is in progress. An
+       accepted LOAD replaces a ready set that was not swapped in.
+     - TBD
+   * - 13
+     - A cancelled job at the head of a full ring retires while its finished
+       loop still waits for the lane's traceback. The next descriptor takes
+       the same job id, and the stale records are credited to the new job.
+     - high
+     - A cancelled job retires only when no lane unit and no accountant
+       holds a record of it, reported per job id by every lane and by the
+       output unit.
+     - TBD
+   * - 14
+     - Set 2 is active and bank 0 still holds set 1 with jobs in flight. A
+       LOAD of set 3 waits for bank 0 to drain, then a slice start names set
+       1. Either the slice runs on set 3's tables, or firmware that
+       alternates two sets waits for a LOAD it did not expect to need.
+     - medium
+     - A swapped-out set stays ready until a LOAD is accepted. The accepted
+       LOAD fixes its target bank and at once makes that bank's set
+       unavailable to new slice starts, while jobs in flight keep using it.
+     - TBD
+   * - 15
+     - The loop reads one rate row per cycle with both slots busy, which
+       takes the rate RAM's only read port, so the accountant either stalls
+       the loop or waits about 2,000 cycles behind two dense 32x32 blocks.
+     - high
+     - Each accountant keeps its own copy of the rate rows, written by the
+       same broadcast as the lane's rate RAM.
+     - TBD
+   * - 16
+     - After 63 of 64 beats of a tag-0 block the block is reset. Mode
+       decision reuses tag 0 for a 4x4 job, and the leftover beat, with TID
+       0 and TLAST, is taken as the new block.
+     - high
+     - TUSER marks the first beat of every block. After a reset, and after
+       any dropped block, the writer discards beats until one with TUSER
+       high.
+     - TBD

@@ -1,0 +1,72 @@
+#!/usr/bin/env bash
+# =============================================================================
+# draw.sh : draw RTL lines for the mutant table
+# =============================================================================
+# Usage: dv/mutants/draw.sh COUNT SEED
+# Prints candidate rows (file, line, class, old, new) for COUNT new mutants,
+# half on control lines and half on datapath lines, drawn with shuf. The rows
+# are appended to dv/mutants/mutants.tsv by hand review of the test column;
+# rows already in the table are never drawn again.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+count=${1:?count}
+seed=${2:?seed}
+table=dv/mutants/mutants.tsv
+work=$(mktemp -d)
+trap 'rm -rf "$work"' EXIT
+
+# Candidate lines: statements with an operator the fault list can change
+find rtl -name '*.sv' ! -name 'dtq_pkg.sv' ! -path 'rtl/common/*' | sort |
+  while read -r file; do
+    grep -nE '(==|!=|<=|>=|&&|\|\||[^<>=!]<[^<=]|[^<>=]>[^>=]|\+|-|1.b[01]|~|!)' "$file" |
+      grep -vE '^\s*[0-9]+:\s*(//|`|input|output|logic|localparam|parameter|typedef|import|module|end)' |
+      grep -vE 'DTQ_(ASSERT|COVER)|\$error|\$display' |
+      sed "s|^|$file:|"
+  done > "$work/all"
+
+# Lines in the table already are not drawn again
+if [ -f "$table" ]; then
+  awk -F'\t' 'NR > 1 {print $2 ":" $3 ":"}' "$table" > "$work/taken"
+  grep -vF -f "$work/taken" "$work/all" > "$work/free" || true
+else
+  cp "$work/all" "$work/free"
+fi
+
+# Control lines steer handshakes, state, pointers and counts
+grep -iE 'valid|ready|state|ptr|count|credit|busy|done|free|full|empty|last|first|grant|req|en_|_en\b|sel' \
+  "$work/free" > "$work/control" || true
+grep -viE 'valid|ready|state|ptr|count|credit|busy|done|free|full|empty|last|first|grant|req|en_|_en\b|sel' \
+  "$work/free" > "$work/data" || true
+
+half=$((count / 2))
+{
+  shuf -n "$half" --random-source=<(yes "$seed") "$work/control" | sed 's/^/control\t/'
+  shuf -n "$((count - half))" --random-source=<(yes "$seed") "$work/data" | sed 's/^/data\t/'
+} > "$work/picked"
+
+# Fault operators, first applicable one in this fixed order
+apply_fault() {
+  local text=$1
+  local -a from=('==' '!=' '&&' '||' '>=' ' + ' ' - ' "1'b1" "1'b0" '~' '!')
+  local -a to=('!=' '==' '||' '&&' '>' ' - ' ' + ' "1'b0" "1'b1" '' '')
+  local index
+  for index in "${!from[@]}"; do
+    if [[ "$text" == *"${from[$index]}"* ]]; then
+      printf '%s' "${text/"${from[$index]}"/${to[$index]}}"
+      return
+    fi
+  done
+  printf '%s' "$text"
+}
+
+while IFS=$'\t' read -r class location; do
+  file=${location%%:*}
+  rest=${location#*:}
+  line=${rest%%:*}
+  old=${rest#*:}
+  old_trim=$(printf '%s' "$old" | sed 's/^[[:space:]]*//')
+  new=$(apply_fault "$old_trim")
+  [ "$new" != "$old_trim" ] || continue
+  printf '%s\t%s\t%s\t%s\t%s\n' "$file" "$line" "$class" "$old_trim" "$new"
+done < "$work/picked"

@@ -1,0 +1,34 @@
+# =============================================================================
+# config.mk : OpenROAD flow configuration for ASAP7
+# =============================================================================
+
+export PLATFORM            = asap7
+export DESIGN_NAME        ?= dtq_top
+export DESIGN_NICKNAME    ?= $(DESIGN_NAME)
+export PROJECT_ROOT       ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export VERILOG_FILES       = $(addprefix $(PROJECT_ROOT)/,$(shell grep -v '^+' $(PROJECT_ROOT)/rtl/dtq_top.f))
+export VERILOG_INCLUDE_DIRS = $(PROJECT_ROOT)/rtl/common
+export VERILOG_DEFINES     = -DSYNTHESIS -DDTQ_FAKERAM
+export SDC_FILE            = $(PROJECT_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export SYNTH_HIERARCHICAL ?= 1
+export ADDER_MAP_FILE     :=
+
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+FAKERAM_DIR                = $(FLOW_HOME)/platforms/asap7
+export ADDITIONAL_LEFS     = $(FAKERAM_DIR)/lef/fakeram7_256x256.lef \
+                             $(FAKERAM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS     = $(FAKERAM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                             $(FAKERAM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY     = fake.*
+export MACRO_PLACE_HALO    = 2 2
+
+export CORE_UTILIZATION   ?= 40
+export PLACE_DENSITY      ?= 0.55
