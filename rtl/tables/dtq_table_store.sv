@@ -1,0 +1,223 @@
+// =============================================================================
+// dtq_table_store.sv : two table banks with QP-unit read ports
+// =============================================================================
+
+`include "dtq_assert.svh"
+
+module dtq_table_store
+  import dtq_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Writes from the loader
+    input logic        tbl_wr_valid_i,
+    input dtq_tbl_wr_t tbl_wr_i,
+
+    // Chroma QP read
+    input  logic              cqp_rd_en_i,
+    input  logic              cqp_rd_bank_i,
+    input  logic              cqp_rd_comp_i,
+    input  logic        [6:0] cqp_rd_idx_i,
+    output logic signed [6:0] cqp_rd_data_o,
+
+    // Lambda read
+    input  logic        lam_rd_en_i,
+    input  logic        lam_rd_bank_i,
+    input  logic [ 6:0] lam_rd_idx_i,
+    output logic [63:0] lam_rd_data_o,
+
+    // Scaling list row read
+    input  logic        sl_rd_en_i,
+    input  logic        sl_rd_bank_i,
+    input  logic [ 4:0] sl_rd_id_i,
+    input  logic [ 2:0] sl_rd_row_i,
+    output logic [63:0] sl_rd_data_o,
+
+    // Flop outputs
+    output logic              [WeightW-1:0] sl_dc_o       [NumBanks][NumScalingLists],
+    output logic              [WeightW-1:0] sl_min_o      [NumBanks][NumScalingLists],
+    output dtq_slice_params_t               slice_params_o[NumBanks]
+);
+
+  // ---------------------------------------------------------------------------
+  // Geometry
+  // ---------------------------------------------------------------------------
+  localparam int unsigned NumQpEntries = 76;
+  localparam int unsigned NumChromaComps = 2;
+  localparam int unsigned BeatBytes = AxiDataW / 8;
+  localparam int unsigned ChromaBeats = 5;
+  localparam int unsigned LambdaRows = NumQpEntries / 2;
+  localparam int unsigned ScalingRows = NumScalingLists * 4;
+  localparam int unsigned HalfW = AxiDataW / 2;
+
+  logic wr_params;
+  logic wr_lambda;
+  logic wr_chroma;
+  logic wr_scaling;
+  logic wr_dc;
+  logic wr_min;
+
+  assign wr_params  = tbl_wr_valid_i && (tbl_wr_i.sec == TblSecParams);
+  assign wr_lambda  = tbl_wr_valid_i && (tbl_wr_i.sec == TblSecLambda);
+  assign wr_chroma  = tbl_wr_valid_i && (tbl_wr_i.sec == TblSecChroma);
+  assign wr_scaling = tbl_wr_valid_i && (tbl_wr_i.sec == TblSecScaling);
+  assign wr_dc      = tbl_wr_valid_i && (tbl_wr_i.sec == TblSecDc);
+  assign wr_min     = tbl_wr_valid_i && (tbl_wr_i.sec == TblSecMin);
+
+  // ---------------------------------------------------------------------------
+  // Slice parameters
+  // ---------------------------------------------------------------------------
+  dtq_slice_params_t slice_params_q[NumBanks];
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_params
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slice_params_q[b] <= '0;
+      end else if (wr_params && (tbl_wr_i.bank == 1'(b))) begin
+        slice_params_q[b].bit_depth    <= tbl_wr_i.data[3:0];
+        slice_params_q[b].cb_qp_offset <= tbl_wr_i.data[36:32];
+        slice_params_q[b].cr_qp_offset <= tbl_wr_i.data[68:64];
+        slice_params_q[b].ts_min_qp    <= tbl_wr_i.data[102:96];
+      end
+    end
+  end
+
+  assign slice_params_o = slice_params_q;
+
+  // ---------------------------------------------------------------------------
+  // Chroma QP tables
+  // ---------------------------------------------------------------------------
+  logic signed [6:0] cqp_q    [NumBanks][NumChromaComps][NumQpEntries];
+  logic signed [6:0] cqp_rd_q;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_cqp_bank
+    for (genvar c = 0; c < NumChromaComps; c++) begin : g_cqp_comp
+      for (genvar e = 0; e < NumQpEntries; e++) begin : g_cqp_entry
+        localparam int unsigned Beat = c * ChromaBeats + e / BeatBytes;
+        localparam int unsigned Byte = e % BeatBytes;
+
+        always_ff @(posedge clk_i) begin
+          if (wr_chroma && (tbl_wr_i.bank == 1'(b)) && (tbl_wr_i.index == TblIndexW'(Beat))) begin
+            cqp_q[b][c][e] <= tbl_wr_i.data[8*Byte+:7];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cqp_rd_q <= '0;
+    end else if (cqp_rd_en_i && (32'(cqp_rd_idx_i) < NumQpEntries)) begin
+      cqp_rd_q <= cqp_q[cqp_rd_bank_i][cqp_rd_comp_i][cqp_rd_idx_i];
+    end
+  end
+
+  assign cqp_rd_data_o = cqp_rd_q;
+
+  // ---------------------------------------------------------------------------
+  // DC values and smallest weights
+  // ---------------------------------------------------------------------------
+  logic [WeightW-1:0] sl_dc_q [NumBanks][NumScalingLists];
+  logic [WeightW-1:0] sl_min_q[NumBanks][NumScalingLists];
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_dc_bank
+    for (genvar s = 0; s < NumScalingLists; s++) begin : g_dc_list
+      localparam int unsigned Beat = s / BeatBytes;
+      localparam int unsigned Byte = s % BeatBytes;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          sl_dc_q[b][s]  <= '0;
+          sl_min_q[b][s] <= '0;
+        end else if (tbl_wr_i.bank == 1'(b) && (tbl_wr_i.index == TblIndexW'(Beat))) begin
+          if (wr_dc) begin
+            sl_dc_q[b][s] <= tbl_wr_i.data[8*Byte+:WeightW];
+          end
+          if (wr_min) begin
+            sl_min_q[b][s] <= tbl_wr_i.data[8*Byte+:WeightW];
+          end
+        end
+      end
+    end
+  end
+
+  assign sl_dc_o  = sl_dc_q;
+  assign sl_min_o = sl_min_q;
+
+  // ---------------------------------------------------------------------------
+  // Lambda and scaling RAMs, two entries or rows per word
+  // ---------------------------------------------------------------------------
+  logic [AxiDataW-1:0] lam_word   [NumBanks];
+  logic [AxiDataW-1:0] sl_word    [NumBanks];
+  logic                lam_bank_q;
+  logic                lam_half_q;
+  logic                sl_bank_q;
+  logic                sl_half_q;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_ram_bank
+    dtq_ram_1r1w #(
+        .Depth(LambdaRows),
+        .Width(AxiDataW)
+    ) u_lambda_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (wr_lambda && (tbl_wr_i.bank == 1'(b))),
+        .waddr_i(tbl_wr_i.index[5:0]),
+        .wdata_i(tbl_wr_i.data),
+        .re_i   (lam_rd_en_i && (lam_rd_bank_i == 1'(b))),
+        .raddr_i(lam_rd_idx_i[6:1]),
+        .rdata_o(lam_word[b])
+    );
+
+    dtq_ram_1r1w #(
+        .Depth(ScalingRows),
+        .Width(AxiDataW)
+    ) u_scaling_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (wr_scaling && (tbl_wr_i.bank == 1'(b))),
+        .waddr_i(tbl_wr_i.index),
+        .wdata_i(tbl_wr_i.data),
+        .re_i   (sl_rd_en_i && (sl_rd_bank_i == 1'(b))),
+        .raddr_i({sl_rd_id_i, sl_rd_row_i[2:1]}),
+        .rdata_o(sl_word[b])
+    );
+  end
+
+  // Read word selects
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lam_bank_q <= 1'b0;
+      lam_half_q <= 1'b0;
+      sl_bank_q  <= 1'b0;
+      sl_half_q  <= 1'b0;
+    end else begin
+      if (lam_rd_en_i) begin
+        lam_bank_q <= lam_rd_bank_i;
+        lam_half_q <= lam_rd_idx_i[0];
+      end
+      if (sl_rd_en_i) begin
+        sl_bank_q <= sl_rd_bank_i;
+        sl_half_q <= sl_rd_row_i[0];
+      end
+    end
+  end
+
+  assign lam_rd_data_o = lam_half_q ? lam_word[lam_bank_q][AxiDataW-1:HalfW]
+                                    : lam_word[lam_bank_q][HalfW-1:0];
+  assign sl_rd_data_o  = sl_half_q ? sl_word[sl_bank_q][AxiDataW-1:HalfW]
+                                   : sl_word[sl_bank_q][HalfW-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `DTQ_ASSERT(LambdaIndexInRange, lam_rd_en_i |-> (32'(lam_rd_idx_i) < NumQpEntries))
+  `DTQ_ASSERT(ChromaIndexInRange, cqp_rd_en_i |-> (32'(cqp_rd_idx_i) < NumQpEntries))
+  `DTQ_ASSERT(ScalingIdInRange, sl_rd_en_i |-> (32'(sl_rd_id_i) < NumScalingLists))
+  `DTQ_ASSERT(WriteIndexInRange, tbl_wr_valid_i |-> (32'(tbl_wr_i.index) < ScalingRows))
+  `DTQ_ASSERT_KNOWN(ReadEnablesKnown, {cqp_rd_en_i, lam_rd_en_i, sl_rd_en_i})
+  `DTQ_ASSERT_KNOWN(WriteValidKnown, tbl_wr_valid_i)
+
+endmodule
