@@ -1,0 +1,302 @@
+Coefficient Port
+================
+
+The forward transform delivers each block's coefficients on a 256-bit
+AXI4-Stream. The coefficient buffer pairs every block with the oldest job that
+is still waiting for one, stores its tiles in pages of a banked 16,384-entry
+SRAM, and summarizes the block for dispatch. The lane readers later fetch the
+tiles in processing order. This section gives what a transform source and a
+testbench see at the port and the rules that decide what happens to every
+beat.
+
+Signals
+-------
+
+The port signals are listed below. The port follows the AXI4-Stream transfer
+rules stated in the overview.
+
+.. list-table:: Coefficient port signals
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``coef_tvalid_i``
+     - in
+     - 1
+     - Beat valid
+   * - ``coef_tready_o``
+     - out
+     - 1
+     - Beat accepted in this cycle if TVALID is also high
+   * - ``coef_tdata_i``
+     - in
+     - 256
+     - One 4x4 coefficient group (tile)
+   * - ``coef_tid_i``
+     - in
+     - 8
+     - Tag of the descriptor that the block belongs to
+   * - ``coef_tlast_i``
+     - in
+     - 1
+     - High on the last beat of a block
+   * - ``coef_tuser_i``
+     - in
+     - 1
+     - High on the first beat of a block
+
+Tile Format
+-----------
+
+A beat carries one coefficient group (CG) of 4x4 coefficients. Element i of
+the CG is the coefficient at column x and row y inside the CG, with
+i = 4y + x, and it occupies the bits below.
+
+.. list-table:: Tile layout
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Bits
+     - Element
+     - Content
+   * - 16i+15 : 16i
+     - i = 4y + x
+     - Signed 16-bit coefficient, two's complement
+
+A block covers the coded region of min(W,32) by min(H,32) coefficients, which
+is cgs_w = min(W,32)/4 CGs wide and cgs_h = min(H,32)/4 CGs high. Its CGs are
+sent in raster order, so beat k of the block (counting from 0) holds the CG at
+cg_x = k mod cgs_w and cg_y = k div cgs_w. A block has exactly cgs_w x cgs_h
+beats, from 1 (4x4) to 64 (32x32 and larger).
+
+Blocks
+------
+
+A block starts with a beat that has TUSER high and ends with a beat that has
+TLAST high. A one-beat block has both on the same beat. Every beat of a block
+carries the job's tag in TID. The source sends one block per accepted
+descriptor, in descriptor order, including blocks of descriptors that complete
+with an error status or are cancelled.
+
+The writer keeps the jobs announced by the job queue in a queue of 32 entries
+and matches blocks in that order. When a beat with TUSER high arrives and no
+job is waiting, the beat is held (TREADY low) until one is. The beat is then
+compared with the oldest waiting job:
+
+* If TID equals the job's tag, the block belongs to that job. The job leaves
+  the queue when its block ends.
+* If TID differs, the block is dropped and ``tid_mismatch_o`` pulses for one
+  cycle. The job stays first in the queue and waits for the next block.
+
+Beats of a matched block are stored by their raster CG index. A beat with
+TUSER low that arrives outside a matched block is discarded without an event.
+This covers the rest of a dropped block, the tail of a block cut by a reset,
+and beats that follow the end of a long block (section Block Outcomes).
+
+Block Outcomes
+--------------
+
+The outcome of every matched block is reported to the job queue once, in
+block order, with ``blk_done_len_err`` and the block summary. The outcomes are
+listed below. N is cgs_w x cgs_h, beats are counted from 1, and a dropping
+job is one that the job queue announced with its drop flag set or that
+received a cancel-free before its block ended.
+
+.. list-table:: Block outcomes
+   :header-rows: 1
+   :widths: 34 22 16 28
+
+   * - Case
+     - Block ends at
+     - Length error
+     - Pages
+   * - N beats, TLAST on beat N
+     - beat N
+     - no
+     - kept for the lane
+   * - TLAST on beat k < N (short block)
+     - beat k
+     - yes
+     - returned
+   * - No TLAST on beat N (long block)
+     - beat N
+     - yes
+     - returned
+   * - TUSER high on a later beat before TLAST
+     - the beat before it
+     - yes
+     - returned
+   * - Dropping job, any length
+     - TLAST, or the beat before the next TUSER
+     - no
+     - returned
+
+After a long block ends at beat N, its remaining beats are discarded up to and
+including TLAST, because none of them has TUSER high. A beat with TUSER high
+inside a matched block is not consumed in the cycle that ends the block. It
+is taken in a later cycle as the first beat of the next block and matched
+against the next waiting job. Each length error pulses ``len_error_o`` for
+one cycle. Blocks of dropping jobs are consumed without a length check and
+without taking pages.
+
+Reset and Resynchronization
+---------------------------
+
+After a reset the writer discards every beat until one with TUSER high, so
+the rest of a block that was cut by the reset is never taken as a new block.
+The same rule holds between blocks, so the rest of a dropped block is
+discarded as well. A reset empties the job queue, returns every page, clears
+the block summary and returns every reader to idle. Tile records and weight
+requests in flight at the reset are lost.
+
+``coef_tready_o`` is low while ``rst_ni`` is low and in the first cycle after
+the reset is released.
+
+Back-pressure
+-------------
+
+The writer accepts one beat per cycle whenever the beat can be placed.
+``coef_tready_o`` is low only in the following cases:
+
+* in reset and in the first cycle after it;
+* a beat with TUSER high arrives and no job is waiting;
+* a beat with TUSER high arrives inside a matched block, for the one cycle in
+  which that block is ended.
+
+The job queue admits a job only when the buffer holds enough free pages for
+its whole block, so a page is always free when the writer needs one. Should a
+page be missing, the writer holds the beat that needs it, and an assertion
+reports the fault.
+
+Block Summary
+-------------
+
+While a block is stored, the writer tracks three values that it reports in
+``dtq_blk_info_t`` with the block's outcome. They are listed below. The zero
+threshold T is the job's ``zero_thr`` from the QP and scaling unit.
+
+.. list-table:: Block summary fields
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Field
+     - Width
+     - Value
+   * - ``max_mag``
+     - 15
+     - Largest \|c\| in the block, saturated to 32767 (a coefficient of
+       -32768 reports 32767)
+   * - ``any_sig``
+     - 1
+     - High if some coefficient has \|c\| >= T
+   * - ``last_cg``
+     - 6
+     - The highest CG scan index holding a coefficient with \|c\| >= T, or 0
+       if ``any_sig`` is low
+
+The CG scan index follows the up-right diagonal order over the cgs_w by cgs_h
+grid: diagonals d = cg_x + cg_y in rising order, and cg_y from high to low
+inside a diagonal. Beside each tile the writer stores the tile's sum of
+squares, the sum of c^2 over its 16 coefficients (35 bits, exact). Outcomes
+other than the first row of the table above report a zero summary.
+
+Page Credits
+------------
+
+The buffer holds 64 pages of 16 tiles. A job that is announced without the
+drop flag needs ceil(N/16) pages, from 1 to 4, and the job queue counts them
+as taken when it admits the job. The buffer returns exactly that many credits
+for every such job through ``pages_freed_valid_o`` and
+``pages_freed_count_o``, which give the credits returned in each cycle:
+
+* when the block ends with a length error, or while the job is dropping, all
+  its credits return at the end of the block, whether or not the pages were
+  taken;
+* otherwise the job holds its pages, and they return once, either when its
+  reader has read its last tile or when ``cancel_free_valid_i`` names the
+  job, whichever comes first.
+
+A cancel-free that names a job whose block has not ended makes the job
+dropping, and its credits return at the end of its block. A cancel-free for a
+job that holds no pages and has no block pending is ignored. Jobs announced
+with the drop flag carry no credits. A job that the job queue cancels before
+it announces the block must be announced with the drop flag, and its credits
+are the job queue's to restore.
+
+Tile Reads
+----------
+
+Each lane has one reader with a context per lane slot. A read request names
+the slot and the job, and it must be sent only after the job's block has been
+reported without a length error. The reader accepts it when that slot's
+context is idle, which is once the last record of the slot's previous job has
+been taken. The reader then presents the job's tiles on the slot's tile port,
+one ``dtq_tile_t`` record per tile, in the order below.
+
+* Reverse scan (every job without transform skip). The reader walks the CG
+  scan from N-1 down to 0. The tiles above ``last_cg`` are read only for their
+  sums of squares, and the tiles from ``last_cg`` down to 0 are presented.
+* Forward scan (transform-skip jobs). The tiles above ``last_cg`` are read for
+  their sums of squares first, then the tiles from 0 up to ``last_cg`` are
+  presented.
+* Empty block (``any_sig`` low). Every tile is read for its sum of squares,
+  and one record is presented with ``first`` and ``last`` high, ``cg_scan``,
+  ``cg_x`` and ``cg_y`` zero, and every coefficient and weight zero. The lane
+  recognises it by ``any_sig`` low in its own request.
+
+The record fields are set as listed below.
+
+.. list-table:: Tile record fields
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Value
+   * - ``job``
+     - Job id of the request
+   * - ``cg_scan``, ``cg_x``, ``cg_y``
+     - Scan index and raster position of the CG
+   * - ``first``, ``last``
+     - High on the first and on the last record of the job
+   * - ``skipped_sumsq``
+     - On the first record, the total of the sums of squares of every tile
+       above ``last_cg`` (every tile of an empty block). Zero on other
+       records.
+   * - ``coef``
+     - The stored tile, in the input layout
+   * - ``weight``
+     - The 16 scaling weights of the CG from the QP and scaling unit, in the
+       same element order
+
+Every tile above ``last_cg`` costs one SRAM read before the first record, so
+the first record of a sparse block waits at least one cycle for each of them.
+The reader returns the job's pages once its last tile has been read from the
+SRAM. A reader keeps presenting the tiles of a job that has been cancelled.
+The lane discards them, and after a cancel-free the stored data may already
+belong to a later block.
+
+Weights are requested with ``dtq_wt_req_t`` (bank, scaling list, transform
+skip, size and CG position), one request per presented tile except the empty
+record. The two slots of a reader take turns, the six readers share the
+weight port in round-robin order, and responses return in request order. A
+slot issues a weight request only while fewer than two of its records are in
+flight, so every response has room when it arrives.
+
+SRAM Arbitration
+----------------
+
+The SRAM has four banks. A bank is a tile RAM and a sum-of-squares RAM that
+share one address and are accessed together. Tile t of a job (its raster CG
+index) is stored in entry t div 16 of the job's page list. With P the
+physical page of that entry, the tile sits in row 4P + (t mod 16) div 4 of
+bank (t mod 4) XOR (P mod 4). The writer takes its bank in every cycle in
+which it stores a tile, so it never waits. In the other banks, and in that
+bank in the writer's idle cycles, the readers are served in round-robin
+order, one read per bank and cycle, and the two slots of a reader take turns.
+Consecutive tiles of a block fall in different banks, and the page term
+spreads a run of one-tile blocks over the banks when their pages differ in
+the two low bits. A run of one-tile blocks stored in pages that agree in those
+bits keeps one bank busy for as long as it lasts.

@@ -1,0 +1,1004 @@
+// =============================================================================
+// dtq_coef_buf_tb.sv : unit testbench of the coefficient buffer
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module dtq_coef_buf_tb;
+  import dtq_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT signals
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  logic                                          coef_tvalid = 1'b0;
+  logic                                          coef_tready;
+  logic          [       AxisW-1:0]              coef_tdata = '0;
+  logic          [        TagW-1:0]              coef_tid = '0;
+  logic                                          coef_tlast = 1'b0;
+  logic                                          coef_tuser = 1'b0;
+  logic                                          blk_job_valid = 1'b0;
+  dtq_blk_job_t                                  blk_job = '0;
+  logic                                          blk_done_valid;
+  logic          [      JobIdW-1:0]              blk_done_job;
+  logic                                          blk_done_len_err;
+  dtq_blk_info_t                                 blk_done_info;
+  logic                                          pages_freed_valid;
+  logic          [  PageCountW-1:0]              pages_freed_count;
+  logic                                          cancel_free_valid = 1'b0;
+  logic          [      JobIdW-1:0]              cancel_free_job = '0;
+  logic          [    NumLanes-1:0]              rd_req_valid = '0;
+  logic          [    NumLanes-1:0]              rd_req_ready;
+  dtq_rd_req_t   [    NumLanes-1:0]              rd_req = '0;
+  logic          [NumLaneSlots-1:0]              tile_valid;
+  logic          [NumLaneSlots-1:0]              tile_ready = '0;
+  dtq_tile_t     [NumLaneSlots-1:0]              tile;
+  logic                                          wt_req_valid;
+  logic                                          wt_req_ready = 1'b0;
+  dtq_wt_req_t                                   wt_req;
+  logic                                          wt_resp_valid = 1'b0;
+  logic          [   TileCoefs-1:0][WeightW-1:0] wt_resp = '0;
+  logic                                          tid_mismatch;
+  logic                                          len_error;
+
+  dtq_coef_buf u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .coef_tvalid_i      (coef_tvalid),
+      .coef_tready_o      (coef_tready),
+      .coef_tdata_i       (coef_tdata),
+      .coef_tid_i         (coef_tid),
+      .coef_tlast_i       (coef_tlast),
+      .coef_tuser_i       (coef_tuser),
+      .blk_job_valid_i    (blk_job_valid),
+      .blk_job_i          (blk_job),
+      .blk_done_valid_o   (blk_done_valid),
+      .blk_done_job_o     (blk_done_job),
+      .blk_done_len_err_o (blk_done_len_err),
+      .blk_done_info_o    (blk_done_info),
+      .pages_freed_valid_o(pages_freed_valid),
+      .pages_freed_count_o(pages_freed_count),
+      .cancel_free_valid_i(cancel_free_valid),
+      .cancel_free_job_i  (cancel_free_job),
+      .rd_req_valid_i     (rd_req_valid),
+      .rd_req_ready_o     (rd_req_ready),
+      .rd_req_i           (rd_req),
+      .tile_valid_o       (tile_valid),
+      .tile_ready_i       (tile_ready),
+      .tile_o             (tile),
+      .wt_req_valid_o     (wt_req_valid),
+      .wt_req_ready_i     (wt_req_ready),
+      .wt_req_o           (wt_req),
+      .wt_resp_valid_i    (wt_resp_valid),
+      .wt_resp_i          (wt_resp),
+      .tid_mismatch_o     (tid_mismatch),
+      .len_error_o        (len_error)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Results
+  // ---------------------------------------------------------------------------
+  int passed = 0;
+  int failed = 0;
+  longint cycle = 0;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL at cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------------------
+  // Job model
+  // ---------------------------------------------------------------------------
+  class job_c;
+    int id;
+    int tag;
+    int lw;
+    int lh;
+    bit ts;
+    bit drop;
+    int thr;
+    int scaling_id;
+    bit bank;
+    int n;
+    int need;
+    logic signed [15:0] coef[64][16];
+    int scan_of[64];
+    int raster_of[64];
+    int max_mag;
+    bit any_sig;
+    int last_cg;
+    longint sumsq[64];
+
+    function new(int id, int tag, int lw, int lh, bit ts, int mode);
+      int w;
+      int h;
+      int s;
+      int target;
+      this.id = id;
+      this.tag = tag;
+      this.lw = lw;
+      this.lh = lh;
+      this.ts = ts;
+      this.drop = 1'b0;
+      this.thr = $urandom_range(1, 60);
+      this.scaling_id = $urandom_range(0, 27);
+      this.bank = 1'($urandom_range(0, 1));
+      n = 1 << (lw + lh);
+      need = (n + 15) / 16;
+      w = 1 << lw;
+      h = 1 << lh;
+      s = 0;
+      for (int d = 0; d <= w + h - 2; d++) begin
+        for (int y = h - 1; y >= 0; y--) begin
+          if (d - y >= 0 && d - y < w) begin
+            scan_of[y*w+d-y] = s;
+            raster_of[s] = y * w + d - y;
+            s++;
+          end
+        end
+      end
+      target = $urandom_range(0, n - 1);
+      for (int r = 0; r < n; r++) begin
+        for (int i = 0; i < 16; i++) begin
+          case (mode)
+            0: begin
+              case ($urandom_range(
+                  0, 9
+              ))
+                0: coef[r][i] = -16'sd32768;
+                1: coef[r][i] = 16'sd32767;
+                default: coef[r][i] = 16'($urandom);
+              endcase
+            end
+            1: begin
+              if (scan_of[r] <= target && $urandom_range(0, 2) == 0) begin
+                coef[r][i] = 16'($signed($urandom_range(0, 4000)) - 2000);
+              end else begin
+                coef[r][i] = 16'($signed($urandom_range(0, 2 * thr - 2)) - (thr - 1));
+              end
+            end
+            default: begin
+              coef[r][i] = 16'($signed($urandom_range(0, 2 * thr - 2)) - (thr - 1));
+            end
+          endcase
+        end
+        if (mode == 1 && scan_of[r] == target) begin
+          coef[r][$urandom_range(0, 15)] = $urandom_range(0, 1) ? 16'(thr) : -16'(thr);
+        end
+      end
+      max_mag = 0;
+      any_sig = 1'b0;
+      last_cg = 0;
+      for (int r = 0; r < n; r++) begin
+        sumsq[r] = 0;
+        for (int i = 0; i < 16; i++) begin
+          int m;
+          m = (coef[r][i] < 0) ? -int'(coef[r][i]) : int'(coef[r][i]);
+          sumsq[r] += longint'(m) * longint'(m);
+          if (m > max_mag) max_mag = m;
+          if (m >= thr) begin
+            if (!any_sig || scan_of[r] > last_cg) last_cg = scan_of[r];
+            any_sig = 1'b1;
+          end
+        end
+      end
+      if (max_mag > 32767) max_mag = 32767;
+    endfunction
+
+    function logic [255:0] beat(int r);
+      logic [255:0] b;
+      for (int i = 0; i < 16; i++) b[16*i+:16] = coef[r][i];
+      return b;
+    endfunction
+
+    function dtq_blk_job_t blk();
+      dtq_blk_job_t b;
+      b = '0;
+      b.job = JobIdW'(id);
+      b.tag = TagW'(tag);
+      b.cgs_w = 4'(1 << lw);
+      b.cgs_h = 4'(1 << lh);
+      b.zero_thr = 16'(thr);
+      b.drop = drop;
+      return b;
+    endfunction
+
+    function dtq_rd_req_t rd(int slot);
+      dtq_rd_req_t q;
+      q = '0;
+      q.slot = 1'(slot);
+      q.job = JobIdW'(id);
+      q.hdr.tag = TagW'(tag);
+      q.hdr.ts = ts;
+      q.hdr.log2w = 3'(lw + 2);
+      q.hdr.log2h = 3'(lh + 2);
+      q.hdr.cgs_w = 4'(1 << lw);
+      q.hdr.cgs_h = 4'(1 << lh);
+      q.hdr.scaling_id = 5'(scaling_id);
+      q.hdr.bank = bank;
+      q.info.max_mag = 15'(max_mag);
+      q.info.any_sig = any_sig;
+      q.info.last_cg = 6'(last_cg);
+      return q;
+    endfunction
+  endclass
+
+  function automatic logic [7:0] weight_of(input dtq_wt_req_t q, input int i);
+    return 8'(int'(q.scaling_id) * 7 + int'(q.cg_x) * 16 + int'(q.cg_y) * 4 + i +
+              (q.bank ? 100 : 0) + (q.ts ? 50 : 0));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Monitors
+  // ---------------------------------------------------------------------------
+  int credits = NumPages;
+  int mismatches = 0;
+  int len_errors = 0;
+  int done_count = 0;
+  bit done_seen[NumJobs];
+  bit done_err[NumJobs];
+  dtq_blk_info_t done_info[NumJobs];
+  bit rst_seen = 1'b1;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (pages_freed_valid) begin
+        credits += int'(pages_freed_count);
+        check(credits <= NumPages, "credits never above the page count");
+      end
+      if (tid_mismatch) mismatches++;
+      if (len_error) len_errors++;
+      if (blk_done_valid) begin
+        done_count++;
+        done_seen[blk_done_job] = 1'b1;
+        done_err[blk_done_job]  = blk_done_len_err;
+        done_info[blk_done_job] = blk_done_info;
+      end
+    end
+  end
+
+  // No port is ready in reset or in the first cycle after it
+  always @(negedge clk) begin
+    if (!rst_n || rst_seen) begin
+      check(!coef_tready && (rd_req_ready == '0), "ready low in and right after reset");
+    end
+    rst_seen = !rst_n;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Weight port model
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint due;
+    logic [TileCoefs-1:0][WeightW-1:0] w;
+  } wt_entry_t;
+
+  wt_entry_t wt_queue[$];
+  int wt_ready_pct = 70;
+
+  always @(negedge clk) begin
+    if (rst_n && wt_req_valid && wt_req_ready) begin
+      wt_entry_t e;
+      e.due = cycle + longint'($urandom_range(1, 6));
+      if (wt_queue.size() > 0 && wt_queue[$].due > e.due) e.due = wt_queue[$].due;
+      for (int i = 0; i < 16; i++) e.w[i] = weight_of(wt_req, i);
+      wt_queue.push_back(e);
+    end
+  end
+
+  always @(posedge clk) begin
+    #1;
+    if (!rst_n) begin
+      wt_queue.delete();
+      wt_req_ready  = 1'b0;
+      wt_resp_valid = 1'b0;
+    end else begin
+      wt_req_ready  = ($urandom_range(0, 99) < wt_ready_pct);
+      wt_resp_valid = 1'b0;
+      if (wt_queue.size() > 0 && wt_queue[0].due <= cycle) begin
+        wt_resp_valid = 1'b1;
+        wt_resp       = wt_queue[0].w;
+        void'(wt_queue.pop_front());
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------------
+  int gap_pct = 20;
+
+  task automatic send_beat(input logic [255:0] data, input int tid, input bit last, input bit user);
+    int guard;
+    while ($urandom_range(
+        0, 99
+    ) < gap_pct) begin
+      coef_tvalid = 1'b0;
+      @(posedge clk);
+      #1;
+    end
+    coef_tvalid = 1'b1;
+    coef_tdata  = data;
+    coef_tid    = TagW'(tid);
+    coef_tlast  = last;
+    coef_tuser  = user;
+    guard = 0;
+    do begin
+      @(negedge clk);
+      guard++;
+    end while (!(coef_tready && rst_n) && guard < 2000);
+    check(guard < 2000, "coefficient beat accepted");
+    @(posedge clk);
+    #1;
+    coef_tvalid = 1'b0;
+  endtask
+
+  // Sends beats 0..beats-1, TLAST on beat last_at (-1 for none)
+  task automatic send_block(input job_c j, input int tid, input int beats, input int last_at);
+    for (int k = 0; k < beats; k++) begin
+      send_beat(j.beat(k % j.n), tid, k == last_at, k == 0);
+    end
+  endtask
+
+  task automatic announce(input job_c j);
+    if (!j.drop) begin
+      int guard;
+      guard = 0;
+      while (credits < j.need && guard < 20000) begin
+        @(posedge clk);
+        guard++;
+      end
+      check(guard < 20000, "page credits available");
+      credits -= j.need;
+    end
+    @(posedge clk);
+    #1;
+    blk_job_valid = 1'b1;
+    blk_job       = j.blk();
+    @(posedge clk);
+    #1;
+    blk_job_valid   = 1'b0;
+    done_seen[j.id] = 1'b0;
+  endtask
+
+  task automatic wait_done(input job_c j, output bit seen);
+    int guard;
+    guard = 0;
+    while (!done_seen[j.id] && guard < 5000) begin
+      @(posedge clk);
+      guard++;
+    end
+    #1;
+    seen = done_seen[j.id];
+  endtask
+
+  task automatic cancel(input int id);
+    @(posedge clk);
+    #1;
+    cancel_free_valid = 1'b1;
+    cancel_free_job   = JobIdW'(id);
+    @(posedge clk);
+    #1;
+    cancel_free_valid = 1'b0;
+  endtask
+
+  // Checks the block summary of a stored job
+  task automatic check_done(input job_c j, input string name);
+    bit seen;
+    wait_done(j, seen);
+    check(seen, {name, ": block done reported"});
+    check(!done_err[j.id], {name, ": no length error"});
+    check(done_info[j.id].max_mag == 15'(j.max_mag), $sformatf(
+          "%s: max_mag %0d expected %0d", name, done_info[j.id].max_mag, j.max_mag));
+    check(done_info[j.id].any_sig == j.any_sig, {name, ": any_sig"});
+    check(done_info[j.id].last_cg == 6'(j.last_cg), $sformatf(
+          "%s: last_cg %0d expected %0d", name, done_info[j.id].last_cg, j.last_cg));
+  endtask
+
+  bit abort_reads = 1'b0;
+  int reads_cut = 0;
+
+  // Reads a job on a lane slot and checks every tile record
+  task automatic read_job(input job_c j, input int lane, input int slot, input string name);
+    int ls;
+    int count;
+    int guard;
+    int seq[$];
+    longint skipped;
+    ls = NumSlots * lane + slot;
+    skipped = 0;
+    if (j.any_sig) begin
+      for (int s = j.n - 1; s > j.last_cg; s--) skipped += j.sumsq[j.raster_of[s]];
+      if (j.ts) begin
+        for (int s = 0; s <= j.last_cg; s++) seq.push_back(s);
+      end else begin
+        for (int s = j.last_cg; s >= 0; s--) seq.push_back(s);
+      end
+    end else begin
+      for (int s = 0; s < j.n; s++) skipped += j.sumsq[s];
+      seq.push_back(-1);
+    end
+
+    // Two slots of one lane share the request port
+    while (rd_req_valid[lane] && !abort_reads) begin
+      @(posedge clk);
+      #1;
+    end
+    rd_req_valid[lane] = 1'b1;
+    rd_req[lane]       = j.rd(slot);
+    guard              = 0;
+    do begin
+      @(negedge clk);
+      guard++;
+    end while (!rd_req_ready[lane] && guard < 2000 && !abort_reads);
+    if (abort_reads) begin
+      rd_req_valid[lane] = 1'b0;
+      return;
+    end
+    check(guard < 2000, {name, ": read request accepted"});
+    @(posedge clk);
+    #1;
+    rd_req_valid[lane] = 1'b0;
+
+    count = 0;
+    guard = 0;
+    while (count < seq.size() && guard < 5000 && !abort_reads) begin
+      tile_ready[ls] = ($urandom_range(0, 99) < 70);
+      @(negedge clk);
+      if (tile_valid[ls] && tile_ready[ls]) begin
+        dtq_tile_t t;
+        int s;
+        int r;
+        bit ok;
+        t = tile[ls];
+        s = seq[count];
+        ok = (t.job == JobIdW'(j.id)) && (t.first == (count == 0)) &&
+            (t.last == (count == seq.size() - 1));
+        ok = ok && (t.skipped_sumsq == ((count == 0) ? (SumSqW + CgIdxW)'(skipped) : '0));
+        if (s < 0) begin
+          ok = ok && (t.cg_scan == '0) && (t.cg_x == '0) && (t.cg_y == '0) && (t.coef == '0) &&
+              (t.weight == '0);
+        end else begin
+          dtq_wt_req_t q;
+          r = j.raster_of[s];
+          q = '0;
+          q.bank = j.bank;
+          q.scaling_id = 5'(j.scaling_id);
+          q.ts = j.ts;
+          q.cg_x = 3'(r % (1 << j.lw));
+          q.cg_y = 3'(r / (1 << j.lw));
+          ok = ok && (t.cg_scan == 6'(s)) && (t.cg_x == q.cg_x) && (t.cg_y == q.cg_y) &&
+              (t.coef == j.beat(r));
+          for (int i = 0; i < 16; i++) ok = ok && (t.weight[i] == weight_of(q, i));
+        end
+        check(ok, $sformatf(
+              "%s: tile %0d (scan %0d) of job %0d on lane %0d slot %0d",
+              name,
+              count,
+              s,
+              j.id,
+              lane,
+              slot
+              ));
+        count++;
+      end
+      @(posedge clk);
+      #1;
+      guard++;
+    end
+    tile_ready[ls] = 1'b0;
+    if (!abort_reads) begin
+      check(count == seq.size(), $sformatf("%s: all %0d tiles read", name, seq.size()));
+    end else if (count > 0 && count < seq.size()) begin
+      reads_cut++;
+    end
+  endtask
+
+  // Runs one stored job through writer and reader
+  task automatic run_job(input job_c j, input int lane, input int slot, input string name);
+    fork
+      announce(j);
+      send_block(j, j.tag, j.n, j.n - 1);
+    join
+    check_done(j, name);
+    read_job(j, lane, slot, name);
+  endtask
+
+  task automatic settle(input int cycles);
+    repeat (cycles) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic do_reset();
+    @(posedge clk);
+    #2;
+    rst_n = 1'b0;
+    settle(3);
+    credits = NumPages;
+    for (int k = 0; k < NumJobs; k++) done_seen[k] = 1'b0;
+    rd_req_valid = '0;
+    tile_ready = '0;
+    rst_n = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  int next_id = 0;
+  int next_tag = 1;
+
+  function automatic job_c new_job(input int lw, input int lh, input bit ts, input int mode);
+    job_c j;
+    j = new(next_id, next_tag, lw, lh, ts, mode);
+    next_id = (next_id + 1) % NumJobs;
+    next_tag = (next_tag + 1) % 256;
+    return j;
+  endfunction
+
+  task automatic test_scan_order();
+    int sizes[9][2] = '{
+        '{0, 0},
+        '{1, 1},
+        '{2, 2},
+        '{3, 3},
+        '{1, 3},
+        '{3, 1},
+        '{0, 2},
+        '{2, 0},
+        '{3, 2}
+    };
+    for (int k = 0; k < 9; k++) begin
+      for (int mode = 0; mode < 2; mode++) begin
+        job_c j;
+        j = new_job(sizes[k][0], sizes[k][1], 1'b0, mode);
+        run_job(j, k % NumLanes, mode, $sformatf(
+                "scan %0dx%0d mode %0d", 4 << sizes[k][0], 4 << sizes[k][1], mode));
+      end
+    end
+    // Transform skip reads forward
+    for (int k = 0; k < 4; k++) begin
+      job_c j;
+      j = new_job(k % 4, (k + 1) % 4, 1'b1, 1);
+      run_job(j, k, 1, "transform skip");
+    end
+  endtask
+
+  task automatic test_skipped_sumsq();
+    // Sparse blocks leave many tiles above the last possible CG
+    for (int k = 0; k < 6; k++) begin
+      job_c j;
+      j = new_job(3, 3, 1'b0, 1);
+      run_job(j, k, k % 2, "skipped sum of squares");
+    end
+    // Blocks with no coefficient at the threshold give one empty record
+    for (int k = 0; k < 4; k++) begin
+      job_c j;
+      j = new_job(k, 3 - k, k[0], 2);
+      run_job(j, k, 0, "empty block");
+    end
+  endtask
+
+  task automatic test_tid_mismatch();
+    job_c j;
+    int   count_before;
+    count_before = mismatches;
+    j = new_job(2, 1, 1'b0, 1);
+    fork
+      announce(j);
+      begin
+        send_block(j, (j.tag + 17) % 256, j.n, j.n - 1);
+        send_block(j, j.tag, j.n, j.n - 1);
+      end
+    join
+    settle(10);
+    check(mismatches == count_before + 1, "tid mismatch: one pulse");
+    check_done(j, "tid mismatch");
+    read_job(j, 2, 0, "tid mismatch");
+    // A start beat with TUSER low after a block is discarded
+    j = new_job(1, 1, 1'b0, 0);
+    fork
+      announce(j);
+      begin
+        send_beat(j.beat(0), j.tag, 1'b0, 1'b0);
+        send_block(j, j.tag, j.n, j.n - 1);
+      end
+    join
+    check_done(j, "stray beat");
+    read_job(j, 3, 1, "stray beat");
+  endtask
+
+  task automatic test_length_error();
+    job_c j;
+    bit   seen;
+    int   count_before;
+    int   credit_before;
+
+    // Short block
+    count_before = len_errors;
+    credit_before = credits;
+    j = new_job(3, 3, 1'b0, 0);
+    fork
+      announce(j);
+      send_block(j, j.tag, 20, 19);
+    join
+    wait_done(j, seen);
+    settle(10);
+    check(seen && done_err[j.id] && (done_info[j.id] == '0), "short block: length error");
+    check(len_errors == count_before + 1, "short block: one pulse");
+    check(credits == credit_before, "short block: credits returned");
+
+    // Long block, the beats after the expected count are discarded
+    count_before = len_errors;
+    j = new_job(1, 1, 1'b0, 0);
+    fork
+      announce(j);
+      send_block(j, j.tag, 7, 6);
+    join
+    wait_done(j, seen);
+    settle(10);
+    check(seen && done_err[j.id], "long block: length error");
+    check(len_errors == count_before + 1, "long block: one pulse");
+    check(credits == credit_before, "long block: credits returned");
+
+    // A new block starting inside the previous one ends it
+    begin
+      job_c a;
+      job_c b;
+      count_before = len_errors;
+      a = new_job(2, 2, 1'b0, 0);
+      b = new_job(2, 2, 1'b0, 1);
+      fork
+        begin
+          announce(a);
+          announce(b);
+        end
+        begin
+          send_block(a, a.tag, 9, -1);
+          send_block(b, b.tag, b.n, b.n - 1);
+        end
+      join
+      wait_done(a, seen);
+      check(seen && done_err[a.id], "cut block: length error");
+      check_done(b, "block after cut block");
+      read_job(b, 4, 1, "block after cut block");
+      check(len_errors == count_before + 1, "cut block: one pulse");
+    end
+
+    // Next block is clean
+    j = new_job(2, 3, 1'b0, 1);
+    run_job(j, 5, 0, "after length errors");
+  endtask
+
+  task automatic test_drop_and_cancel();
+    job_c j;
+    bit   seen;
+    int   credit_before;
+
+    // Drop job: consumed, no pages, no length check
+    credit_before = credits;
+    j = new_job(3, 3, 1'b0, 0);
+    j.drop = 1'b1;
+    fork
+      announce(j);
+      send_block(j, j.tag, 5, 4);
+    join
+    wait_done(j, seen);
+    settle(5);
+    check(seen && !done_err[j.id] && (done_info[j.id] == '0), "drop job consumed");
+    check(credits == credit_before, "drop job: no credits");
+
+    // Cancel free after the block: pages return once
+    j = new_job(3, 2, 1'b0, 1);
+    fork
+      announce(j);
+      send_block(j, j.tag, j.n, j.n - 1);
+    join
+    check_done(j, "cancel after block");
+    cancel(j.id);
+    settle(5);
+    check(credits == credit_before, "cancel after block: credits returned");
+    cancel(j.id);
+    settle(5);
+    check(credits == credit_before, "second cancel ignored");
+
+    // Cancel free in mid-block: the block is consumed and dropped
+    j = new_job(3, 3, 1'b0, 0);
+    fork
+      announce(j);
+      send_block(j, j.tag, j.n, j.n - 1);
+      begin
+        settle(30);
+        cancel(j.id);
+      end
+    join
+    wait_done(j, seen);
+    settle(5);
+    check(seen && !done_err[j.id] && (done_info[j.id] == '0), "cancel in block: dropped");
+    check(credits == credit_before, "cancel in block: credits returned");
+
+    // Cancel before the block arrives
+    j = new_job(2, 2, 1'b0, 0);
+    announce(j);
+    cancel(j.id);
+    send_block(j, j.tag, j.n, j.n - 1);
+    wait_done(j, seen);
+    settle(5);
+    check(seen && (done_info[j.id] == '0), "cancel before block: dropped");
+    check(credits == credit_before, "cancel before block: credits returned");
+  endtask
+
+  // A cancel free in the cycle where the reader returns the same job's pages
+  int collisions = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && cancel_free_valid && u_dut.u_pages.reader_grant &&
+        (u_dut.u_pages.reader_job == cancel_free_job)) begin
+      collisions++;
+    end
+  end
+
+  task automatic test_cancel_at_reader_free();
+    for (int k = 0; k < 3; k++) begin
+      job_c j;
+      int   credit_before;
+      credit_before = credits;
+      j = new_job(k, 2, 1'b0, 1);
+      fork
+        announce(j);
+        send_block(j, j.tag, j.n, j.n - 1);
+      join
+      check_done(j, "cancel at reader free");
+      fork
+        read_job(j, 0, k % 2, "cancel at reader free");
+        begin
+          int guard;
+          guard = 0;
+          while (!u_dut.g_reader[0].u_reader.free_valid_o && guard < 5000) begin
+            @(posedge clk);
+            #1;
+            guard++;
+          end
+          cancel_free_valid = 1'b1;
+          cancel_free_job   = JobIdW'(j.id);
+          @(posedge clk);
+          #1;
+          cancel_free_valid = 1'b0;
+        end
+      join
+      settle(10);
+      check(credits == credit_before, "cancel at reader free: pages returned once");
+    end
+    check(collisions == 3, $sformatf("cancel at reader free: %0d of 3 in the same cycle", collisions
+          ));
+  endtask
+
+  // Blocks arrive while every lane reads, so the writer and the readers meet
+  // on the banks
+  int shared_cycles = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && u_dut.wr_valid && (u_dut.rd_valid != '0)) shared_cycles++;
+  end
+
+  task automatic test_write_during_reads();
+    job_c old_jobs[NumLanes];
+    job_c new_jobs[NumLanes];
+    shared_cycles = 0;
+    for (int round = 0; round < 3; round++) begin
+      for (int l = 0; l < NumLanes; l++) begin
+        old_jobs[l] = new_job(3, 2 + l % 2, 1'b0, 0);
+        fork
+          announce(old_jobs[l]);
+          send_block(old_jobs[l], old_jobs[l].tag, old_jobs[l].n, old_jobs[l].n - 1);
+        join
+        check_done(old_jobs[l], "write during reads");
+      end
+      for (int l = 0; l < NumLanes; l++) begin
+        new_jobs[l] = new_job(l % 4, 3 - l % 3, l == 2, l % 3);
+      end
+      for (int l = 0; l < NumLanes; l++) begin
+        automatic int lane = l;
+        fork
+          read_job(old_jobs[lane], lane, round % 2, "write during reads");
+        join_none
+      end
+      for (int l = 0; l < NumLanes; l++) begin
+        fork
+          announce(new_jobs[l]);
+          send_block(new_jobs[l], new_jobs[l].tag, new_jobs[l].n, new_jobs[l].n - 1);
+        join
+      end
+      wait fork;
+      for (int l = 0; l < NumLanes; l++) begin
+        check_done(new_jobs[l], "written during reads");
+        read_job(new_jobs[l], l, 1 - round % 2, "written during reads");
+      end
+    end
+    check(shared_cycles > 50, $sformatf("write during reads: %0d shared cycles", shared_cycles));
+    settle(20);
+    check(credits == NumPages, "write during reads: every credit returned");
+  endtask
+
+  // Reset while every reader holds tiles and weights are in flight
+  task automatic test_reset_in_reads();
+    job_c jobs[NumLanes];
+    job_c j;
+    for (int l = 0; l < NumLanes; l++) begin
+      jobs[l] = new_job(3, 2, l == 3, 0);
+      fork
+        announce(jobs[l]);
+        send_block(jobs[l], jobs[l].tag, jobs[l].n, jobs[l].n - 1);
+      join
+      check_done(jobs[l], "reset in reads");
+    end
+    for (int l = 0; l < NumLanes; l++) begin
+      automatic int lane = l;
+      fork
+        read_job(jobs[lane], lane, lane % 2, "reset in reads");
+      join_none
+    end
+    settle(40);
+    abort_reads = 1'b1;
+    do_reset();
+    wait fork;
+    abort_reads = 1'b0;
+    check(reads_cut == NumLanes, $sformatf(
+          "reset in reads: %0d of %0d reads cut", reads_cut, NumLanes));
+    check((tile_valid == '0) && !wt_req_valid && !blk_done_valid && !pages_freed_valid,
+          "reset in reads: outputs idle after reset");
+    next_id = 0;
+    for (int l = 0; l < NumLanes; l += 2) begin
+      j = new_job(3, 3, 1'b0, 1);
+      run_job(j, l, 1, "after reset in reads");
+    end
+    settle(20);
+    check(credits == NumPages, "after reset in reads: every credit returned");
+  endtask
+
+  task automatic test_reset_mid_block();
+    job_c j;
+    job_c k;
+    int   done_before;
+    int   mismatch_before;
+    j = new_job(3, 3, 1'b0, 0);
+    fork
+      announce(j);
+      send_block(j, j.tag, j.n, j.n - 1);
+      begin
+        settle(40);
+        do_reset();
+        done_before = done_count;
+        mismatch_before = mismatches;
+      end
+    join
+    next_id = 0;
+    // The source went on with the old block; the next one must be clean
+    k = new_job(2, 2, 1'b0, 1);
+    run_job(k, 0, 0, "after reset in mid-block");
+    check(done_count == done_before + 1, "reset in mid-block: old tail not taken as a block");
+    check(mismatches == mismatch_before, "reset in mid-block: tail discarded without event");
+  endtask
+
+  task automatic test_page_reuse();
+    // Three times the buffer, with reads on every lane at once
+    for (int round = 0; round < 8; round++) begin
+      job_c jobs[NumLanes];
+      for (int l = 0; l < NumLanes; l++) begin
+        jobs[l] = new_job(3, 3 - (l % 2), l == 5, 1 + (l % 2 == 0 && round[0]));
+        fork
+          announce(jobs[l]);
+          send_block(jobs[l], jobs[l].tag, jobs[l].n, jobs[l].n - 1);
+        join
+        check_done(jobs[l], "page reuse");
+      end
+      for (int l = 0; l < NumLanes; l++) begin
+        automatic int lane = l;
+        fork
+          read_job(jobs[lane], lane, round % 2, "page reuse");
+        join_none
+      end
+      wait fork;
+    end
+    settle(20);
+    check(credits == NumPages, "page reuse: every credit returned");
+  endtask
+
+  int stall_count = 0;
+  bit counting = 1'b0;
+
+  always @(negedge clk) begin
+    if (counting && coef_tvalid && !coef_tready) stall_count++;
+  end
+
+  task automatic test_throughput();
+    job_c jobs[4];
+    gap_pct = 0;
+    for (int k = 0; k < 4; k++) begin
+      jobs[k] = new_job(3, 3 - k % 2, 1'b0, 1);
+      announce(jobs[k]);
+    end
+    stall_count = 0;
+    counting = 1'b1;
+    for (int k = 0; k < 4; k++) send_block(jobs[k], jobs[k].tag, jobs[k].n, jobs[k].n - 1);
+    counting = 1'b0;
+    check(stall_count == 0, $sformatf("one beat per cycle (%0d stalls)", stall_count));
+    for (int k = 0; k < 4; k++) begin
+      check_done(jobs[k], "throughput");
+      read_job(jobs[k], k, 0, "throughput");
+    end
+    gap_pct = 20;
+  endtask
+
+  task automatic test_both_slots();
+    job_c a;
+    job_c b;
+    a = new_job(3, 3, 1'b0, 0);
+    b = new_job(2, 3, 1'b0, 0);
+    fork
+      begin
+        announce(a);
+        announce(b);
+      end
+      begin
+        send_block(a, a.tag, a.n, a.n - 1);
+        send_block(b, b.tag, b.n, b.n - 1);
+      end
+    join
+    check_done(a, "both slots");
+    check_done(b, "both slots");
+    fork
+      read_job(a, 1, 0, "both slots");
+      read_job(b, 1, 1, "both slots");
+    join
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    settle(4);
+    rst_n = 1'b1;
+    settle(2);
+
+    test_scan_order();
+    test_skipped_sumsq();
+    test_tid_mismatch();
+    test_length_error();
+    test_drop_and_cancel();
+    test_both_slots();
+    test_page_reuse();
+    test_throughput();
+    test_cancel_at_reader_free();
+    test_write_during_reads();
+    settle(20);
+    check(credits == NumPages, "every credit returned before reset");
+    test_reset_mid_block();
+    test_reset_in_reads();
+    gap_pct = 0;
+    test_page_reuse();
+
+    settle(20);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  initial begin
+    #20ms;
+    $display("FAIL: time-out");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+endmodule

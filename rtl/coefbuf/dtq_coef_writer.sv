@@ -1,0 +1,464 @@
+// =============================================================================
+// dtq_coef_writer.sv : coefficient stream writer and block summary
+// =============================================================================
+
+`include "dtq_assert.svh"
+
+module dtq_coef_writer
+  import dtq_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Coefficient stream
+    input  logic             coef_tvalid_i,
+    output logic             coef_tready_o,
+    input  logic [AxisW-1:0] coef_tdata_i,
+    input  logic [ TagW-1:0] coef_tid_i,
+    input  logic             coef_tlast_i,
+    input  logic             coef_tuser_i,
+
+    // Blocks expected, in job order
+    input logic         blk_job_valid_i,
+    input dtq_blk_job_t blk_job_i,
+
+    // Cancel free
+    input logic              cancel_free_valid_i,
+    input logic [JobIdW-1:0] cancel_free_job_i,
+
+    // Page list
+    input  logic                              spare_valid_i,
+    input  logic [      PageW-1:0]            spare_page_i,
+    output logic                              take_o,
+    output logic [     JobIdW-1:0]            take_job_o,
+    output logic [            1:0]            take_index_o,
+    output logic                              end_valid_o,
+    output logic [     JobIdW-1:0]            end_job_o,
+    output logic                              end_hold_o,
+    output logic [            2:0]            end_credits_o,
+    output logic [MaxJobPages-1:0]            end_free_o,
+    output logic [MaxJobPages-1:0][PageW-1:0] end_pages_o,
+
+    // Tile write
+    output logic                 wr_valid_o,
+    output logic [CoefBankW-1:0] wr_bank_o,
+    output logic [ CoefRowW-1:0] wr_row_o,
+    output logic [    TileW-1:0] wr_tile_o,
+    output logic [   SumSqW-1:0] wr_sumsq_o,
+
+    // Block done
+    output logic                       blk_done_valid_o,
+    output logic          [JobIdW-1:0] blk_done_job_o,
+    output logic                       blk_done_len_err_o,
+    output dtq_blk_info_t              blk_done_info_o,
+
+    // Events
+    output logic tid_mismatch_o,
+    output logic len_error_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Scan index table
+  // ---------------------------------------------------------------------------
+  typedef logic [3:0][3:0][MaxRegionCgs-1:0][CgIdxW-1:0] scan_rom_t;
+
+  function automatic scan_rom_t build_scan_rom();
+    scan_rom_t rom;
+    int        width;
+    int        height;
+    int        scan;
+    int        x;
+    rom = '0;
+    for (int lw = 0; lw < 4; lw++) begin
+      for (int lh = 0; lh < 4; lh++) begin
+        width  = 1 << lw;
+        height = 1 << lh;
+        scan   = 0;
+        for (int d = 0; d <= width + height - 2; d++) begin
+          for (int y = height - 1; y >= 0; y--) begin
+            x = d - y;
+            if (x >= 0 && x < width) begin
+              rom[lw][lh][y*width+x] = CgIdxW'(scan);
+              scan++;
+            end
+          end
+        end
+      end
+    end
+    return rom;
+  endfunction
+
+  localparam scan_rom_t ScanRom = build_scan_rom();
+
+  function automatic logic [1:0] cg_log(input logic [CgPosW:0] cgs);
+    case (cgs)
+      4'd2:    return 2'd1;
+      4'd4:    return 2'd2;
+      4'd8:    return 2'd3;
+      default: return 2'd0;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Job queue
+  // ---------------------------------------------------------------------------
+  logic         jobs_ready;
+  logic         head_valid;
+  dtq_blk_job_t head;
+  logic         head_pop;
+
+  dtq_fifo #(
+      .Depth(NumJobs),
+      .Width($bits(dtq_blk_job_t))
+  ) u_jobs (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (blk_job_valid_i),
+      .in_ready_o (jobs_ready),
+      .in_data_i  (blk_job_i),
+      .out_valid_o(head_valid),
+      .out_ready_i(head_pop),
+      .out_data_o (head),
+      // Occupancy is bounded by credits, so the count is left open
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ---------------------------------------------------------------------------
+  // Input control
+  // ---------------------------------------------------------------------------
+  dtq_coef_wr_state_e                              state_q;
+  logic                                            alive_q;
+  logic               [ BeatCountW-1:0]            count_q;
+  logic               [            2:0]            taken_q;
+  logic               [MaxJobPages-1:0][PageW-1:0] pages_q;
+  logic               [    NumJobs-1:0]            pending_q;
+  logic               [    NumJobs-1:0]            kill_q;
+
+  logic               [            1:0]            head_lw;
+  logic               [            1:0]            head_lh;
+  logic               [            2:0]            head_log;
+  logic               [ BeatCountW-1:0]            expected;
+  logic               [            2:0]            need;
+  logic                                            in_block;
+  logic                                            cancel_head;
+  logic                                            dropping;
+  logic                                            start_ok;
+  logic                                            mismatch;
+  logic                                            close;
+  logic                                            block_beat;
+  logic               [ BeatCountW-1:0]            index;
+  logic                                            store;
+  logic                                            need_page;
+  logic                                            accept;
+  logic                                            last_beat;
+  logic                                            beat_end;
+  logic                                            close_end;
+  logic                                            end_valid;
+  logic                                            len_err;
+  logic                                            hold;
+  logic               [            2:0]            taken_base;
+  logic               [      PageW-1:0]            page;
+
+  assign head_lw = cg_log(head.cgs_w);
+  assign head_lh = cg_log(head.cgs_h);
+  assign head_log = {1'b0, head_lw} + {1'b0, head_lh};
+  assign expected = BeatCountW'(1) << head_log;
+  assign need = (head_log <= 3'd4) ? 3'd1 : (head_log == 3'd5) ? 3'd2 : 3'd4;
+
+  assign in_block = (state_q == WrBlock);
+  assign cancel_head = cancel_free_valid_i && (cancel_free_job_i == head.job);
+  assign dropping = head.drop || kill_q[head.job] || cancel_head;
+
+  assign start_ok = !in_block && coef_tuser_i && head_valid && (coef_tid_i == head.tag);
+  assign mismatch = !in_block && coef_tuser_i && head_valid && (coef_tid_i != head.tag);
+  assign close = in_block && coef_tuser_i;
+  assign block_beat = start_ok || (in_block && !coef_tuser_i);
+  assign index = in_block ? count_q : '0;
+  assign store = block_beat && !dropping;
+  assign need_page = store && (index[3:0] == 4'd0);
+
+  // A start beat waits for its job, and a beat that opens a block inside
+  // another one waits for the cycle that closes the old block. The stall
+  // terms are gated by TVALID so that an idle payload never reaches TREADY.
+  assign coef_tready_o = alive_q && !(coef_tvalid_i && ((!in_block && coef_tuser_i && !head_valid) ||
+      close || (need_page && !spare_valid_i)));
+  assign accept = coef_tvalid_i && coef_tready_o;
+
+  assign last_beat = (index + 1'b1) == expected;
+  assign beat_end = accept && block_beat && (coef_tlast_i || (!dropping && last_beat));
+  assign close_end = coef_tvalid_i && alive_q && close;
+  assign end_valid = beat_end || close_end;
+  assign len_err = !dropping && !(beat_end && coef_tlast_i && last_beat);
+  assign hold = !dropping && !len_err;
+  assign head_pop = end_valid;
+
+  assign taken_base = in_block ? taken_q : 3'd0;
+  assign page = need_page ? spare_page_i : pages_q[index[5:4]];
+
+  // Page take
+  assign take_o = accept && need_page;
+  assign take_job_o = head.job;
+  assign take_index_o = index[5:4];
+
+  // Block end report
+  always_comb begin
+    end_pages_o = pages_q;
+    if (take_o) begin
+      end_pages_o[index[5:4]] = spare_page_i;
+    end
+    for (int k = 0; k < MaxJobPages; k++) begin
+      end_free_o[k] = end_valid && !hold && (k < 32'(taken_base) + 32'(take_o));
+    end
+  end
+
+  assign end_valid_o   = end_valid;
+  assign end_job_o     = head.job;
+  assign end_hold_o    = hold;
+  assign end_credits_o = head.drop ? 3'd0 : need;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= WrSeek;
+      alive_q <= 1'b0;
+      count_q <= '0;
+      taken_q <= '0;
+      pages_q <= '0;
+    end else begin
+      alive_q <= 1'b1;
+      if (end_valid) begin
+        state_q <= WrSeek;
+      end else if (accept && start_ok) begin
+        state_q <= WrBlock;
+      end
+      if (accept && block_beat) begin
+        count_q <= index + 1'b1;
+        taken_q <= taken_base + 3'(take_o);
+      end
+      if (take_o) begin
+        pages_q[index[5:4]] <= spare_page_i;
+      end
+    end
+  end
+
+  // Pending and cancelled jobs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      kill_q    <= '0;
+    end else begin
+      if (blk_job_valid_i) begin
+        pending_q[blk_job_i.job] <= 1'b1;
+        kill_q[blk_job_i.job]    <= 1'b0;
+      end
+      if (cancel_free_valid_i && (pending_q[cancel_free_job_i] ||
+          (blk_job_valid_i && (blk_job_i.job == cancel_free_job_i)))) begin
+        kill_q[cancel_free_job_i] <= 1'b1;
+      end
+      if (end_valid) begin
+        pending_q[head.job] <= 1'b0;
+        kill_q[head.job]    <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Summary pipeline
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SqW = 31;
+
+  dtq_coef_beat_t                            beat0_q;
+  dtq_coef_beat_t                            beat1_q;
+  dtq_coef_beat_t                            beat2_q;
+  dtq_coef_beat_t                            beat3_q;
+  dtq_coef_beat_t                            beat4_q;
+  // The threshold is used in the second stage only
+  /* verilator lint_off UNUSEDSIGNAL */
+  dtq_coef_beat_t                            beat5_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  dtq_coef_beat_t                            beat0_d;
+
+  logic           [    TileW-1:0]            data0_q;
+  logic           [    TileW-1:0]            data1_q;
+  logic           [    TileW-1:0]            data2_q;
+  logic           [    TileW-1:0]            data3_q;
+  logic           [    TileW-1:0]            data4_q;
+  logic           [    TileW-1:0]            data5_q;
+  logic           [   CgIdxW-1:0]            raster0_q;
+  logic           [          1:0]            lw0_q;
+  logic           [          1:0]            lh0_q;
+
+  logic           [TileCoefs-1:0][CoefW-1:0] mag1_q;
+  logic           [TileCoefs-1:0][  SqW-1:0] square1_q;
+  logic           [          7:0][CoefW-1:0] max2_q;
+  logic           [          7:0][    SqW:0] sum2_q;
+  logic                                      hit2_q;
+  logic           [          3:0][CoefW-1:0] max3_q;
+  logic           [          3:0][  SqW+1:0] sum3_q;
+  logic                                      hit3_q;
+  logic           [          1:0][CoefW-1:0] max4_q;
+  logic           [          1:0][  SqW+2:0] sum4_q;
+  logic                                      hit4_q;
+  logic           [    CoefW-1:0]            max5_q;
+  logic           [   SumSqW-1:0]            sum5_q;
+  logic                                      hit5_q;
+
+  always_comb begin
+    beat0_d          = '0;
+    beat0_d.valid    = (accept && block_beat) || close_end;
+    beat0_d.store    = accept && store;
+    beat0_d.start    = accept && start_ok;
+    beat0_d.stop     = end_valid;
+    beat0_d.len_err  = len_err;
+    beat0_d.hold     = hold;
+    beat0_d.job      = head.job;
+    beat0_d.zero_thr = head.zero_thr;
+    beat0_d.bank     = index[1:0] ^ page[1:0];
+    beat0_d.row      = {page, index[3:2]};
+  end
+
+  // Control records
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat0_q <= '0;
+      beat1_q <= '0;
+      beat2_q <= '0;
+      beat3_q <= '0;
+      beat4_q <= '0;
+      beat5_q <= '0;
+    end else begin
+      beat0_q         <= beat0_d;
+      beat1_q         <= beat0_q;
+      beat1_q.cg_scan <= ScanRom[lw0_q][lh0_q][raster0_q];
+      beat2_q         <= beat1_q;
+      beat3_q         <= beat2_q;
+      beat4_q         <= beat3_q;
+      beat5_q         <= beat4_q;
+    end
+  end
+
+  // Data path
+  always_ff @(posedge clk_i) begin
+    data0_q   <= coef_tdata_i;
+    raster0_q <= index[CgIdxW-1:0];
+    lw0_q     <= head_lw;
+    lh0_q     <= head_lh;
+    data1_q   <= data0_q;
+    data2_q   <= data1_q;
+    data3_q   <= data2_q;
+    data4_q   <= data3_q;
+    data5_q   <= data4_q;
+
+    // Magnitudes and squares
+    for (int i = 0; i < TileCoefs; i++) begin
+      mag1_q[i]    <= data0_q[CoefW*i+CoefW-1] ? CoefW'(-data0_q[CoefW*i+:CoefW]) :
+          data0_q[CoefW*i+:CoefW];
+      square1_q[i] <= SqW'($signed(data0_q[CoefW*i+:CoefW]) * $signed(data0_q[CoefW*i+:CoefW]));
+    end
+
+    // Reduction tree
+    hit2_q <= 1'b0;
+    for (int i = 0; i < TileCoefs; i++) begin
+      if (mag1_q[i] >= beat1_q.zero_thr) begin
+        hit2_q <= 1'b1;
+      end
+    end
+    for (int i = 0; i < 8; i++) begin
+      sum2_q[i] <= {1'b0, square1_q[2*i]} + {1'b0, square1_q[2*i+1]};
+      max2_q[i] <= (mag1_q[2*i] > mag1_q[2*i+1]) ? mag1_q[2*i] : mag1_q[2*i+1];
+    end
+    hit3_q <= hit2_q;
+    for (int i = 0; i < 4; i++) begin
+      sum3_q[i] <= {1'b0, sum2_q[2*i]} + {1'b0, sum2_q[2*i+1]};
+      max3_q[i] <= (max2_q[2*i] > max2_q[2*i+1]) ? max2_q[2*i] : max2_q[2*i+1];
+    end
+    hit4_q <= hit3_q;
+    for (int i = 0; i < 2; i++) begin
+      sum4_q[i] <= {1'b0, sum3_q[2*i]} + {1'b0, sum3_q[2*i+1]};
+      max4_q[i] <= (max3_q[2*i] > max3_q[2*i+1]) ? max3_q[2*i] : max3_q[2*i+1];
+    end
+    hit5_q <= hit4_q;
+    sum5_q <= {1'b0, sum4_q[0]} + {1'b0, sum4_q[1]};
+    max5_q <= (max4_q[0] > max4_q[1]) ? max4_q[0] : max4_q[1];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tile write and block summary
+  // ---------------------------------------------------------------------------
+  assign wr_valid_o = beat5_q.valid && beat5_q.store;
+  assign wr_bank_o  = beat5_q.bank;
+  assign wr_row_o   = beat5_q.row;
+  assign wr_tile_o  = data5_q;
+  assign wr_sumsq_o = sum5_q;
+
+  logic [ CoefW-1:0] max_q;
+  logic              any_q;
+  logic [CgIdxW-1:0] last_q;
+  logic [ CoefW-1:0] base_max;
+  logic              base_any;
+  logic [CgIdxW-1:0] base_last;
+  logic              tile_hit;
+  logic [ CoefW-1:0] new_max;
+  logic              new_any;
+  logic [CgIdxW-1:0] new_last;
+
+  assign base_max = beat5_q.start ? '0 : max_q;
+  assign base_any = beat5_q.start ? 1'b0 : any_q;
+  assign base_last = beat5_q.start ? '0 : last_q;
+  assign tile_hit = beat5_q.store && hit5_q;
+  assign new_any = base_any || tile_hit;
+  assign new_last  = (tile_hit && (!base_any || (beat5_q.cg_scan > base_last))) ?
+      beat5_q.cg_scan : base_last;
+  assign new_max = (beat5_q.store && (max5_q > base_max)) ? max5_q : base_max;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      max_q              <= '0;
+      any_q              <= 1'b0;
+      last_q             <= '0;
+      blk_done_valid_o   <= 1'b0;
+      blk_done_job_o     <= '0;
+      blk_done_len_err_o <= 1'b0;
+      blk_done_info_o    <= '0;
+      tid_mismatch_o     <= 1'b0;
+      len_error_o        <= 1'b0;
+    end else begin
+      if (beat5_q.valid) begin
+        max_q  <= new_max;
+        any_q  <= new_any;
+        last_q <= new_last;
+      end
+      blk_done_valid_o   <= beat5_q.valid && beat5_q.stop;
+      blk_done_job_o     <= beat5_q.job;
+      blk_done_len_err_o <= beat5_q.len_err;
+      blk_done_info_o    <= '0;
+      if (beat5_q.hold) begin
+        blk_done_info_o.max_mag <= new_max[CoefW-1] ? MagW'(LevelMax) : new_max[MagW-1:0];
+        blk_done_info_o.any_sig <= new_any;
+        blk_done_info_o.last_cg <= new_last;
+      end
+      tid_mismatch_o <= accept && mismatch;
+      len_error_o    <= end_valid && len_err;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `DTQ_ASSERT(JobQueueNeverFull, blk_job_valid_i |-> jobs_ready)
+  `DTQ_ASSERT(PageAvailable, coef_tvalid_i && need_page |-> spare_valid_i)
+  `DTQ_ASSERT(EndHasJob, end_valid |-> head_valid)
+  `DTQ_ASSERT(BlockHasJob, in_block |-> head_valid)
+  `DTQ_ASSERT(CountInRange, in_block && !dropping |-> count_q < expected)
+  `DTQ_ASSERT(HoldTookAllPages, end_valid && hold |-> (32'(taken_base) + 32'(take_o)) == 32'(need))
+  `DTQ_ASSERT(NoReadyInFirstCycle, $rose(alive_q) |-> !$past(coef_tready_o))
+  `DTQ_ASSERT_KNOWN(ReadyKnown, coef_tready_o)
+  `DTQ_ASSERT_KNOWN(DoneKnown, blk_done_valid_o)
+  `DTQ_COVER(TidMismatch, accept && mismatch)
+  `DTQ_COVER(CloseByStart, close_end)
+  `DTQ_COVER(ShortBlock, beat_end && coef_tlast_i && !last_beat && !dropping)
+  `DTQ_COVER(LongBlock, beat_end && !coef_tlast_i)
+  `DTQ_COVER(CancelInBlock, in_block && cancel_head && !head.drop)
+
+endmodule
