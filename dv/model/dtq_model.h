@@ -1,0 +1,167 @@
+// =============================================================================
+// dtq_model.h : transaction-level reference model of the block
+// =============================================================================
+
+#ifndef DTQ_MODEL_H
+#define DTQ_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// -----------------------------------------------------------------------------
+// Limits
+// -----------------------------------------------------------------------------
+#define DTQ_REF_NUM_SETS     16
+#define DTQ_REF_MAX_COEFS    1024
+#define DTQ_REF_METRIC_WORDS 8
+
+// -----------------------------------------------------------------------------
+// Job status (metric status field)
+// -----------------------------------------------------------------------------
+enum {
+  DTQ_STATUS_OK          = 0,
+  DTQ_STATUS_CANCELLED   = 1,
+  DTQ_STATUS_SIZE_ERROR  = 2,
+  DTQ_STATUS_QP_ERROR    = 3,
+  DTQ_STATUS_FIELD_ERROR = 4,
+  DTQ_STATUS_DUP_TAG     = 5,
+  DTQ_STATUS_TABLE_ERROR = 6,
+  DTQ_STATUS_LEN_ERROR   = 7
+};
+
+// Methods
+enum {
+  DTQ_METHOD_DZ   = 0,
+  DTQ_METHOD_RDOQ = 1,
+  DTQ_METHOD_SDH  = 2,
+  DTQ_METHOD_DQ   = 3
+};
+
+// Table image results, numbered as the LOAD_RESULT codes
+enum {
+  DTQ_IMAGE_OK          = 0,
+  DTQ_IMAGE_MALFORMED   = 3,
+  DTQ_IMAGE_BAD_COMMAND = 4,
+  DTQ_IMAGE_BAD_SET     = 5
+};
+
+// -----------------------------------------------------------------------------
+// Job descriptor as bound to a table set
+// -----------------------------------------------------------------------------
+typedef struct {
+  int tag;
+  int log2w;
+  int log2h;
+  int comp;
+  int qp;
+  int intra;
+  int ts;
+  int scaling_id;
+  int method;
+} dtq_ref_desc_t;
+
+// -----------------------------------------------------------------------------
+// Job result (the metric record unpacked, plus its packed beat)
+// -----------------------------------------------------------------------------
+typedef struct {
+  int      status;
+  int      tag;
+  int      nonzero;
+  int      last_x;
+  int      last_y;
+  int      any_nonzero;
+  uint64_t distortion;
+  uint32_t rate;
+  uint64_t cost;
+  uint64_t lambda;
+  uint32_t metric[DTQ_REF_METRIC_WORDS];
+} dtq_ref_result_t;
+
+// -----------------------------------------------------------------------------
+// Model state
+// -----------------------------------------------------------------------------
+
+// Forget every registered table set and restore the default dead-zone offsets
+void dtq_ref_reset(void);
+
+// Parse a table image into set set_id (0..15); num_words * 4 is the LOAD
+// length. Returns DTQ_IMAGE_OK or an error code, and an image that fails
+// leaves the set invalid
+int dtq_ref_load_image(int set_id, const uint32_t *words, int num_words);
+
+// Dead-zone offsets in 1/512 of a step (9 bits each, above 256 stored as 256)
+void dtq_ref_set_dz(int intra, int inter);
+
+// -----------------------------------------------------------------------------
+// Jobs
+// -----------------------------------------------------------------------------
+
+// Coded region of a descriptor (min(W,32) x min(H,32)); returns the count
+int dtq_ref_region(const dtq_ref_desc_t *desc, int *width, int *height);
+
+// Validation only: table, size, field and QP checks in priority order.
+// A set_id that is not a valid registered set gives DTQ_STATUS_TABLE_ERROR.
+int dtq_ref_validate(int set_id, const dtq_ref_desc_t *desc);
+
+// Quantize one job. coef, level and recon hold the coded region in raster
+// order. Error jobs leave level and recon zero and report D = R = J = 0.
+// Returns the status.
+int dtq_ref_job(int set_id, const dtq_ref_desc_t *desc, const int16_t *coef,
+                int16_t *level, int16_t *recon, dtq_ref_result_t *result);
+
+// Exact rate (U24.8 bits) of a given level array for a job; returns the status
+int dtq_ref_rate(int set_id, const dtq_ref_desc_t *desc, const int16_t *level,
+                 uint32_t *rate);
+
+// Decoder-side reconstruction of a given level array; returns the status
+int dtq_ref_dequant(int set_id, const dtq_ref_desc_t *desc,
+                    const int16_t *level, int16_t *recon);
+
+// Job lambda (U32.16); 0 for an invalid job
+uint64_t dtq_ref_lambda(int set_id, const dtq_ref_desc_t *desc);
+
+// -----------------------------------------------------------------------------
+// Unit-level views
+// -----------------------------------------------------------------------------
+
+// Quantizer parameters of a job (dtq_qparam_t), one field per entry:
+// bit_depth, qp_prime, shift_p, rem_m, gamma, bd_shift, dz_offset, zero_thr,
+// lambda[31:0], lambda[47:32], inv_lambda_mant, inv_lambda_exp,
+// dist_scale_mant, dist_scale_exp (exponents sign-extended). Returns the status.
+#define DTQ_REF_QPARAM_FIELDS 14
+int dtq_ref_qparams(int set_id, const dtq_ref_desc_t *desc, int32_t *fields);
+
+// The sixteen weights of CG (cg_x, cg_y), element 4y + x; returns the status
+int dtq_ref_weights(int set_id, const dtq_ref_desc_t *desc, int cg_x, int cg_y,
+                    uint8_t *weights);
+
+// Candidates of one coefficient for a block whose largest magnitude is max_mag.
+// Entry 2 * qz + parity of the arrays is cand[qz][parity]. Returns the status.
+typedef struct {
+  int      fb;
+  int      valid[4];
+  int      level[4];
+  uint64_t cost[4];
+  int      qerr[4];
+  uint64_t dist_zero;
+  int      qerr_zero;
+  int      zero_ok;
+} dtq_ref_cand_t;
+
+int dtq_ref_candidates(int set_id, const dtq_ref_desc_t *desc, int max_mag, int coef,
+                       int weight, dtq_ref_cand_t *cand);
+
+// J = (D << 8) + ((lambda * R) >> 16), truncated to 64 bits
+uint64_t dtq_ref_cost(uint64_t distortion, uint32_t rate, uint64_t lambda);
+
+// Pack a result into the eight 32-bit words of the metric beat
+void dtq_ref_pack_metric(dtq_ref_result_t *result);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

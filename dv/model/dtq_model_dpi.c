@@ -1,0 +1,207 @@
+// =============================================================================
+// dtq_model_dpi.c : DPI-C wrapper of the reference model
+// =============================================================================
+
+#include <stdint.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "svdpi.h"
+#include "dtq_model.h"
+
+// The testbench build compiles this file as C++, and DPI symbols need C linkage
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// -----------------------------------------------------------------------------
+// Open-array helpers
+// -----------------------------------------------------------------------------
+static int array_size(const svOpenArrayHandle handle) {
+  return handle ? svSize(handle, 1) : 0;
+}
+
+static void *array_elem(const svOpenArrayHandle handle, int index) {
+  return svGetArrElemPtr1(handle, svLow(handle, 1) + index);
+}
+
+static void make_desc(dtq_ref_desc_t *desc, int tag, int log2w, int log2h,
+                      int comp, int qp, int intra, int ts, int scaling_id,
+                      int method) {
+  desc->tag        = tag;
+  desc->log2w      = log2w;
+  desc->log2h      = log2h;
+  desc->comp       = comp;
+  desc->qp         = qp;
+  desc->intra      = intra;
+  desc->ts         = ts;
+  desc->scaling_id = scaling_id;
+  desc->method     = method;
+}
+
+// Region size for array bounds; an invalid size reads nothing
+static int region_count(const dtq_ref_desc_t *desc) {
+  int width;
+  int height;
+  if (desc->log2w < 2 || desc->log2w > 6 || desc->log2h < 2 || desc->log2h > 6)
+    return 0;
+  return dtq_ref_region(desc, &width, &height);
+}
+
+static void read_shorts(const svOpenArrayHandle handle, int16_t *out, int count) {
+  int size = array_size(handle);
+  for (int i = 0; i < count; i++)
+    out[i] = (i < size) ? *(const int16_t *)array_elem(handle, i) : 0;
+}
+
+static void write_shorts(const svOpenArrayHandle handle, const int16_t *in, int count) {
+  int size = array_size(handle);
+  for (int i = 0; i < size; i++)
+    *(int16_t *)array_elem(handle, i) = (i < count) ? in[i] : 0;
+}
+
+// -----------------------------------------------------------------------------
+// Model state
+// -----------------------------------------------------------------------------
+void dtq_model_clear(void) { dtq_ref_reset(); }
+
+int dtq_model_set_image(int set_id, const svOpenArrayHandle words) {
+  int       count = array_size(words);
+  uint32_t *image = (uint32_t *)malloc(sizeof(uint32_t) * (size_t)(count > 0 ? count : 1));
+  int       result;
+  if (!image) return DTQ_IMAGE_BAD_COMMAND;
+  for (int i = 0; i < count; i++) image[i] = *(const uint32_t *)array_elem(words, i);
+  result = dtq_ref_load_image(set_id, image, count);
+  free(image);
+  return result;
+}
+
+void dtq_model_set_dz(int intra, int inter) { dtq_ref_set_dz(intra, inter); }
+
+// -----------------------------------------------------------------------------
+// Jobs
+// -----------------------------------------------------------------------------
+int dtq_model_job(int set_id, int tag, int log2w, int log2h, int comp, int qp,
+                  int intra, int ts, int scaling_id, int method,
+                  const svOpenArrayHandle coef, const svOpenArrayHandle level,
+                  const svOpenArrayHandle recon, const svOpenArrayHandle metric) {
+  dtq_ref_desc_t   desc;
+  dtq_ref_result_t result;
+  int16_t          coef_buf[DTQ_REF_MAX_COEFS];
+  int16_t          level_buf[DTQ_REF_MAX_COEFS];
+  int16_t          recon_buf[DTQ_REF_MAX_COEFS];
+  int              count;
+  int              metric_size;
+
+  make_desc(&desc, tag, log2w, log2h, comp, qp, intra, ts, scaling_id, method);
+  count = region_count(&desc);
+  read_shorts(coef, coef_buf, count);
+  memset(level_buf, 0, sizeof(level_buf));
+  memset(recon_buf, 0, sizeof(recon_buf));
+  dtq_ref_job(set_id, &desc, coef_buf, level_buf, recon_buf, &result);
+  write_shorts(level, level_buf, count);
+  write_shorts(recon, recon_buf, count);
+
+  metric_size = array_size(metric);
+  for (int i = 0; i < metric_size; i++)
+    *(uint32_t *)array_elem(metric, i) = (i < DTQ_REF_METRIC_WORDS) ? result.metric[i] : 0;
+  return result.status;
+}
+
+int dtq_model_validate(int set_id, int log2w, int log2h, int comp, int qp,
+                       int intra, int ts, int scaling_id, int method) {
+  dtq_ref_desc_t desc;
+  make_desc(&desc, 0, log2w, log2h, comp, qp, intra, ts, scaling_id, method);
+  return dtq_ref_validate(set_id, &desc);
+}
+
+int dtq_model_rate(int set_id, int log2w, int log2h, int comp, int qp,
+                   int intra, int ts, int scaling_id, int method,
+                   const svOpenArrayHandle level, uint32_t *rate) {
+  dtq_ref_desc_t desc;
+  int16_t        level_buf[DTQ_REF_MAX_COEFS];
+  make_desc(&desc, 0, log2w, log2h, comp, qp, intra, ts, scaling_id, method);
+  read_shorts(level, level_buf, region_count(&desc));
+  *rate = 0;
+  return dtq_ref_rate(set_id, &desc, level_buf, rate);
+}
+
+int dtq_model_dequant(int set_id, int log2w, int log2h, int comp, int qp,
+                      int intra, int ts, int scaling_id, int method,
+                      const svOpenArrayHandle level, const svOpenArrayHandle recon) {
+  dtq_ref_desc_t desc;
+  int16_t        level_buf[DTQ_REF_MAX_COEFS];
+  int16_t        recon_buf[DTQ_REF_MAX_COEFS];
+  int            count;
+  int            status;
+  make_desc(&desc, 0, log2w, log2h, comp, qp, intra, ts, scaling_id, method);
+  count = region_count(&desc);
+  read_shorts(level, level_buf, count);
+  memset(recon_buf, 0, sizeof(recon_buf));
+  status = dtq_ref_dequant(set_id, &desc, level_buf, recon_buf);
+  write_shorts(recon, recon_buf, count);
+  return status;
+}
+
+uint64_t dtq_model_lambda(int set_id, int log2w, int log2h, int comp, int qp,
+                          int intra, int ts, int scaling_id, int method) {
+  dtq_ref_desc_t desc;
+  make_desc(&desc, 0, log2w, log2h, comp, qp, intra, ts, scaling_id, method);
+  return dtq_ref_lambda(set_id, &desc);
+}
+
+// -----------------------------------------------------------------------------
+// Unit-level views
+// -----------------------------------------------------------------------------
+int dtq_model_qparams(int set_id, int log2w, int log2h, int comp, int qp, int intra,
+                      int ts, int scaling_id, int method, const svOpenArrayHandle fields) {
+  dtq_ref_desc_t desc;
+  int32_t        values[DTQ_REF_QPARAM_FIELDS];
+  int            status;
+  int            size = array_size(fields);
+  make_desc(&desc, 0, log2w, log2h, comp, qp, intra, ts, scaling_id, method);
+  status = dtq_ref_qparams(set_id, &desc, values);
+  for (int i = 0; i < size; i++)
+    *(int32_t *)array_elem(fields, i) = i < DTQ_REF_QPARAM_FIELDS ? values[i] : 0;
+  return status;
+}
+
+int dtq_model_weights(int set_id, int log2w, int log2h, int ts, int scaling_id, int cg_x,
+                      int cg_y, const svOpenArrayHandle weights) {
+  dtq_ref_desc_t desc;
+  uint8_t        values[16];
+  int            status;
+  int            size = array_size(weights);
+  make_desc(&desc, 0, log2w, log2h, 0, 0, 0, ts, scaling_id, 0);
+  status = dtq_ref_weights(set_id, &desc, cg_x, cg_y, values);
+  for (int i = 0; i < size; i++) *(uint8_t *)array_elem(weights, i) = i < 16 ? values[i] : 0;
+  return status;
+}
+
+int dtq_model_candidates(int set_id, int log2w, int log2h, int comp, int qp, int intra,
+                         int ts, int scaling_id, int method, int max_mag, int coef,
+                         int weight, const svOpenArrayHandle valid,
+                         const svOpenArrayHandle level, const svOpenArrayHandle cost,
+                         const svOpenArrayHandle qerr, uint64_t *dist_zero, int *qerr_zero,
+                         int *zero_ok, int *fb) {
+  dtq_ref_desc_t desc;
+  dtq_ref_cand_t cand;
+  int            status;
+  make_desc(&desc, 0, log2w, log2h, comp, qp, intra, ts, scaling_id, method);
+  status = dtq_ref_candidates(set_id, &desc, max_mag, coef, weight, &cand);
+  for (int i = 0; i < 4; i++) {
+    if (i < array_size(valid)) *(int32_t *)array_elem(valid, i) = cand.valid[i];
+    if (i < array_size(level)) *(int32_t *)array_elem(level, i) = cand.level[i];
+    if (i < array_size(cost)) *(uint64_t *)array_elem(cost, i) = cand.cost[i];
+    if (i < array_size(qerr)) *(int32_t *)array_elem(qerr, i) = cand.qerr[i];
+  }
+  *dist_zero = cand.dist_zero;
+  *qerr_zero = cand.qerr_zero;
+  *zero_ok   = cand.zero_ok;
+  *fb        = cand.fb;
+  return status;
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,238 @@
+// =============================================================================
+// dtq_model_quant.c : quantizer parameters, lambda and candidates
+// =============================================================================
+
+#include "dtq_model_int.h"
+
+// -----------------------------------------------------------------------------
+// Cost-domain shifts
+// -----------------------------------------------------------------------------
+uint64_t dtq_shl48(uint64_t value, int shift) {
+  if (shift < 0) {
+    value = shift <= -64 ? 0 : value >> -shift;
+    return value > DTQ_COST_MAX ? DTQ_COST_MAX : value;
+  }
+  if (value == 0) return 0;
+  if (shift >= 48) return DTQ_COST_MAX;
+  if (value > (DTQ_COST_MAX >> shift)) return DTQ_COST_MAX;
+  return value << shift;
+}
+
+int64_t dtq_shl49s(int64_t value, int shift) {
+  const int64_t limit = (int64_t)DTQ_COST_MAX;
+  if (shift < 0) {
+    if (shift <= -63) return value < 0 ? -1 : 0;
+    return value >> -shift;
+  }
+  if (value == 0) return 0;
+  if (shift >= 48) return value < 0 ? -limit : limit;
+  if (value > (limit >> shift)) return limit;
+  if (value < -(limit >> shift)) return -limit;
+  return value * ((int64_t)1 << shift);
+}
+
+static int floor_log2(uint64_t value) {
+  int n = -1;
+  while (value) {
+    n++;
+    value >>= 1;
+  }
+  return n;
+}
+
+// 16-bit mantissa and shift with value close to mant * 2^shift
+static void norm16(uint64_t value, int *mant, int *shift) {
+  int n;
+  if (value == 0) {
+    *mant  = 0;
+    *shift = 0;
+    return;
+  }
+  n = floor_log2(value);
+  if (n >= 15)
+    *mant = (int)(value >> (n - 15));
+  else
+    *mant = (int)(value << (15 - n));
+  *shift = n - 15;
+}
+
+// round(num / den) for positive den
+static uint64_t round_div(uint64_t num, uint64_t den) {
+  return (2 * num + den) / (2 * den);
+}
+
+// -----------------------------------------------------------------------------
+// Derived constant tables
+// -----------------------------------------------------------------------------
+static uint64_t table_a2(int g, int m) {
+  return (uint64_t)(dtq_level_scale[g][m] * dtq_level_scale[g][m]);
+}
+
+static uint64_t table_ia2(int g, int m) {
+  return round_div(UINT64_C(1) << 30, table_a2(g, m));
+}
+
+static uint64_t table_rho(int g, int m) {
+  uint64_t next = m < 5 ? (uint64_t)dtq_level_scale[g][m + 1] : 2 * (uint64_t)dtq_level_scale[g][0];
+  return round_div((UINT64_C(1) << 14) * next * next, table_a2(g, m));
+}
+
+static uint64_t table_ra(int g, int m) {
+  return round_div(UINT64_C(1) << 24, (uint64_t)dtq_level_scale[g][m]);
+}
+
+static uint64_t table_rw(int w) {
+  int sw = floor_log2((uint64_t)w);
+  return round_div(UINT64_C(1) << (19 + sw), (uint64_t)w);
+}
+
+// -----------------------------------------------------------------------------
+// Quantizer values, lambda and cost scales
+// -----------------------------------------------------------------------------
+void dtq_qparams(dtq_job_ctx_t *ctx) {
+  const dtq_set_t *set = ctx->set;
+  int              qp  = ctx->qp_prime;
+  int              p   = qp / 6;
+  int              m   = qp % 6;
+  int              qpq = qp + ctx->dq;
+  int              g   = ctx->gamma;
+  uint64_t         kappa;
+  uint64_t         ikappa;
+  uint64_t         scale;
+  int              mant;
+  int              shift;
+  int              wmin;
+  uint64_t         r1;
+
+  ctx->pq    = qpq / 6;
+  ctx->mq    = qpq % 6;
+  ctx->bdq   = ctx->bd_shift + ctx->dq;
+  ctx->exp_e = p + 4 - ctx->bd_shift;
+
+  // Lambda (U32.16)
+  kappa       = set->lambda_scale[qp];
+  ikappa      = set->lambda_inverse[qp];
+  ctx->lambda = dtq_shl48(kappa * table_a2(g, m), 2 * ctx->exp_e - 8);
+
+  // Inverse lambda
+  norm16(ikappa * table_ia2(g, m), &mant, &shift);
+  ctx->inv_lambda_mant = mant;
+  ctx->inv_lambda_exp  = shift - 54 - 2 * ctx->exp_e;
+
+  // Distortion scale
+  scale = ctx->dq ? table_rho(g, m) : (UINT64_C(1) << 14);
+  norm16(ikappa * scale, &mant, &shift);
+  ctx->dist_scale_mant = mant;
+  ctx->dist_scale_exp  = shift - 46 - 2 * ctx->dq;
+
+  // Zero threshold
+  wmin = 16;
+  if (!ctx->desc.ts && ctx->desc.scaling_id < DTQ_NUM_LISTS) wmin = set->list_min[ctx->desc.scaling_id];
+  r1 = ((uint64_t)wmin * ((uint64_t)dtq_level_scale[g][ctx->mq] << ctx->pq) +
+        (UINT64_C(1) << (ctx->bdq - 1))) >> ctx->bdq;
+  if (r1 > 32767) r1 = 32767;
+  ctx->zero_thr = (int)((r1 + 1) >> 1);
+}
+
+// -----------------------------------------------------------------------------
+// Block summary and cost binary point
+// -----------------------------------------------------------------------------
+void dtq_block_info(dtq_job_ctx_t *ctx, const int16_t *coef) {
+  int lm;
+  int lr;
+  int fb;
+
+  ctx->max_mag = 0;
+  ctx->any_sig = 0;
+  ctx->last_cg = 0;
+  for (int scan = 0; scan < ctx->count; scan++) {
+    int magnitude = coef[ctx->scan_to_raster[scan]];
+    if (magnitude < 0) magnitude = -magnitude;
+    if (magnitude > 32767) magnitude = 32767;
+    if (magnitude > ctx->max_mag) ctx->max_mag = magnitude;
+    if (magnitude >= ctx->zero_thr) {
+      ctx->any_sig = 1;
+      ctx->last_cg = scan >> 4;
+    }
+  }
+
+  lm = ctx->max_mag ? floor_log2((uint64_t)ctx->max_mag) + 1 : 0;
+  lr = (ctx->desc.log2w > 5 ? 5 : ctx->desc.log2w) + (ctx->desc.log2h > 5 ? 5 : ctx->desc.log2h);
+  fb = 29 - lr - 2 * lm - ctx->inv_lambda_exp;
+  ctx->fb = fb < 8 ? 8 : (fb > 24 ? 24 : fb);
+}
+
+// -----------------------------------------------------------------------------
+// Candidate levels and distortions
+// -----------------------------------------------------------------------------
+static void set_cand(dtq_cand_rec_t *rec, int64_t v, int qz, int level, int recon_steps) {
+  dtq_cand_t *cand = &rec->cand[qz][level & 1];
+  int64_t     d;
+  int64_t     dc;
+  int64_t     d2;
+  int64_t     qerr;
+
+  if (level < 1) return;
+  d  = v - (int64_t)recon_steps * 4096;
+  dc = d < 0 ? -d : d;
+  if (dc > 16383) dc = 16383;
+  d2   = (dc * dc) >> 12;
+  qerr = d < -32768 ? -32768 : (d > 32767 ? 32767 : d);
+
+  cand->valid = 1;
+  cand->level = level;
+  cand->cost  = dtq_shl48((uint64_t)d2 * (uint64_t)rec->sp, rec->shd);
+  cand->qerr  = (int)qerr;
+}
+
+void dtq_candidates(const dtq_job_ctx_t *ctx, int coef, int weight, dtq_cand_rec_t *rec) {
+  int      w         = weight ? weight : 1;
+  int      sw        = floor_log2((uint64_t)w);
+  uint64_t magnitude = (uint64_t)(coef < 0 ? -coef : coef);
+  uint64_t mult      = (table_rw(w) * table_ra(ctx->gamma, ctx->mq)) >> 14;
+  int      sv        = 17 + sw + ctx->pq - ctx->bdq;
+  uint64_t v;
+  int      wn        = w << (7 - sw);
+  int      method    = ctx->scalar_method;
+
+  for (int q = 0; q < 2; q++) {
+    for (int p = 0; p < 2; p++) {
+      rec->cand[q][p].valid = 0;
+      rec->cand[q][p].level = 0;
+      rec->cand[q][p].cost  = 0;
+      rec->cand[q][p].qerr  = 0;
+    }
+  }
+
+  v = sv >= 0 ? (magnitude * mult) >> sv : (magnitude * mult) << -sv;
+  if (v > (UINT64_C(1) << 29) - 1) v = (UINT64_C(1) << 29) - 1;
+
+  rec->sp  = (int)(((uint64_t)wn * (uint64_t)wn * (uint64_t)ctx->dist_scale_mant) >> 16);
+  rec->shd = 2 * sw + ctx->dist_scale_exp + ctx->fb - 10;
+
+  rec->dist_zero = dtq_shl48(magnitude * magnitude * (uint64_t)ctx->inv_lambda_mant,
+                             ctx->inv_lambda_exp + ctx->fb);
+  rec->qerr_zero = v > 32767 ? 32767 : (int)v;
+  rec->zero_ok   = 1;
+
+  if (ctx->dq) {
+    int ka0 = (int)(v >> 13);
+    int ka1 = (int)((v + 4096) >> 13);
+    if (ka0 > 32766) ka0 = 32766;
+    if (ka1 > 32766) ka1 = 32766;
+    set_cand(rec, (int64_t)v, 0, ka0, 2 * ka0);
+    set_cand(rec, (int64_t)v, 0, ka0 + 1, 2 * (ka0 + 1));
+    set_cand(rec, (int64_t)v, 1, ka1, 2 * ka1 - 1);
+    set_cand(rec, (int64_t)v, 1, ka1 + 1, 2 * (ka1 + 1) - 1);
+  } else if (method == DTQ_METHOD_DZ) {
+    uint64_t level = (v + 8 * (uint64_t)ctx->dz_offset) >> 12;
+    if (level > 32767) level = 32767;
+    set_cand(rec, (int64_t)v, 0, (int)level, (int)level);
+    rec->zero_ok = level == 0;
+  } else {
+    uint64_t level = (v + 2048) >> 12;
+    if (level > 32767) level = 32767;
+    set_cand(rec, (int64_t)v, 0, (int)level, (int)level);
+    set_cand(rec, (int64_t)v, 0, (int)level - 1, (int)level - 1);
+  }
+}

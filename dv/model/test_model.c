@@ -1,0 +1,958 @@
+// =============================================================================
+// test_model.c : directed checks of the reference model
+// =============================================================================
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <math.h>
+#include <string.h>
+
+#include "dtq_model_rate.h"
+
+// -----------------------------------------------------------------------------
+// Check bookkeeping
+// -----------------------------------------------------------------------------
+static int passed;
+static int failed;
+
+static void check(int condition, const char *name, long long got, long long expected) {
+  if (condition) {
+    passed++;
+  } else {
+    failed++;
+    printf("FAIL %s: got %lld, expected %lld\n", name, got, expected);
+  }
+}
+
+#define CHECK_EQ(name, got, expected) \
+  check((long long)(got) == (long long)(expected), name, (long long)(got), (long long)(expected))
+
+// Fixed-seed generator
+static uint32_t rng_state = 12345u;
+
+static uint32_t rng(void) {
+  rng_state = rng_state * 1664525u + 1013904223u;
+  return rng_state >> 8;
+}
+
+// -----------------------------------------------------------------------------
+// Table image builder
+// -----------------------------------------------------------------------------
+#define IMAGE_WORDS_MAX (4 * (DTQ_IMAGE_FIXED_BEATS + DTQ_MAX_RATE_ROWS * DTQ_RATE_ROW_BEATS))
+
+typedef struct {
+  int      set_id;
+  int      bit_depth;
+  int      cb_qp_offset;
+  int      cr_qp_offset;
+  int      ts_min_qp;
+  uint32_t kappa;
+  int      rate_rows;
+  uint16_t rate_fill;
+  int      list_weight;
+} image_spec_t;
+
+static void put_byte(uint32_t *words, int beat, int byte, int value) {
+  int index = 4 * beat + (byte >> 2);
+  int shift = 8 * (byte & 3);
+  words[index] &= ~(UINT32_C(0xff) << shift);
+  words[index] |= (uint32_t)(value & 0xff) << shift;
+}
+
+static int build_image(const image_spec_t *spec, uint32_t *words) {
+  int beats = DTQ_IMAGE_FIXED_BEATS + spec->rate_rows * DTQ_RATE_ROW_BEATS;
+  int count = 4 * beats;
+
+  memset(words, 0, sizeof(uint32_t) * (size_t)count);
+
+  // Header
+  words[0] = 0x54515444u;
+  words[1] = 1u | ((uint32_t)spec->set_id << 8);
+  words[2] = (uint32_t)(16 * beats);
+  words[3] = (uint32_t)spec->rate_rows | ((uint32_t)DTQ_RATE_ROW_BEATS << 16);
+  words[4] = 1;
+  words[5] = 38;
+  words[6] = 10;
+  words[7] = 116;
+
+  // Slice parameters
+  words[8]  = (uint32_t)spec->bit_depth;
+  words[9]  = (uint32_t)spec->cb_qp_offset & 0x1f;
+  words[10] = (uint32_t)spec->cr_qp_offset & 0x1f;
+  words[11] = (uint32_t)spec->ts_min_qp;
+
+  // Lambda: kappa and its inverse
+  for (int i = 0; i < DTQ_NUM_QP; i++) {
+    uint64_t inverse = (UINT64_C(1) << 48) / spec->kappa;
+    words[12 + 2 * i]     = inverse > 0xffffffffu ? 0xffffffffu : (uint32_t)inverse;
+    words[12 + 2 * i + 1] = spec->kappa;
+  }
+
+  // Chroma QP: identity over qPi
+  for (int i = 0; i < DTQ_NUM_QP; i++) {
+    int qpi = i - 6 * (spec->bit_depth - 8);
+    put_byte(words, 41, i, qpi & 0x7f);
+    put_byte(words, 41, 80 + i, qpi & 0x7f);
+  }
+
+  // Scaling lists, DC and smallest weights
+  for (int s = 0; s < DTQ_NUM_LISTS; s++) {
+    for (int k = 0; k < 64; k++) put_byte(words, 51 + 4 * s, k, spec->list_weight + (k & 7));
+    put_byte(words, 163, s, spec->list_weight);
+    put_byte(words, 165, s, spec->list_weight);
+  }
+
+  // Rate rows
+  for (int r = 0; r < spec->rate_rows; r++)
+    for (int k = 0; k < DTQ_RATE_ROW_BITS / 16; k++)
+      words[4 * (DTQ_IMAGE_FIXED_BEATS + r * DTQ_RATE_ROW_BEATS) + k / 2] |=
+          (uint32_t)spec->rate_fill << (16 * (k & 1));
+  return count;
+}
+
+static image_spec_t default_spec(int set_id, int bit_depth) {
+  image_spec_t spec;
+  memset(&spec, 0, sizeof(spec));
+  spec.set_id      = set_id;
+  spec.bit_depth   = bit_depth;
+  spec.kappa       = UINT32_C(1) << 24;
+  spec.rate_rows   = DTQ_MAX_RATE_ROWS;
+  spec.rate_fill   = 0x0100;
+  spec.list_weight = 16;
+  return spec;
+}
+
+static dtq_ref_desc_t make_desc(int log2w, int log2h, int comp, int qp, int method) {
+  dtq_ref_desc_t desc;
+  memset(&desc, 0, sizeof(desc));
+  desc.tag        = 0x5a;
+  desc.log2w      = log2w;
+  desc.log2h      = log2h;
+  desc.comp       = comp;
+  desc.qp         = qp;
+  desc.intra      = 1;
+  desc.scaling_id = 31;
+  desc.method     = method;
+  return desc;
+}
+
+// -----------------------------------------------------------------------------
+// Checks
+// -----------------------------------------------------------------------------
+static uint32_t image[IMAGE_WORDS_MAX];
+
+static void test_image(void) {
+  image_spec_t spec = default_spec(3, 10);
+  int          count = build_image(&spec, image);
+
+  CHECK_EQ("image ok", dtq_ref_load_image(3, image, count), DTQ_IMAGE_OK);
+  CHECK_EQ("image wrong set", dtq_ref_load_image(4, image, count), DTQ_IMAGE_MALFORMED);
+  CHECK_EQ("image short", dtq_ref_load_image(5, image, count - 4), DTQ_IMAGE_MALFORMED);
+  CHECK_EQ("image odd length", dtq_ref_load_image(5, image, count - 1), DTQ_IMAGE_BAD_COMMAND);
+  image[0] ^= 1;
+  CHECK_EQ("image magic", dtq_ref_load_image(6, image, count), DTQ_IMAGE_MALFORMED);
+  image[0] ^= 1;
+  image[8] = 11;
+  CHECK_EQ("image bit depth", dtq_ref_load_image(6, image, count), DTQ_IMAGE_MALFORMED);
+  CHECK_EQ("failed set is table error",
+           dtq_ref_validate(6, &(dtq_ref_desc_t){0, 2, 2, 0, 0, 0, 0, 31, 0}),
+           DTQ_STATUS_TABLE_ERROR);
+}
+
+static void test_validation(void) {
+  image_spec_t   spec8  = default_spec(1, 8);
+  image_spec_t   spec10 = default_spec(2, 10);
+  dtq_ref_desc_t desc;
+
+  dtq_ref_load_image(1, image, build_image(&spec8, image));
+  dtq_ref_load_image(2, image, build_image(&spec10, image));
+
+  desc = make_desc(2, 2, 0, -12, 0);
+  CHECK_EQ("qp -12 at 10 bits", dtq_ref_validate(2, &desc), DTQ_STATUS_OK);
+  CHECK_EQ("qp -12 at 8 bits", dtq_ref_validate(1, &desc), DTQ_STATUS_QP_ERROR);
+  desc.qp = -13;
+  CHECK_EQ("qp -13 at 10 bits", dtq_ref_validate(2, &desc), DTQ_STATUS_QP_ERROR);
+  desc.qp = 63;
+  CHECK_EQ("qp 63", dtq_ref_validate(2, &desc), DTQ_STATUS_OK);
+  desc.qp = 64;
+  CHECK_EQ("qp 64", dtq_ref_validate(2, &desc), DTQ_STATUS_QP_ERROR);
+  desc.comp = 3;
+  CHECK_EQ("field before qp", dtq_ref_validate(2, &desc), DTQ_STATUS_FIELD_ERROR);
+  desc.log2w = 7;
+  CHECK_EQ("size before field", dtq_ref_validate(2, &desc), DTQ_STATUS_SIZE_ERROR);
+  CHECK_EQ("table before size", dtq_ref_validate(9, &desc), DTQ_STATUS_TABLE_ERROR);
+
+  desc = make_desc(6, 5, 1, 30, 0);
+  CHECK_EQ("chroma 64 wide", dtq_ref_validate(2, &desc), DTQ_STATUS_SIZE_ERROR);
+  desc = make_desc(6, 6, 0, 30, 0);
+  CHECK_EQ("luma 64x64", dtq_ref_validate(2, &desc), DTQ_STATUS_OK);
+  desc.ts = 1;
+  CHECK_EQ("ts 64x64", dtq_ref_validate(2, &desc), DTQ_STATUS_SIZE_ERROR);
+  desc = make_desc(2, 2, 0, 30, 4);
+  CHECK_EQ("method 4", dtq_ref_validate(2, &desc), DTQ_STATUS_FIELD_ERROR);
+  desc = make_desc(2, 2, 0, 30, 0);
+  desc.scaling_id = 28;
+  CHECK_EQ("scaling id 28", dtq_ref_validate(2, &desc), DTQ_STATUS_FIELD_ERROR);
+  desc.scaling_id = 27;
+  CHECK_EQ("scaling id 27", dtq_ref_validate(2, &desc), DTQ_STATUS_OK);
+}
+
+// Levels {3, 2, 4, 0, -1} in decoding order give {6, 3, 8, 0, -2} steps
+static void test_dq_example(void) {
+  image_spec_t   spec   = default_spec(1, 8);
+  dtq_ref_desc_t desc   = make_desc(2, 2, 0, 3, DTQ_METHOD_DQ);
+  dtq_job_ctx_t  ctx;
+  int16_t        level[16];
+  int16_t        recon[16];
+  const int      levels[5]   = {3, 2, 4, 0, -1};
+  const int      expected[5] = {6, 3, 8, 0, -2};
+  int            step;
+
+  dtq_ref_load_image(1, image, build_image(&spec, image));
+  dtq_job_setup(1, &desc, &ctx);
+  step = (16 * dtq_level_scale[0][(ctx.qp_prime + 1) % 6] << ((ctx.qp_prime + 1) / 6)) >>
+         (ctx.bd_shift + 1);
+  CHECK_EQ("dq step is exact", step, 16);
+
+  memset(level, 0, sizeof(level));
+  for (int k = 0; k < 5; k++) level[ctx.scan_to_raster[4 - k]] = (int16_t)levels[k];
+  dtq_ref_dequant(1, &desc, level, recon);
+  for (int k = 0; k < 5; k++)
+    CHECK_EQ("dq example recon", recon[ctx.scan_to_raster[4 - k]], expected[k] * step);
+}
+
+static void test_qp_range(void) {
+  image_spec_t   spec = default_spec(2, 10);
+  dtq_ref_desc_t desc;
+  dtq_job_ctx_t  ctx;
+  int16_t        level[16];
+  int16_t        recon[16];
+
+  dtq_ref_load_image(2, image, build_image(&spec, image));
+
+  // QP -12: qP' 0, step 640 / 128
+  desc = make_desc(2, 2, 0, -12, DTQ_METHOD_RDOQ);
+  dtq_job_setup(2, &desc, &ctx);
+  CHECK_EQ("qp -12 qp_prime", ctx.qp_prime, 0);
+  CHECK_EQ("qp -12 bd_shift", ctx.bd_shift, 7);
+  memset(level, 0, sizeof(level));
+  level[0] = 1;
+  level[5] = -7;
+  dtq_ref_dequant(2, &desc, level, recon);
+  CHECK_EQ("qp -12 level 1", recon[0], 5);
+  CHECK_EQ("qp -12 level -7", recon[5], -35);
+
+  // QP 63: qP' 75
+  desc = make_desc(2, 2, 0, 63, DTQ_METHOD_RDOQ);
+  dtq_job_setup(2, &desc, &ctx);
+  CHECK_EQ("qp 63 qp_prime", ctx.qp_prime, 75);
+  level[0] = 1;
+  level[5] = -2;
+  dtq_ref_dequant(2, &desc, level, recon);
+  CHECK_EQ("qp 63 level 1", recon[0], 29184);
+  CHECK_EQ("qp 63 level -2 clips", recon[5], -32768);
+
+  // QP 63 with DQ: qP 76, level 1 in state 0 clips to 32767
+  desc = make_desc(2, 2, 0, 63, DTQ_METHOD_DQ);
+  memset(level, 0, sizeof(level));
+  level[0] = 1;
+  dtq_ref_dequant(2, &desc, level, recon);
+  CHECK_EQ("qp 63 dq level 1", recon[0], 32767);
+
+  // Transform skip: bdShift 10, qP raised to ts_min_qp
+  spec           = default_spec(4, 10);
+  spec.ts_min_qp = 16;
+  dtq_ref_load_image(4, image, build_image(&spec, image));
+  desc    = make_desc(2, 2, 0, -12, DTQ_METHOD_DQ);
+  desc.ts = 1;
+  dtq_job_setup(4, &desc, &ctx);
+  CHECK_EQ("ts qp_prime", ctx.qp_prime, 16);
+  CHECK_EQ("ts bd_shift", ctx.bd_shift, 10);
+  CHECK_EQ("ts dq is scalar", ctx.dq, 0);
+  memset(level, 0, sizeof(level));
+  level[0] = 3;
+  dtq_ref_dequant(4, &desc, level, recon);
+  CHECK_EQ("ts level 3", recon[0], ((16 * 64 << 2) * 3 + 512) >> 10);
+}
+
+static void test_gamma(void) {
+  image_spec_t   spec = default_spec(1, 8);
+  dtq_ref_desc_t desc;
+  dtq_job_ctx_t  ctx;
+
+  dtq_ref_load_image(1, image, build_image(&spec, image));
+  desc = make_desc(2, 3, 0, 30, DTQ_METHOD_RDOQ);
+  dtq_job_setup(1, &desc, &ctx);
+  CHECK_EQ("4x8 gamma", ctx.gamma, 1);
+  CHECK_EQ("4x8 bd_shift", ctx.bd_shift, 8 + 1 + 2 - 5);
+  desc = make_desc(2, 4, 0, 30, DTQ_METHOD_RDOQ);
+  dtq_job_setup(1, &desc, &ctx);
+  CHECK_EQ("4x16 gamma", ctx.gamma, 0);
+  CHECK_EQ("4x16 bd_shift", ctx.bd_shift, 8 + 0 + 3 - 5);
+  desc = make_desc(5, 3, 0, 30, DTQ_METHOD_RDOQ);
+  dtq_job_setup(1, &desc, &ctx);
+  CHECK_EQ("32x8 gamma", ctx.gamma, 0);
+  CHECK_EQ("32x8 bd_shift", ctx.bd_shift, 8 + 0 + 4 - 5);
+  desc = make_desc(5, 6, 0, 30, DTQ_METHOD_RDOQ);
+  dtq_job_setup(1, &desc, &ctx);
+  CHECK_EQ("32x64 gamma", ctx.gamma, 1);
+  CHECK_EQ("32x64 region", ctx.count, 1024);
+  desc.ts = 1;
+  desc    = make_desc(2, 3, 0, 30, DTQ_METHOD_RDOQ);
+  desc.ts = 1;
+  dtq_job_setup(1, &desc, &ctx);
+  CHECK_EQ("4x8 ts gamma", ctx.gamma, 0);
+}
+
+static void test_scan(void) {
+  image_spec_t   spec = default_spec(1, 8);
+  dtq_ref_desc_t desc = make_desc(4, 3, 0, 30, DTQ_METHOD_RDOQ);
+  dtq_job_ctx_t  ctx;
+
+  dtq_ref_load_image(1, image, build_image(&spec, image));
+  dtq_job_setup(1, &desc, &ctx);
+
+  // 16x8: CG order (0,0), (0,1), (1,0), (1,1), (2,0), (2,1), (3,0), (3,1)
+  CHECK_EQ("scan 1 is (0,1)", ctx.scan_to_raster[1], 16);
+  CHECK_EQ("scan 2 is (1,0)", ctx.scan_to_raster[2], 1);
+  CHECK_EQ("cg 1 is (0,1)", ctx.scan_to_raster[16], 4 * 16);
+  CHECK_EQ("cg 2 is (1,0)", ctx.scan_to_raster[32], 4);
+  CHECK_EQ("cg 7 is (3,1)", ctx.scan_to_raster[112], 4 * 16 + 12);
+  CHECK_EQ("last scan", ctx.scan_to_raster[127], 7 * 16 + 15);
+}
+
+static void test_chroma_qp(void) {
+  image_spec_t   spec = default_spec(2, 10);
+  dtq_ref_desc_t desc;
+  dtq_job_ctx_t  ctx;
+
+  spec.cb_qp_offset = -3;
+  spec.cr_qp_offset = 12;
+  dtq_ref_load_image(2, image, build_image(&spec, image));
+  desc = make_desc(2, 2, 1, 30, DTQ_METHOD_RDOQ);
+  dtq_job_setup(2, &desc, &ctx);
+  CHECK_EQ("cb qp", ctx.qp_prime, 30 - 3 + 12);
+  desc = make_desc(2, 2, 2, 60, DTQ_METHOD_RDOQ);
+  dtq_job_setup(2, &desc, &ctx);
+  CHECK_EQ("cr qp clips at 63", ctx.qp_prime, 63 + 12);
+  desc = make_desc(2, 2, 1, -12, DTQ_METHOD_RDOQ);
+  dtq_job_setup(2, &desc, &ctx);
+  CHECK_EQ("cb qp clips low", ctx.qp_prime, 0);
+}
+
+static void test_weights(void) {
+  image_spec_t   spec = default_spec(1, 8);
+  dtq_ref_desc_t desc;
+  dtq_job_ctx_t  ctx;
+
+  spec.list_weight = 20;
+  dtq_ref_load_image(1, image, build_image(&spec, image));
+
+  // 8x8 list on 32x16: i = x >> 2, j = y >> 1; DC replaced for id > 13
+  desc            = make_desc(5, 4, 0, 30, DTQ_METHOD_RDOQ);
+  desc.scaling_id = 20;
+  dtq_job_setup(1, &desc, &ctx);
+  CHECK_EQ("weight dc", ctx.weight[0], 20);
+  CHECK_EQ("weight (1,0)", ctx.weight[1], 20);
+  CHECK_EQ("weight (4,0)", ctx.weight[4], 21);
+  CHECK_EQ("weight (31,15)", ctx.weight[15 * 32 + 31], 27);
+
+  // 4x4 list on 8x8: i = x >> 1
+  desc            = make_desc(3, 3, 0, 30, DTQ_METHOD_RDOQ);
+  desc.scaling_id = 3;
+  dtq_job_setup(1, &desc, &ctx);
+  CHECK_EQ("4x4 list (2,0)", ctx.weight[2], 21);
+  CHECK_EQ("4x4 list (7,7)", ctx.weight[63], 20 + 3);
+
+  // Transform skip ignores the list
+  desc.ts = 1;
+  dtq_job_setup(1, &desc, &ctx);
+  CHECK_EQ("ts weight", ctx.weight[63], 16);
+}
+
+static void test_zero_block(void) {
+  image_spec_t     spec = default_spec(1, 8);
+  dtq_ref_result_t result;
+  int16_t          coef[64];
+  int16_t          level[64];
+  int16_t          recon[64];
+  uint64_t         sum = 0;
+
+  dtq_ref_load_image(1, image, build_image(&spec, image));
+  for (int method = 0; method < 4; method++) {
+    dtq_ref_desc_t desc = make_desc(3, 3, 0, 37, method);
+    sum = 0;
+    for (int i = 0; i < 64; i++) {
+      coef[i] = (int16_t)((i % 3) - 1);
+      sum += (uint64_t)(coef[i] * coef[i]);
+    }
+    dtq_ref_job(1, &desc, coef, level, recon, &result);
+    CHECK_EQ("zero block status", result.status, DTQ_STATUS_OK);
+    CHECK_EQ("zero block any", result.any_nonzero, 0);
+    CHECK_EQ("zero block D", result.distortion, sum);
+    CHECK_EQ("zero block R", result.rate, 0);
+    CHECK_EQ("zero block J", result.cost, sum << 8);
+    CHECK_EQ("zero block metric word 1", result.metric[1], (uint32_t)(sum << 2));
+  }
+}
+
+static void test_error_job(void) {
+  dtq_ref_result_t result;
+  int16_t          coef[16] = {100};
+  int16_t          level[16];
+  int16_t          recon[16];
+  dtq_ref_desc_t   desc = make_desc(2, 2, 0, 30, 5);
+
+  dtq_ref_job(1, &desc, coef, level, recon, &result);
+  CHECK_EQ("error job status", result.status, DTQ_STATUS_FIELD_ERROR);
+  CHECK_EQ("error job word 0", result.metric[0], 0x5a | (DTQ_STATUS_FIELD_ERROR << 8));
+  CHECK_EQ("error job word 1", result.metric[1], 0);
+}
+
+static void test_metric_layout(void) {
+  dtq_ref_result_t result;
+  memset(&result, 0, sizeof(result));
+  result.tag         = 0xa5;
+  result.status      = 0;
+  result.nonzero     = 1024;
+  result.last_x      = 31;
+  result.last_y      = 17;
+  result.any_nonzero = 1;
+  result.distortion  = UINT64_C(0xfedcba987654);
+  result.rate        = 0x12345678u;
+  result.cost        = UINT64_C(0x0123456789abcdef);
+  dtq_ref_pack_metric(&result);
+  CHECK_EQ("metric word 0", result.metric[0],
+           0xa5u | (1024u << 12) | (31u << 23) | (1u << 28));
+  CHECK_EQ("metric word 1", result.metric[1],
+           1u | 2u | (uint32_t)(result.distortion << 2));
+  CHECK_EQ("metric word 2", result.metric[2],
+           (uint32_t)(result.distortion >> 30) | (result.rate << 18));
+  CHECK_EQ("metric word 3", result.metric[3],
+           (result.rate >> 14) | (uint32_t)(result.cost << 18));
+  CHECK_EQ("metric word 4", result.metric[4], (uint32_t)(result.cost >> 14));
+  CHECK_EQ("metric word 5", result.metric[5], (uint32_t)(result.cost >> 46));
+  CHECK_EQ("metric word 6", result.metric[6], 0);
+
+  // J at full scale, computed separately with exact integers
+  check(dtq_ref_cost(DTQ_DIST_MAX, 0xffffffffu, DTQ_DIST_MAX) == UINT64_C(0x00fffffefffeff00),
+        "J at full scale", 0, 0);
+  check(dtq_ref_cost(1000, 256, UINT64_C(3) << 16) == (UINT64_C(1000) << 8) + 768, "J small", 0, 0);
+  CHECK_EQ("metric word 7", result.metric[7], 0);
+}
+
+static void test_rate_pieces(void) {
+  image_spec_t   spec = default_spec(1, 8);
+  dtq_ref_desc_t desc = make_desc(4, 4, 0, 30, DTQ_METHOD_RDOQ);
+  dtq_job_ctx_t  ctx;
+  int16_t        path[256];
+  dtq_class_t    cls;
+
+  CHECK_EQ("remlen 0 k0", dtq_rem_len(0, 0), 1);
+  CHECK_EQ("remlen 4 k0", dtq_rem_len(4, 0), 5);
+  CHECK_EQ("remlen 5 k0", dtq_rem_len(5, 0), 6);
+  CHECK_EQ("remlen 6 k0", dtq_rem_len(6, 0), 8);
+  CHECK_EQ("remlen 9 k1", dtq_rem_len(9, 1), 6);
+  CHECK_EQ("remlen 10 k1", dtq_rem_len(10, 1), 7);
+  CHECK_EQ("remlen 13 k1", dtq_rem_len(13, 1), 9);
+
+  dtq_ref_load_image(1, image, build_image(&spec, image));
+  dtq_job_setup(1, &desc, &ctx);
+  memset(path, 0, sizeof(path));
+
+  // Neighbours of (2, 1): (3,1)=1, (4,1)=7, (2,2)=2, (2,3)=0, (3,2)=70
+  path[ctx.raster_to_scan[1 * 16 + 3]] = 1;
+  path[ctx.raster_to_scan[1 * 16 + 4]] = -7;
+  path[ctx.raster_to_scan[2 * 16 + 2]] = 2;
+  path[ctx.raster_to_scan[2 * 16 + 3]] = 70;
+  dtq_template(&ctx, path, 2, 1, &cls);
+  // sumAbs1 = 1 + 5 + 2 + 5 = 13, numSig 4, sumAbs = 1 + 7 + 2 + 63 = 73
+  CHECK_EQ("template sig class", cls.sig, 3);
+  CHECK_EQ("template gtx class", cls.gtx, 4);
+  CHECK_EQ("template rice", cls.rice, 3);
+  CHECK_EQ("template diag", cls.diag, 1);
+
+  // Diagonal neighbour of CG position (3, 3) is not used
+  memset(path, 0, sizeof(path));
+  path[ctx.raster_to_scan[4 * 16 + 4]] = 3;
+  dtq_template(&ctx, path, 3, 3, &cls);
+  CHECK_EQ("template (3,3) diagonal", cls.sig, 0);
+  dtq_template(&ctx, path, 2, 3, &cls);
+  CHECK_EQ("template (2,3) right 2", cls.sig, 0);
+  dtq_template(&ctx, path, 3, 2, &cls);
+  CHECK_EQ("template (3,2) below 2", cls.sig, 0);
+  dtq_template(&ctx, path, 4, 3, &cls);
+  CHECK_EQ("template (4,3) below", cls.sig, 2);
+  dtq_template(&ctx, path, 3, 4, &cls);
+  CHECK_EQ("template (3,4) right", cls.sig, 2);
+
+  // Last position: fill 0x100 per entry, x = 13 (group 7, 2 suffix bits), y = 2
+  CHECK_EQ("last rate", dtq_last_rate(&ctx, 13, 2), 0x100 + 0x100 + 2 * 256);
+}
+
+// With a negligible lambda the decisions follow the distortion alone
+static void test_small_lambda(void) {
+  image_spec_t     spec = default_spec(1, 10);
+  dtq_ref_result_t result;
+  dtq_job_ctx_t    ctx;
+  int16_t          coef[256];
+  int16_t          level[256];
+  int16_t          recon[256];
+  int              bad_rdoq = 0;
+  int              bad_dq   = 0;
+
+  spec.kappa = UINT32_C(1) << 17;
+  dtq_ref_load_image(1, image, build_image(&spec, image));
+  for (int trial = 0; trial < 50; trial++) {
+    for (int i = 0; i < 256; i++) coef[i] = (int16_t)((int)(rng() % 8001) - 4000);
+
+    dtq_ref_desc_t desc = make_desc(4, 4, 0, 20 + trial % 20, DTQ_METHOD_RDOQ);
+    dtq_ref_job(1, &desc, coef, level, recon, &result);
+    dtq_job_setup(1, &desc, &ctx);
+    for (int i = 0; i < 256; i++) {
+      double step = 16.0 * dtq_level_scale[ctx.gamma][ctx.mq] * ldexp(1.0, ctx.pq - ctx.bdq);
+      double v    = fabs((double)coef[i]) / step;
+      int    got  = level[i] < 0 ? -level[i] : level[i];
+      // lambda of Delta^2 / 128 moves a decision by a few hundredths of a step
+      if (got != (int)floor(v + 0.5) && fabs(v - floor(v) - 0.5) > 0.1) {
+        if (bad_rdoq < 5) printf("RDOQ small lambda: coef %d v %f level %d\n", coef[i], v, got);
+        bad_rdoq++;
+      }
+    }
+
+    desc.method = DTQ_METHOD_DQ;
+    dtq_ref_job(1, &desc, coef, level, recon, &result);
+    dtq_job_setup(1, &desc, &ctx);
+    for (int i = 0; i < 256; i++) {
+      double step = 16.0 * dtq_level_scale[ctx.gamma][ctx.mq] * ldexp(1.0, ctx.pq - ctx.bdq);
+      if (fabs((double)coef[i] - recon[i]) > 2.0 * step + 1.0) bad_dq++;
+    }
+  }
+  CHECK_EQ("small lambda RDOQ rounds", bad_rdoq, 0);
+  CHECK_EQ("small lambda DQ within two steps", bad_dq, 0);
+}
+
+// Parity fix-up on crafted CGs
+static int sdh_run(const int16_t *by_scan, const int16_t *qerr, const int16_t *rate_up,
+                   const int16_t *rate_down, const int16_t *coef, int16_t *out, dtq_job_ctx_t *ctx) {
+  dtq_ref_desc_t desc = make_desc(2, 2, 0, 30, DTQ_METHOD_SDH);
+  dtq_job_setup(1, &desc, ctx);
+  dtq_block_info(ctx, coef);
+  for (int k = 0; k < 16; k++) out[ctx->scan_to_raster[k]] = by_scan[k];
+  dtq_sdh_fixup(ctx, coef, by_scan, qerr, rate_up, rate_down, out);
+  return 0;
+}
+
+static void test_sdh(void) {
+  image_spec_t  spec = default_spec(1, 8);
+  dtq_job_ctx_t ctx;
+  int16_t       by_scan[16];
+  int16_t       qerr[16];
+  int16_t       rate_up[16];
+  int16_t       rate_down[16];
+  int16_t       coef[16];
+  int16_t       out[16];
+  int           changed;
+
+  dtq_ref_load_image(1, image, build_image(&spec, image));
+  for (int k = 0; k < 16; k++) {
+    coef[k]      = (int16_t)(k & 1 ? -50 : 50);
+    qerr[k]      = 0;
+    rate_up[k]   = 256;
+    rate_down[k] = 256;
+  }
+
+  // First and last exactly 3 apart: left alone although the parity is wrong
+  memset(by_scan, 0, sizeof(by_scan));
+  by_scan[0] = -1;
+  by_scan[3] = 1;
+  sdh_run(by_scan, qerr, rate_up, rate_down, coef, out, &ctx);
+  changed = 0;
+  for (int k = 0; k < 16; k++) changed += out[ctx.scan_to_raster[k]] != by_scan[k];
+  CHECK_EQ("sdh span 3 untouched", changed, 0);
+
+  // Four apart with the wrong parity: exactly one magnitude moves by one
+  by_scan[3] = 0;
+  by_scan[4] = 1;
+  sdh_run(by_scan, qerr, rate_up, rate_down, coef, out, &ctx);
+  changed = 0;
+  {
+    int sum   = 0;
+    int first = 0;
+    for (int k = 0; k < 16; k++) {
+      int value = out[ctx.scan_to_raster[k]];
+      changed += value != by_scan[k];
+      sum += value < 0 ? -value : value;
+      if (value != 0 && first == 0) first = value;
+    }
+    CHECK_EQ("sdh span 4 one change", changed, 1);
+    CHECK_EQ("sdh span 4 parity", (first < 0) == (sum & 1), 1);
+  }
+
+  // The cheapest move raises a zero between first and last
+  for (int k = 0; k < 16; k++) rate_up[k] = rate_down[k] = 512;
+  qerr[2]    = 2048;
+  rate_up[2] = 0;
+  coef[1]    = 50;
+  sdh_run(by_scan, qerr, rate_up, rate_down, coef, out, &ctx);
+  CHECK_EQ("sdh raises zero", out[ctx.scan_to_raster[2]], 1);
+  coef[1] = -50;
+  sdh_run(by_scan, qerr, rate_up, rate_down, coef, out, &ctx);
+  CHECK_EQ("sdh raised zero takes the coefficient sign", out[ctx.scan_to_raster[2]], -1);
+
+  // Equal costs: the lowest scan position wins, then the up move
+  for (int k = 0; k < 16; k++) {
+    qerr[k]    = 0;
+    rate_up[k] = rate_down[k] = 0;
+  }
+  by_scan[0] = -2;
+  by_scan[4] = 2;
+  sdh_run(by_scan, qerr, rate_up, rate_down, coef, out, &ctx);
+  CHECK_EQ("sdh tie to lowest position and up", out[ctx.scan_to_raster[0]], -3);
+
+  // Case B: the first 1 may drop only if the span stays above 3
+  for (int k = 0; k < 16; k++) rate_up[k] = rate_down[k] = 4096;
+  memset(by_scan, 0, sizeof(by_scan));
+  by_scan[0]   = 1;
+  by_scan[1]   = 1;
+  by_scan[6]   = 1;
+  rate_down[0] = -4096;
+  // S = 3 with a positive first level: dropping position 0 leaves f2 = 1, span 5, S - 1 even
+  sdh_run(by_scan, qerr, rate_up, rate_down, coef, out, &ctx);
+  CHECK_EQ("sdh case B allowed", out[ctx.scan_to_raster[0]], 0);
+  by_scan[6] = 0;
+  by_scan[4] = 1;
+  by_scan[5] = 0;
+  // f2 = 1 and l = 4: span 3 after the drop, so the drop is refused and
+  // the equal-cost up move at position 0 is taken instead
+  sdh_run(by_scan, qerr, rate_up, rate_down, coef, out, &ctx);
+  CHECK_EQ("sdh case B refused", out[ctx.scan_to_raster[0]], 2);
+}
+
+static void random_rate_rows(uint32_t *words, int rows) {
+  for (int r = 0; r < rows; r++)
+    for (int k = 0; k < DTQ_RATE_ROW_BITS / 16; k++) {
+      uint32_t value = 16 + rng() % 2048;
+      words[4 * (DTQ_IMAGE_FIXED_BEATS + r * DTQ_RATE_ROW_BEATS) + k / 2] &= ~(UINT32_C(0xffff) << (16 * (k & 1)));
+      words[4 * (DTQ_IMAGE_FIXED_BEATS + r * DTQ_RATE_ROW_BEATS) + k / 2] |= value << (16 * (k & 1));
+    }
+}
+
+// Hand-computed rates of small level patterns
+static uint32_t row_entry(int row, int entry) {
+  uint32_t word = image[4 * (DTQ_IMAGE_FIXED_BEATS + row * DTQ_RATE_ROW_BEATS) + entry / 2];
+  return (word >> (16 * (entry & 1))) & 0xffff;
+}
+
+static void test_rate_hand(void) {
+  image_spec_t   spec = default_spec(3, 8);
+  dtq_ref_desc_t desc = make_desc(2, 2, 0, 30, DTQ_METHOD_RDOQ);
+  dtq_job_ctx_t  ctx;
+  int16_t        level[16];
+  uint32_t       rate;
+  uint32_t       expect;
+  int            count = build_image(&spec, image);
+
+  random_rate_rows(image, spec.rate_rows);
+  dtq_ref_load_image(3, image, count);
+  dtq_job_setup(3, &desc, &ctx);
+
+  // One level 1 at DC: last (0,0), gt1 flag 0, sign
+  memset(level, 0, sizeof(level));
+  level[0] = 1;
+  dtq_ref_rate(3, &desc, level, &rate);
+  expect = row_entry(10, 0) + row_entry(11, 0) + row_entry(0, 24) + 256;
+  CHECK_EQ("hand rate DC 1", rate, expect);
+
+  // Level -5 at (1,0) (scan 2) and 2 at DC (scan 0), scan 1 zero
+  level[0] = 2;
+  level[1] = -5;
+  dtq_ref_rate(3, &desc, level, &rate);
+  // (1,0): last x group 1, y group 0; magnitude 5 with the empty template, no sig
+  expect = row_entry(10, 1) + row_entry(11, 0);
+  expect += row_entry(0, 24 + 1) + row_entry(0, 24 + 2 + 1) + row_entry(0, 24 + 4 + 1) + 256 +
+            256 * (uint32_t)dtq_rem_len(0, 0);
+  // (0,1): neighbours (1,1), (2,1), (0,2), (0,3), (1,2) all zero: sig 0 in class 0
+  expect += row_entry(0, 0);
+  // (0,0): neighbour (1,0) = 5, so sumAbs1 = 5, numSig = 1: sig class 3, gtx 4
+  expect += row_entry(0, 2 * 3 + 1) + row_entry(0, 24 + 24 + 1) + row_entry(0, 24 + 24 + 2) +
+            row_entry(0, 24 + 24 + 4) + 256;
+  CHECK_EQ("hand rate two levels", rate, expect);
+
+  // Chroma DQ: states change the sig row; levels 1 at scan 3 then 1 at scan 0
+  desc = make_desc(2, 2, 1, 30, DTQ_METHOD_DQ);
+  memset(level, 0, sizeof(level));
+  level[ctx.scan_to_raster[3]] = 1;
+  level[0]                     = 1;
+  dtq_ref_rate(3, &desc, level, &rate);
+  // scan 3 = (0,2): last x group 0, y group 2, chroma rows 12, 13, diag class 1
+  expect = row_entry(12, 0) + row_entry(13, 2) + row_entry(4 + 1, 24) + 256;
+  // state 0 -> 2 after an odd level; scan 2 = (1,0) and scan 1 = (0,1) in state 2 (set 1)
+  // (1,0) template: (2,0), (3,0), (1,1), (1,2), (2,1): zero; (0,1) template: (0,2) = 1
+  expect += row_entry(4 + 0, 8 * 1 + 0);
+  // state after a zero in state 2 is 1 (set 0): (0,1) with sumAbs1 1 -> sig class 1
+  expect += row_entry(4 + 0, 8 * 0 + 2 * 1 + 0);
+  // state 1 -> 2 after zero; (0,0) in state 2 (set 1) sees (0,2) = 1: sig class 1, gtx 0
+  expect += row_entry(4 + 0, 8 * 1 + 2 * 1 + 1) + row_entry(4 + 0, 24) + 256;
+  CHECK_EQ("hand rate chroma DQ", rate, expect);
+
+  // Transform skip: 3 at (0,0) and -3 at (1,0), the only CG inferred coded
+  desc    = make_desc(2, 2, 0, 30, DTQ_METHOD_RDOQ);
+  desc.ts = 1;
+  memset(level, 0, sizeof(level));
+  level[0] = 3;
+  level[1] = -3;
+  dtq_ref_rate(3, &desc, level, &rate);
+  expect = row_entry(8, 1) + row_entry(8, 7) + row_entry(8, 13) + row_entry(8, 14) + row_entry(8, 16);
+  // (1,0) equals the predictor 3, so it is coded as 1, with sign class 1
+  expect += row_entry(8, 3) + row_entry(8, 8) + row_entry(8, 19);
+  expect += 11 * row_entry(8, 0) + 3 * row_entry(8, 2);
+  CHECK_EQ("hand rate transform skip", rate, expect);
+}
+
+// Full-scale blocks at the ends of the QP range
+static void test_extremes(void) {
+  image_spec_t     spec = default_spec(2, 10);
+  dtq_ref_result_t result;
+  static int16_t   coef[1024];
+  static int16_t   level[1024];
+  static int16_t   recon[1024];
+  static int16_t   check_recon[1024];
+
+  dtq_ref_load_image(2, image, build_image(&spec, image));
+  for (int method = 0; method < 4; method++) {
+    for (int end = 0; end < 2; end++) {
+      dtq_ref_desc_t desc  = make_desc(end ? 2 : 6, end ? 2 : 6, 0, end ? 63 : -12, method);
+      int            count = end ? 16 : 1024;
+      uint64_t       dist  = 0;
+      uint32_t       rate;
+      for (int i = 0; i < count; i++) coef[i] = (int16_t)(i & 1 ? -32768 : 32767);
+      dtq_ref_job(2, &desc, coef, level, recon, &result);
+      CHECK_EQ("extreme status", result.status, DTQ_STATUS_OK);
+      dtq_ref_dequant(2, &desc, level, check_recon);
+      CHECK_EQ("extreme recon", memcmp(check_recon, recon, sizeof(int16_t) * (size_t)count), 0);
+      for (int i = 0; i < count; i++) {
+        int64_t error = (int64_t)coef[i] - recon[i];
+        dist += (uint64_t)(error * error);
+      }
+      CHECK_EQ("extreme D", result.distortion, dist);
+      dtq_ref_rate(2, &desc, level, &rate);
+      CHECK_EQ("extreme J", result.cost, dtq_ref_cost(dist, rate, result.lambda));
+      if (!end) CHECK_EQ("extreme QP -12 keeps every coefficient", result.nonzero, 1024);
+    }
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Seeded random jobs against the block invariants
+// -----------------------------------------------------------------------------
+static void test_random(int jobs) {
+  static int16_t coef[1024];
+  static int16_t level[1024];
+  static int16_t recon[1024];
+  static int16_t check_recon[1024];
+  int            bad_recon  = 0;
+  int            bad_dist   = 0;
+  int            bad_cost   = 0;
+  int            bad_parity = 0;
+  int            bad_dz     = 0;
+  int            bad_path   = 0;
+  int            paths      = 0;
+  int            nonzero    = 0;
+
+  for (int set = 0; set < 2; set++) {
+    image_spec_t spec = default_spec(8 + set, set ? 10 : 8);
+    int          count;
+    spec.cb_qp_offset = set ? -2 : 3;
+    spec.kappa        = (uint32_t)(0.6 * (1 << 24));
+    spec.list_weight  = set ? 12 : 16;
+    count             = build_image(&spec, image);
+    random_rate_rows(image, spec.rate_rows);
+    dtq_ref_load_image(8 + set, image, count);
+  }
+
+  for (int job = 0; job < jobs; job++) {
+    dtq_ref_desc_t   desc;
+    dtq_ref_result_t result;
+    dtq_job_ctx_t    ctx;
+    int              set_id = 8 + (int)(rng() & 1);
+    int              width;
+    int              height;
+    int              count;
+    int              amplitude;
+    uint64_t         dist = 0;
+    uint32_t         rate = 0;
+
+    memset(&desc, 0, sizeof(desc));
+    desc.tag        = (int)(rng() & 0xff);
+    desc.comp       = (int)(rng() % 3);
+    desc.ts         = (rng() % 6) == 0;
+    desc.log2w      = 2 + (int)(rng() % ((desc.comp || desc.ts) ? 4 : 5));
+    desc.log2h      = 2 + (int)(rng() % ((desc.comp || desc.ts) ? 4 : 5));
+    desc.qp         = (set_id == 9 ? -12 : 0) + (int)(rng() % (set_id == 9 ? 76 : 64));
+    desc.intra      = (int)(rng() & 1);
+    desc.scaling_id = (rng() & 1) ? 31 : (int)(rng() % 28);
+    desc.method     = (int)(rng() % 4);
+    dtq_ref_set_dz((int)(rng() % 300), (int)(rng() % 300));
+
+    count     = dtq_ref_region(&desc, &width, &height);
+    amplitude = 1 << (rng() % 16);
+    for (int i = 0; i < count; i++) {
+      int value = (int)(rng() % (2 * (uint32_t)amplitude + 1)) - amplitude;
+      if ((rng() & 3) == 0) value /= 8;
+      if ((rng() % 64) == 0) value = (rng() & 1) ? 32767 : -32768;
+      coef[i] = (int16_t)(value > 32767 ? 32767 : (value < -32768 ? -32768 : value));
+    }
+
+    dtq_ref_job(set_id, &desc, coef, level, recon, &result);
+    if (result.status != DTQ_STATUS_OK) {
+      failed++;
+      printf("FAIL random job %d status %d\n", job, result.status);
+      continue;
+    }
+    dtq_job_setup(set_id, &desc, &ctx);
+    dtq_block_info(&ctx, coef);
+    nonzero += result.any_nonzero;
+
+    // Decoder-side reconstruction
+    dtq_ref_dequant(set_id, &desc, level, check_recon);
+    if (memcmp(check_recon, recon, sizeof(int16_t) * (size_t)count) != 0) bad_recon++;
+
+    // D over the whole region, and J from R
+    for (int i = 0; i < count; i++) {
+      int64_t error = (int64_t)coef[i] - recon[i];
+      dist += (uint64_t)(error * error);
+    }
+    if (dist != result.distortion) bad_dist++;
+    dtq_ref_rate(set_id, &desc, level, &rate);
+    if (rate != result.rate || result.cost != dtq_ref_cost(dist, rate, result.lambda)) bad_cost++;
+
+    // The survivor's cost equals its levels costed again (no sign hiding)
+    // Transform-skip jobs only where the trellis and the accountant see the same CGs
+    if ((desc.method != DTQ_METHOD_SDH || desc.ts) && ctx.any_sig &&
+        (!desc.ts || ctx.last_cg == ctx.num_cgs - 1)) {
+      int16_t  again[1024];
+      uint64_t cost  = 0;
+      int      state = 0;
+      int      top   = 16 * ctx.last_cg + 15;
+      int      last  = -1;
+      dtq_quant_block(&ctx, coef, again);
+      for (int k = top; k >= 0 && last < 0; k--)
+        if (again[ctx.scan_to_raster[k]] != 0) last = k;
+      if (desc.ts) last = -1;
+      for (int k = top; k >= 0; k--) {
+        int            raster = ctx.scan_to_raster[k];
+        int            mag    = again[raster] < 0 ? -again[raster] : again[raster];
+        dtq_cand_rec_t rec;
+        dtq_candidates(&ctx, coef[raster], ctx.weight[raster], &rec);
+        cost += mag == 0 ? rec.dist_zero : rec.cand[ctx.dq ? state >> 1 : 0][mag & 1].cost;
+        if (ctx.dq && k <= last) state = dtq_state_next[state][mag & 1];
+      }
+      cost += (uint64_t)dtq_rate_block(&ctx, again) << (ctx.fb - 8);
+      // The accountant charges a coded CG of zeros as uncoded, by its own rule
+      if (ctx.final_cost < DTQ_COST_MAX && !ctx.zero_coded_cg) {
+        paths++;
+        if (cost != ctx.final_cost) {
+          if (bad_path < 3)
+            printf("path cost job %d method %d ts %d cgs %d last_cg %d: trellis %llu, levels %llu\n", job,
+                   desc.method, desc.ts, ctx.num_cgs, ctx.last_cg, (unsigned long long)ctx.final_cost,
+                   (unsigned long long)cost);
+          bad_path++;
+        }
+      }
+    }
+
+    // Parity rule of SDH jobs
+    if (desc.method == DTQ_METHOD_SDH && !desc.ts) {
+      for (int cg = 0; cg < ctx.num_cgs; cg++) {
+        int first = -1;
+        int last  = -1;
+        int sum   = 0;
+        for (int n = 0; n < 16; n++) {
+          int value = level[ctx.scan_to_raster[16 * cg + n]];
+          if (value == 0) continue;
+          if (first < 0) first = n;
+          last = n;
+          sum += value < 0 ? -value : value;
+        }
+        if (first >= 0 && last - first > 3) {
+          int negative = level[ctx.scan_to_raster[16 * cg + first]] < 0;
+          if (negative != (sum & 1)) bad_parity++;
+        }
+      }
+    }
+
+    // DZ levels against a double-precision dead-zone quantizer
+    if (desc.method == DTQ_METHOD_DZ) {
+      for (int k = 0; k < count; k++) {
+        int    raster = ctx.scan_to_raster[k];
+        double step   = (double)(ctx.weight[raster] ? ctx.weight[raster] : 1) *
+                      dtq_level_scale[ctx.gamma][ctx.mq] * ldexp(1.0, ctx.pq - ctx.bdq);
+        double v      = fabs((double)coef[raster]) / step + ctx.dz_offset / 512.0;
+        int    expect = (int)floor(v);
+        int    got    = level[raster] < 0 ? -level[raster] : level[raster];
+        if (expect > 32767) expect = 32767;
+        if (k > 16 * ctx.last_cg + 15 || !ctx.any_sig) expect = 0;
+        // The reciprocal multiply of the specification carries about 14 bits
+        if (got != expect && fabs(v - floor(v + 0.5)) > 1e-3 + v / 8192.0) {
+          if (bad_dz < 5)
+            printf("DZ job %d k %d coef %d w %d got %d expect %g ts %d qp' %d last_cg %d\n", job, k, coef[raster],
+                   ctx.weight[raster], got, v, desc.ts, ctx.qp_prime, ctx.last_cg);
+          bad_dz++;
+        }
+      }
+    }
+  }
+  CHECK_EQ("random decoder recon", bad_recon, 0);
+  CHECK_EQ("random D", bad_dist, 0);
+  CHECK_EQ("random J from R", bad_cost, 0);
+  CHECK_EQ("random SDH parity", bad_parity, 0);
+  CHECK_EQ("random survivor cost", bad_path, 0);
+  check(paths > jobs / 4, "random survivor costs checked", paths, jobs / 4);
+  CHECK_EQ("random DZ levels", bad_dz, 0);
+  check(nonzero > jobs / 2, "random jobs with nonzero levels", nonzero, jobs / 2);
+}
+
+// Images written by other tools, one 32-bit hex word per line
+static void test_image_file(const char *path) {
+  FILE *file = fopen(path, "r");
+  char  line[256];
+  int   count = 0;
+  int   set_id;
+
+  check(file != 0, "image file opens", 0, 1);
+  if (!file) return;
+  while (fgets(line, sizeof(line), file) && count < IMAGE_WORDS_MAX) {
+    char *text = line;
+    while (*text == ' ' || *text == '\t') text++;
+    if (text[0] == '/' || text[0] == '\n' || text[0] == 0) continue;
+    image[count++] = (uint32_t)strtoul(text, 0, 16);
+  }
+  fclose(file);
+  set_id = count > 1 ? (int)((image[1] >> 8) & 0xf) : 0;
+  CHECK_EQ(path, dtq_ref_load_image(set_id, image, count), DTQ_IMAGE_OK);
+}
+
+int main(int argc, char **argv) {
+  dtq_ref_reset();
+  test_image();
+  test_validation();
+  test_dq_example();
+  test_qp_range();
+  test_gamma();
+  test_scan();
+  test_chroma_qp();
+  test_weights();
+  test_zero_block();
+  test_error_job();
+  test_metric_layout();
+  test_rate_pieces();
+  test_sdh();
+  test_extremes();
+  test_rate_hand();
+  test_small_lambda();
+  test_random(3000);
+  for (int i = 1; i < argc; i++) test_image_file(argv[i]);
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
