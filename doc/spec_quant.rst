@@ -1,0 +1,358 @@
+.. ============================================================================
+.. spec_quant.rst : QP, scaling, dequantization and candidates
+.. ============================================================================
+
+Quantizer Parameters and Candidates
+===================================
+
+The QP and scaling unit turns each descriptor into the job's quantizer
+parameters (``dtq_qparam_t``) once, at admission, and supplies the scaling
+weight of every coefficient as the CG readers fetch tiles. The candidate
+generator of each lane turns every coefficient into a short list of candidate
+levels with their distortions in the cost domain, and the dequantizer
+reconstructs the final levels. The normative parts follow the VVC standard as
+described in the VVC quantization article, sections "The reverse quantization
+of URQ" and "TCQ decoding process". The encoder parts are defined here.
+
+All arithmetic below is on integers of unlimited width unless a width is
+given. ``floor(x / 2^k)`` is an arithmetic right shift, so it rounds towards
+minus infinity for negative ``x``. ``round(x)`` of a non-negative rational is
+``floor(x + 1/2)``. ``Clip3(lo, hi, x)`` is the usual clamp.
+
+Two shift operators are used on cost-domain values. For an unsigned ``x``
+and a signed shift ``s``, ``shl48(x, s)`` is ``min(x * 2^s, 2^48 - 1)`` when
+``s >= 0`` and ``floor(x / 2^-s)`` when ``s < 0``. For a signed ``x``,
+``shl49s(x, s)`` is ``Clip3(-(2^48 - 1), 2^48 - 1, x * 2^s)`` when ``s >= 0``
+and ``floor(x / 2^-s)`` when ``s < 0``.
+
+Constant Tables
+---------------
+
+The tables below are constants of the design. The level scale ``a`` is the
+normative table. Every other table is derived from it by the formula given,
+evaluated exactly at elaboration. In the formulas ``g`` is gamma (0 or 1) and
+``m`` is 0..5.
+
+.. list-table:: Constant tables
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Name
+     - Definition
+     - Use
+   * - ``a[g][m]``
+     - {40, 45, 51, 57, 64, 72}, {57, 64, 72, 80, 90, 102}
+     - Normative level scale
+   * - ``A2[g][m]``
+     - ``a[g][m]^2``
+     - Lambda
+   * - ``IA2[g][m]``
+     - ``round(2^30 / a[g][m]^2)``
+     - Inverse lambda
+   * - ``Rho[g][m]``
+     - ``round(2^14 * an^2 / a[g][m]^2)``, where ``an = a[g][m+1]`` for
+       ``m < 5`` and ``an = 2 * a[g][0]`` for ``m = 5``
+     - Distortion scale of DQ jobs
+   * - ``RA[g][m]``
+     - ``round(2^24 / a[g][m])``
+     - Reciprocal of the step
+   * - ``RW[w]``
+     - ``round(2^(19 + sw) / w)`` for ``w`` = 1..255, where
+       ``sw = floor(log2(w))``
+     - Reciprocal of the weight
+
+A weight of 0 is never loaded by valid firmware. Wherever a weight enters a
+reciprocal or a scale (sections Candidate Levels and Cost-Domain
+Distortion), a weight of 0 is used as 1.
+
+QP Derivation
+-------------
+
+The bit depth ``B``, the chroma QP offsets and the transform-skip minimum
+QP come from the slice parameters of the job's bank. ``QpBdOffset = 6 * (B -
+8)``. The descriptor's ``qp`` is the luma QP of the quantization group, and
+the job queue has already checked it against ``-QpBdOffset..63``.
+
+The quantization parameter ``qP`` is derived as follows.
+
+* Luma: ``qP = qp + QpBdOffset``.
+* Chroma: ``qPi = Clip3(-QpBdOffset, 63, qp)``, then ``qPc`` is entry
+  ``qPi + QpBdOffset`` of the bank's expanded chroma QP table of the
+  component (76 signed entries each for Cb and Cr), and
+  ``qP = Clip3(-QpBdOffset, 63, qPc + offset) + QpBdOffset`` with the slice's
+  Cb or Cr offset.
+* Transform skip, after either of the above: ``qP = Max(qP, ts_min_qp)``.
+
+``qP`` lies in 0..75 and indexes the lambda table. The QP unit answers each
+request exactly 7 cycles after it, and it can take one request every cycle. The job is a DQ job
+(``dq = 1``) when its method is DQ and it is not transform skip. The
+effective method of a transform-skip job with method DQ or SDH is RDOQ, and
+the QP unit writes the effective method into the job header.
+
+The quantizer values are derived from ``qP`` as shown in the table below.
+``lw`` and ``lh`` are the descriptor's log2 width and height (the transform
+size, not the coded region).
+
+.. list-table:: Quantizer values
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Value
+     - Derivation
+     - Field of ``dtq_qparam_t``
+   * - ``p``, ``m``
+     - ``floor(qP / 6)``, ``qP mod 6``
+     - none
+   * - ``gamma``
+     - 1 when ``lw + lh`` is odd and the job is not transform skip, else 0
+     - ``gamma``
+   * - ``bd``
+     - ``B + gamma + floor((lw + lh) / 2) - 5``, or 10 for transform skip
+     - none
+   * - ``qPq``
+     - ``qP + dq``
+     - ``qp_prime`` holds ``qP``
+   * - ``pq``, ``mq``
+     - ``floor(qPq / 6)``, ``qPq mod 6``
+     - ``shift_p``, ``rem_m``
+   * - ``bdq``
+     - ``bd + dq``
+     - ``bd_shift``
+   * - ``e``
+     - ``p + 4 - bd``
+     - none
+
+Note that gamma is 0 for 4x16 and 32x8 blocks, because 2 + 4 and 5 + 3 are
+even. The requirements list these two sizes among the gamma-1 corner cases,
+and the derivation above is followed regardless.
+
+The flat scalar step of the job in coefficient units is
+``Delta0 = a[gamma][m] * 2^e``, which equals
+``16 * a[gamma][m] * 2^p / 2^bd``. The step of a position with weight
+``w`` is ``Delta = w * a[gamma][mq] * 2^(pq - bdq)``. For a DQ job this is
+the half step of the two quantizers, so the Q0 reconstructions are its even
+multiples and the Q1 reconstructions its odd multiples.
+
+Scaling Weights
+---------------
+
+A position's weight ``w`` is 16 when the job is transform skip or its
+scaling id is 31. Otherwise the weight comes from scaling list ``id`` of the
+job's bank, whose matrix is 2x2 for ids 0 and 1, 4x4 for ids 2 to 7 and 8x8
+for ids 8 to 27 (``ls = 1, 2, 3``). The weight of the position at column
+``x`` and row ``y`` of the block is the matrix entry at column
+``floor(x * 2^ls / 2^lw)`` and row ``floor(y * 2^ls / 2^lh)``. For ids 14 to
+27 the position (0, 0) takes the list's DC value instead. This is the
+nearest-neighbour resampling of the standard, and it applies to every block
+size, including those where the matrix is larger than the block in one
+dimension. Ids 28 to 30 are reserved and are refused by the job queue.
+
+The weight port of the QP unit answers one request per CG with the sixteen
+weights of the CG, element ``i = 4 * y + x`` for the position
+``(4 * cg_x + x, 4 * cg_y + y)``. Responses come in request order. A flat or
+transform-skip request takes one cycle of the port. A list request takes one
+cycle per distinct matrix row among the CG's four rows, which is
+``4 / Min(4, 2^(lh - ls))`` cycles when ``lh > ls`` and four otherwise, because
+the table store returns one matrix row per read.
+
+Normative Dequantization
+------------------------
+
+A level ``q`` at a position with weight ``w`` reconstructs as follows. The
+weight is 16 for transform-skip jobs.
+
+* ``dz = q`` for scalar jobs. For DQ jobs ``dz = 2 * q - sgn(q) * (state > 1)``,
+  where ``state`` is the position's state.
+* ``ls = w * (a[gamma][mq] * 2^pq)``.
+* ``recon = Clip3(-32768, 32767, floor((dz * ls + 2^(bdq - 1)) / 2^bdq))``.
+
+The DQ state starts at 0 at the last significant coefficient of the block
+and advances through every position in decoding order down to DC, skipped
+CGs included as zeros, with ``state = next[state][|q| & 1]`` and
+``next = {{0, 2}, {2, 0}, {1, 3}, {3, 1}}``. Positions above the last
+significant coefficient carry state 0, which the same rule reproduces
+because a zero level keeps state 0. The levels 3, 2, 4, 0, -1 in decoding
+order from state 0 reconstruct to 6, 3, 8, 0 and -2 times the DQ step.
+
+Zero Threshold
+--------------
+
+The zero threshold ``T`` (``zero_thr``) lets the coefficient writer find the
+last possible CG without a multiplier. ``R1`` is the reconstruction magnitude
+of the smallest nonzero level with the smallest weight of the job, and
+``T = floor((R1 + 1) / 2)``:
+
+* ``wmin`` is 16 for transform-skip and flat jobs, else the list's smallest
+  weight, DC included, from the bank.
+* ``R1 = Min(32767, floor((wmin * a[gamma][mq] * 2^pq + 2^(bdq - 1)) / 2^bdq))``.
+
+Level 1 of a scalar job and level 1 of the Q1 quantizer of a DQ job both
+have ``dz = 1``, so the same formula covers both. A coefficient with
+``|c| < T`` quantizes to zero under every method, because its nearest
+nonzero reconstruction is at least ``R1``.
+
+Lambda and Cost Scales
+----------------------
+
+Entry ``qP`` of the bank's lambda table holds ``kappa`` and ``ikappa``, two
+U8.24 numbers (32 bits each). The job's Lagrange multiplier is
+``lambda = kappa * Delta0^2``, and ``ikappa`` is used for its inverse. The
+QP unit forms three values from them with the indices ``g = gamma`` and
+``m`` of ``qP`` (not of ``qPq``):
+
+* ``lambda`` (U32.16, 48 bits): ``shl48(kappa * A2[g][m], 2 * e - 8)``.
+* The inverse lambda as mantissa and exponent: ``(ilm, sh) =
+  norm16(ikappa * IA2[g][m])``, ``inv_lambda_mant = ilm`` and
+  ``inv_lambda_exp = sh - 54 - 2 * e``.
+* The distortion scale: ``(dsm, sh) = norm16(ikappa * R)``, where ``R`` is
+  ``2^14`` for scalar jobs and ``Rho[g][m]`` for DQ jobs,
+  ``dist_scale_mant = dsm`` and ``dist_scale_exp = sh - 46 - 2 * dq``.
+
+``norm16(x)`` returns a 16-bit mantissa and a shift with ``x`` close to
+``mant * 2^sh``. For ``x = 0`` it returns (0, 0). Otherwise, with
+``n = floor(log2(x))``, it returns ``floor(x / 2^(n - 15))`` when
+``n >= 15`` and ``x * 2^(15 - n)`` when ``n < 15``, and ``sh = n - 15``.
+Both exponents are signed 8-bit fields. The inverse lambda is
+``ilm * 2^inv_lambda_exp`` and approximates ``1 / lambda``. The distortion
+scale ``dsm * 2^dist_scale_exp`` approximates ``Delta^2 / (w^2 * lambda)``,
+the cost of a squared error of one step at weight 1, in bits. For scalar
+jobs it is ``ikappa / 256`` exactly, before truncation to the mantissa.
+
+The dead-zone offset ``dz_offset`` is the intra or the inter register value
+(9 bits, in units of 1/512 of a step), chosen by the descriptor's intra bit
+and sampled when the QP unit takes the request.
+
+Cost Binary Point
+-----------------
+
+Decisions compare ``J' = R + D / lambda`` in bits as 48-bit unsigned fixed
+point with ``fb`` fraction bits. ``fb`` is chosen per job at dispatch from
+the block's largest magnitude, the coded-region size and the inverse lambda,
+so that the sum of the zero distortions over the coded region stays below
+``2^45``:
+
+* ``lm`` is the bit length of ``max_mag`` (0 for 0, else
+  ``floor(log2(max_mag)) + 1``).
+* ``lr = Min(lw, 5) + Min(lh, 5)``.
+* ``fb = Clip3(8, 24, 29 - lr - 2 * lm - inv_lambda_exp)``.
+
+Rate-table entries are U8.8 bits, so the loop shifts every table entry left
+by ``rate_shift = fb - 8`` (0..16) to bring it into the cost domain. The
+candidate generator exports ``fb`` and ``rate_shift`` per slot.
+
+Candidate Levels
+----------------
+
+The candidate generator takes a coefficient ``c`` (signed 16 bits) and its
+weight ``w``. With ``sw = floor(log2(w))`` and the job's ``pq``, ``bdq``,
+``gamma`` and ``mq``, the magnitude in units of the position's step is the
+U17.12 value ``v``:
+
+* ``M = floor(RW[w] * RA[gamma][mq] / 2^14)``.
+* ``sv = 17 + sw + pq - bdq`` (always 4..31).
+* ``v = Min(2^29 - 1, floor(|c| * M / 2^sv))``.
+
+The candidates depend on the effective method as follows. A candidate
+index above 32767 never occurs because of the clamps. A candidate is valid
+when its level is at least 1, and it is placed at ``cand[qz][level & 1]``,
+where ``qz`` is the quantizer (0 for every scalar job, 0 for Q0 and 1 for Q1
+in DQ jobs). The unused entries are invalid. ``r`` is the candidate's
+reconstruction in steps.
+
+.. list-table:: Candidates
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - Method
+     - Levels
+     - ``r``
+   * - DZ
+     - ``l = Min(32767, floor((v + 8 * dz_offset) / 2^12))``, the only
+       candidate. Zero is allowed only when ``l = 0``.
+     - the level
+   * - RDOQ, SDH
+     - ``L = Min(32767, floor((v + 2^11) / 2^12))``, candidates ``L`` and
+       ``L - 1``, and zero
+     - the level
+   * - DQ, Q0
+     - ``ka = Min(32766, floor(v / 2^13))``, candidates ``ka`` and ``ka + 1``,
+       and zero
+     - ``2 * k`` for index ``k``
+   * - DQ, Q1
+     - ``ka = Min(32766, floor((v + 2^12) / 2^13))``, candidates ``ka`` and
+       ``ka + 1``, and zero
+     - ``2 * k - 1`` for index ``k``
+
+Transform-skip jobs follow the row of their effective method. The two DQ
+candidates of each quantizer are the reconstruction points on either side of
+``v``, so one is even and one is odd. The output flag ``zero_ok`` is 0 only
+for a DZ coefficient with a nonzero level, and the loop must then take that
+level.
+
+Cost-Domain Distortion
+----------------------
+
+The distortion of a nonzero candidate is formed in steps and scaled into the
+cost domain. For a candidate with reconstruction ``r``:
+
+* ``d = v - r * 2^12`` (S.12) and ``dc = Min(|d|, 2^14 - 1)``.
+* ``d2 = floor(dc^2 / 2^12)`` (16 bits).
+* ``wn = w * 2^(7 - sw)`` (128..255) and
+  ``sp = floor(wn^2 * dist_scale_mant / 2^16)`` (16 bits).
+* ``shd = 2 * sw + dist_scale_exp + fb - 10``.
+* ``cost = shl48(d2 * sp, shd)``.
+
+The distortion of the zero level is computed from the coefficient itself:
+``dist_zero = shl48(c^2 * inv_lambda_mant, inv_lambda_exp + fb)``. Both
+saturate at ``2^48 - 1``. An error of four steps or more is counted as
+``4 - 2^-12`` steps. This happens only when ``v`` or an index is clamped, and
+the candidate is then still the closest one available.
+
+Each candidate also carries its quantization error for sign hiding,
+``qerr = Clip3(-2^15, 2^15 - 1, v - r * 2^12)`` (S3.12, 16 bits), and the
+zero level carries ``qerr_zero = Min(2^15 - 1, v)``. The lane keeps the error
+of the chosen level with the decision and passes it to the group decision
+(section Sign Data Hiding).
+
+Candidate Record
+----------------
+
+The candidate generator answers every coefficient with one
+``dtq_cand_rec_t`` exactly 10 cycles after it takes the coefficient, and it
+never stalls. A slot is set up with the job's dispatch record at least two
+cycles before the slot's first coefficient, and a set-up never affects
+coefficients already taken. Invalid candidate entries have every field 0.
+The record's fields are listed in the table below.
+
+.. list-table:: Candidate record
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Field
+     - Bits
+     - Content
+   * - ``slot``, ``job``
+     - 1, 5
+     - Lane slot and job id of the coefficient
+   * - ``scan_pos``, ``pos_x``, ``pos_y``
+     - 10, 5, 5
+     - Global scan position and coordinates, as taken
+   * - ``cg_first``, ``cg_last``, ``blk_last``
+     - 1 each
+     - Position flags, as taken
+   * - ``coef``, ``weight``
+     - 16, 8
+     - Coefficient and weight, as taken
+   * - ``cand[qz][par]``
+     - 4 x 80
+     - ``valid``, ``level`` (15 bits), ``cost`` (48 bits), ``qerr``
+       (signed 16 bits)
+   * - ``dist_zero``
+     - 48
+     - Cost-domain distortion of the zero level
+   * - ``qerr_zero``
+     - 16
+     - Quantization error of the zero level
+   * - ``zero_ok``
+     - 1
+     - Zero level allowed

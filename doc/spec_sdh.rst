@@ -1,0 +1,145 @@
+.. ============================================================================
+.. spec_sdh.rst : group decision and sign data hiding
+.. ============================================================================
+
+Group Decision and Sign Data Hiding
+===================================
+
+The group decision unit of each lane receives the decided levels from
+traceback, four positions per beat in forward scan order and four beats per
+CG, starting at CG 0 and ending at the last CG of the coded region in scan
+order. It takes the block's header together with the block's first beat,
+collects each CG, applies the sign-hiding fix-up to SDH jobs, records the
+block's last position and nonzero count, and hands the CG to the
+dequantizer as one tile in raster order.
+
+Decided Positions
+-----------------
+
+Each decided position carries the fields listed in the table below. The
+lane fills them from the path that traceback follows.
+
+.. list-table:: Decided position (``dtq_decided_t``)
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Field
+     - Bits
+     - Content
+   * - ``coef``
+     - 16
+     - Input coefficient, 0 for CGs above the last possible CG
+   * - ``weight``
+     - 8
+     - Scaling weight of the position
+   * - ``level``
+     - 16
+     - Signed level of the path
+   * - ``state``
+     - 2
+     - DQ state of the position, 0 above the last significant coefficient
+       and for scalar jobs
+   * - ``rate_up``, ``rate_down``
+     - 16 each
+     - Signed S7.8 rate change, in bits, of raising or lowering the
+       magnitude by one in the path's contexts, for SDH jobs
+   * - ``qerr``
+     - 16
+     - Quantization error of the chosen level, ``qerr`` of the chosen
+       candidate or ``qerr_zero`` (section Cost-Domain Distortion)
+
+A beat (``dtq_decided_beat_t``) carries four positions, its CG's scan index
+and coordinates, the quarter (0..3, scan positions ``4 * quarter`` to
+``4 * quarter + 3`` of the CG), the CG's coded flag from the path and the
+block-last flag. The first beat of a block is the one with CG scan index 0
+and quarter 0. The header (``dtq_blk_hdr_t``) holds the job's dispatch
+record and the reader's total of the sums of squares above the last
+possible CG, and is taken in the same cycle as that beat.
+
+Last Position and Counts
+------------------------
+
+Every CG is checked after the fix-up. A CG whose coded flag is 0 must hold
+only zeros. The block's last position is the nonzero position with the
+highest global scan position, and its coordinates are reported as
+``last_x`` and ``last_y`` in the block summary. ``nonzero`` is the number of
+nonzero levels in the block and ``any_nonzero`` is set when it is not 0.
+Both are taken after sign hiding. A block without nonzero levels reports
+``last_x = last_y = 0``.
+
+Parity Condition
+----------------
+
+Sign hiding applies to SDH jobs only. Within a CG, let ``f`` and ``l`` be
+the lowest and the highest scan position holding a nonzero level, and let
+``S`` be the sum of the magnitudes of the CG. The sign of the level at ``f``
+is hidden when ``l - f > 3``. The hidden sign is positive when ``S`` is even
+and negative when ``S`` is odd. When ``l - f > 3`` and the parity of ``S``
+does not match the sign of the level at ``f``, the unit changes exactly one
+magnitude by one. A CG with ``l - f`` exactly 3 is left alone.
+
+Moves
+-----
+
+A move raises (up) or lowers (down) the magnitude of one position by one
+and keeps its sign. A raised zero takes the sign of its coefficient,
+negative when ``c < 0`` and positive otherwise. The moves allowed at a
+position ``k`` with magnitude ``n`` are listed in the table below. The rows
+follow the special cases of the VVC quantization article, section on the
+encoder optimization of sign data hiding.
+
+.. list-table:: Allowed moves
+   :header-rows: 1
+   :widths: 28 14 58
+
+   * - Position
+     - Move
+     - Condition
+   * - any ``k`` with ``n >= 1``
+     - up
+     - ``n < 32767`` (case E)
+   * - any ``k`` with ``n >= 2``
+     - down
+     - always
+   * - ``k = l``, ``n = 1``
+     - down
+     - never (case A)
+   * - ``k = f``, ``n = 1``
+     - down
+     - only if ``l - f2 > 3`` and the sign of the level at ``f2`` matches
+       the parity of ``S - 1``, where ``f2`` is the next nonzero position
+       above ``f`` (case B)
+   * - ``f < k < l``, ``n = 1``
+     - down
+     - always (case D)
+   * - ``f < k < l``, ``n = 0``
+     - up
+     - always (case C)
+   * - ``k < f`` or ``k > l``, ``n = 0``
+     - none
+     -
+
+Every allowed move fixes the parity, because it changes ``S`` by one and
+either keeps the level at ``f`` or satisfies case B. The last nonzero level
+can always move up or down, so a move always exists.
+
+Move Cost
+---------
+
+The cost of a move is its change in distortion plus its change in rate, in
+the job's cost domain with ``fb`` fraction bits (section Cost Binary Point).
+The distortion change is formed in steps from the chosen level's error,
+because moving a level by one changes ``(v - r)^2`` by ``1 - 2 * (v - r)``
+upwards and ``1 + 2 * (v - r)`` downwards. For DQ jobs the step would
+differ, but sign hiding is never applied to them. With ``sp`` and ``shd``
+of the position (section Cost-Domain Distortion):
+
+* ``xu = 2^12 - 2 * qerr`` and ``xd = 2^12 + 2 * qerr`` (signed).
+* ``du = shl49s(xu * sp, shd)`` and ``dd = shl49s(xd * sp, shd)``.
+* ``cost_up = du + rate_up * 2^(fb - 8)`` and
+  ``cost_down = dd + rate_down * 2^(fb - 8)``, signed.
+
+The move with the smallest cost is applied. Ties go to the lowest scan
+position, and at one position to the up move. The zero-level distortion of
+the trellis (``dist_zero``) is not used here, so a move to or from zero is
+costed in steps like every other move.

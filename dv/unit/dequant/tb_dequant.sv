@@ -1,0 +1,337 @@
+// =============================================================================
+// tb_dequant.sv : dequantizer self-checking testbench
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_dequant;
+  import dtq_pkg::*;
+
+  localparam int LaneId = 3;
+
+  logic             clk;
+  logic             rst_n;
+  logic             in_valid;
+  logic             in_ready;
+  dtq_cg_tile_t     in_tile;
+  logic             res_valid;
+  logic             res_ready;
+  dtq_result_tile_t res;
+  logic             done_valid;
+  logic             done_ready;
+  dtq_blk_done_t    done;
+
+  dtq_dequant #(
+      .LaneId(LaneId)
+  ) dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .in_valid_i  (in_valid),
+      .in_ready_o  (in_ready),
+      .in_i        (in_tile),
+      .res_valid_o (res_valid),
+      .res_ready_i (res_ready),
+      .res_o       (res),
+      .done_valid_o(done_valid),
+      .done_ready_i(done_ready),
+      .done_o      (done)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Reference reconstruction, written from the specification
+  // ---------------------------------------------------------------------------
+  int level_scale[2][6] = '{'{40, 45, 51, 57, 64, 72}, '{57, 64, 72, 80, 90, 102}};
+
+  function automatic int recon_ref(dtq_job_t p, int level, int state, int weight);
+    longint dz, ls, value;
+    int w;
+    w  = p.hdr.ts ? 16 : weight;
+    dz = level;
+    if (p.q.dq) begin
+      dz = 2 * level;
+      if (state > 1) dz = dz - ((level > 0) ? 1 : ((level < 0) ? -1 : 0));
+    end
+    ls    = longint'(w) * (longint'(level_scale[p.q.gamma][p.q.rem_m]) << p.q.shift_p);
+    value = (dz * ls + (64'sd1 <<< (p.q.bd_shift - 1))) >>> p.q.bd_shift;
+    if (value > 32767) value = 32767;
+    if (value < -32768) value = -32768;
+    return int'(value);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Expectations and checkers
+  // ---------------------------------------------------------------------------
+  dtq_result_tile_t exp_res     [$];
+  dtq_blk_done_t    exp_done    [$];
+  int               passed;
+  int               failed;
+  bit               res_random;
+  bit               done_random;
+
+  always @(posedge clk) begin
+    if (rst_n && res_valid && res_ready) begin
+      if (exp_res.size() == 0) begin
+        $display("FAIL unexpected result tile");
+        failed++;
+      end else begin
+        dtq_result_tile_t e;
+        e = exp_res.pop_front();
+        if (res !== e) begin
+          $display("FAIL result tile job %0d cg %0d,%0d", e.job, e.cg_x, e.cg_y);
+          for (int i = 0; i < 16; i++) begin
+            if (res.recon[i] !== e.recon[i] || res.level[i] !== e.level[i]) begin
+              $display("  element %0d level %0d/%0d recon %0d/%0d", i, $signed(res.level[i]),
+                       $signed(e.level[i]), $signed(res.recon[i]), $signed(e.recon[i]));
+            end
+          end
+          failed++;
+        end else begin
+          passed++;
+        end
+      end
+    end
+    if (rst_n && done_valid && done_ready) begin
+      if (exp_done.size() == 0) begin
+        $display("FAIL unexpected block summary");
+        failed++;
+      end else begin
+        dtq_blk_done_t e;
+        e = exp_done.pop_front();
+        if (done !== e) begin
+          $display("FAIL summary job %0d: D %0d expected %0d", e.job, done.distortion,
+                   e.distortion);
+          failed++;
+        end else begin
+          passed++;
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    res_ready  = res_random ? ($urandom % 4 != 0) : 1'b1;
+    done_ready = done_random ? ($urandom % 3 != 0) : 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  task automatic send(dtq_cg_tile_t t);
+    @(negedge clk);
+    in_valid = 1'b1;
+    in_tile  = t;
+    #0.1;
+    while (!in_ready) begin
+      @(negedge clk);
+      #0.1;
+    end
+    @(posedge clk);
+    #0.1 in_valid = 1'b0;
+    in_tile = 'x;
+  endtask
+
+  function automatic dtq_job_t random_params(int job);
+    dtq_job_t p;
+    int qpq, size_sum, bit_depth;
+    p = '0;
+    p.hdr.tag = 8'($urandom);
+    p.hdr.ts = ($urandom % 5) == 0;
+    p.hdr.log2w = 3'(2 + $urandom % 5);
+    p.hdr.log2h = 3'(2 + $urandom % 5);
+    p.q.dq = !p.hdr.ts && ($urandom % 2);
+    p.hdr.method = p.q.dq ? MethodDq : dtq_method_e'($urandom % 3);
+    bit_depth = ($urandom % 2) ? 10 : 8;
+    qpq = int'($urandom % (64 + 6 * (bit_depth - 8))) + int'(p.q.dq);
+    size_sum = int'(p.hdr.log2w) + int'(p.hdr.log2h);
+    p.q.gamma = !p.hdr.ts && (size_sum % 2 == 1);
+    p.q.shift_p = 4'(qpq / 6);
+    p.q.rem_m = 3'(qpq % 6);
+    p.q.bd_shift   = p.hdr.ts ? 4'd10 :
+                     4'(bit_depth + int'(p.q.gamma) + size_sum / 2 - 5 + int'(p.q.dq));
+    p.q.bit_depth = 4'(bit_depth);
+    p.q.lambda = {$urandom, $urandom};
+    return p;
+  endfunction
+
+  task automatic send_block(int job, dtq_job_t p, int num_tiles, int mag);
+    dtq_cg_tile_t     t;
+    dtq_result_tile_t r;
+    dtq_blk_done_t    d;
+    longint           total;
+    int c, lv;
+    t               = '0;
+    t.job           = 5'(job);
+    t.params        = p;
+    t.skipped_sumsq = 41'({$urandom, $urandom} % 64'h1_0000_0000_00);
+    total           = longint'(t.skipped_sumsq);
+    for (int n = 0; n < num_tiles; n++) begin
+      t.cg_x      = 3'($urandom);
+      t.cg_y      = 3'($urandom);
+      t.blk_first = (n == 0);
+      t.blk_last  = (n == num_tiles - 1);
+      t.nonzero   = 11'($urandom);
+      t.last_x    = 5'($urandom);
+      t.last_y    = 5'($urandom);
+      r           = '0;
+      r.job       = t.job;
+      r.lane      = 3'(LaneId);
+      r.cg_x      = t.cg_x;
+      r.cg_y      = t.cg_y;
+      for (int i = 0; i < 16; i++) begin
+        c  = int'($urandom % 65536) - 32768;
+        lv = int'($urandom % (2 * mag + 1)) - mag;
+        if ($urandom % 8 == 0) lv = ($urandom % 2) ? 32767 : -32768;
+        t.coef[i] = 16'(c);
+        t.level[i] = 16'(lv);
+        t.weight[i] = 8'(1 + $urandom % 255);
+        t.state[i] = p.q.dq ? 2'($urandom) : 2'd0;
+        r.level[i] = t.level[i];
+        r.recon[i] = 16'(recon_ref(p, lv, int'(t.state[i]), int'(t.weight[i])));
+        total = total + longint'(c - recon_ref(p, lv, int'(t.state[i]), int'(t.weight[i]))) *
+            longint'(c - recon_ref(p, lv, int'(t.state[i]), int'(t.weight[i])));
+      end
+      exp_res.push_back(r);
+      if (t.blk_last) begin
+        d             = '0;
+        d.job         = t.job;
+        d.hdr         = p.hdr;
+        d.lambda      = p.q.lambda;
+        d.distortion  = 48'(total);
+        d.nonzero     = t.nonzero;
+        d.any_nonzero = (t.nonzero != 0);
+        d.last_x      = t.last_x;
+        d.last_y      = t.last_y;
+        exp_done.push_back(d);
+      end
+      send(t);
+    end
+  endtask
+
+  // DQ levels 3, 2, 4, 0, -1 in decoding order at scan positions 4 down to 0
+  task automatic directed_dq();
+    dtq_job_t         p;
+    dtq_cg_tile_t     t;
+    int               levels    [5] = '{3, 2, 4, 0, -1};
+    int               multiples [5] = '{6, 3, 8, 0, -2};
+    int               raster    [5] = '{5, 8, 1, 4, 0};
+    int               next_state[4]                     [2] = '{'{0, 2}, '{2, 0}, '{1, 3}, '{3, 1}};
+    int               state;
+    int               step;
+    dtq_result_tile_t r;
+    dtq_blk_done_t    d;
+    longint           total;
+    p            = '0;
+    p.q.dq       = 1'b1;
+    p.hdr.method = MethodDq;
+    p.q.gamma    = 1'b0;
+    p.q.rem_m    = 3'd4;
+    p.q.shift_p  = 4'd2;
+    p.q.bd_shift = 4'd10;
+    step         = 4;
+    t            = '0;
+    t.job        = 5'd7;
+    t.params     = p;
+    t.blk_first  = 1'b1;
+    t.blk_last   = 1'b1;
+    r            = '0;
+    r.job        = 5'd7;
+    r.lane       = 3'(LaneId);
+    state        = 0;
+    total        = 0;
+    for (int k = 0; k < 5; k++) begin
+      t.level[raster[k]] = 16'(levels[k]);
+      t.weight[raster[k]] = 8'd16;
+      t.state[raster[k]] = 2'(state);
+      t.coef[raster[k]] = 16'(multiples[k] * step);
+      r.level[raster[k]] = 16'(levels[k]);
+      r.recon[raster[k]] = 16'(multiples[k] * step);
+      state = next_state[state][levels[k]&1];
+    end
+    for (int i = 0; i < 16; i++) begin
+      if (t.weight[i] == 0) t.weight[i] = 8'd16;
+    end
+    exp_res.push_back(r);
+    d            = '0;
+    d.job        = 5'd7;
+    d.hdr        = p.hdr;
+    d.distortion = 48'(total);
+    exp_done.push_back(d);
+    send(t);
+  endtask
+
+  initial begin
+    dtq_job_t p;
+    int       job;
+    passed      = 0;
+    failed      = 0;
+    in_valid    = 1'b0;
+    in_tile     = '0;
+    res_random  = 1'b0;
+    done_random = 1'b0;
+    rst_n       = 1'b0;
+    repeat (3) @(posedge clk);
+    if (in_ready !== 1'b0) begin
+      $display("FAIL ready during reset");
+      failed++;
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    #0.1;
+    if (in_ready !== 1'b0) begin
+      $display("FAIL ready in the first cycle after reset");
+      failed++;
+    end
+
+    directed_dq();
+    repeat (20) @(posedge clk);
+
+    // Random blocks, free-flowing outputs, then random backpressure
+    job = 0;
+    for (int n = 0; n < 300; n++) begin
+      if (n == 150) begin
+        res_random  = 1'b1;
+        done_random = 1'b1;
+      end
+      p = random_params(job);
+      send_block(job, p, 1 + int'($urandom % 6), (n % 3 == 0) ? 3 : 300);
+      job = (job + 1) % NumJobs;
+    end
+    repeat (200) @(posedge clk);
+
+    // Reset in mid-block, then traffic again
+    fork
+      begin
+        p = random_params(job);
+        send_block(job, p, 8, 40);
+      end
+      begin
+        repeat (9) @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b0;
+      end
+    join_any
+    disable fork;
+    @(negedge clk);
+    in_valid = 1'b0;
+    exp_res.delete();
+    exp_done.delete();
+    @(negedge clk);
+    rst_n = 1'b1;
+    for (int n = 0; n < 40; n++) begin
+      p = random_params(job);
+      send_block(job, p, 1 + int'($urandom % 4), 100);
+      job = (job + 1) % NumJobs;
+    end
+    repeat (300) @(posedge clk);
+    if (exp_res.size() != 0 || exp_done.size() != 0) begin
+      $display("FAIL %0d tiles and %0d summaries missing", exp_res.size(), exp_done.size());
+      failed++;
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

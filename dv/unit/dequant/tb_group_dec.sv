@@ -1,0 +1,416 @@
+// =============================================================================
+// tb_group_dec.sv : group decision and sign hiding testbench
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_group_dec;
+  import dtq_pkg::*;
+
+  logic              clk;
+  logic              rst_n;
+  logic              hdr_valid;
+  logic              hdr_ready;
+  dtq_blk_hdr_t      hdr;
+  logic              beat_valid;
+  logic              beat_ready;
+  dtq_decided_beat_t beat;
+  logic              tile_valid;
+  logic              tile_ready;
+  dtq_cg_tile_t      tile;
+
+  dtq_group_dec dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .hdr_valid_i (hdr_valid),
+      .hdr_ready_o (hdr_ready),
+      .hdr_i       (hdr),
+      .beat_valid_i(beat_valid),
+      .beat_ready_o(beat_ready),
+      .beat_i      (beat),
+      .tile_valid_o(tile_valid),
+      .tile_ready_i(tile_ready),
+      .tile_o      (tile)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Reference model, written from the specification
+  // ---------------------------------------------------------------------------
+  int scan_x[16] = '{0, 0, 1, 0, 1, 2, 0, 1, 2, 3, 1, 2, 3, 2, 3, 3};
+  int scan_y[16] = '{0, 1, 0, 2, 1, 0, 3, 2, 1, 0, 3, 2, 1, 3, 2, 3};
+
+  function automatic int floor_log2(longint unsigned x);
+    int n;
+    n = 0;
+    while ((x >> (n + 1)) != 0) n++;
+    return n;
+  endfunction
+
+  function automatic longint shl49s(longint x, int s);
+    longint limit;
+    longint mag;
+    limit = (64'sd1 <<< 48) - 1;
+    if (s >= 0) begin
+      if (x == 0) return 0;
+      mag = (x < 0) ? -x : x;
+      if (s >= 48 || floor_log2(mag) + s >= 48) return (x < 0) ? -limit : limit;
+      return x <<< s;
+    end
+    if (-s >= 63) return (x < 0) ? -1 : 0;
+    return x >>> (-s);
+  endfunction
+
+  function automatic int cost_point_ref(dtq_dispatch_t d);
+    int lm, lr, fb;
+    lm = (d.info.max_mag == 0) ? 0 : floor_log2(longint'(d.info.max_mag)) + 1;
+    lr = ((d.params.hdr.log2w > 5) ? 5 : int'(d.params.hdr.log2w)) +
+         ((d.params.hdr.log2h > 5) ? 5 : int'(d.params.hdr.log2h));
+    fb = 29 - lr - 2 * lm - int'(d.params.q.inv_lambda_exp);
+    if (fb < 8) fb = 8;
+    if (fb > 24) fb = 24;
+    return fb;
+  endfunction
+
+  function automatic longint move_cost(dtq_dispatch_t d, dtq_decided_t it, bit down);
+    longint w, sw, wn, sp, x;
+    int fb, shd;
+    fb  = cost_point_ref(d);
+    w   = (it.weight == 0) ? 1 : longint'(it.weight);
+    sw  = floor_log2(w);
+    wn  = w << (7 - sw);
+    sp  = (wn * wn * longint'(d.params.q.dist_scale_mant)) >> 16;
+    shd = 2 * int'(sw) + int'(d.params.q.dist_scale_exp) + fb - 10;
+    x   = down ? 4096 + 2 * longint'(it.qerr) : 4096 - 2 * longint'(it.qerr);
+    return shl49s(x * sp, shd) + (longint'(down ? it.rate_down : it.rate_up) <<< (fb - 8));
+  endfunction
+
+  int fixups;
+  int first_to_zero;
+  int zero_raised;
+  int span3_left;
+
+  // Applies the fix-up in place on one CG in scan order
+  function automatic void sign_hide(dtq_dispatch_t d, ref dtq_decided_t it[16]);
+    int f, l, f2, sum, n;
+    bit need, have;
+    longint best, c;
+    int best_pos;
+    bit best_down;
+    f   = -1;
+    l   = -1;
+    f2  = -1;
+    sum = 0;
+    for (int k = 0; k < 16; k++) begin
+      n = (it[k].level < 0) ? -int'(it[k].level) : int'(it[k].level);
+      sum += n;
+      if (n != 0) begin
+        if (f < 0) f = k;
+        else if (f2 < 0) f2 = k;
+        l = k;
+      end
+    end
+    if (d.params.hdr.method != MethodSdh || f < 0) return;
+    need = (l - f > 3) && ((sum % 2 == 1) != (it[f].level < 0));
+    if ((l - f == 3) && ((sum % 2 == 1) != (it[f].level < 0))) span3_left++;
+    if (!need) return;
+    have = 1'b0;
+    for (int k = 0; k < 16; k++) begin
+      n = (it[k].level < 0) ? -int'(it[k].level) : int'(it[k].level);
+      for (int dir = 0; dir < 2; dir++) begin
+        bit ok;
+        ok = 1'b0;
+        if (dir == 0) begin
+          ok = (n >= 1 && n < 32767) || (n == 0 && k > f && k < l);
+        end else begin
+          if (n >= 2) ok = 1'b1;
+          else if (n == 1 && k == l) ok = 1'b0;
+          else if (n == 1 && k == f)
+            ok = (f2 >= 0) && (l - f2 > 3) && ((it[f2].level < 0) == ((sum - 1) % 2 == 1));
+          else if (n == 1) ok = 1'b1;
+        end
+        if (ok) begin
+          c = move_cost(d, it[k], dir == 1);
+          if (!have || c < best) begin
+            have      = 1'b1;
+            best      = c;
+            best_pos  = k;
+            best_down = (dir == 1);
+          end
+        end
+      end
+    end
+    if (!have) begin
+      $display("FAIL no allowed move");
+      return;
+    end
+    fixups++;
+    if (it[best_pos].level == 0) zero_raised++;
+    if (best_down && best_pos == f && (it[f].level == 1 || it[f].level == -1)) first_to_zero++;
+    if (it[best_pos].level < 0 || (it[best_pos].level == 0 && it[best_pos].coef < 0)) begin
+      it[best_pos].level = best_down ? it[best_pos].level + 1 : it[best_pos].level - 1;
+    end else begin
+      it[best_pos].level = best_down ? it[best_pos].level - 1 : it[best_pos].level + 1;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checker
+  // ---------------------------------------------------------------------------
+  dtq_cg_tile_t expected     [$];
+  int           passed;
+  int           failed;
+  bit           ready_random;
+
+  always @(posedge clk) begin
+    if (rst_n && tile_valid && tile_ready) begin
+      dtq_cg_tile_t e;
+      if (expected.size() == 0) begin
+        $display("FAIL unexpected tile");
+        failed++;
+      end else begin
+        e = expected.pop_front();
+        if (tile !== e) begin
+          $display("FAIL tile job %0d cg %0d,%0d nonzero %0d/%0d last %0d,%0d/%0d,%0d", e.job,
+                   e.cg_x, e.cg_y, tile.nonzero, e.nonzero, tile.last_x, tile.last_y, e.last_x,
+                   e.last_y);
+          for (int i = 0; i < 16; i++) begin
+            if (tile.level[i] !== e.level[i]) begin
+              $display("  raster %0d level %0d expected %0d", i, $signed(tile.level[i]),
+                       $signed(e.level[i]));
+            end
+          end
+          failed++;
+        end else begin
+          passed++;
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    tile_ready = ready_random ? ($urandom % 3 != 0) : 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  task automatic send_beat(dtq_decided_beat_t b, bit with_hdr, dtq_blk_hdr_t h);
+    @(negedge clk);
+    beat_valid = 1'b1;
+    beat       = b;
+    hdr_valid  = with_hdr;
+    hdr        = with_hdr ? h : 'x;
+    #0.1;
+    while (!beat_ready) begin
+      @(negedge clk);
+      #0.1;
+    end
+    @(posedge clk);
+    #0.1;
+    beat_valid = 1'b0;
+    hdr_valid  = 1'b0;
+    if ($urandom % 4 == 0) @(negedge clk);
+  endtask
+
+  function automatic dtq_decided_t random_item(int style, int k);
+    dtq_decided_t it;
+    int           r;
+    it        = '0;
+    it.coef   = 16'($urandom);
+    it.weight = (style == 2) ? 8'd16 : 8'($urandom);
+    it.state  = 2'd0;
+    r         = int'($urandom % 10);
+    if (r < 4) it.level = 0;
+    else if (r < 7) it.level = ($urandom % 2) ? 16'sd1 : -16'sd1;
+    else if (r < 9) it.level = 16'(int'($urandom % 9) - 4);
+    else it.level = ($urandom % 2) ? 16'sd32767 : -16'sd32767;
+    if (style == 2) begin
+      it.qerr      = 16'sd1000;
+      it.rate_up   = 16'sd256;
+      it.rate_down = 16'sd256;
+    end else begin
+      it.qerr      = 16'(int'($urandom % 12289) - 6144);
+      it.rate_up   = 16'(int'($urandom % 2049) - 1024);
+      it.rate_down = 16'(int'($urandom % 2049) - 1024);
+    end
+    return it;
+  endfunction
+
+  task automatic send_block(int job, int num_cgs, int style);
+    dtq_blk_hdr_t      h;
+    dtq_decided_t      it        [16];
+    dtq_decided_beat_t b;
+    dtq_cg_tile_t      t;
+    dtq_decided_t      blk_items [ 8] [16];
+    bit                blk_coded [ 8];
+    int                next_state[ 4] [ 2] = '{'{0, 2}, '{2, 0}, '{1, 3}, '{3, 1}};
+    int                state;
+    int nonzero, last_x, last_y, r;
+    h                        = '0;
+    h.disp.job               = 5'(job);
+    h.disp.params.hdr.tag    = 8'($urandom);
+    h.disp.params.hdr.method = ($urandom % 4 == 0) ? MethodRdoq : MethodSdh;
+    if (style == 3) begin
+      h.disp.params.hdr.method = MethodDq;
+      h.disp.params.q.dq       = 1'b1;
+    end
+    h.disp.params.hdr.log2w         = 3'(2 + $urandom % 5);
+    h.disp.params.hdr.log2h         = 3'(2 + $urandom % 5);
+    h.disp.params.q.lambda          = {$urandom, $urandom};
+    h.disp.params.q.inv_lambda_exp  = 8'(-int'($urandom % 60) - 20);
+    h.disp.params.q.dist_scale_mant = 16'(32768 + $urandom % 32768);
+    h.disp.params.q.dist_scale_exp  = 8'(-int'($urandom % 30) - 25);
+    h.disp.info.max_mag             = 15'($urandom);
+    h.skipped_sumsq                 = 41'({$urandom, $urandom});
+    nonzero                         = 0;
+    last_x                          = 0;
+    last_y                          = 0;
+    for (int cg = 0; cg < num_cgs; cg++) begin
+      blk_coded[cg] = ($urandom % 5 != 0);
+      for (int k = 0; k < 16; k++) begin
+        blk_items[cg][k] = random_item(style, k);
+        if (!blk_coded[cg]) blk_items[cg][k].level = 0;
+      end
+      // Two nonzero levels 3 or 4 apart with the wrong parity
+      if (style == 4) begin
+        int p;
+        p = int'($urandom % 12);
+        for (int k = 0; k < 16; k++) blk_items[cg][k].level = 0;
+        blk_items[cg][p].level = 16'sd1;
+        blk_items[cg][p+3+(cg%2)].level = 16'sd2;
+        blk_coded[cg] = 1'b1;
+      end
+    end
+    // DQ states in decoding order from the top of the block
+    if (style == 3) begin
+      state = 0;
+      for (int cg = num_cgs - 1; cg >= 0; cg--) begin
+        for (int k = 15; k >= 0; k--) begin
+          blk_items[cg][k].state = 2'(state);
+          state = next_state[state][blk_items[cg][k].level[0]];
+        end
+      end
+    end
+    for (int cg = 0; cg < num_cgs; cg++) begin
+      bit coded;
+      coded = blk_coded[cg];
+      for (int k = 0; k < 16; k++) it[k] = blk_items[cg][k];
+      b               = '0;
+      b.job           = 5'(job);
+      b.cg_scan       = 6'(cg);
+      b.cg_x          = 3'($urandom);
+      b.cg_y          = 3'($urandom);
+      b.cg_coded      = coded;
+      // expected tile
+      t               = '0;
+      t.job           = 5'(job);
+      t.cg_x          = b.cg_x;
+      t.cg_y          = b.cg_y;
+      t.blk_first     = (cg == 0);
+      t.blk_last      = (cg == num_cgs - 1);
+      t.params        = h.disp.params;
+      t.skipped_sumsq = h.skipped_sumsq;
+      begin
+        dtq_decided_t fixed[16];
+        fixed = it;
+        sign_hide(h.disp, fixed);
+        for (int k = 0; k < 16; k++) begin
+          r           = 4 * scan_y[k] + scan_x[k];
+          t.coef[r]   = fixed[k].coef;
+          t.weight[r] = fixed[k].weight;
+          t.level[r]  = fixed[k].level;
+          t.state[r]  = fixed[k].state;
+          if (fixed[k].level != 0) begin
+            nonzero++;
+            last_x = 4 * int'(b.cg_x) + scan_x[k];
+            last_y = 4 * int'(b.cg_y) + scan_y[k];
+          end
+        end
+      end
+      t.nonzero = 11'(nonzero);
+      t.last_x  = 5'(last_x);
+      t.last_y  = 5'(last_y);
+      expected.push_back(t);
+      for (int q = 0; q < 4; q++) begin
+        b.quarter  = 2'(q);
+        b.blk_last = (cg == num_cgs - 1) && (q == 3);
+        for (int i = 0; i < 4; i++) b.item[i] = it[4*q+i];
+        send_beat(b, (cg == 0) && (q == 0), h);
+      end
+    end
+  endtask
+
+  initial begin
+    int job;
+    passed        = 0;
+    failed        = 0;
+    fixups        = 0;
+    zero_raised   = 0;
+    span3_left    = 0;
+    first_to_zero = 0;
+    hdr_valid     = 1'b0;
+    beat_valid    = 1'b0;
+    hdr           = '0;
+    beat          = '0;
+    ready_random  = 1'b0;
+    rst_n         = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    #0.1;
+    if (beat_ready !== 1'b0) begin
+      $display("FAIL ready in the first cycle after reset");
+      failed++;
+    end
+    job = 0;
+    for (int n = 0; n < 600; n++) begin
+      if (n == 300) ready_random = 1'b1;
+      send_block(job, 1 + int'($urandom % 5),
+                 (n % 7 == 3) ? 2 : ((n % 7 == 5) ? 3 : ((n % 7 == 6) ? 4 : 0)));
+      job = (job + 1) % NumJobs;
+    end
+
+    // Reset in mid-block with backpressure, then traffic again
+    fork
+      send_block(job, 5, 0);
+      begin
+        repeat (13) @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b0;
+      end
+    join_any
+    disable fork;
+    @(negedge clk);
+    beat_valid = 1'b0;
+    hdr_valid  = 1'b0;
+    expected.delete();
+    @(negedge clk);
+    rst_n = 1'b1;
+    #0.1;
+    if (beat_ready !== 1'b0 || hdr_ready !== 1'b0 || tile_valid !== 1'b0) begin
+      $display("FAIL ready or valid in the first cycle after the second reset");
+      failed++;
+    end
+    for (int n = 0; n < 100; n++) begin
+      job = (job + 1) % NumJobs;
+      send_block(job, 1 + int'($urandom % 5), 0);
+    end
+    repeat (60) @(posedge clk);
+    if (expected.size() != 0) begin
+      $display("FAIL %0d tiles missing", expected.size());
+      failed++;
+    end
+    if (fixups < 100 || first_to_zero == 0 || zero_raised == 0 || span3_left == 0) begin
+      $display("FAIL too few fix-ups exercised: %0d, first to zero %0d", fixups, first_to_zero);
+      failed++;
+    end
+    $display("fix-ups %0d, first nonzero to zero %0d, zero raised %0d, span 3 left alone %0d",
+             fixups, first_to_zero, zero_raised, span3_left);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,564 @@
+// =============================================================================
+// tb_qp_scale.sv : QP and scaling unit self-checking testbench
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_qp_scale;
+  import dtq_pkg::*;
+
+  localparam int RespLatency = 7;
+  localparam int NumQpIdx = 76;
+
+  logic                                           clk;
+  logic                                           rst_n;
+
+  // ---------------------------------------------------------------------------
+  // DUT ports
+  // ---------------------------------------------------------------------------
+  logic                                           req_valid;
+  logic              [   JobIdW-1:0]              req_job;
+  dtq_desc_t                                      req_desc;
+  logic                                           req_bank;
+  logic                                           resp_valid;
+  logic              [   JobIdW-1:0]              resp_job;
+  dtq_job_t                                       resp;
+  logic              [          8:0]              dz_intra;
+  logic              [          8:0]              dz_inter;
+  dtq_slice_params_t                              slice_params  [NumBanks];
+  logic                                           cqp_rd_en;
+  logic                                           cqp_rd_bank;
+  logic                                           cqp_rd_comp;
+  logic              [          6:0]              cqp_rd_idx;
+  logic signed       [          6:0]              cqp_rd_data;
+  logic                                           lam_rd_en;
+  logic                                           lam_rd_bank;
+  logic              [          6:0]              lam_rd_idx;
+  logic              [         63:0]              lam_rd_data;
+  logic                                           sl_rd_en;
+  logic                                           sl_rd_bank;
+  logic              [          4:0]              sl_rd_id;
+  logic              [          2:0]              sl_rd_row;
+  logic              [         63:0]              sl_rd_data;
+  logic              [  WeightW-1:0]              sl_dc         [NumBanks] [NumScalingLists];
+  logic              [  WeightW-1:0]              sl_min        [NumBanks] [NumScalingLists];
+  logic                                           wt_req_valid;
+  logic                                           wt_req_ready;
+  dtq_wt_req_t                                    wt_req;
+  logic                                           wt_resp_valid;
+  logic              [TileCoefs-1:0][WeightW-1:0] wt_resp;
+
+  dtq_qp_scale dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .req_valid_i    (req_valid),
+      .req_job_i      (req_job),
+      .req_desc_i     (req_desc),
+      .req_bank_i     (req_bank),
+      .resp_valid_o   (resp_valid),
+      .resp_job_o     (resp_job),
+      .resp_o         (resp),
+      .dz_intra_i     (dz_intra),
+      .dz_inter_i     (dz_inter),
+      .slice_params_i (slice_params),
+      .cqp_rd_en_o    (cqp_rd_en),
+      .cqp_rd_bank_o  (cqp_rd_bank),
+      .cqp_rd_comp_o  (cqp_rd_comp),
+      .cqp_rd_idx_o   (cqp_rd_idx),
+      .cqp_rd_data_i  (cqp_rd_data),
+      .lam_rd_en_o    (lam_rd_en),
+      .lam_rd_bank_o  (lam_rd_bank),
+      .lam_rd_idx_o   (lam_rd_idx),
+      .lam_rd_data_i  (lam_rd_data),
+      .sl_rd_en_o     (sl_rd_en),
+      .sl_rd_bank_o   (sl_rd_bank),
+      .sl_rd_id_o     (sl_rd_id),
+      .sl_rd_row_o    (sl_rd_row),
+      .sl_rd_data_i   (sl_rd_data),
+      .sl_dc_i        (sl_dc),
+      .sl_min_i       (sl_min),
+      .wt_req_valid_i (wt_req_valid),
+      .wt_req_ready_o (wt_req_ready),
+      .wt_req_i       (wt_req),
+      .wt_resp_valid_o(wt_resp_valid),
+      .wt_resp_o      (wt_resp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Table store model, one-cycle read latency
+  // ---------------------------------------------------------------------------
+  int     chroma_tab[NumBanks][              2] [NumQpIdx];
+  longint kappa_tab [NumBanks][       NumQpIdx];
+  longint ikappa_tab[NumBanks][       NumQpIdx];
+  int     list_tab  [NumBanks][NumScalingLists] [       8] [8];
+
+  always_ff @(posedge clk) begin
+    if (cqp_rd_en) begin
+      cqp_rd_data <= 7'(chroma_tab[cqp_rd_bank][cqp_rd_comp][cqp_rd_idx]);
+    end else begin
+      cqp_rd_data <= 'x;
+    end
+    if (lam_rd_en) begin
+      lam_rd_data <= {
+        32'(kappa_tab[lam_rd_bank][lam_rd_idx]), 32'(ikappa_tab[lam_rd_bank][lam_rd_idx])
+      };
+    end else begin
+      lam_rd_data <= 'x;
+    end
+    if (sl_rd_en) begin
+      for (int i = 0; i < 8; i++) begin
+        sl_rd_data[8*i+:8] <= 8'(list_tab[sl_rd_bank][sl_rd_id][sl_rd_row][i]);
+      end
+    end else begin
+      sl_rd_data <= 'x;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference computation, written from the specification
+  // ---------------------------------------------------------------------------
+  int level_scale[2][6] = '{'{40, 45, 51, 57, 64, 72}, '{57, 64, 72, 80, 90, 102}};
+
+  function automatic int clip3(int lo, int hi, int x);
+    return (x < lo) ? lo : ((x > hi) ? hi : x);
+  endfunction
+
+  function automatic longint unsigned round_div(longint unsigned num, longint unsigned den);
+    return (2 * num + den) / (2 * den);
+  endfunction
+
+  function automatic longint unsigned shl48(longint unsigned x, int s);
+    longint unsigned limit = (64'd1 << 48) - 1;
+    if (s >= 0) begin
+      if (s > 0 && (x >> (64 - s)) != 0) return limit;
+      return ((x << s) > limit) ? limit : (x << s);
+    end
+    return (-s >= 64) ? 0 : (x >> (-s));
+  endfunction
+
+  function automatic void norm16(longint unsigned x, output int mant, output int sh);
+    int n;
+    if (x == 0) begin
+      mant = 0;
+      sh   = 0;
+      return;
+    end
+    n = 63;
+    while (((x >> n) & 1) == 0) n--;
+    mant = (n >= 15) ? int'(x >> (n - 15)) : int'(x << (15 - n));
+    sh   = n - 15;
+  endfunction
+
+  typedef struct {
+    int       job;
+    dtq_job_t exp;
+  } expect_t;
+
+  expect_t pending[$];
+  int      passed;
+  int      failed;
+
+  function automatic dtq_job_t reference(dtq_desc_t d, int bank);
+    dtq_job_t r;
+    int bd_offset, qp, qpi, qpc, off, dq, qpq, p, m, pq, mq, gamma, bd, bdq, e, g;
+    int wmin, tw, r1, mant, sh, method, cw, ch;
+    longint unsigned kappa, ikappa, ka, il, ds, rho_num, rho_den, rho;
+    dtq_slice_params_t sp;
+    sp        = slice_params[bank];
+    bd_offset = 6 * (int'(sp.bit_depth) - 8);
+    if (d.comp == 0) begin
+      qp = int'(d.qp) + bd_offset;
+    end else begin
+      qpi = clip3(-bd_offset, 63, int'(d.qp));
+      qpc = chroma_tab[bank][(d.comp==2)?1 : 0][qpi+bd_offset];
+      off = (d.comp == 2) ? int'(sp.cr_qp_offset) : int'(sp.cb_qp_offset);
+      qp  = clip3(-bd_offset, 63, qpc + off) + bd_offset;
+    end
+    if (d.ts && qp < int'(sp.ts_min_qp)) qp = int'(sp.ts_min_qp);
+    dq     = (d.method == 3 && !d.ts) ? 1 : 0;
+    qpq    = qp + dq;
+    p      = qp / 6;
+    m      = qp % 6;
+    pq     = qpq / 6;
+    mq     = qpq % 6;
+    gamma  = (((d.log2w + d.log2h) % 2) == 1 && !d.ts) ? 1 : 0;
+    bd     = d.ts ? 10 : int'(sp.bit_depth) + gamma + (int'(d.log2w) + int'(d.log2h)) / 2 - 5;
+    bdq    = bd + dq;
+    e      = p + 4 - bd;
+    g      = gamma;
+    method = d.method;
+    if (d.ts && (method == 2 || method == 3)) method = 1;
+    // lambda and scales
+    kappa  = longint'(kappa_tab[bank][qp]);
+    ikappa = longint'(ikappa_tab[bank][qp]);
+    ka     = kappa * longint'(level_scale[g][m] * level_scale[g][m]);
+    il     = ikappa * round_div(64'd1 << 30, longint'(level_scale[g][m] * level_scale[g][m]));
+    if (dq) begin
+      rho_num = (m == 5) ? longint'(2 * level_scale[g][0]) : longint'(level_scale[g][m+1]);
+      rho_den = longint'(level_scale[g][m]);
+      rho     = round_div((rho_num * rho_num) << 14, rho_den * rho_den);
+    end else begin
+      rho = 64'd1 << 14;
+    end
+    ds = ikappa * rho;
+    r = '0;
+    r.q.lambda = shl48(ka, 2 * e - 8);
+    norm16(il, mant, sh);
+    r.q.inv_lambda_mant = 16'(mant);
+    r.q.inv_lambda_exp  = 8'(sh - 54 - 2 * e);
+    norm16(ds, mant, sh);
+    r.q.dist_scale_mant = 16'(mant);
+    r.q.dist_scale_exp  = 8'(sh - 46 - 2 * dq);
+    // zero threshold
+    if (d.ts || d.scaling_id >= 28) wmin = 16;
+    else wmin = sl_min[bank][d.scaling_id];
+    tw = wmin * level_scale[g][mq] * (1 << pq);
+    r1 = (tw + (1 << (bdq - 1))) >> bdq;
+    if (r1 > 32767) r1 = 32767;
+    r.q.zero_thr     = 16'((r1 + 1) >> 1);
+    r.q.bit_depth    = sp.bit_depth;
+    r.q.qp_prime     = 7'(qp);
+    r.q.dq           = 1'(dq);
+    r.q.shift_p      = 4'(pq);
+    r.q.rem_m        = 3'(mq);
+    r.q.gamma        = 1'(gamma);
+    r.q.bd_shift     = 4'(bdq);
+    r.q.dz_offset    = d.intra ? dz_intra : dz_inter;
+    cw               = (d.log2w > 5) ? 5 : int'(d.log2w);
+    ch               = (d.log2h > 5) ? 5 : int'(d.log2h);
+    r.hdr.tag        = d.tag;
+    r.hdr.method     = dtq_method_e'(method);
+    r.hdr.comp       = dtq_comp_e'(d.comp);
+    r.hdr.ts         = d.ts;
+    r.hdr.intra      = d.intra;
+    r.hdr.log2w      = d.log2w;
+    r.hdr.log2h      = d.log2h;
+    r.hdr.cgs_w      = 4'(1 << (cw - 2));
+    r.hdr.cgs_h      = 4'(1 << (ch - 2));
+    r.hdr.scaling_id = d.scaling_id;
+    r.hdr.bank       = 1'(bank);
+    return r;
+  endfunction
+
+  // Coarse real-number check of the lambda fixed point against its definition
+  function automatic bit lambda_close(dtq_job_t r, int bank);
+    real step, lam, inv, kappa;
+    int p, m, bd;
+    if (r.q.dq) return 1'b1;
+    p     = r.q.shift_p;
+    m     = r.q.rem_m;
+    bd    = r.q.bd_shift;
+    step  = real'(16 * level_scale[r.q.gamma][m]) * (2.0 ** (p - bd));
+    kappa = real'(kappa_tab[bank][r.q.qp_prime]) / (2.0 ** 24);
+    lam   = kappa * step * step;
+    inv   = real'(r.q.inv_lambda_mant) * (2.0 ** r.q.inv_lambda_exp);
+    if (lam * 65536.0 >= 2.0 ** 47 || lam < 2.0 ** -6) return 1'b1;
+    if ((real'(r.q.lambda) / 65536.0 - lam) > lam * 1e-3 + 2.0 ** -15) begin
+      $display("  lambda %f expected %f", real'(r.q.lambda) / 65536.0, lam);
+      return 1'b0;
+    end
+    if ((lam - real'(r.q.lambda) / 65536.0) > lam * 1e-3 + 2.0 ** -15) return 1'b0;
+    if (ikappa_tab[bank][r.q.qp_prime] == 0) return 1'b1;
+    inv = inv * lam * real'(kappa_tab[bank][r.q.qp_prime]) *
+          real'(ikappa_tab[bank][r.q.qp_prime]) / (2.0 ** 48);
+    if (!(inv > 0.99 && inv < 1.01)) $display("  inverse product %f", inv);
+    return (inv > 0.99 && inv < 1.01);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and response checker
+  // ---------------------------------------------------------------------------
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  int cycle = 0;
+  int issue_cycle[$];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && resp_valid) begin
+      expect_t e;
+      int      ic;
+      if (pending.size() == 0) begin
+        $display("FAIL unexpected response job %0d", resp_job);
+        failed++;
+      end else begin
+        e  = pending.pop_front();
+        ic = issue_cycle.pop_front();
+        if (resp_job != 5'(e.job) || resp !== e.exp || (cycle - ic) != RespLatency) begin
+          $display("FAIL job %0d qp %0d after %0d passed, latency %0d", e.job, e.exp.q.qp_prime,
+                   passed, cycle - ic);
+          $display("  got hdr %p", resp.hdr);
+          $display("  exp hdr %p", e.exp.hdr);
+          $display("  got q %p", resp.q);
+          $display("  exp q %p", e.exp.q);
+          failed++;
+        end else if (!lambda_close(resp, resp.hdr.bank)) begin
+          $display("FAIL lambda fixed point off its definition, qP %0d lambda %h", resp.q.qp_prime,
+                   resp.q.lambda);
+          failed++;
+        end else begin
+          passed++;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Weight port checker
+  // ---------------------------------------------------------------------------
+  dtq_wt_req_t wt_pending [$];
+  int          wt_checked;
+
+  function automatic int ref_weight(dtq_wt_req_t r, int x, int y);
+    int ls, i, j;
+    if (r.ts || r.scaling_id >= 28) return 16;
+    ls = (r.scaling_id < 2) ? 1 : ((r.scaling_id < 8) ? 2 : 3);
+    if (r.scaling_id >= 14 && x == 0 && y == 0) return sl_dc[r.bank][r.scaling_id];
+    i = (x << ls) >> r.log2w;
+    j = (y << ls) >> r.log2h;
+    return list_tab[r.bank][r.scaling_id][j][i];
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && wt_req_valid && wt_req_ready) begin
+      wt_pending.push_back(wt_req);
+    end
+    if (rst_n && wt_resp_valid) begin
+      dtq_wt_req_t r;
+      bit          ok;
+      ok = 1'b1;
+      if (wt_pending.size() == 0) begin
+        ok = 1'b0;
+      end else begin
+        r = wt_pending.pop_front();
+        for (int y = 0; y < 4; y++) begin
+          for (int x = 0; x < 4; x++) begin
+            if (int'(wt_resp[4*y+x]) != ref_weight(r, 4 * r.cg_x + x, 4 * r.cg_y + y)) ok = 1'b0;
+          end
+        end
+      end
+      if (ok) begin
+        passed++;
+      end else begin
+        $display("FAIL weight response id %0d cg %0d,%0d", r.scaling_id, r.cg_x, r.cg_y);
+        failed++;
+      end
+      wt_checked++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  task automatic issue(dtq_desc_t d, int bank, int job);
+    expect_t e;
+    @(negedge clk);
+    req_valid = 1'b1;
+    req_desc = d;
+    req_bank = 1'(bank);
+    req_job = 5'(job);
+    e.job = job;
+    e.exp = reference(d, bank);
+    pending.push_back(e);
+    issue_cycle.push_back(cycle);
+  endtask
+
+  task automatic idle();
+    @(negedge clk);
+    req_valid = 1'b0;
+  endtask
+
+  task automatic random_desc(output dtq_desc_t d, input int comp, input int qp);
+    d       = '0;
+    d.tag   = 8'($urandom);
+    d.comp  = 2'(comp);
+    d.qp    = 7'(qp);
+    d.ts    = ($urandom % 4) == 0;
+    d.log2w = 3'(2 + $urandom % 5);
+    d.log2h = 3'(2 + $urandom % 5);
+    if (d.ts) begin
+      d.log2w = 3'(2 + $urandom % 4);
+      d.log2h = 3'(2 + $urandom % 4);
+    end
+    d.method     = 3'($urandom % 4);
+    d.intra      = 1'($urandom);
+    d.scaling_id = (($urandom % 4) == 0) ? 5'd31 : 5'($urandom % 28);
+  endtask
+
+  initial begin
+    dtq_desc_t d;
+    int        job;
+    passed = 0;
+    failed = 0;
+    req_valid = 1'b0;
+    wt_req_valid = 1'b0;
+    wt_req = '0;
+    req_desc = '0;
+    req_bank = 1'b0;
+    req_job = '0;
+    dz_intra = 9'd171;
+    dz_inter = 9'd85;
+    slice_params[0] = '{
+        bit_depth: 4'd8,
+        cb_qp_offset: -5'sd2,
+        cr_qp_offset: 5'sd3,
+        ts_min_qp: 7'd4
+    };
+    slice_params[1] = '{
+        bit_depth: 4'd10,
+        cb_qp_offset: 5'sd12,
+        cr_qp_offset: -5'sd12,
+        ts_min_qp: 7'd16
+    };
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int i = 0; i < NumQpIdx; i++) begin
+        // chroma tables: a plausible piecewise-linear map with random jitter
+        chroma_tab[b][0][i] = clip3(-6 * (2 * b), 63, i - 6 * (2 * b) - int'($urandom % 4));
+        chroma_tab[b][1][i] = clip3(-6 * (2 * b), 63, i - 6 * (2 * b) - int'($urandom % 6));
+        kappa_tab[b][i]     = longint'($urandom % (1 << 25)) + 64'd65537;
+        ikappa_tab[b][i]    = ((64'd1 << 48) / kappa_tab[b][i]) & 64'hffff_ffff;
+      end
+      kappa_tab[b][5]  = 64'hffff_ffff;
+      ikappa_tab[b][5] = 64'd65536;
+      ikappa_tab[b][6] = 64'd0;
+      for (int id = 0; id < NumScalingLists; id++) begin
+        int mn;
+        mn = 255;
+        for (int j = 0; j < 8; j++) begin
+          for (int i = 0; i < 8; i++) begin
+            list_tab[b][id][j][i] = 1 + int'($urandom % 255);
+          end
+        end
+        sl_dc[b][id]  = 8'(1 + $urandom % 255);
+        sl_min[b][id] = 8'(1 + $urandom % 40);
+      end
+    end
+
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // Whole QP range at 8 and 10 bits, every component, back to back
+    job = 0;
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int comp = 0; comp < 3; comp++) begin
+        for (int qp = -6 * (int'(slice_params[b].bit_depth) - 8); qp <= 63; qp++) begin
+          random_desc(d, comp, qp);
+          issue(d, b, job);
+          job = (job + 1) % NumJobs;
+        end
+      end
+    end
+
+    // Random spacing and random fields
+    for (int n = 0; n < 2000; n++) begin
+      int b;
+      b = int'($urandom % 2);
+      random_desc(d, int'($urandom % 3), int'($urandom % (64 + 6 * (2 * b))) - 6 * (2 * b));
+      issue(d, b, job);
+      job = (job + 1) % NumJobs;
+      repeat ($urandom % 3) idle();
+    end
+    idle();
+    repeat (RespLatency + 2) @(posedge clk);
+
+    // Reset in mid-traffic: responses in flight are lost
+    for (int n = 0; n < 5; n++) begin
+      random_desc(d, 1, 20);
+      issue(d, 0, job);
+      job = (job + 1) % NumJobs;
+    end
+    @(negedge clk);
+    req_valid = 1'b0;
+    rst_n     = 1'b0;
+    pending.delete();
+    issue_cycle.delete();
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    #0.1;
+    if (wt_req_ready !== 1'b0 || resp_valid !== 1'b0 || wt_resp_valid !== 1'b0) begin
+      $display("FAIL ready or valid in the first cycle after reset");
+      failed++;
+    end
+    for (int n = 0; n < 50; n++) begin
+      random_desc(d, int'($urandom % 3), 10 + n);
+      issue(d, int'($urandom % 2), job);
+      job = (job + 1) % NumJobs;
+    end
+    idle();
+    repeat (RespLatency + 2) @(posedge clk);
+
+    // Weight port: random requests with random gaps
+    for (int n = 0; n < 1500; n++) begin
+      dtq_wt_req_t w;
+      w.bank       = 1'($urandom);
+      w.scaling_id = (($urandom % 3) == 0) ? 5'd31 : 5'($urandom % 28);
+      w.ts         = ($urandom % 8) == 0;
+      w.log2w      = 3'(2 + $urandom % 5);
+      w.log2h      = 3'(2 + $urandom % 5);
+      w.cg_x       = 3'($urandom % ((w.log2w >= 5) ? 8 : (1 << (w.log2w - 2))));
+      w.cg_y       = 3'($urandom % ((w.log2h >= 5) ? 8 : (1 << (w.log2h - 2))));
+      @(negedge clk);
+      wt_req_valid = 1'b1;
+      wt_req       = w;
+      #0.1;
+      while (!wt_req_ready) begin
+        @(negedge clk);
+        #0.1;
+      end
+      @(posedge clk);
+      #0.1 wt_req_valid = 1'b0;
+      if ($urandom % 2) repeat ($urandom % 3) @(posedge clk);
+    end
+    // Reset with a list request in progress
+    @(negedge clk);
+    wt_req_valid      = 1'b1;
+    wt_req.scaling_id = 5'd20;
+    wt_req.ts         = 1'b0;
+    #0.1;
+    while (!wt_req_ready) begin
+      @(negedge clk);
+      #0.1;
+    end
+    @(posedge clk);
+    #0.1 wt_req_valid = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b0;
+    wt_pending.delete();
+    @(negedge clk);
+    rst_n = 1'b1;
+    for (int n = 0; n < 200; n++) begin
+      dtq_wt_req_t w;
+      w.bank       = 1'($urandom);
+      w.scaling_id = (($urandom % 3) == 0) ? 5'd31 : 5'($urandom % 28);
+      w.ts         = 1'b0;
+      w.log2w      = 3'(2 + $urandom % 5);
+      w.log2h      = 3'(2 + $urandom % 5);
+      w.cg_x       = 3'($urandom % ((w.log2w >= 5) ? 8 : (1 << (w.log2w - 2))));
+      w.cg_y       = 3'($urandom % ((w.log2h >= 5) ? 8 : (1 << (w.log2h - 2))));
+      @(negedge clk);
+      wt_req_valid = 1'b1;
+      wt_req       = w;
+      #0.1;
+      while (!wt_req_ready) begin
+        @(negedge clk);
+        #0.1;
+      end
+      @(posedge clk);
+      #0.1 wt_req_valid = 1'b0;
+    end
+    repeat (10) @(posedge clk);
+    if (pending.size() != 0 || wt_pending.size() != 0) begin
+      $display("FAIL %0d job and %0d weight responses missing", pending.size(), wt_pending.size());
+      failed++;
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
