@@ -1,0 +1,155 @@
+=====================================
+Output Streams
+=====================================
+
+1. Overview
+===========
+
+Every job returns its results on three AXI4-Streams: the level stream to the
+residual coder, the reconstruction stream to the inverse transform and the
+metric stream to mode decision. Each stream walks the jobs in issue order on
+its own, so back-pressure on one stream does not hold the others directly. A
+job retires, and frees its job-ring entry and its result-ring space, only
+when all three streams have finished with it. A stalled stream therefore
+holds the others back once the job ring or the result ring of a lane is
+full.
+
+The streams share the signal set listed below. ``x`` stands for ``lvl``,
+``rec`` or ``met``.
+
+================ ===== ===== ===============================================
+Signal           Dir   Width Content
+================ ===== ===== ===============================================
+``x_tvalid_o``   out   1     Beat valid
+``x_tready_i``   in    1     Sink ready
+``x_tdata_o``    out   256   Tile or metric record
+``x_tid_o``      out   8     Tag of the job the beat belongs to
+``x_tlast_o``    out   1     Last beat of the job
+================ ===== ===== ===============================================
+
+A transfer takes place in a cycle where TVALID and TREADY are both high. Once
+TVALID is high, it stays high and TDATA, TID and TLAST stay stable until the
+transfer. TVALID never depends on TREADY.
+
+2. Tile Streams
+===============
+
+2.1 Tile Format
+---------------
+
+The level and reconstruction streams carry one 4x4 coefficient group (CG)
+per beat, in the same format as the coefficient input. Element i = 4y + x of
+the CG, with x the column and y the row inside the CG, sits in TDATA bits
+[16i+15:16i] as a signed 16-bit two's complement value. A level beat holds
+the quantization levels of the CG, and a reconstruction beat holds the
+reconstructed coefficients, each clipped to -32768..32767.
+
+2.2 Beat Order
+--------------
+
+A job with status OK sends cgs_w x cgs_h beats on each tile stream, where
+cgs_w = min(W, 32) / 4 and cgs_h = min(H, 32) / 4. The beats cover the coded
+region in raster order of CGs, so beat k carries the CG at cg_x = k mod cgs_w
+and cg_y = k div cgs_w. TID is the job's tag on every beat, and TLAST is high
+on beat cgs_w x cgs_h - 1 only. Coefficients outside the coded region of a 64
+by N or N by 64 block are zero by definition and are never sent.
+
+The beats of one job follow the beats of the job issued before it, on each
+stream. The two tile streams carry the same CGs in the same order but are not
+aligned with each other. A sink may take the whole reconstruction of a job
+before the first level beat of that job is taken, and the reverse.
+
+A lane writes a job's CGs in its processing order, which is reverse diagonal
+scan for transform-coded blocks and forward order for transform-skip blocks.
+The streams send each CG as soon as it and every CG before it in raster
+order have been written. For a transform-coded block, CG 0 is written last,
+so its first level beat follows the end of the block's traceback.
+
+2.3 Jobs Without Tiles
+----------------------
+
+Jobs with an error status and cancelled jobs send no beat on either tile
+stream.
+
+3. Metric Stream
+================
+
+3.1 Metric Record
+-----------------
+
+Every job sends exactly one metric beat, in issue order, whatever its status.
+TID is the job's tag and TLAST is always high. TDATA holds a ``dtq_metric_t``
+record, laid out in the table below.
+
+============ ========= ======================================================
+Bits         Field     Content
+============ ========= ======================================================
+7:0          tag       Job tag, equal to TID
+11:8         status    Completion status (section 3.2)
+22:12        nonzero   Number of nonzero levels in the coded region
+27:23        last_x    Column of the last significant coefficient
+32:28        last_y    Row of the last significant coefficient
+33           any_nz    At least one nonzero level
+81:34        dist      D, unsigned integer
+113:82       rate      R in bits, unsigned with 8 fraction bits
+177:114      cost      J, unsigned with 8 fraction bits
+255:178      reserved  Zero
+============ ========= ======================================================
+
+The last significant coefficient is the last nonzero level in forward scan
+order (section Scan and Processing Order of the specification). For a job
+whose levels are all zero, last_x and last_y are zero. D, R and J are defined in the specification, section Accounting.
+
+3.2 Status Codes
+----------------
+
+The status codes are listed below. Only status OK carries a nonzero D, R, J,
+count or position. Every other status reports all of them as zero.
+
+===== =============== ======================================================
+Code  Name            Meaning
+===== =============== ======================================================
+0     OK              Quantized normally
+1     CANCELLED       Abandoned by a cancel before any output was offered
+2     SIZE_ERROR      Block size outside the supported range
+3     QP_ERROR        QP outside -6(B-8) to 63
+4     FIELD_ERROR     Reserved component, method or scaling-list id
+5     DUP_TAG         Tag equal to the tag of a job in flight
+6     TABLE_ERROR     No table bank ready, or a set that is not active
+7     LEN_ERROR       Coefficient block of the wrong length
+===== =============== ======================================================
+
+The conditions that give each error status, and their priority, are given in
+section Job port.
+
+3.3 Metric Latency
+------------------
+
+The metric beat of a job with status OK waits for the rate to be recomputed
+from the final levels after the lane has finished the block. The accountant
+of a lane reads the block's level tiles back at up to one tile per cycle,
+sharing the level ring's read port with the level stream. No order between
+the metric stream and the tile streams is guaranteed.
+
+4. Commit and Cancel
+====================
+
+A job becomes committed in the first cycle in which any of the three streams
+raises TVALID with a beat of that job. The output unit drives its commit bits
+combinationally from TVALID in that cycle, so a cancel that the job queue
+evaluates in the same cycle finds the job committed and loses. A cancel is
+honoured only against an uncommitted job, and TVALID, once raised, is never
+withdrawn.
+
+A cancelled job sends one metric beat with status CANCELLED and no tile
+beats. Tiles of the job that were already read from the result ring but not
+yet offered on a stream are dropped. A cancelled job's metric beat is sent in
+issue order like every other beat.
+
+5. Reset
+========
+
+While ``rst_ni`` is low and in the first cycle after the internal reset is
+released, ``lvl_tvalid_o``, ``rec_tvalid_o`` and ``met_tvalid_o`` are low.
+A reset discards every beat not yet transferred. The streams restart with the
+first job issued after the reset.

@@ -1,0 +1,175 @@
+.. spec_accounting.rst : reported distortion, rate and cost
+
+Accounting
+==========
+
+Every job with status OK reports its distortion D, its rate R and its cost J
+on the metric stream. The decisions of the trellis use estimates in the cost
+domain, and the reported figures do not. D is summed by the dequantizer from
+the final reconstruction, and R is recomputed from the final levels by
+the rate accountant of the lane that quantized the job. J is formed from D, R
+and the job's lambda on the way to the metric stream.
+
+Distortion
+----------
+
+D is the sum of (c - r)^2 over every coefficient of the coded region, where c
+is the input coefficient and r the reconstructed coefficient on the
+reconstruction stream. Coefficients of CGs above the last possible CG are
+reconstructed as zero and contribute c^2, which the CG reader takes from the
+sums of squares stored at input. D is an exact unsigned integer. Its largest
+value, 1024 x 65535^2, is below 2^42, so the 48-bit field never saturates.
+
+Rate
+----
+
+R is the rate model of section `Trellis and Rate Model`_ evaluated on the
+final levels, in bits with 8 fraction bits. Table entries are added as they
+are stored (U8.8), and a bypass bit adds 256. The sum is exact. A coefficient
+costs at most five entries and 36 bypass bits, so R stays below 2^29.
+
+A job whose levels are all zero reports R = 0. For any other transform-coded
+job, R is the sum of the terms below, in the job's bank and component set.
+
+.. list-table:: Terms of the reported rate
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Term
+     - Rule
+   * - Last position
+     - The cost of the last significant position (section `Last Position`_),
+       once per job.
+   * - Group flag
+     - For each CG from the CG before the one holding the last position down
+       to CG 1 in scan order: csbf[ctx][v], where v is 1 when the CG holds a
+       nonzero level and ctx is 1 when the CG right of it or the CG below it
+       holds a nonzero level. CG 0 and the CG holding the last position have
+       inferred flags and cost nothing.
+   * - Coefficients
+     - For each position of every CG with a nonzero level, and of CG 0 and
+       the CG holding the last position, from the last position down to
+       global position 0: R_c(a) of section `Coefficient Rate`_ for its
+       magnitude a, without the sig flag at the last position. Positions of
+       a CG without a nonzero level (other than CG 0) are not coded.
+   * - Hidden signs
+     - For an SDH job that is not transform skip, minus 256 for every CG
+       whose first and last nonzero levels lie more than 3 scan positions
+       apart.
+
+The contexts of R_c(a) come from the final levels. The template of a
+position holds the final magnitudes of its neighbours, which are zero above
+the last position and outside the coded region, and the diagonal neighbour of
+CG position (3, 3) counts as zero. For DQ jobs the state set of a position
+comes from the state sequence that starts at 0 at the last position and
+advances by the transition table with the parity of every coded position's
+level, in decoding order. Positions that are not coded leave the state
+unchanged. The scalar methods use state set 0.
+
+The model differs from the trellis estimate in one point. A CG is coded for
+the accountant exactly when it holds a nonzero level, so a survivor path that
+coded a group flag of 1 for a CG of zeros is charged as if the flag were 0.
+
+Transform-skip jobs follow section `Transform Skip`_ on the final levels, in
+forward order from global position 0, with the group-flag rule given there.
+
+Cost
+----
+
+J is formed from D, R and the job's lambda (U32.16, from the job's parameters)
+as
+
+   J = (D << 8) + ((lambda x R) >> 16)
+
+computed on unsigned integers, with the product kept to its full 80 bits
+before the shift and the sum truncated to 64 bits. J has 8 fraction bits, like
+R.
+
+Report by Status
+----------------
+
+What each stream carries for a job depends on its status, as the next table
+shows. Status codes are those of section Metric Record.
+
+.. list-table:: Stream contents by job status
+   :header-rows: 1
+   :widths: 18 20 20 42
+
+   * - Status
+     - Level stream
+     - Reconstruction stream
+     - Metric beat
+   * - OK
+     - cgs_w x cgs_h tiles
+     - cgs_w x cgs_h tiles
+     - tag, status 0, D, R, J, nonzero count, last position
+   * - CANCELLED
+     - nothing
+     - nothing
+     - tag, status 1, every other field zero
+   * - error (2 to 7)
+     - nothing
+     - nothing
+     - tag, status, every other field zero
+
+Result Rings
+------------
+
+Each lane owns a level ring and a reconstruction ring of 256 tiles. The job
+queue reserves a job's coded region (cgs_w x cgs_h tiles) in the ring of the
+lane it dispatches the job to, at the ring's current base. A reservation
+shows in ring_free and ring_base from the cycle after it, and the space of a
+retired job shows as free from the second cycle after its retire pulse. Reservation and
+release both run in issue order, so each ring is a circular buffer. A lane
+writes tile (cg_x, cg_y) of a job at ring_base + cg_y x cgs_w + cg_x, modulo
+256, in any order, and a written bit per tile lets the streams send each tile
+once it and every tile before it in raster order are present. Release clears
+the written bits of the job's range.
+
+The level ring has one read port. The level stream and the lane's accountant
+share it, and when both request in the same cycle they take turns. The
+accountant reads the rate rows it needs for a job (group flags, last-position
+prefixes and the four coefficient rows of the job's component set, or its
+transform-skip row) from its own copy of the rate tables in 7 cycles. It then
+reads the job's tiles in decoding order, from the CG holding the last
+position down to CG 0 (forward from CG 0 for transform skip), at up to one
+tile per cycle.
+
+Output Unit Interface Rules
+---------------------------
+
+The output unit relies on the rules below from the job queue and the lanes.
+Assertions in the output unit check the ones marked as checked.
+
+.. list-table:: Rules at the output unit's internal ports
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Rule
+     - Checked
+   * - A job's ring entry shows valid = 0 from the cycle after its retire pulse
+       until the entry is allocated again.
+     - yes
+   * - A retire pulse names the head entry, and only after all three
+       stream-done bits are set and no accountant holds the job.
+     - yes
+   * - A job is dispatched, and its dispatched bit, lane and ring base are
+       set, in or before the cycle of its reservation. Reservations fit the
+       free space of the lane's ring.
+     - at tile writes, and the fit
+   * - A cancelled job shows status CANCELLED from the cycle after the cancel
+       is decided against commit_o, and its abandon pulse comes in that cycle
+       or later, never for a job of another status.
+     - abandon status only
+   * - A lane writes every tile of a job's coded region exactly once, inside
+       the job's reserved range, and sends the job's block summary only after
+       its last tile.
+     - tile range and write once
+   * - Rate rows are not rewritten while a job of their bank is in flight.
+     - no
+
+The commit bit of a job is set combinationally in the first cycle in which
+any stream offers a beat of it, and stays set until the job retires. Stream
+beats of a job whose status turns to CANCELLED before they are offered are
+dropped (tiles) or rewritten as a CANCELLED record (metric), so the job queue
+may broadcast the abandon some cycles after the cancel.

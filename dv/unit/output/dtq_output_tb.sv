@@ -1,0 +1,804 @@
+// =============================================================================
+// dtq_output_tb.sv : unit testbench of the reorder and output unit
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module dtq_output_tb;
+  import dtq_pkg::*;
+
+  `include "dtq_model_dpi.svh"
+
+  localparam int HalfPeriod = 5;
+  localparam int MaxTestJobs = 512;
+  localparam int MaxCoefs = 1024;
+  localparam int ModelSet = 1;
+  localparam int ImageWords = 2460;
+  localparam int RateBeat = 167;
+  localparam int RowBeats = 7;
+  localparam int RowWords = RateRowW / 32;
+  localparam int HeldRows = 16;
+  localparam int Timeout = 400000;
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+  logic                              clk;
+  logic                              rst_n;
+  logic             [  NumLanes-1:0] res_valid;
+  logic             [  NumLanes-1:0] res_ready;
+  dtq_result_tile_t                  res                [     NumLanes];
+  logic             [  NumLanes-1:0] done_valid;
+  logic             [  NumLanes-1:0] done_ready;
+  dtq_blk_done_t                     done               [     NumLanes];
+  logic                              rate_wr_valid;
+  dtq_rate_wr_t                      rate_wr;
+  logic             [RingCountW-1:0] ring_free          [     NumLanes];
+  logic             [ RingAddrW-1:0] ring_base          [     NumLanes];
+  logic                              ring_reserve_valid;
+  logic             [     LaneW-1:0] ring_reserve_lane;
+  logic             [RingCountW-1:0] ring_reserve_tiles;
+  dtq_job_out_t                      job_info           [      NumJobs];
+  logic             [    JobIdW-1:0] head;
+  logic             [    JobIdW-1:0] tail;
+  logic             [   NumJobs-1:0] commit;
+  logic             [   NumJobs-1:0] stream_done        [NumOutStreams];
+  logic                              retire_valid;
+  logic             [    JobIdW-1:0] retire_job;
+  logic                              abandon_valid;
+  logic             [    JobIdW-1:0] abandon_job;
+  logic             [   NumJobs-1:0] jobs_held;
+  logic                              lvl_tvalid;
+  logic                              lvl_tready;
+  logic             [     AxisW-1:0] lvl_tdata;
+  logic             [      TagW-1:0] lvl_tid;
+  logic                              lvl_tlast;
+  logic                              rec_tvalid;
+  logic                              rec_tready;
+  logic             [     AxisW-1:0] rec_tdata;
+  logic             [      TagW-1:0] rec_tid;
+  logic                              rec_tlast;
+  logic                              met_tvalid;
+  logic                              met_tready;
+  logic             [     AxisW-1:0] met_tdata;
+  logic             [      TagW-1:0] met_tid;
+  logic                              met_tlast;
+
+  dtq_output u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .res_valid_i         (res_valid),
+      .res_ready_o         (res_ready),
+      .res_i               (res),
+      .done_valid_i        (done_valid),
+      .done_ready_o        (done_ready),
+      .done_i              (done),
+      .rate_wr_valid_i     (rate_wr_valid),
+      .rate_wr_i           (rate_wr),
+      .ring_free_o         (ring_free),
+      .ring_base_o         (ring_base),
+      .ring_reserve_valid_i(ring_reserve_valid),
+      .ring_reserve_lane_i (ring_reserve_lane),
+      .ring_reserve_tiles_i(ring_reserve_tiles),
+      .job_info_i          (job_info),
+      .head_i              (head),
+      .tail_i              (tail),
+      .commit_o            (commit),
+      .stream_done_o       (stream_done),
+      .retire_valid_i      (retire_valid),
+      .retire_job_i        (retire_job),
+      .abandon_valid_i     (abandon_valid),
+      .abandon_job_i       (abandon_job),
+      .jobs_held_o         (jobs_held),
+      .lvl_tvalid_o        (lvl_tvalid),
+      .lvl_tready_i        (lvl_tready),
+      .lvl_tdata_o         (lvl_tdata),
+      .lvl_tid_o           (lvl_tid),
+      .lvl_tlast_o         (lvl_tlast),
+      .rec_tvalid_o        (rec_tvalid),
+      .rec_tready_i        (rec_tready),
+      .rec_tdata_o         (rec_tdata),
+      .rec_tid_o           (rec_tid),
+      .rec_tlast_o         (rec_tlast),
+      .met_tvalid_o        (met_tvalid),
+      .met_tready_i        (met_tready),
+      .met_tdata_o         (met_tdata),
+      .met_tid_o           (met_tid),
+      .met_tlast_o         (met_tlast)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #HalfPeriod clk = !clk;
+  end
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 30) $display("FAIL %s at %0t", what, $time);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Jobs
+  // ===========================================================================
+  typedef struct {
+    int          tag;
+    int          status;
+    bit          cancelled;
+    int          log2w;
+    int          log2h;
+    int          width;
+    int          height;
+    int          comp;
+    int          method;
+    bit          ts;
+    bit          bank;
+    logic [47:0] lambda;
+    logic [47:0] distortion;
+    int unsigned rate;
+    logic [63:0] cost;
+    int          nonzero;
+    int          last_x;
+    int          last_y;
+    bit          any;
+  } job_rec_t;
+
+  job_rec_t jobs  [MaxTestJobs];
+  shortint  levels[MaxTestJobs]                                                     [MaxCoefs];
+  shortint  recons[MaxTestJobs]                                                     [MaxCoefs];
+
+  const int ScanX [         16] = '{0, 0, 1, 0, 1, 2, 0, 1, 2, 3, 1, 2, 3, 2, 3, 3};
+  const int ScanY [         16] = '{0, 1, 0, 2, 1, 0, 3, 2, 1, 0, 3, 2, 1, 3, 2, 3};
+
+  function automatic int random_magnitude();
+    int pick = $urandom_range(99);
+    if (pick < 60) return 1;
+    if (pick < 80) return $urandom_range(3, 2);
+    if (pick < 95) return $urandom_range(20, 4);
+    if (pick < 99) return $urandom_range(500, 21);
+    return $urandom_range(32767, 501);
+  endfunction
+
+  // Levels, last position and metric fields of one job
+  task automatic make_job(input int seq, input int error_pct);
+    int              density;
+    int              count;
+    int              cgs_w;
+    int              cgs_h;
+    int              status;
+    shortint         region  [MaxCoefs];
+    logic    [127:0] product;
+
+    jobs[seq].tag       = seq & 8'hff;
+    jobs[seq].cancelled = 1'b0;
+    jobs[seq].log2w     = $urandom_range(6, 2);
+    jobs[seq].log2h     = $urandom_range(6, 2);
+    jobs[seq].width     = (jobs[seq].log2w > 5) ? 32 : (1 << jobs[seq].log2w);
+    jobs[seq].height    = (jobs[seq].log2h > 5) ? 32 : (1 << jobs[seq].log2h);
+    jobs[seq].comp      = $urandom_range(2);
+    if (jobs[seq].comp != 0) begin
+      if (jobs[seq].log2w > 5) jobs[seq].log2w = 5;
+      if (jobs[seq].log2h > 5) jobs[seq].log2h = 5;
+    end
+    jobs[seq].method = $urandom_range(3);
+    jobs[seq].ts     = ($urandom_range(3) == 0);
+    if (jobs[seq].ts) begin
+      if (jobs[seq].log2w > 5) jobs[seq].log2w = 5;
+      if (jobs[seq].log2h > 5) jobs[seq].log2h = 5;
+    end
+    jobs[seq].bank       = $urandom_range(1);
+    jobs[seq].lambda     = {$urandom, $urandom} >> $urandom_range(40, 16);
+    jobs[seq].distortion = {$urandom, $urandom} >> $urandom_range(40, 16);
+    jobs[seq].status     = ($urandom_range(99) < error_pct) ? $urandom_range(7, 2) : 0;
+
+    count                = jobs[seq].width * jobs[seq].height;
+    cgs_w                = jobs[seq].width / 4;
+    cgs_h                = jobs[seq].height / 4;
+    density              = $urandom_range(3);
+    for (int i = 0; i < count; i++) begin
+      int keep;
+      unique case (density)
+        0: keep = 0;
+        1: keep = ($urandom_range(99) < 5);
+        2: keep = ($urandom_range(99) < 30);
+        default: keep = ($urandom_range(99) < 80);
+      endcase
+      levels[seq][i] = keep ? shortint'(random_magnitude()) : 16'sd0;
+      if (keep && $urandom_range(1)) levels[seq][i] = -levels[seq][i];
+      recons[seq][i] = shortint'($urandom);
+    end
+
+    // Last position in forward scan order
+    jobs[seq].any     = 1'b0;
+    jobs[seq].nonzero = 0;
+    jobs[seq].last_x  = 0;
+    jobs[seq].last_y  = 0;
+    for (int d = 0; d <= cgs_w + cgs_h - 2; d++) begin
+      for (int cy = cgs_h - 1; cy >= 0; cy--) begin
+        int cx = d - cy;
+        if (cx >= 0 && cx < cgs_w) begin
+          for (int n = 0; n < 16; n++) begin
+            int x = 4 * cx + ScanX[n];
+            int y = 4 * cy + ScanY[n];
+            if (levels[seq][y*jobs[seq].width+x] != 0) begin
+              jobs[seq].any    = 1'b1;
+              jobs[seq].last_x = x;
+              jobs[seq].last_y = y;
+              jobs[seq].nonzero++;
+            end
+          end
+        end
+      end
+    end
+
+    // Expected rate from the reference model
+    for (int i = 0; i < MaxCoefs; i++) region[i] = (i < count) ? levels[seq][i] : 16'sd0;
+    status = dtq_model_rate(
+        ModelSet,
+        jobs[seq].log2w,
+        jobs[seq].log2h,
+        jobs[seq].comp,
+        30,
+        1,
+        int'(jobs[seq].ts),
+        31,
+        jobs[seq].method,
+        region,
+        jobs[seq].rate
+    );
+    if (status != 0) begin
+      $display("FAIL model refused job %0d with status %0d", seq, status);
+      failed++;
+    end
+    product        = 128'(jobs[seq].lambda) * 128'(jobs[seq].rate);
+    jobs[seq].cost = 64'(({16'd0, jobs[seq].distortion} << 8) + 64'(product >> 16));
+  endtask
+
+  function automatic logic [AxisW-1:0] tile_of(input int seq, input int index, input bit recon);
+    logic [AxisW-1:0] data;
+    int cgs_w = jobs[seq].width / 4;
+    int cx = index % cgs_w;
+    int cy = index / cgs_w;
+    for (int i = 0; i < 16; i++) begin
+      int x = 4 * cx + i % 4;
+      int y = 4 * cy + i / 4;
+      data[16*i+:16] = recon ? recons[seq][y*jobs[seq].width+x] : levels[seq][y*jobs[seq].width+x];
+    end
+    return data;
+  endfunction
+
+  function automatic bit completes_tiles(input int seq);
+    return (jobs[seq].status == 0) && !jobs[seq].cancelled;
+  endfunction
+
+  // ===========================================================================
+  // Job queue model
+  // ===========================================================================
+  int entry_seq          [ NumJobs];
+  bit entry_pending      [ NumJobs];
+  int test_jobs;
+  int test_base;
+  int next_seq;
+  int retired;
+  int count;
+  int disp_ptr;
+  int disp_wait;
+  int error_pct;
+  int cancel_per_mille;
+  int ready_pct          [       3];
+  bit stall_level;
+  int lvl_ptr;
+  int lvl_tile;
+  int rec_ptr;
+  int rec_tile;
+  int met_ptr;
+  int met_beats;
+  int rec_beats;
+  bit traffic_on;
+  int cancel_apply;
+  int cancel_count;
+  int nonzero_rate_count;
+
+  // Lane models
+  int lane_queue         [NumLanes] [           $];
+  int lane_seq           [NumLanes];
+  int lane_order         [NumLanes] [MaxRegionCgs];
+  int lane_next          [NumLanes];
+  int lane_count         [NumLanes];
+  bit lane_tiles_done    [NumLanes];
+
+  function automatic int tiles_of(input int seq);
+    return (jobs[seq].width / 4) * (jobs[seq].height / 4);
+  endfunction
+
+  task automatic model_reset();
+    for (int j = 0; j < NumJobs; j++) begin
+      job_info[j]      = '0;
+      entry_seq[j]     = -1;
+      entry_pending[j] = 1'b0;
+    end
+    for (int l = 0; l < NumLanes; l++) begin
+      lane_queue[l].delete();
+      lane_next[l]       = 0;
+      lane_count[l]      = 0;
+      lane_seq[l]        = -1;
+      lane_tiles_done[l] = 1'b0;
+      res[l]             = '0;
+      done[l]            = '0;
+    end
+    res_valid          = '0;
+    cancel_apply       = -1;
+    done_valid         = '0;
+    head               = '0;
+    tail               = '0;
+    count              = 0;
+    disp_ptr           = 0;
+    disp_wait          = 0;
+    retire_valid       = 1'b0;
+    retire_job         = '0;
+    abandon_valid      = 1'b0;
+    abandon_job        = '0;
+    ring_reserve_valid = 1'b0;
+    ring_reserve_lane  = '0;
+    ring_reserve_tiles = '0;
+    lvl_tready         = 1'b0;
+    rec_tready         = 1'b0;
+    met_tready         = 1'b0;
+  endtask
+
+  // Advance a tile-stream checker past jobs that send no tiles
+  function automatic int skip_tileless(input int pointer);
+    while (pointer < next_seq && !completes_tiles(pointer)) pointer++;
+    return pointer;
+  endfunction
+
+  always @(negedge clk) begin
+    if (traffic_on && rst_n) begin
+      bit                 lvl_fire;
+      bit                 rec_fire;
+      bit                 met_fire;
+      logic [NumJobs-1:0] commit_now;
+      int                 entry;
+      bit                 freed_now;
+
+      commit_now = commit;
+
+      // Every offered beat has committed its job in the same cycle
+      for (int j = 0; j < NumJobs; j++) begin
+        if (job_info[j].valid && !commit_now[j] &&
+            ((lvl_tvalid && lvl_tid == job_info[j].tag) ||
+             (rec_tvalid && rec_tid == job_info[j].tag) ||
+             (met_tvalid && met_tid == job_info[j].tag))) begin
+          check(1'b0, $sformatf("commit of entry %0d with a beat offered", j));
+        end
+      end
+      freed_now  = 1'b0;
+
+      // Sinks
+      lvl_tready = !stall_level && ($urandom_range(99) < ready_pct[0]);
+      rec_tready = $urandom_range(99) < ready_pct[1];
+      met_tready = $urandom_range(99) < ready_pct[2];
+      lvl_fire   = lvl_tvalid && lvl_tready;
+      rec_fire   = rec_tvalid && rec_tready;
+      met_fire   = met_tvalid && met_tready;
+
+      if (lvl_fire) begin
+        int n;
+        lvl_ptr = skip_tileless(lvl_ptr);
+        n = tiles_of(lvl_ptr);
+        check(lvl_tid == TagW'(jobs[lvl_ptr].tag), $sformatf("level tid job %0d", lvl_ptr));
+        check(lvl_tdata == tile_of(lvl_ptr, lvl_tile, 1'b0), $sformatf(
+              "level data job %0d tile %0d", lvl_ptr, lvl_tile));
+        check(lvl_tlast == (lvl_tile == n - 1), $sformatf("level tlast job %0d", lvl_ptr));
+        lvl_tile++;
+        if (lvl_tile == n) begin
+          lvl_tile = 0;
+          lvl_ptr++;
+        end
+      end
+
+      if (rec_fire) begin
+        int n;
+        rec_ptr = skip_tileless(rec_ptr);
+        n = tiles_of(rec_ptr);
+        check(rec_tid == TagW'(jobs[rec_ptr].tag), $sformatf("recon tid job %0d", rec_ptr));
+        check(rec_tdata == tile_of(rec_ptr, rec_tile, 1'b1), $sformatf(
+              "recon data job %0d tile %0d", rec_ptr, rec_tile));
+        check(rec_tlast == (rec_tile == n - 1), $sformatf("recon tlast job %0d", rec_ptr));
+        rec_tile++;
+        rec_beats++;
+        if (rec_tile == n) begin
+          rec_tile = 0;
+          rec_ptr++;
+        end
+      end
+
+      if (met_fire) begin
+        dtq_metric_t beat;
+        int          status;
+        beat   = dtq_metric_t'(met_tdata);
+        status = jobs[met_ptr].cancelled ? 1 : jobs[met_ptr].status;
+        check(
+            met_tid == TagW'(jobs[met_ptr].tag) && beat.tag == TagW'(jobs[met_ptr].tag) && met_tlast,
+            $sformatf("metric tag job %0d", met_ptr));
+        check(32'(beat.status) == status, $sformatf(
+              "metric status job %0d: %0d expected %0d", met_ptr, beat.status, status));
+        if (status == 0) begin
+          check(beat.distortion == jobs[met_ptr].distortion, $sformatf("metric D job %0d", met_ptr
+                ));
+          if (beat.rate != '0) nonzero_rate_count++;
+          check(beat.rate == jobs[met_ptr].rate, $sformatf(
+                "metric R job %0d: %0d expected %0d (ts %0d method %0d comp %0d %0dx%0d)",
+                met_ptr,
+                beat.rate,
+                jobs[met_ptr].rate,
+                jobs[met_ptr].ts,
+                jobs[met_ptr].method,
+                jobs[met_ptr].comp,
+                jobs[met_ptr].width,
+                jobs[met_ptr].height
+                ));
+          check(beat.cost == jobs[met_ptr].cost, $sformatf("metric J job %0d", met_ptr));
+          check(
+              32'(beat.nonzero) == jobs[met_ptr].nonzero && beat.any_nonzero == jobs[met_ptr].any
+                && 32'(beat.last_x) == jobs[met_ptr].last_x && 32'(beat.last_y) == jobs[met_ptr].last_y,
+              $sformatf("metric position fields job %0d", met_ptr));
+        end else begin
+          check(
+              beat.distortion == '0 && beat.rate == '0 && beat.cost == '0 && beat.nonzero == '0
+                && !beat.any_nonzero && beat.last_x == '0 && beat.last_y == '0,
+              $sformatf("metric zero fields job %0d", met_ptr));
+        end
+        check(beat.reserved == '0, "metric reserved bits");
+        met_ptr++;
+        met_beats++;
+      end
+
+      // Retirement: the pulse set last cycle has been taken
+      if (retire_valid) begin
+        entry = int'(retire_job);
+        job_info[entry] = '0;
+        entry_seq[entry] = -1;
+        head = head + 1'b1;
+        count--;
+        retired++;
+        retire_valid = 1'b0;
+        freed_now    = 1'b1;
+      end else if (count > 0) begin
+        entry = int'(head);
+        if (stream_done[StreamLevel][entry] && stream_done[StreamRecon][entry] &&
+            stream_done[StreamMetric][entry] && !jobs_held[entry] && !entry_pending[entry]) begin
+          retire_valid = 1'b1;
+          retire_job   = head;
+        end
+      end
+
+      // Abandon broadcast, one cycle or more after the cancel
+      abandon_valid = 1'b0;
+      for (int j = 0; j < NumJobs; j++) begin
+        if (!abandon_valid && entry_pending[j]) begin
+          abandon_valid    = 1'b1;
+          abandon_job      = JobIdW'(j);
+          entry_pending[j] = 1'b0;
+          for (int l = 0; l < NumLanes; l++) begin
+            if (lane_seq[l] == entry_seq[j]) begin
+              lane_seq[l]   = -1;
+              res_valid[l]  = 1'b0;
+              done_valid[l] = 1'b0;
+            end
+            for (int q = lane_queue[l].size() - 1; q >= 0; q--) begin
+              if (lane_queue[l][q] == entry_seq[j]) lane_queue[l].delete(q);
+            end
+          end
+        end
+      end
+
+      // Cancel of an uncommitted job, often the one queued behind a level
+      // beat that leaves in this cycle
+      entry = -1;
+      if (cancel_per_mille > 0 && lvl_fire && lvl_tlast && $urandom_range(99) < 30) begin
+        for (int j = 0; j < NumJobs; j++) begin
+          if (job_info[j].valid && job_info[j].tag == lvl_tid) entry = j + 1;
+        end
+      end else if ($urandom_range(999) < cancel_per_mille && count > 0) begin
+        entry = int'(head) + $urandom_range(count - 1);
+      end
+      if (entry >= 0) begin
+        entry = entry % NumJobs;
+        if (job_info[entry].valid && job_info[entry].status == StatusOk && !commit_now[entry] &&
+            !(retire_valid && retire_job == JobIdW'(entry))) begin
+          cancel_apply = entry;
+          jobs[entry_seq[entry]].cancelled = 1'b1;
+          cancel_count++;
+          entry_pending[entry] = 1'b1;
+        end
+      end
+
+      // Admission
+      // A freed entry is not reused in the cycle after its retirement
+      if (!freed_now && count < NumJobs && next_seq < test_base + test_jobs && $urandom_range(
+              99
+          ) < 60) begin
+        entry                  = int'(tail);
+        entry_seq[entry]       = next_seq;
+        job_info[entry]        = '0;
+        job_info[entry].valid  = 1'b1;
+        job_info[entry].tag    = TagW'(jobs[next_seq].tag);
+        job_info[entry].status = 4'(jobs[next_seq].status);
+        job_info[entry].cgs_w  = 4'(jobs[next_seq].width / 4);
+        job_info[entry].cgs_h  = 4'(jobs[next_seq].height / 4);
+        tail                   = tail + 1'b1;
+        count++;
+        next_seq++;
+      end
+
+      // Dispatch in issue order, one reservation every other cycle
+      ring_reserve_valid = 1'b0;
+      if (disp_wait > 0) begin
+        disp_wait--;
+      end else if (job_info[disp_ptr].valid && entry_seq[disp_ptr] >= 0 &&
+                   !job_info[disp_ptr].dispatched && !(retire_valid && retire_job == JobIdW'(disp_ptr))) begin
+        int seq;
+        seq = entry_seq[disp_ptr];
+        if (job_info[disp_ptr].status != StatusOk) begin
+          disp_ptr = (disp_ptr + 1) % NumJobs;
+        end else begin
+          int lane;
+          lane = $urandom_range(NumLanes - 1);
+          if (32'(ring_free[lane]) >= tiles_of(seq) && lane_queue[lane].size() < 3) begin
+            ring_reserve_valid            = 1'b1;
+            ring_reserve_lane             = LaneW'(lane);
+            ring_reserve_tiles            = RingCountW'(tiles_of(seq));
+            job_info[disp_ptr].dispatched = 1'b1;
+            job_info[disp_ptr].lane       = LaneW'(lane);
+            job_info[disp_ptr].ring_base  = ring_base[lane];
+            lane_queue[lane].push_back(seq);
+            disp_ptr  = (disp_ptr + 1) % NumJobs;
+            disp_wait = 1;
+          end
+        end
+      end
+
+      // Lanes: tiles in a random order, then the block summary
+      for (int l = 0; l < NumLanes; l++) begin
+        // Ready is a register output, so a transfer is known when the beat is offered
+        res_valid[l]  = 1'b0;
+        done_valid[l] = 1'b0;
+        if (lane_seq[l] < 0 && lane_queue[l].size() > 0) begin
+          int n;
+          lane_seq[l] = lane_queue[l].pop_front();
+          n = tiles_of(lane_seq[l]);
+          for (int t = 0; t < n; t++) lane_order[l][t] = t;
+          for (int t = n - 1; t > 0; t--) begin
+            int other;
+            int value;
+            other                = $urandom_range(t);
+            value                = lane_order[l][t];
+            lane_order[l][t]     = lane_order[l][other];
+            lane_order[l][other] = value;
+          end
+          lane_next[l]       = 0;
+          lane_count[l]      = n;
+          lane_tiles_done[l] = 1'b0;
+        end
+        if (lane_seq[l] >= 0 && $urandom_range(99) < 70) begin
+          int seq;
+          int job;
+          seq = lane_seq[l];
+          job = -1;
+          for (int j = 0; j < NumJobs; j++) if (entry_seq[j] == seq) job = j;
+          if (!lane_tiles_done[l]) begin
+            int index;
+            int cgs_w;
+            index = lane_order[l][lane_next[l]];
+            cgs_w = jobs[seq].width / 4;
+            res_valid[l]  = 1'b1;
+            res[l].job    = JobIdW'(job);
+            res[l].lane   = LaneW'(l);
+            res[l].cg_x   = CgPosW'(index % cgs_w);
+            res[l].cg_y   = CgPosW'(index / cgs_w);
+            res[l].level  = tile_of(seq, index, 1'b0);
+            res[l].recon  = tile_of(seq, index, 1'b1);
+            if (res_ready[l]) begin
+              lane_next[l]++;
+              if (lane_next[l] == lane_count[l]) lane_tiles_done[l] = 1'b1;
+            end
+          end else begin
+            done_valid[l]          = 1'b1;
+            done[l]                = '0;
+            done[l].job            = JobIdW'(job);
+            done[l].hdr.tag        = TagW'(jobs[seq].tag);
+            done[l].hdr.method     = dtq_method_e'(jobs[seq].method);
+            done[l].hdr.comp       = dtq_comp_e'(jobs[seq].comp);
+            done[l].hdr.ts         = jobs[seq].ts;
+            done[l].hdr.log2w      = 3'(jobs[seq].log2w);
+            done[l].hdr.log2h      = 3'(jobs[seq].log2h);
+            done[l].hdr.cgs_w      = 4'(jobs[seq].width / 4);
+            done[l].hdr.cgs_h      = 4'(jobs[seq].height / 4);
+            done[l].hdr.scaling_id = 5'd31;
+            done[l].hdr.bank       = jobs[seq].bank;
+            done[l].lambda         = jobs[seq].lambda;
+            done[l].distortion     = jobs[seq].distortion;
+            done[l].nonzero        = CountW'(jobs[seq].nonzero);
+            done[l].any_nonzero    = jobs[seq].any;
+            done[l].last_x         = PosW'(jobs[seq].last_x);
+            done[l].last_y         = PosW'(jobs[seq].last_y);
+            if (done_ready[l]) lane_seq[l] = -1;
+          end
+        end
+      end
+    end
+  end
+
+  // The job queue registers a cancel's status at the edge after its decision
+  always @(posedge clk) begin
+    if (cancel_apply >= 0) begin
+      #1;
+      job_info[cancel_apply].status = StatusCancelled;
+      cancel_apply = -1;
+    end
+  end
+
+  // ===========================================================================
+  // Rate rows from the table image
+  // ===========================================================================
+  int unsigned image[ImageWords];
+
+  task automatic load_rate_rows();
+    int status;
+    $readmemh("dv/tests/cases/table_image_b10.hex", image);
+    status = dtq_model_set_image(ModelSet, image);
+    check(status == 0, "model accepts the table image");
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      for (int row = 0; row < HeldRows; row++) begin
+        @(negedge clk);
+        rate_wr_valid = 1'b1;
+        rate_wr.bank  = bank[0];
+        rate_wr.row   = RateRowAddrW'(row);
+        for (int w = 0; w < RowWords; w++) begin
+          rate_wr.data[32*w+:32] = image[4*(RateBeat+row*RowBeats)+w];
+        end
+      end
+    end
+    @(negedge clk);
+    rate_wr_valid = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  task automatic run_jobs(input string name, input int jobs_count, input int errors,
+                          input int cancels, input int lvl_pct, input int rec_pct,
+                          input int met_pct);
+    int cycles = 0;
+    test_base        = next_seq;
+    test_jobs        = jobs_count;
+    error_pct        = errors;
+    cancel_per_mille = cancels;
+    ready_pct[0]     = lvl_pct;
+    ready_pct[1]     = rec_pct;
+    ready_pct[2]     = met_pct;
+    lvl_ptr          = next_seq;
+    rec_ptr          = next_seq;
+    met_ptr          = next_seq;
+    lvl_tile         = 0;
+    rec_tile         = 0;
+    retired          = 0;
+    for (int s = next_seq; s < next_seq + jobs_count; s++) make_job(s, errors);
+    traffic_on = 1'b1;
+    while (retired < jobs_count && cycles < Timeout) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(retired == jobs_count, $sformatf("%s: %0d of %0d jobs retired", name, retired, jobs_count
+          ));
+    check(met_ptr == test_base + jobs_count, $sformatf("%s: metric beats for every job", name));
+    check(skip_tileless(lvl_ptr) == test_base + jobs_count && lvl_tile == 0, $sformatf(
+          "%s: level beats for every job", name));
+    check(skip_tileless(rec_ptr) == test_base + jobs_count && rec_tile == 0, $sformatf(
+          "%s: reconstruction beats for every job", name));
+    $display("%s: %0d jobs in %0d cycles", name, jobs_count, cycles);
+  endtask
+
+  // Level sink stalled while the other two run on
+  task automatic run_stall();
+    int rec_before;
+    int met_before;
+    test_base        = next_seq;
+    test_jobs        = 60;
+    error_pct        = 0;
+    cancel_per_mille = 0;
+    ready_pct        = '{100, 100, 100};
+    lvl_ptr          = next_seq;
+    rec_ptr          = next_seq;
+    met_ptr          = next_seq;
+    lvl_tile         = 0;
+    rec_tile         = 0;
+    retired          = 0;
+    for (int s = next_seq; s < next_seq + test_jobs; s++) make_job(s, 0);
+    stall_level = 1'b1;
+    rec_before  = rec_beats;
+    met_before  = met_beats;
+    traffic_on  = 1'b1;
+    repeat (3000) @(negedge clk);
+    check(rec_beats > rec_before, "stall: reconstruction runs while levels stall");
+    check(met_beats > met_before, "stall: metrics run while levels stall");
+    check(retired == 0 || lvl_ptr > test_base, "stall: no job retires before its levels");
+    stall_level = 1'b0;
+    while (retired < test_jobs) @(negedge clk);
+    check(met_ptr == test_base + test_jobs, "stall: metric beats for every job");
+  endtask
+
+  // Reset in mid-traffic, then a fresh run
+  task automatic run_reset();
+    test_base        = next_seq;
+    test_jobs        = 40;
+    error_pct        = 10;
+    cancel_per_mille = 0;
+    ready_pct        = '{70, 70, 70};
+    for (int s = next_seq; s < next_seq + test_jobs; s++) make_job(s, 10);
+    lvl_ptr    = next_seq;
+    rec_ptr    = next_seq;
+    met_ptr    = next_seq;
+    retired    = 0;
+    traffic_on = 1'b1;
+    repeat (700) @(negedge clk);
+    traffic_on = 1'b0;
+    rst_n      = 1'b0;
+    model_reset();
+    @(negedge clk);
+    check(res_ready == '0 && done_ready == '0, "reset: no ready in reset");
+    check(!lvl_tvalid && !rec_tvalid && !met_tvalid, "reset: no valid in reset");
+    next_seq = test_base + test_jobs;
+    // Released just after an edge, as by the reset synchronizer
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    check(res_ready == '0 && done_ready == '0, "reset: no ready in the first cycle after reset");
+    @(posedge clk);
+    #1;
+    check(res_ready == '1 && done_ready == '1, "reset: ready in the second cycle after reset");
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rst_n              = 1'b0;
+    traffic_on         = 1'b0;
+    stall_level        = 1'b0;
+    next_seq           = 0;
+    cancel_count       = 0;
+    nonzero_rate_count = 0;
+    met_beats          = 0;
+    rec_beats          = 0;
+    rate_wr_valid      = 1'b0;
+    rate_wr            = '0;
+    model_reset();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    load_rate_rows();
+
+    run_jobs("in_order", 80, 0, 0, 100, 100, 100);
+    run_jobs("backpressure", 80, 0, 0, 40, 75, 20);
+    run_jobs("errors_cancels", 100, 20, 40, 60, 60, 60);
+    run_stall();
+    run_reset();
+    run_jobs("after_reset", 60, 10, 20, 80, 50, 90);
+
+    $display("cancels %0d, metric beats %0d, nonzero rates checked %0d", cancel_count, met_beats,
+             nonzero_rate_count);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,9 @@
++incdir+rtl/common
+rtl/dtq_pkg.sv
+rtl/common/dtq_ram_1r1w.sv
+rtl/output/dtq_out_ring.sv
+rtl/output/dtq_out_tile_stream.sv
+rtl/output/dtq_out_metric.sv
+rtl/output/dtq_acct_tile.sv
+rtl/output/dtq_rate_acct.sv
+rtl/output/dtq_output.sv
