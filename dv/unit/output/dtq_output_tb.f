@@ -1,4 +1,5 @@
 +incdir+rtl/common
++incdir+dv/model
 rtl/dtq_pkg.sv
 rtl/common/dtq_ram_1r1w.sv
 rtl/output/dtq_out_ring.sv
