@@ -1,0 +1,503 @@
+.. spec_trellis.rst : trellis, scan orders and rate model
+
+Trellis and Rate Model
+======================
+
+Every job that is not all zero is quantized by a trellis search over its
+coefficients in processing order. Each stage of the trellis is one coefficient.
+The nodes of a stage are the coded states (four for DQ, one for the scalar
+methods) and the uncoded state, and each node keeps one survivor path, its cost
+J' and the template of levels that the path has decided. The edges into a stage
+carry the candidate levels of the coefficient, and their costs add the
+candidate's distortion D' and the estimated rate of coding it. At the end of
+the block the cheapest node is traced back, and its levels are the result of
+the decision.
+
+The rate model below steers the decisions and is also the model that the
+accountant evaluates exactly on the final levels to report R. It follows the
+regular residual coding of VVC, with the departures listed in section
+`Departures from the Standard`_.
+
+Scan Orders
+-----------
+
+Positions inside a 4x4 CG are scanned along up-right diagonals. Scan index
+``n`` (0 to 15) maps to the CG position (x, y) given below.
+
+.. list-table:: Diagonal scan inside a CG
+   :header-rows: 1
+
+   * - n
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+   * - (x, y)
+     - (0,0)
+     - (0,1)
+     - (1,0)
+     - (0,2)
+     - (1,1)
+     - (2,0)
+     - (0,3)
+     - (1,2)
+     - (2,1)
+     - (3,0)
+     - (1,3)
+     - (2,2)
+     - (3,1)
+     - (2,3)
+     - (3,2)
+     - (3,3)
+
+The CGs of the coded region (``cgs_w`` by ``cgs_h`` CGs) are scanned by the
+same rule: diagonals d = cx + cy in ascending order, and inside a diagonal cy
+from high to low, skipping CGs outside the region. The CG scan index of a CG is
+its rank in this order. The global scan position of a coefficient is 16 times
+its CG scan index plus its scan index inside the CG. The block position of CG
+position (x, y) of CG (cx, cy) is (4cx + x, 4cy + y).
+
+Processing order is decoding order: from scan index 15 of the last possible CG
+down to global position 0. CGs above the last possible CG are not processed.
+Transform-skip jobs are processed forward, from global position 0 to the last
+position of the coded region.
+
+Nodes and Edges
+---------------
+
+Nodes
+~~~~~
+
+The coded states are 0 to 3 for DQ and state 0 alone for the scalar methods
+(DZ, RDOQ, SDH and every transform-skip job). A node labels the state that
+quantizes the next coefficient. The uncoded state U stands for a path on which
+no coefficient has been coded yet. A node is either reachable, with a cost J',
+or unreachable. Before the first stage, U is reachable with J' = 0 and every
+coded state is unreachable. A transform-skip job has no uncoded state, and
+state 0 starts reachable with J' = 0.
+
+Candidates
+~~~~~~~~~~
+
+The candidate generator gives every coefficient a record with the magnitudes
+``cand[q][p].level`` and distortions ``cand[q][p].cost`` for quantizer q and
+level parity p (entries with ``valid`` low are absent), and the distortion of
+the zero level ``dist_zero``. The candidate magnitudes of a coded state are:
+
+* DQ: state 0 or 1 uses quantizer 0 and state 2 or 3 uses quantizer 1. The
+  candidates are the valid nonzero entries ``cand[q][0]`` and ``cand[q][1]``
+  of its quantizer, and zero.
+* RDOQ and SDH: the valid nonzero entries of ``cand[0][*]`` (the rounded
+  level L and L-1), and zero.
+* DZ: the single forced magnitude, which is the valid entry of ``cand[0][*]``,
+  or zero when neither entry is valid.
+
+Zero is a candidate only when the record's ``zero_ok`` is set, which the
+candidate generator clears for a DZ coefficient with a nonzero level.
+
+Two candidates with the same magnitude are one candidate. The sign of a
+nonzero level is the sign of the coefficient. The distortion D'(a) of a
+nonzero candidate a is the cost of its entry, and D'(0) is ``dist_zero``.
+
+Edges
+~~~~~
+
+The edges into stage k (the coefficient at global position k in processing
+order) are the following.
+
+.. list-table:: Edges of one stage
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Edge
+     - Condition and destination
+   * - U to U
+     - When ``zero_ok`` is set. Level 0.
+   * - U to coded
+     - For each nonzero candidate a of quantizer 0 (state 0 for the scalar
+       methods). The coefficient becomes the last significant one. The
+       destination is ``next(0, a)``.
+   * - s to t
+     - For each reachable coded state s and each candidate a of s, with
+       destination t = ``next(s, a)``.
+   * - skip
+     - Only at the last coefficient of a CG in processing order (scan index
+       0, or 15 for transform skip), for each coded state s that was
+       reachable at the start of the CG and whose group flag in this CG is
+       coded (section `Group Flags`_), with destination s. Level 0 for all 16
+       positions. Only when ``zero_ok`` is set at all 16 positions.
+
+``next(s, a)`` is the DQ transition table {{0,2},{2,0},{1,3},{3,1}} indexed
+by [s][a & 1] for DQ and 0 for the scalar methods. Sixteen zeros leave every
+state where it was, which is why a skip edge ends in its own state. A
+destination with no edge is unreachable.
+
+After the last stage, the final node is the reachable node with the lowest J'.
+Ties go to the lower state number, and U is last. A final node of U means that
+every level is zero.
+
+Edge Costs
+----------
+
+Costs are unsigned 48-bit values in the job's cost domain, in which one bit of
+rate is 2^fb. The binary point fb (8 to 24) is the job's, formed by the
+candidate generator (section Cost Binary Point). A rate entry e of the tables
+(U8.8 bits) is converted to ``conv(e) = e << (fb - 8)``, which is exact, and
+one bypass bit costs ``2^fb``. Every edge cost saturates at 2^48 - 1.
+
+With R_c(a) the coefficient rate of section `Coefficient Rate`_ under the
+source node's template, the edge costs are:
+
+.. list-table:: Edge costs
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Edge
+     - J' of the edge
+   * - U to U
+     - J'(U) + D'(0)
+   * - U to coded
+     - J'(U) + D'(a) + conv(lastx) + conv(lasty) + 2^fb x nsuffix +
+       R_c(a) without the sig flag, with the empty template
+   * - s to t
+     - J'(s) + D'(a) + R_c(a) + G1(s), with G1(s) = conv(csbf[ctx][1]) at the
+       last coefficient of a CG when the group flag of the CG is coded on the
+       path of s, and 0 otherwise
+   * - skip
+     - J'(s at the start of the CG) + sum of D'(0) over the 16 positions of
+       the CG + conv(csbf[ctx][0])
+
+R_c(a) is the sum of the converted table entries and 2^fb per bypass bit. The
+last-position terms are defined in section `Last Position`_. The group flag
+cost of a coded CG is charged at its last coefficient in processing order, on
+the coded edges, so that it meets the skip edge of the same CG at the same
+stage.
+
+Tie-Breaks
+----------
+
+The edges into one destination are ranked in the order below, and the
+destination takes the edge of lowest cost. Among edges of equal cost it takes
+the one ranked first.
+
+1. Edges from coded states, by source state number, lowest first.
+2. Within one source state, the skip edge first, then its candidates by
+   magnitude, smallest first.
+3. The edges from U last, by magnitude, smallest first.
+
+Templates and Context Classes
+-----------------------------
+
+Template
+~~~~~~~~
+
+The template of a position (x, y) of the block holds the five neighbours
+(x+1, y), (x+2, y), (x, y+1), (x, y+2) and (x+1, y+1). A neighbour outside the
+coded region counts as zero. The diagonal neighbour of CG position (3, 3),
+which lies in the CG below and right, also counts as zero. Every other
+neighbour holds the magnitude that the survivor path of the source node has
+decided for it (zero on the uncoded part and in skipped CGs). For each
+neighbour magnitude a, with a6 = min(a, 63):
+
+* sumAbs1 adds min(a6, 4 + (a6 & 1));
+* numSig adds 1 when a6 > 0;
+* sumAbs adds a6.
+
+The classes of a position are derived from these sums as follows.
+
+.. list-table:: Context classes
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Class
+     - Rule
+   * - state set
+     - max(0, s - 1) for DQ state s, 0 for the scalar methods
+   * - sig class
+     - min((sumAbs1 + 1) >> 1, 3)
+   * - gtx class g
+     - min(sumAbs1 - numSig, 4)
+   * - Rice parameter k
+     - RiceTable[min(max(sumAbs - 20, 0), 31)], with RiceTable holding 0 for
+       0 to 6, 1 for 7 to 13, 2 for 14 to 23 and 3 for 24 to 31
+   * - diagonal class
+     - 0 for x + y below 2, 1 for 2 to 4, 2 for 5 to 9, 3 for 10 and above
+
+The empty template (every neighbour zero) gives sig class 0, g = 0 and k = 0.
+
+Group Flags
+~~~~~~~~~~~
+
+The group flag (coded-subblock flag) of a CG uses context ctx = 1 when the CG
+right of it or the CG below it is coded on the survivor path, and ctx = 0
+otherwise. A CG outside the coded region is not coded. The flag is inferred,
+and costs nothing, for the CG with scan index 0 and for the CG in which the
+path leaves U (the CG holding the last position). In every other CG the flag
+is coded: the skip edge codes 0, and a path that reaches the CG's last
+coefficient through coded edges codes 1.
+
+Survivors and Frontier
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each node keeps the levels of its own path, copied from the source of its
+chosen edge at every stage. Inside a CG the hardware keeps per node the 16
+magnitudes (as a6) of the current CG and the group-flag class of the CG. The
+levels of earlier CGs that a template can reach form the neighbour frontier:
+for each CG row, the two left columns of the last decided CG of that row, and
+for each CG column, the two top rows of the last decided CG of that column,
+with their coded flags. In reverse diagonal order these are exactly the CGs
+right of and below the next CG. The frontier changes only at CG boundaries:
+each node keeps the index of its ancestor at the start of the CG, and at the
+end of the CG its frontier is the ancestor's frontier with the finished CG's
+columns and rows written in. This is an implementation of the path semantics
+above and does not change any result.
+
+Coefficient Rate
+----------------
+
+The rate R_c(a) of magnitude a at position (x, y), in the row of the job's
+component set and the position's diagonal class, with state set ss, sig class
+c, gtx class g and Rice parameter k, is the sum of the terms below. The sig
+term is left out at the last position (the U to coded edge).
+
+.. list-table:: Terms of the coefficient rate
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Term
+     - Included when, and entry
+   * - sig flag
+     - always: sig[ss][c][a > 0]
+   * - gt1 flag
+     - a > 0: gtx[g].gt1[a > 1]
+   * - parity flag
+     - a > 1: gtx[g].par[a & 1]
+   * - gt3 flag
+     - a > 1: gtx[g].gt3[a > 3]
+   * - remainder
+     - a > 3: RemLen((a - 4) >> 1, k) bypass bits
+   * - sign
+     - a > 0: one bypass bit
+
+Golomb-Rice Remainder
+~~~~~~~~~~~~~~~~~~~~~
+
+The remainder r is coded with Rice parameter k and a prefix cutoff of 5. With
+q = r >> k, RemLen(r, k) = q + 1 + k when q is below 5. Otherwise the escape
+value e = r - (5 << k) is coded as a k-th order Exp-Golomb code after 5 prefix
+ones, and RemLen(r, k) = 6 + 2n + k with n = floor(log2((e >> k) + 1)).
+
+Sign Bits
+~~~~~~~~~
+
+Every nonzero level costs one sign bit in the trellis. The accountant leaves
+out the sign of the first nonzero coefficient in scan order of every CG whose
+sign is hidden (SDH jobs, first and last nonzero more than 3 apart).
+
+Last Position
+~~~~~~~~~~~~~
+
+The position (x, y) of the last significant coefficient is coded as a prefix
+group index and bypass suffix bits for each coordinate. The group index of a
+coordinate u (0 to 31) is GroupIdx[u] with GroupIdx = {0, 1, 2, 3, 4, 4, 5, 5,
+6, 6, 6, 6, 7, 7, 7, 7, 8, 8, 8, 8, 8, 8, 8, 8, 9, 9, 9, 9, 9, 9, 9, 9}. The
+group index g costs the table entry lastx[log2w][g] for x and lasty[log2h][g]
+for y, which hold the whole truncated-unary prefix. A group index above 3 adds
+(g >> 1) - 1 suffix bits. The cost of a last position is conv(lastx entry) +
+conv(lasty entry) + 2^fb times the suffix bits of both coordinates.
+
+Departures from the Standard
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model departs from VVC residual coding in these points, all of which the
+accountant shares:
+
+* there is no budget of context-coded bins, so every coefficient uses the
+  flags of the first pass and the remainder of the second;
+* the sig flag of the last position of a coded CG is always coded, also where
+  the standard infers it;
+* only the gt1 and gt3 flags are coded before the remainder (the standard's
+  pass structure), and each flag cost comes from a single table entry instead
+  of an adaptive context state;
+* the diagonal template neighbour in the CG below and right is taken as zero;
+* the coded block flag of the transform block is not part of R.
+
+Rate RAM Layout
+---------------
+
+The rate tables of a bank are rows of RateRowW = 864 bits. Entry e of a row is
+the unsigned U8.8 value in bits 16e + 15 to 16e. Lanes and accountants hold
+rows 0 to 15 of each bank and ignore rows 16 to 63. Every row that a job can
+use must be loaded, because rows that an image does not write keep their old
+contents. The rows are listed below.
+
+.. list-table:: Rate rows of one bank
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Row
+     - Content
+   * - 0 to 3
+     - Luma coefficient row for diagonal class 0 to 3
+   * - 4 to 7
+     - Chroma coefficient row for diagonal class 0 to 3
+   * - 8
+     - Transform-skip row, luma
+   * - 9
+     - Transform-skip row, chroma
+   * - 10
+     - Last x prefix, luma
+   * - 11
+     - Last y prefix, luma
+   * - 12
+     - Last x prefix, chroma
+   * - 13
+     - Last y prefix, chroma
+   * - 14
+     - Group flags
+   * - 15
+     - Reserved, never read
+
+A coefficient row holds 54 entries, as the next table gives. Entry
+8ss + 2c + v is sig[ss][c][v], and entry 24 + 6g + f is flag f of gtx class g.
+
+.. list-table:: Coefficient row
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Entries
+     - Content
+   * - 0 to 23
+     - sig[ss][c][v] for state set ss 0 to 2, sig class c 0 to 3, value v
+   * - 24 + 6g + 0, + 1
+     - gt1 flag 0, 1 for gtx class g (0 to 4)
+   * - 24 + 6g + 2, + 3
+     - parity flag 0, 1
+   * - 24 + 6g + 4, + 5
+     - gt3 flag 0, 1
+
+A last-prefix row holds entry 10(L - 2) + g for log2 size L (2 to 6) and group
+index g (0 to 9), 50 entries in all. The group-flag row holds csbf[ctx][v] of
+luma in entry 2ctx + v and of chroma in entry 4 + 2ctx + v.
+
+A transform-skip row holds the entries below.
+
+.. list-table:: Transform-skip row
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Entries
+     - Content
+   * - 0 to 5
+     - sig[c][v], entry 2c + v, for sig class c 0 to 2
+   * - 6 to 11
+     - gt1[c][v], entry 6 + 2c + v, for class c 0 to 2
+   * - 12, 13
+     - parity flag 0, 1
+   * - 14, 15
+     - gt3 flag 0, 1
+   * - 16 to 21
+     - sign[c][v], entry 16 + 2c + v, v = 1 for a negative level
+   * - 22 to 27
+     - csbf[c][v], entry 22 + 2c + v, for class c 0 to 2
+
+Transform Skip
+--------------
+
+Transform-skip jobs run forward from global position 0 with the single coded
+state and no uncoded state. The template of (x, y) holds the left neighbour
+(x-1, y) and the one above (x, y-1), each zero outside the region. With nl the
+number of nonzero neighbours (0 to 2), the sig class and the gt1 class are
+nl. The level is remapped before its flags are coded: with pred = max of the
+two neighbour magnitudes, a nonzero magnitude a is coded as b = 1 when a equals
+pred, b = a + 1 when a is below pred, and b = a otherwise. The rate of b uses
+the transform-skip row: sig[nl][a > 0], and for b > 0 gt1[nl][b > 1], for b >
+1 parity[b & 1] and gt3[b > 3], for b > 3 RemLen((b - 4) >> 1, 1) bypass bits.
+The sign of a nonzero level costs sign[sc][a < 0], where sc is 0 when the sum
+of the signs (-1, 0, +1) of the two neighbours is 0, 1 when it is positive and
+2 when it is negative.
+
+The group flag of a transform-skip CG uses class nc, the number of coded CGs
+among the one left of it and the one above it. The skip edge is taken at the
+CG's last position in processing order (scan index 15). The flag of the CG
+with the highest scan index is inferred, and costs nothing and takes no skip
+edge, on a path where every earlier CG is uncoded. Every other flag, the first
+CG's included, is coded. The edge order of section `Tie-Breaks`_ applies with
+the single state.
+
+Traceback Output
+----------------
+
+Traceback emits the decided levels as ``dtq_decided_beat_t`` beats of four
+positions. Item i of a beat is CG scan index 4 x quarter + i of CG
+``cg_scan``. Beats run in forward scan order from CG 0, quarter 0, through the
+last processed CG, followed by zero beats for the CGs above the last possible
+CG up to the last CG of the coded region. ``blk_last`` marks the last beat of
+the block, and ``cg_coded`` is the group flag of the CG on the chosen path
+(1 in the CG holding the last position and in CG 0 when the path is coded
+there). A transform-skip job emits its processed CGs in reverse scan order,
+which is the order its traceback reads them.
+
+Each item carries the coefficient, its weight (both 0 in the CGs above the
+last possible CG), the signed level, the quantization error of the chosen
+level and, for DQ, the state in which the coefficient was quantized (0 for
+the scalar methods and on the uncoded part). The quantization error is
+``qerr`` of the chosen candidate, or ``qerr_zero`` where a coded edge chose
+zero, and 0 on the uncoded part, in skipped CGs and above the last possible
+CG.
+
+For SDH jobs, at a position decided on a coded edge with magnitude m, the
+item also carries the rate changes of a move by one, in signed U8.8 bits
+without conversion to the cost domain:
+
+* ``rate_up`` = R_c(m + 1) - R_c(m);
+* ``rate_down`` = R_c(m - 1) - R_c(m), and 0 when m is 0.
+
+Both use the template, state set and sig rule of the decided edge, so the sig
+flag is left out at the last position. Each difference saturates to the
+signed 16-bit range. For other methods, on the uncoded part, in skipped CGs
+and above the last possible CG both fields are 0.
+
+Lane Operation
+--------------
+
+The loop runs the two slots of a lane on alternate cycles. Stage 1 forms the
+cost of every edge from the source node's cost, a pre-summed term selected by
+the Rice parameter and the gtx class (distortion, bypass bits and flag costs)
+and a pre-summed term selected by the sig class and the group-flag class, in
+one carry-save level and one 48-bit carry-propagate add. Stage 2 compares
+every pair of edges into a destination, selects, and forms the template
+classes of the next position for each edge in parallel with the compare.
+
+After the last coefficient of a CG a slot skips one turn of the loop, in
+which the halo of the next CG is taken from the frontier and the classes of
+its first position are formed. A slot therefore takes 17 turns (34 cycles)
+per CG. The front end inserts the skipped turn and the loop checks it.
+
+A slot takes ceil(stages / 256) survivor pages of 256 stages when it starts a
+block and waits while too few are free. Tracebacks run one at a time in the
+order the loops finish, and each page returns to the pool once the traceback
+has read its last row. A block without a significant coefficient takes no
+pages and no loop, and traceback emits its zero beats directly.
+
+An abandon removes the job from the lane as follows. A slot that holds it
+stops issuing coefficients, returns its pages, discards the reader's remaining
+tiles and accepts a new job once the pipeline has drained. A queued traceback
+is dropped and returns its pages. A running traceback returns its pages at
+once; if it has already sent the block's first beat, it completes the block
+with zero beats so that the group decision never holds a partial block. The
+back end may therefore still deliver result tiles and a block summary of an
+abandoned job, which the output unit discards by job id. ``jobs_held_o`` keeps
+the job's bit set until nothing of it remains in the lane.

@@ -1,0 +1,9 @@
++incdir+rtl/common
++incdir+dv/unit/lane
+rtl/dtq_pkg.sv
+rtl/common/dtq_ram_1r1w.sv
+rtl/lane/dtq_rate_est.sv
+rtl/lane/dtq_trellis.sv
+rtl/lane/dtq_survivor_mem.sv
+rtl/lane/dtq_traceback.sv
+dv/unit/lane/dtq_trellis_tb.sv

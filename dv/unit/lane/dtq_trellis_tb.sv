@@ -1,0 +1,658 @@
+// =============================================================================
+// dtq_trellis_tb.sv : unit testbench of the loop and traceback
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module dtq_trellis_tb;
+  import dtq_pkg::*;
+
+  localparam int HalfPeriod = 5;
+  localparam int NumBlocks = 200;
+  localparam int Timeout = 400000;
+  localparam int MaxPos = 1024;
+
+  // ===========================================================================
+  // Design under test: rate estimator, loop, survivor memory, traceback
+  // ===========================================================================
+  logic                                                                  clk;
+  logic                                                                  rst_n;
+
+  logic                                                                  rate_wr_valid;
+  dtq_rate_wr_t                                                          rate_wr;
+  logic              [     NumSlots-1:0]                                 cfg_valid;
+  dtq_lane_cfg_t     [     NumSlots-1:0]                                 cfg;
+  logic              [     NumSlots-1:0]                                 cfg_done;
+  logic                                                                  cand_valid;
+  dtq_cand_rec_t                                                         cand;
+  logic                                                                  pos_valid;
+  dtq_pos_rec_t                                                          pos;
+  logic              [     NumSlots-1:0]                                 start;
+  logic              [     NumSlots-1:0]                                 kill;
+  logic                                                                  phase;
+  logic              [     NumSlots-1:0]                                 busy;
+  logic                                                                  surv_valid;
+  logic                                                                  surv_slot;
+  logic                                                                  surv_last;
+  dtq_surv_rec_t                                                         surv_rec;
+  logic                                                                  fin_valid;
+  logic                                                                  fin_slot;
+  logic                                                                  fin_coded;
+  logic              [     NumSlots-1:0]                                 alloc_req;
+  logic              [     NumSlots-1:0][  BlkPagesW-1:0]                alloc_count;
+  logic              [     NumSlots-1:0]                                 alloc_gnt;
+  logic              [     NumSlots-1:0][MaxJobPages-1:0][SurvPageW-1:0] slot_pages;
+  logic              [     NumSlots-1:0]                                 slot_release;
+  logic              [     NumSlots-1:0]                                 slot_abandon;
+  logic                                                                  rd_valid;
+  logic              [    SurvPageW-1:0]                                 rd_page;
+  logic              [     SurvRowW-1:0]                                 rd_row;
+  dtq_surv_rec_t     [SurvRowStages-1:0]                                 rd_data;
+  logic                                                                  free_valid;
+  logic              [    SurvPages-1:0]                                 free_mask;
+  logic                                                                  idle;
+  logic              [    SurvPages-1:0]                                 free_pages;
+  logic                                                                  job_valid;
+  logic                                                                  job_ready;
+  dtq_tb_job_t                                                           tb_job;
+  dtq_blk_hdr_t                                                          tb_hdr;
+  logic                                                                  abandon_valid;
+  logic              [       JobIdW-1:0]                                 abandon_job;
+  logic                                                                  beat_valid;
+  logic                                                                  beat_ready;
+  dtq_decided_beat_t                                                     beat;
+  dtq_blk_hdr_t                                                          beat_hdr;
+  logic              [      NumJobs-1:0]                                 jobs_held;
+
+  dtq_rate_est u_rate (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .rate_wr_valid_i(rate_wr_valid),
+      .rate_wr_i      (rate_wr),
+      .cfg_valid_i    (cfg_valid),
+      .cfg_i          (cfg),
+      .cfg_done_o     (cfg_done),
+      .cand_valid_i   (cand_valid),
+      .cand_i         (cand),
+      .pos_valid_o    (pos_valid),
+      .pos_o          (pos)
+  );
+
+  dtq_trellis u_trellis (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .start_i     (start),
+      .cfg_i       (cfg),
+      .kill_i      (kill),
+      .phase_o     (phase),
+      .busy_o      (busy),
+      .pos_valid_i (pos_valid),
+      .pos_i       (pos),
+      .surv_valid_o(surv_valid),
+      .surv_slot_o (surv_slot),
+      .surv_last_o (surv_last),
+      .surv_rec_o  (surv_rec),
+      .fin_valid_o (fin_valid),
+      .fin_slot_o  (fin_slot),
+      .fin_coded_o (fin_coded)
+  );
+
+  dtq_survivor_mem u_surv (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .alloc_req_i   (alloc_req),
+      .alloc_count_i (alloc_count),
+      .alloc_gnt_o   (alloc_gnt),
+      .slot_pages_o  (slot_pages),
+      .wr_valid_i    (surv_valid),
+      .wr_slot_i     (surv_slot),
+      .wr_last_i     (surv_last),
+      .wr_rec_i      (surv_rec),
+      .slot_release_i(slot_release),
+      .slot_abandon_i(slot_abandon),
+      .rd_valid_i    (rd_valid),
+      .rd_page_i     (rd_page),
+      .rd_row_i      (rd_row),
+      .rd_data_o     (rd_data),
+      .free_valid_i  (free_valid),
+      .free_mask_i   (free_mask),
+      .idle_i        (idle),
+      .free_pages_o  (free_pages)
+  );
+
+  dtq_traceback u_tb (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .job_valid_i    (job_valid),
+      .job_ready_o    (job_ready),
+      .job_i          (tb_job),
+      .hdr_i          (tb_hdr),
+      .rd_valid_o     (rd_valid),
+      .rd_page_o      (rd_page),
+      .rd_row_o       (rd_row),
+      .rd_data_i      (rd_data),
+      .free_valid_o   (free_valid),
+      .free_mask_o    (free_mask),
+      .abandon_valid_i(abandon_valid),
+      .abandon_job_i  (abandon_job),
+      .beat_valid_o   (beat_valid),
+      .beat_ready_i   (beat_ready),
+      .beat_o         (beat),
+      .hdr_o          (beat_hdr),
+      .jobs_held_o    (jobs_held)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #HalfPeriod clk = !clk;
+  end
+
+  // ===========================================================================
+  // Bookkeeping
+  // ===========================================================================
+  int passed = 0;
+  int dbg_count = 0;
+  int serial_next = 0;
+  int dbg_job = -1;
+  int dbg_serial = -1;
+  int hw_serial = -1;
+
+  // Edge statistics, printed at the end
+  int win_count[6];
+  int tie_count;
+
+  always @(posedge clk) begin
+    if (rst_n && u_trellis.s1_valid_q) begin
+      for (int i = 0; i < 6; i++) begin
+        if (u_trellis.win[i]) win_count[i]++;
+        // Another edge at the winner's cost: a tie that the rank decides
+        for (int j = 0; j < 6; j++) begin
+          if (u_trellis.win[i] && j != i && u_trellis.s1_q.edge_valid[j]
+              && u_trellis.s1_q.edge_cost[i] == u_trellis.s1_q.edge_cost[j])
+            tie_count++;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (u_trellis.s1_valid_q && u_trellis.s1_q.pos.job == JobIdW'(dbg_job) && dbg_job >= 0) begin
+      $display("HW  gp %0d v %b c %0d %0d %0d %0d %0d %0d uu %0d/%0d win %b", {
+               u_trellis.s1_q.pos.cg_x, u_trellis.s1_q.pos.cg_y, u_trellis.s1_q.pos.cg_pos},
+               u_trellis.s1_q.edge_valid, u_trellis.s1_q.edge_cost[0], u_trellis.s1_q.edge_cost[1],
+               u_trellis.s1_q.edge_cost[2], u_trellis.s1_q.edge_cost[3],
+               u_trellis.s1_q.edge_cost[4], u_trellis.s1_q.edge_cost[5], u_trellis.s1_q.uu_valid,
+               u_trellis.s1_q.uu_cost, u_trellis.win);
+    end
+  end
+  int failed = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 40) begin
+        $display("FAIL %s", what);
+      end
+    end
+  endtask
+
+  `include "dtq_trellis_ref.svh"
+
+  // Random block
+  task automatic make_block(input int job, input int mode, output blk_c b);
+    int sizes[4] = '{1, 2, 4, 8};
+    int d;
+    int idx;
+    b         = new();
+    b.job     = job;
+    b.serial  = serial_next++;
+    b.cgs_w   = sizes[$urandom_range(0, 3)];
+    b.cgs_h   = sizes[$urandom_range(0, 3)];
+    b.log2w   = (b.cgs_w == 8) ? $urandom_range(5, 6) : $clog2(b.cgs_w) + 2;
+    b.log2h   = (b.cgs_h == 8) ? $urandom_range(5, 6) : $clog2(b.cgs_h) + 2;
+    b.num_cg  = b.cgs_w * b.cgs_h;
+    b.last_cg = $urandom_range(0, b.num_cg - 1);
+    b.rshift  = (mode == 1) ? 0 : $urandom_range(0, 16);
+    b.chroma  = $urandom_range(0, 1);
+    // Tie-prone blocks: bank 1 entries and distortions are multiples of one bit
+    b.bank    = (mode == 1) ? 1'b1 : 1'($urandom_range(0, 1));
+    b.dz      = ($urandom_range(0, 5) == 0);
+    b.sdh     = !b.dz && $urandom_range(0, 1);
+    b.empty   = ($urandom_range(0, 15) == 0);
+    // CG scan order
+    idx       = 0;
+    for (d = 0; d <= b.cgs_w + b.cgs_h - 2; d++) begin
+      for (int cy = b.cgs_h - 1; cy >= 0; cy--) begin
+        int cx;
+        cx = d - cy;
+        if (cx >= 0 && cx < b.cgs_w) begin
+          b.cg_x[idx] = cx;
+          b.cg_y[idx] = cy;
+          idx++;
+        end
+      end
+    end
+    for (int i = 0; i < 16 * b.num_cg; i++) begin
+      int     l;
+      int     r;
+      longint sc;
+      r = $urandom_range(0, 99);
+      l = (r < 45) ? 0 : (r < 75) ?
+          $urandom_range(1, 2) : (r < 95) ? $urandom_range(3, 9) : $urandom_range(10, 300);
+      if (mode == 1) l = $urandom_range(0, 2);
+      sc = (mode == 1) ? 256 : longint'($urandom_range(16, 4096));
+      b.coef[i] = (l == 0 && $urandom_range(0, 1)) ?
+          0 : ($urandom_range(0, 1) ? -1 : 1) * (10 * l + $urandom_range(1, 9));
+      b.weight[i] = $urandom_range(1, 255);
+      b.cv[i] = '{0, 0};
+      b.cl[i] = '{0, 0};
+      b.cd[i] = '{0, 0};
+      b.cq[i] = '{0, 0};
+      b.qzero[i] = $urandom_range(0, 65535) - 32768;
+      if (b.dz) begin
+        b.zero_ok[i] = (l == 0);
+        if (l != 0) begin
+          b.cv[i][l&1] = 1'b1;
+          b.cl[i][l&1] = l;
+          b.cd[i][l&1] = sc * $urandom_range(0, 64);
+          b.cq[i][l&1] = $urandom_range(0, 65535) - 32768;
+        end
+        b.dzero[i] = sc * (64 * l * l + $urandom_range(0, 64));
+      end else begin
+        b.zero_ok[i] = 1'b1;
+        if (l >= 1) begin
+          b.cv[i][l&1] = 1'b1;
+          b.cl[i][l&1] = l;
+          b.cd[i][l&1] = (mode == 1) ? sc * $urandom_range(0, 2) : sc * $urandom_range(0, 16);
+          b.cq[i][l&1] = $urandom_range(0, 65535) - 32768;
+        end
+        if (l >= 2) begin
+          b.cv[i][(l-1)&1] = 1'b1;
+          b.cl[i][(l-1)&1] = l - 1;
+          b.cd[i][(l-1)&1] = (mode == 1) ? sc * $urandom_range(1, 3) : sc * $urandom_range(16, 48);
+          b.cq[i][(l-1)&1] = $urandom_range(0, 65535) - 32768;
+        end
+        b.dzero[i] = (mode == 1) ? sc * $urandom_range(0, 4) * l :
+            sc * (16 * l * l + $urandom_range(0, 16));
+      end
+    end
+    if (b.empty) begin
+      for (int c = 0; c < b.num_cg; c++) b.exp_coded[c] = 1'b0;
+      for (int i = 0; i < 16 * b.num_cg; i++) begin
+        b.exp_level[i] = 0;
+        b.exp_qerr[i]  = 0;
+        b.exp_up[i]    = 0;
+        b.exp_down[i]  = 0;
+      end
+    end else begin
+      run_model(b);
+    end
+  endtask
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+  blk_c blocks[$];
+  blk_c done_q[$];
+  blk_c slot_blk[2];
+  int slot_state[2];
+  int slot_pos[2];
+  bit slot_gap[2];
+  bit slot_fin[2];
+  bit slot_coded[2];
+  int next_blk;
+  int beats_seen;
+  int beat_idx;
+  int blocks_done;
+  int tie_mode;
+
+  localparam int SlotIdle = 0;
+  localparam int SlotAlloc = 1;
+  localparam int SlotCfg = 2;
+  localparam int SlotRun = 3;
+  localparam int SlotFin = 4;
+  localparam int SlotPush = 5;
+  localparam int SlotDrain = 6;
+  int slot_drain[2];
+  int abandon_count;
+
+  function automatic void drive_cand(blk_c b, int slot, int k);
+    int c;
+    int n;
+    int gp;
+    c              = b.last_cg - k / 16;
+    n              = 15 - (k % 16);
+    gp             = 16 * c + n;
+    cand           = '0;
+    cand.slot      = 1'(slot);
+    cand.job       = JobIdW'(b.job);
+    cand.scan_pos  = ScanPosW'(gp);
+    cand.pos_x     = PosW'(4 * b.cg_x[c] + ScanX[n]);
+    cand.pos_y     = PosW'(4 * b.cg_y[c] + ScanY[n]);
+    cand.cg_first  = (n == 15);
+    cand.cg_last   = (n == 0);
+    cand.blk_last  = (gp == 0);
+    cand.coef      = CoefW'(b.coef[gp]);
+    cand.weight    = WeightW'(b.weight[gp]);
+    cand.dist_zero = CostW'(b.dzero[gp]);
+    cand.qerr_zero = QErrW'(b.qzero[gp]);
+    cand.zero_ok   = b.zero_ok[gp];
+    for (int p = 0; p < 2; p++) begin
+      cand.cand[0][p].valid = b.cv[gp][p];
+      cand.cand[0][p].level = MagW'(b.cl[gp][p]);
+      cand.cand[0][p].cost  = CostW'(b.cd[gp][p]);
+      cand.cand[0][p].qerr  = QErrW'(b.cq[gp][p]);
+    end
+  endfunction
+
+  function automatic dtq_lane_cfg_t make_cfg(blk_c b);
+    dtq_lane_cfg_t c;
+    c            = '0;
+    c.job        = JobIdW'(b.job);
+    c.bank       = b.bank;
+    c.chroma     = b.chroma;
+    c.sdh        = b.sdh;
+    c.log2w      = 3'(b.log2w);
+    c.log2h      = 3'(b.log2h);
+    c.cgs_w      = 4'(b.cgs_w);
+    c.cgs_h      = 4'(b.cgs_h);
+    c.rate_shift = RateShiftW'(b.rshift);
+    return c;
+  endfunction
+
+  // Beat checker; beats of an abandoned block may still leave the output FIFO
+  always @(posedge clk) begin
+    if (rst_n && beat_valid && beat_ready) begin
+      blk_c b;
+      while (done_q.size() > 0 && done_q[0].abandoned && beat.job != JobIdW'(done_q[0].job)) begin
+        void'(done_q.pop_front());
+        beat_idx = 0;
+      end
+      if (done_q.size() == 0) begin
+        check(1'b0, "beat without a finished block");
+      end else if (done_q[0].abandoned) begin
+        beat_idx++;
+        if (beat.blk_last) begin
+          void'(done_q.pop_front());
+          beat_idx = 0;
+        end
+      end else begin
+        int gq;
+        b  = done_q[0];
+        gq = beat_idx;
+        check(beat.job == JobIdW'(b.job), $sformatf("job %0d beat %0d id", b.job, gq));
+        check(beat.cg_scan == CgIdxW'(gq / 4) && beat.quarter == 2'(gq % 4), $sformatf(
+              "job %0d beat %0d order", b.job, gq));
+        check(beat.cg_x == 3'(b.cg_x[gq/4]) && beat.cg_y == 3'(b.cg_y[gq/4]), $sformatf(
+              "job %0d beat %0d cg position", b.job, gq));
+        check(beat.cg_coded == b.exp_coded[gq/4], $sformatf(
+              "job %0d cg %0d coded %0d exp %0d", b.job, gq / 4, beat.cg_coded, b.exp_coded[gq/4]));
+        check(beat.blk_last == (gq == 4 * b.num_cg - 1), $sformatf(
+              "job %0d beat %0d last", b.job, gq));
+        if (gq == 0) begin
+          check(beat_hdr.disp.job == JobIdW'(b.job), $sformatf("job %0d header", b.job));
+        end
+        for (int i = 0; i < 4; i++) begin
+          int p;
+          p = 4 * gq + i;
+          if (int'($signed(beat.item[i].level)) != b.exp_level[p] && dbg_count++ < 3) begin
+            $display(
+                "DBG serial %0d job %0d empty %0d last_cg %0d cgs %0dx%0d dz %0d sdh %0d bank %0d rs %0d item %h",
+                b.serial, b.job, b.empty, b.last_cg, b.cgs_w, b.cgs_h, b.dz, b.sdh, b.bank,
+                b.rshift, beat.item[i]);
+          end
+          check(int'($signed(beat.item[i].level)) == b.exp_level[p], $sformatf(
+                "job %0d pos %0d level %0d exp %0d",
+                b.job,
+                p,
+                $signed(
+                    beat.item[i].level
+                ),
+                b.exp_level[p]
+                ));
+          check($signed(beat.item[i].qerr) == b.exp_qerr[p] && $signed(beat.item[i].rate_up
+                ) == b.exp_up[p] && $signed(beat.item[i].rate_down) == b.exp_down[p], $sformatf(
+                "job %0d pos %0d sdh fields %0d %0d %0d exp %0d %0d %0d",
+                b.job,
+                p,
+                $signed(
+                    beat.item[i].qerr
+                ),
+                $signed(
+                    beat.item[i].rate_up
+                ),
+                $signed(
+                    beat.item[i].rate_down
+                ),
+                b.exp_qerr[p],
+                b.exp_up[p],
+                b.exp_down[p]
+                ));
+          if (!b.empty && p < 16 * (b.last_cg + 1)) begin
+            check($signed(beat.item[i].coef
+                  ) == b.coef[p] && beat.item[i].weight == WeightW'(b.weight[p]), $sformatf(
+                  "job %0d pos %0d coefficient", b.job, p));
+          end
+        end
+        beat_idx++;
+        if (beat.blk_last) begin
+          void'(done_q.pop_front());
+          beat_idx = 0;
+          blocks_done++;
+        end
+      end
+    end
+  end
+
+  initial begin
+    void'($value$plusargs("dbg_job=%d", dbg_job));
+    void'($value$plusargs("dbg_serial=%d", dbg_serial));
+    rst_n         = 1'b0;
+    rate_wr_valid = 1'b0;
+    rate_wr       = '0;
+    cfg_valid     = '0;
+    cfg           = '0;
+    cand_valid    = 1'b0;
+    cand          = '0;
+    start         = '0;
+    kill          = '0;
+    alloc_req     = '0;
+    alloc_count   = '0;
+    slot_release  = '0;
+    slot_abandon  = '0;
+    job_valid     = 1'b0;
+    tb_job        = '0;
+    tb_hdr        = '0;
+    abandon_valid = 1'b0;
+    abandon_job   = '0;
+    beat_ready    = 1'b0;
+    idle          = 1'b0;
+    next_blk      = 0;
+    beat_idx      = 0;
+    blocks_done   = 0;
+    slot_state    = '{SlotIdle, SlotIdle};
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+
+    // Rate tables, half of them tie-prone
+    for (int bk = 0; bk < 2; bk++) begin
+      for (int r = 0; r < 16; r++) begin
+        @(negedge clk);
+        rate_wr_valid = 1'b1;
+        rate_wr       = '0;
+        rate_wr.bank  = 1'(bk);
+        rate_wr.row   = RateRowAddrW'(r);
+        for (int e = 0; e < RateEntries; e++) begin
+          rate_tab[bk][r][e] = (bk == 0) ? $urandom_range(0, 1500) : 256 * $urandom_range(0, 3);
+          rate_wr.data[16*e+:16] = 16'(rate_tab[bk][r][e]);
+        end
+      end
+    end
+    @(negedge clk);
+    rate_wr_valid = 1'b0;
+
+    for (int i = 0; i < NumBlocks; i++) begin
+      blk_c b;
+      make_block(i % NumJobs, (i % 3 == 2) ? 1 : 0, b);
+      blocks.push_back(b);
+    end
+
+    for (int cyc = 0; cyc < Timeout && blocks_done < NumBlocks; cyc++) begin
+      @(negedge clk);
+      cand_valid    = 1'b0;
+      cfg_valid     = '0;
+      start         = '0;
+      slot_release  = '0;
+      job_valid     = 1'b0;
+      alloc_req     = '0;
+      kill          = '0;
+      slot_abandon  = '0;
+      abandon_valid = 1'b0;
+      beat_ready    = ($urandom_range(0, 3) != 0);
+
+      // Random abandon of a block in a slot or waiting for traceback
+      if ($urandom_range(0, 599) == 0) begin
+        int pick;
+        pick = $urandom_range(0, 3);
+        if (pick < 2 && slot_state[pick] inside {SlotAlloc, SlotCfg, SlotRun, SlotFin}) begin
+          slot_blk[pick].abandoned = 1'b1;
+          kill[pick]               = 1'b1;
+          slot_abandon[pick]       = 1'b1;
+          abandon_valid            = 1'b1;
+          abandon_job              = JobIdW'(slot_blk[pick].job);
+          slot_state[pick]         = SlotDrain;
+          slot_drain[pick]         = 12;
+          blocks_done++;
+          abandon_count++;
+        end else if (pick >= 2 && done_q.size() > 0) begin
+          int e;
+          e = $urandom_range(0, done_q.size() - 1);
+          if (!done_q[e].abandoned) begin
+            done_q[e].abandoned = 1'b1;
+            abandon_valid = 1'b1;
+            abandon_job = JobIdW'(done_q[e].job);
+            blocks_done++;
+            abandon_count++;
+          end
+        end
+      end
+
+      // Loop finish
+      if (fin_valid) begin
+        slot_fin[fin_slot]   = 1'b1;
+        slot_coded[fin_slot] = fin_coded;
+      end
+
+      for (int s = 0; s < 2; s++) begin
+        case (slot_state[s])
+          SlotIdle: begin
+            if (next_blk < NumBlocks && (s == 0 || slot_state[0] != SlotIdle
+                                        || next_blk % 2 == 1)) begin
+              slot_blk[s] = blocks[next_blk];
+              next_blk++;
+              slot_pos[s]   = 0;
+              slot_gap[s]   = 1'b0;
+              slot_fin[s]   = 1'b0;
+              slot_state[s] = slot_blk[s].empty ? SlotPush : SlotAlloc;
+            end
+          end
+          SlotAlloc: begin
+            alloc_req[s]   = 1'b1;
+            alloc_count[s] = BlkPagesW'((16 * (slot_blk[s].last_cg + 1) + 255) / 256);
+          end
+          SlotCfg: begin
+            if (cfg_done[s]) slot_state[s] = SlotRun;
+          end
+          SlotRun: begin
+            if (phase == 1'(s ^ 1) && !cand_valid) begin
+              if (slot_gap[s]) begin
+                slot_gap[s] = 1'b0;
+              end else if ($urandom_range(0, 7) != 0) begin
+                drive_cand(slot_blk[s], s, slot_pos[s]);
+                cand_valid  = 1'b1;
+                slot_gap[s] = cand.cg_last;
+                slot_pos[s]++;
+                if (slot_pos[s] == 16 * (slot_blk[s].last_cg + 1)) slot_state[s] = SlotFin;
+              end
+            end
+          end
+          SlotFin: begin
+            if (slot_fin[s]) slot_state[s] = SlotPush;
+          end
+          SlotDrain: begin
+            slot_drain[s]--;
+            if (slot_drain[s] == 0) slot_state[s] = SlotIdle;
+          end
+          default: begin
+          end
+        endcase
+      end
+
+      // Push to traceback, one slot per cycle
+      for (int s = 0; s < 2; s++) begin
+        if (slot_state[s] == SlotPush && !job_valid) begin
+          blk_c b;
+          b                  = slot_blk[s];
+          job_valid          = 1'b1;
+          tb_job             = '0;
+          tb_job.job         = JobIdW'(b.job);
+          tb_job.empty       = b.empty;
+          tb_job.final_coded = slot_coded[s];
+          tb_job.stages      = StageW'(16 * (b.last_cg + 1));
+          tb_job.num_pages   = b.empty ? '0 : BlkPagesW'((16 * (b.last_cg + 1) + 255) / 256);
+          tb_job.pages       = slot_pages[s];
+          tb_job.cgs_w       = 4'(b.cgs_w);
+          tb_job.cgs_h       = 4'(b.cgs_h);
+          tb_hdr             = '0;
+          tb_hdr.disp.job    = JobIdW'(b.job);
+          #1;
+          if (job_ready) begin
+            slot_release[s] = !b.empty;
+            done_q.push_back(b);
+            if (b.empty) blocks_done += 0;
+            slot_state[s] = SlotIdle;
+          end else begin
+            job_valid = 1'b0;
+          end
+        end
+      end
+
+      // Allocation grant
+      #1;
+      for (int s = 0; s < 2; s++) begin
+        if (slot_state[s] == SlotAlloc && alloc_gnt[s]) begin
+          cfg_valid[s]  = 1'b1;
+          cfg[s]        = make_cfg(slot_blk[s]);
+          start[s]      = 1'b1;
+          slot_state[s] = SlotCfg;
+        end
+      end
+    end
+
+    @(negedge clk);
+    alloc_req = '0;
+    kill = '0;
+    slot_abandon = '0;
+    abandon_valid = 1'b0;
+    repeat (200) @(negedge clk);
+    idle = 1'b1;
+    check(blocks_done == NumBlocks, $sformatf(
+          "%0d of %0d blocks traced back", blocks_done, NumBlocks));
+    check(free_pages == '1, "all survivor pages free at the end");
+    foreach (done_q[e])
+    check(done_q[e].abandoned, $sformatf("block of job %0d never traced back", done_q[e].job));
+    check(jobs_held == '0, "no job held at the end");
+    repeat (4) @(negedge clk);
+    $display(
+        "edge wins: skip %0d zero %0d low %0d high %0d first-low %0d first-high %0d, ties at the minimum %0d",
+        win_count[0], win_count[1], win_count[2], win_count[3], win_count[4], win_count[5],
+        tie_count);
+    $display("abandoned blocks: %0d", abandon_count);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
