@@ -1,0 +1,469 @@
+Job Port
+========
+
+Job Flow
+--------
+
+The job queue turns descriptors from mode decision into jobs. Every
+descriptor that is admitted takes one entry of a 32-entry job ring, whether it
+is valid or not. The job id is the ring index. Ids are allocated and retired
+in issue order, so the ring always holds a contiguous run of jobs from the
+head (oldest) to the tail (next free entry).
+
+A valid job reserves coefficient-buffer pages at admission and sends one
+request to the QP and scaling unit. The response is kept in a job-parameter
+store. The queue then announces the job to the coefficient writer, which
+pairs it with its block on the coefficient stream. Once the block is
+consumed, the job is dispatched, strictly in issue order, to a lane slot whose
+result ring has room for it. The output unit walks the ring in issue order on
+each of its three streams, and the queue retires the head job once all three
+streams are done with it.
+
+Error and cancelled jobs follow the same ring and the same order. They hold no
+pages, are never dispatched, and complete with a single metric beat. Every
+job completes exactly once on each output stream, in issue order.
+
+The clock is ``clk_i`` and the reset is ``rst_ni`` (asynchronous, active low),
+as for the rest of the block. All sizes below come from ``dtq_pkg``
+(``NumJobs`` = 32, ``NumLanes`` = 6, ``NumLaneSlots`` = 12, ``NumPages`` = 64,
+``NumBanks`` = 2).
+
+Ports
+-----
+
+The ports of ``dtq_job_queue`` are listed below. Every valid/ready pair
+follows the AXI rules: a valid is never withdrawn before its transfer, and the
+payload is stable while valid is high and ready is low. Signals without a
+ready are single-cycle pulses unless stated otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 22 46
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``desc_valid_i``, ``desc_ready_o``, ``desc_i``
+     - in, out, in
+     - ``dtq_desc_t``
+     - Descriptor port from mode decision (section Descriptor)
+   * - ``cancel_valid_i``, ``cancel_ready_o``, ``cancel_tag_i``
+     - in, out, in
+     - ``TagW``
+     - Cancel port (section Cancels)
+   * - ``qp_req_valid_o``, ``qp_req_job_o``, ``qp_req_desc_o``, ``qp_req_bank_o``
+     - out
+     - 1, ``JobIdW``, ``dtq_desc_t``, 1
+     - Parameter request to the QP and scaling unit, one per valid job
+   * - ``qp_resp_valid_i``, ``qp_resp_job_i``, ``qp_resp_i``
+     - in
+     - 1, ``JobIdW``, ``dtq_job_t``
+     - Parameter response, one per request, in any order
+   * - ``blk_job_valid_o``, ``blk_job_o``
+     - out
+     - 1, ``dtq_blk_job_t``
+     - Job announcement to the coefficient writer, one pulse per job
+   * - ``blk_done_valid_i``, ``blk_done_job_i``, ``blk_done_len_err_i``, ``blk_done_info_i``
+     - in
+     - 1, ``JobIdW``, 1, ``dtq_blk_info_t``
+     - Block consumed through TLAST, with its summary
+   * - ``pages_freed_valid_i``, ``pages_freed_count_i``
+     - in
+     - 1, ``PageCountW``
+     - Page credits returned by the coefficient buffer
+   * - ``cancel_free_valid_o``, ``cancel_free_job_o``
+     - out
+     - 1, ``JobIdW``
+     - Return of a cancelled job's reservation by the coefficient buffer
+   * - ``disp_valid_o[NumLaneSlots]``, ``disp_ready_i[NumLaneSlots]``, ``disp_o``
+     - out, in, out
+     - 1 each, ``dtq_dispatch_t``
+     - Dispatch to lane slots, one shared payload
+   * - ``ring_free_i[NumLanes]``, ``ring_base_i[NumLanes]``
+     - in
+     - ``RingCountW``, ``RingAddrW``
+     - Free tiles and allocation address of each lane's result ring
+   * - ``ring_reserve_valid_o``, ``ring_reserve_lane_o``, ``ring_reserve_tiles_o``
+     - out
+     - 1, ``LaneW``, ``RingCountW``
+     - Result-ring reservation, one per dispatch
+   * - ``abandon_valid_o``, ``abandon_job_o``
+     - out
+     - 1, ``JobIdW``
+     - Abandon broadcast to every lane and the output unit
+   * - ``jobs_held_i``
+     - in
+     - ``NumJobs``
+     - Jobs of which a lane or the output unit still holds a record (level)
+   * - ``job_info_o[NumJobs]``, ``head_o``, ``tail_o``
+     - out
+     - ``dtq_job_out_t``, ``JobIdW``, ``JobIdW``
+     - Ring state exported to the output unit (levels)
+   * - ``commit_i``
+     - in
+     - ``NumJobs``
+     - Job whose first TVALID is raised on any output stream in this cycle
+   * - ``stream_done_i[3]``
+     - in
+     - ``NumJobs`` each
+     - Level, reconstruction and metric stream finished with a job
+   * - ``retire_valid_o``, ``retire_job_o``
+     - out
+     - 1, ``JobIdW``
+     - Head job retired in this cycle
+   * - ``bank_state_i[NumBanks]``, ``slice_params_i[NumBanks]``
+     - in
+     - ``dtq_bank_state_t``, ``dtq_slice_params_t``
+     - Table-bank state and slice parameters from the table store (levels)
+   * - ``active_bank_o``, ``swap_o``, ``bank_busy_o[NumBanks]``
+     - out
+     - 1, 1, 1 each
+     - Active bank (level), swap pulse, bank holds a job in flight (level)
+   * - ``cancel_drop_o``, ``job_error_o``
+     - out
+     - 1, 1
+     - Event pulses to the counters
+
+Descriptor
+----------
+
+A descriptor is one transfer of ``dtq_desc_t`` on the descriptor port. Its
+fields and their legal values are given below. A field outside its legal
+values does not stall the port. The descriptor is admitted as an error job
+(section Validation and Status Codes).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - Field
+     - Bits
+     - Legal values
+   * - ``tag``
+     - 8
+     - Any value. It must differ from the tag of every job in flight.
+   * - ``log2w``, ``log2h``
+     - 3 each
+     - 2 to 6 (width and height 4 to 64)
+   * - ``comp``
+     - 2
+     - 0 luma, 1 Cb, 2 Cr. The value 3 is reserved.
+   * - ``qp``
+     - 7, signed
+     - -6(B-8) to 63, with B the bit depth of the slice parameters of the bank the job binds to
+   * - ``intra``
+     - 1
+     - 0 inter, 1 intra
+   * - ``ts``
+     - 1
+     - 1 for transform skip. Width and height must then be at most 32.
+   * - ``scaling_id``
+     - 5
+     - 0 to 27 a scaling list, 31 flat. The values 28 to 30 are reserved.
+   * - ``method``
+     - 3
+     - 0 DZ, 1 RDOQ, 2 SDH, 3 DQ. The values 4 to 7 are reserved.
+   * - ``slice_start``
+     - 1
+     - 1 on the first descriptor of a slice
+   * - ``table_set``
+     - 4
+     - Id of the table set the job uses
+
+Chroma blocks (``comp`` 1 or 2) must be at most 32 in each dimension. The
+coded region is min(W,32) by min(H,32). It is ``cgs_w`` = min(W,32)/4 by
+``cgs_h`` = min(H,32)/4 coefficient groups, and a valid job reserves
+ceil(``cgs_w`` x ``cgs_h`` / 16) pages of the coefficient buffer (1 page up to
+16 groups, 2 for 32, 4 for 64).
+
+Validation and Status Codes
+---------------------------
+
+A descriptor is checked in the cycle it is admitted, against the ring and the
+bank state of that cycle. The checks are made in the order below, and the first
+that fails gives the job its status. A job that passes every check has status
+``StatusOk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 22 8 64
+
+   * - Order
+     - Status
+     - Code
+     - Condition
+   * - 1
+     - ``StatusTableError``
+     - 6
+     - ``slice_start`` is 0 and the active bank is not ready with set id ``table_set``
+   * - 2
+     - ``StatusSizeError``
+     - 2
+     - ``log2w`` or ``log2h`` outside 2 to 6, or a chroma or transform-skip job with ``log2w`` or ``log2h`` above 5
+   * - 3
+     - ``StatusFieldError``
+     - 4
+     - ``comp`` = 3, ``method`` above 3, or ``scaling_id`` 28 to 30
+   * - 4
+     - ``StatusQpError``
+     - 3
+     - ``qp`` < -6(B-8), with B the ``bit_depth`` of the bound bank's slice parameters
+   * - 5
+     - ``StatusDupTag``
+     - 5
+     - ``tag`` equals the tag of a job in the ring, whatever that job's status
+
+Two more codes arise later in a job's life. ``StatusCancelled`` (1) is set by
+an honoured cancel (section Cancels). ``StatusLenError`` (7) is set when the
+coefficient writer reports a length error for the job's block and the job
+still has ``StatusOk``. A job that is already cancelled keeps
+``StatusCancelled``.
+
+Error jobs take a ring entry and no pages, make no parameter request, consume
+their block and complete with one metric beat. ``job_error_o`` pulses in the
+cycle after a descriptor is admitted with an error status. Length errors are
+counted by the coefficient buffer instead.
+
+Admission and Back-pressure
+---------------------------
+
+The descriptor port has a one-entry input register. ``desc_ready_o`` is high
+exactly when this register is empty, so at most one descriptor is accepted
+every two cycles. The descriptor in the register is admitted when all of the
+following hold:
+
+* the ring has a free entry;
+* for a slice start, its table set is ready in one of the banks (section
+  Table Sets and Banks);
+* for a job that passes every check, the free page credits are at least the
+  job's page count.
+
+Error jobs never wait for credits. A descriptor that cannot be admitted waits
+in the register, so ``desc_ready_o`` stays low until it is admitted.
+
+Page credits start at ``NumPages`` after reset. Admission of a valid job
+subtracts its page count. The credits come back through
+``pages_freed_valid_i`` and ``pages_freed_count_i`` from the coefficient
+buffer, and from the queue itself for a job cancelled before it was announced
+to the writer (section Cancels). From the cycle a valid job is announced on
+``blk_job_o`` with ``drop`` clear, the coefficient buffer owns the job's whole
+reservation. It must return exactly that number of pages, once, through
+``pages_freed``, whether it wrote the whole block, part of it or none of it
+(after the reader's last tile, after a length error or on ``cancel_free``).
+
+In the cycle after admission the queue issues ``qp_req_valid_o`` with the job
+id, the descriptor and the bound bank. Error jobs make no request.
+
+Block Announcement and Parameters
+---------------------------------
+
+Every job is announced once to the coefficient writer, in issue order, by a
+one-cycle pulse of ``blk_job_valid_o`` with ``blk_job_o``. The writer queues
+the announcements (up to 32) and pairs them with the blocks on the
+coefficient stream in the same order. A valid job is announced only once its
+parameter response has been received, and its ``zero_thr`` comes from that
+response. An error job is announced with ``drop`` set from the cycle after its
+admission, and ``zero_thr`` is then zero. A job that is cancelled before its
+announcement is announced with ``drop`` set, but only after its parameter
+response, so that no response can arrive for an entry that has been reused.
+A job announced with ``drop`` clear stays so, and a later cancel reaches the
+writer through ``cancel_free`` instead.
+
+``blk_done_valid_i`` reports the blocks in announcement order, and
+``blk_done_job_i`` must name the oldest announced job whose block has not been
+reported. The queue marks the job's block consumed and stores
+``blk_done_info_i`` for dispatch. With ``blk_done_len_err_i`` set, a job with
+``StatusOk`` becomes ``StatusLenError`` and is not dispatched.
+
+The parameter response (``qp_resp_i``, a ``dtq_job_t``) is written into the
+job-parameter store and read back at dispatch into ``disp_o.params``. The QP
+unit must send exactly one response per request.
+
+Dispatch
+--------
+
+The dispatcher takes jobs in issue order. It looks at the oldest job not yet
+dispatched or passed over. An error, length-error or cancelled job is passed
+over. A job with ``StatusOk`` is dispatched once its block has been consumed.
+It is offered to the first lane slot in the order below whose
+``disp_ready_i`` is high and whose lane reports ``ring_free_i`` of at least the
+job's region tiles (``cgs_w`` x ``cgs_h``).
+
+The slot order is fixed. Lane slot index s = 2 x lane + slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Preference
+     - Lane slots (s)
+   * - first
+     - slot 0 of lanes 0, 1, 2, 3, 4, 5 (s = 0, 2, 4, 6, 8, 10)
+   * - then
+     - slot 1 of lanes 0, 1, 2, 3, 4, 5 (s = 1, 3, 5, 7, 9, 11)
+
+``disp_valid_o[s]`` rises in the cycle after the choice and stays high until
+``disp_ready_i[s]``. A lane slot that raises ``disp_ready_i`` must keep it high
+until it receives a job. ``disp_o`` carries the job id, the stored
+parameters, the block summary and ``ring_base_i`` of the chosen lane, sampled
+at the choice. In the cycle after the transfer the queue raises
+``ring_reserve_valid_o`` with the lane and the job's region tiles. The output
+unit must update ``ring_free_i`` and ``ring_base_i`` for that lane in the
+following cycle, and the next choice is made no earlier than then. A
+dispatch therefore takes at least three cycles.
+
+``job_info_o[job]`` shows ``dispatched``, ``lane`` and ``ring_base`` from the
+cycle after the transfer.
+
+Cancels
+-------
+
+``cancel_ready_o`` is high whenever the queue is out of reset. A cancel
+transfer searches all 32 ring entries in parallel. It is honoured against the
+job whose tag equals ``cancel_tag_i``, whose status is ``StatusOk`` and which
+is not committed. A job is committed from the cycle its bit of ``commit_i`` is
+first seen high. A cancel in the same cycle as that bit loses. At most one job
+can match, because a second job with the same tag is admitted as a
+``StatusDupTag`` error. A cancel that matches nothing pulses ``cancel_drop_o``
+one cycle later and has no other effect.
+
+An honoured cancel has these effects, all visible from the next cycle:
+
+* the job's status becomes ``StatusCancelled``, so the job is announced with
+  ``drop`` set if it has not been announced yet, and the dispatcher passes it
+  over;
+* if the job has been announced with ``drop`` clear, in this cycle or before,
+  ``cancel_free_valid_o`` pulses with the job id and the coefficient buffer
+  returns the reservation, otherwise the queue returns the job's page count to
+  its credits itself, two cycles after the cancel;
+* ``abandon_valid_o`` pulses once with the job id, no earlier than the cycle
+  after the cancel and never while the job is being offered on the dispatch
+  port (it then follows the transfer).
+
+The lanes and the output unit drop every record of an abandoned job that they
+have accepted. A cancelled job completes with one metric beat of status
+cancelled and no level or reconstruction beats. The output unit must check
+``job_info_o[job].status`` in the cycle it raises the first TVALID of a job,
+because a cancel one cycle earlier has already changed it.
+
+Completion and Retirement
+-------------------------
+
+The queue latches every bit of ``commit_i`` and of the three
+``stream_done_i`` vectors for the jobs in the ring. These inputs may be pulses
+or levels, but a bit must be low from the cycle after ``retire_valid_o`` for
+its job until that entry is allocated again. The output unit sets all three
+done bits for every job, including error and cancelled jobs, which send a
+metric beat only.
+
+The head job retires when all of the following hold:
+
+* all three stream-done bits are latched;
+* its block has been consumed;
+* its bit of ``jobs_held_i`` was low in the previous cycle (a lane must raise
+  the bit no later than the cycle after it accepts the job, and the output
+  unit no later than the cycle after it takes a record of it);
+* it has no abandon broadcast pending.
+
+``retire_valid_o`` pulses with ``retire_job_o`` equal to the head. From the
+next cycle the entry is free, ``head_o`` has moved on, and the bank's in-flight
+count has dropped. A job is in flight, for the duplicate-tag check, up to and
+including the cycle of its retirement. One job retires per cycle at most.
+
+``job_info_o[job]`` holds ``valid``, ``tag``, ``status``, ``dispatched``,
+``lane``, ``ring_base``, ``cgs_w`` and ``cgs_h``. Entries that are not valid
+show zeros. ``head_o`` is the oldest job and ``tail_o`` is the next id to
+allocate. The ring is empty when ``job_info_o[head_o].valid`` is low and full
+when ``job_info_o[tail_o].valid`` is high.
+
+Table Sets and Banks
+--------------------
+
+One bank is active. Descriptors without slice start bind to it. A slice-start
+descriptor binds as follows:
+
+* if the active bank is ready (and not loading) with set id ``table_set``, it
+  binds to the active bank;
+* otherwise, if the other bank is ready with that set id, it swaps the active
+  bank and binds to it, and ``swap_o`` pulses;
+* otherwise it waits in the input register until the other bank holds that
+  set ready.
+
+The swap happens in the admission cycle, so ``swap_o`` pulses in that cycle
+and ``active_bank_o`` changes in the next one. A slice start binds, and swaps
+if needed, even if it then fails a later check. After reset ``active_bank_o``
+is 0 and both banks are invalid, so slice starts wait and other descriptors
+are table errors.
+
+Each bank has an in-flight count of the ``StatusOk`` jobs bound to it at
+admission. The count is raised at admission and lowered at retirement, and
+cancelled or length-error jobs keep their count until they retire.
+``bank_busy_o[b]`` is high while bank b's count is not zero.
+
+A LOAD must target the bank that is not active. In the cycle ``swap_o`` is
+high that is the bank being left, ``active_bank_o``. In any other cycle it is
+the bank other than ``active_bank_o``.
+
+Reset
+-----
+
+Reset clears every ring entry, pointer, credit, bank count and latched bit.
+Credits return to ``NumPages`` and ``active_bank_o`` to 0. While ``rst_ni`` is
+low and in the first cycle after it rises, ``desc_ready_o`` and
+``cancel_ready_o`` are low and every valid output is low.
+
+Requests That Meet on One Resource
+----------------------------------
+
+The outcome of every pair of requests that can meet on one job or resource is
+given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Case
+     - Outcome
+   * - Cancel in the same cycle as the job's first ``commit_i``
+     - The cancel loses. It is dropped and ``cancel_drop_o`` pulses.
+   * - Cancel one cycle or more before the first ``commit_i``
+     - The cancel is honoured. The output unit sees the cancelled status before
+       it raises TVALID.
+   * - Cancel and the reader's page free of the same job
+     - The coefficient buffer's holds-pages bit makes the two frees exclusive,
+       so the reservation is returned once.
+   * - Cancel of a job whose block has not arrived
+     - The job is cancelled. Its block must still be sent and is consumed and
+       dropped. The job retires only after that block is consumed.
+   * - Cancel in the cycle the job is announced with ``drop`` clear
+     - The announcement stands. ``cancel_free`` follows in the next cycle, the
+       writer drops the block, and the coefficient buffer returns the
+       reservation.
+   * - Cancel of a job not yet announced
+     - The job is announced with ``drop`` set, and the queue returns the page
+       credits itself.
+   * - Cancel of a job being offered on the dispatch port
+     - The transfer still completes. The abandon follows it, so the lane drops
+       the job.
+   * - Cancel and a length error for the same job in one cycle
+     - The cancel wins. The status is ``StatusCancelled``.
+   * - Cancel and a descriptor with the same tag in one cycle
+     - The new descriptor is not yet in the ring, so the cancel does not
+       match it.
+   * - Two cancels of the same tag
+     - The first is honoured and the second is dropped.
+   * - Two descriptors with the same tag
+     - The second is a ``StatusDupTag`` error while the first is in the ring,
+       up to and including the first's retirement cycle.
+   * - Slice start while a LOAD of its set is in progress
+     - The descriptor waits in the input register until the bank is ready
+       with that set, then swaps.
+   * - LOAD accepted in the cycle of ``swap_o``
+     - It targets the bank being left (``active_bank_o`` in that cycle).
+   * - Error job followed by 32 descriptors before its block arrives
+     - The error job stays in the ring until its block is consumed, so the
+       ring fills and the 32nd descriptor waits. No block is paired with a
+       later job.
+   * - Page return and admission in one cycle
+     - Both apply. The admission uses the credits of the cycle before.

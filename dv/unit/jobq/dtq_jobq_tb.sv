@@ -1,0 +1,1394 @@
+// =============================================================================
+// dtq_jobq_tb.sv : unit testbench of the job queue and dispatcher
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module dtq_jobq_tb;
+  import dtq_pkg::*;
+
+  localparam int HalfPeriod = 5;
+  localparam int QpLatency = 3;
+  localparam int RetireTimeout = 20000;
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+  logic                                 clk;
+  logic                                 rst_n;
+
+  logic                                 desc_valid;
+  logic                                 desc_ready;
+  dtq_desc_t                            desc;
+  logic                                 cancel_valid;
+  logic                                 cancel_ready;
+  logic              [        TagW-1:0] cancel_tag;
+  logic                                 qp_req_valid;
+  logic              [      JobIdW-1:0] qp_req_job;
+  dtq_desc_t                            qp_req_desc;
+  logic                                 qp_req_bank;
+  logic                                 qp_resp_valid;
+  logic              [      JobIdW-1:0] qp_resp_job;
+  dtq_job_t                             qp_resp;
+  logic                                 blk_job_valid;
+  dtq_blk_job_t                         blk_job;
+  logic                                 blk_done_valid;
+  logic              [      JobIdW-1:0] blk_done_job;
+  logic                                 blk_done_len_err;
+  dtq_blk_info_t                        blk_done_info;
+  logic                                 pages_freed_valid;
+  logic              [  PageCountW-1:0] pages_freed_count;
+  logic                                 cancel_free_valid;
+  logic              [      JobIdW-1:0] cancel_free_job;
+  logic              [NumLaneSlots-1:0] disp_valid;
+  logic              [NumLaneSlots-1:0] disp_ready;
+  dtq_dispatch_t                        disp;
+  logic              [  RingCountW-1:0] ring_free          [NumLanes];
+  logic              [   RingAddrW-1:0] ring_base          [NumLanes];
+  logic                                 ring_reserve_valid;
+  logic              [       LaneW-1:0] ring_reserve_lane;
+  logic              [  RingCountW-1:0] ring_reserve_tiles;
+  logic                                 abandon_valid;
+  logic              [      JobIdW-1:0] abandon_job;
+  logic              [     NumJobs-1:0] jobs_held;
+  dtq_job_out_t                         job_info           [ NumJobs];
+  logic              [      JobIdW-1:0] head;
+  logic              [      JobIdW-1:0] tail;
+  logic              [     NumJobs-1:0] commit;
+  logic              [     NumJobs-1:0] stream_done        [       3];
+  logic                                 retire_valid;
+  logic              [      JobIdW-1:0] retire_job;
+  dtq_bank_state_t                      bank_state         [NumBanks];
+  dtq_slice_params_t                    slice_params       [NumBanks];
+  logic                                 active_bank;
+  logic                                 swap;
+  logic              [    NumBanks-1:0] bank_busy;
+  logic                                 cancel_drop;
+  logic                                 job_error;
+
+  dtq_job_queue u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .desc_valid_i        (desc_valid),
+      .desc_ready_o        (desc_ready),
+      .desc_i              (desc),
+      .cancel_valid_i      (cancel_valid),
+      .cancel_ready_o      (cancel_ready),
+      .cancel_tag_i        (cancel_tag),
+      .qp_req_valid_o      (qp_req_valid),
+      .qp_req_job_o        (qp_req_job),
+      .qp_req_desc_o       (qp_req_desc),
+      .qp_req_bank_o       (qp_req_bank),
+      .qp_resp_valid_i     (qp_resp_valid),
+      .qp_resp_job_i       (qp_resp_job),
+      .qp_resp_i           (qp_resp),
+      .blk_job_valid_o     (blk_job_valid),
+      .blk_job_o           (blk_job),
+      .blk_done_valid_i    (blk_done_valid),
+      .blk_done_job_i      (blk_done_job),
+      .blk_done_len_err_i  (blk_done_len_err),
+      .blk_done_info_i     (blk_done_info),
+      .pages_freed_valid_i (pages_freed_valid),
+      .pages_freed_count_i (pages_freed_count),
+      .cancel_free_valid_o (cancel_free_valid),
+      .cancel_free_job_o   (cancel_free_job),
+      .disp_valid_o        (disp_valid),
+      .disp_ready_i        (disp_ready),
+      .disp_o              (disp),
+      .ring_free_i         (ring_free),
+      .ring_base_i         (ring_base),
+      .ring_reserve_valid_o(ring_reserve_valid),
+      .ring_reserve_lane_o (ring_reserve_lane),
+      .ring_reserve_tiles_o(ring_reserve_tiles),
+      .abandon_valid_o     (abandon_valid),
+      .abandon_job_o       (abandon_job),
+      .jobs_held_i         (jobs_held),
+      .job_info_o          (job_info),
+      .head_o              (head),
+      .tail_o              (tail),
+      .commit_i            (commit),
+      .stream_done_i       (stream_done),
+      .retire_valid_o      (retire_valid),
+      .retire_job_o        (retire_job),
+      .bank_state_i        (bank_state),
+      .slice_params_i      (slice_params),
+      .active_bank_o       (active_bank),
+      .swap_o              (swap),
+      .bank_busy_o         (bank_busy),
+      .cancel_drop_o       (cancel_drop),
+      .job_error_o         (job_error)
+  );
+
+  initial clk = 1'b0;
+  always #(HalfPeriod) clk = !clk;
+
+  // ===========================================================================
+  // Check bookkeeping
+  // ===========================================================================
+  int passed;
+  int failed;
+  int cycle;
+
+  task automatic check(input bit cond, input string msg);
+    if (cond) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 40) $display("FAIL [cycle %0d] %s", cycle, msg);
+    end
+  endtask
+
+  // ===========================================================================
+  // Reference view of the ring, written from the interface document
+  // ===========================================================================
+  bit                [        TagW-1:0] m_tag             [     NumJobs];
+  bit                                   m_valid           [     NumJobs];
+  dtq_status_e                          m_status          [     NumJobs];
+  bit                                   m_bank            [     NumJobs];
+  bit                                   m_bound           [     NumJobs];
+  int                                   m_pages           [     NumJobs];
+  int                                   m_tiles           [     NumJobs];
+  bit                                   m_ann             [     NumJobs];
+  bit                                   m_handed          [     NumJobs];
+  bit                                   m_blkdone         [     NumJobs];
+  bit                                   m_disp            [     NumJobs];
+  int                                   m_lane            [     NumJobs];
+  bit                                   m_committed       [     NumJobs];
+  bit                                   m_abandon_exp     [     NumJobs];
+  bit                                   m_abandon_got     [     NumJobs];
+  bit                                   m_done            [     NumJobs];
+  int                                   m_done_at         [     NumJobs] [3];
+  dtq_job_t                             m_params          [     NumJobs];
+  dtq_blk_info_t                        m_info            [     NumJobs];
+  dtq_desc_t                            m_desc            [     NumJobs];
+  int                                   m_head;
+  int                                   m_tail;
+  int                                   m_count;
+  bit                                   m_active;
+  int                                   m_credits;
+  int                                   m_bank_cnt        [    NumBanks];
+
+  dtq_desc_t                            accepted_q        [           $];
+  int                                   issue_tags        [           $];
+  int                                   retire_tags       [           $];
+  int                                   want_src_q        [           $];
+  int                                   want_acc_q        [           $];
+  int                                   cancelled_seen;
+  int                                   drops_seen;
+  int                                   abandons_seen;
+  int                                   self_returns;
+  int                                   cfree_seen;
+  int                                   base_cancelled;
+  int                                   base_drops;
+  int                                   base_abandons;
+  int                                   errors_seen;
+
+  // Values of the cycle in progress (s_) and of the cycle before (p_)
+  bit                                   s_valid           [     NumJobs];
+  bit                [        TagW-1:0] s_tag             [     NumJobs];
+  bit                                   s_active;
+  dtq_bank_state_t                      s_bank_state      [    NumBanks];
+  dtq_slice_params_t                    s_slice           [    NumBanks];
+  int                                   s_tail;
+  bit                                   s_swap;
+  logic              [NumLaneSlots-1:0] s_disp_ready;
+  logic              [  RingCountW-1:0] s_ring_free       [    NumLanes];
+  logic              [   RingAddrW-1:0] s_ring_base       [    NumLanes];
+  logic              [NumLaneSlots-1:0] s_disp_valid;
+  logic              [     NumJobs-1:0] s_jobs_held;
+  logic              [NumLaneSlots-1:0] p_disp_ready;
+  logic              [  RingCountW-1:0] p_ring_free       [    NumLanes];
+  logic              [   RingAddrW-1:0] p_ring_base       [    NumLanes];
+  logic              [     NumJobs-1:0] p_jobs_held;
+
+  // Registered pulses expected in the next cycle
+  bit                                   exp_cfree;
+  int                                   exp_cfree_job;
+  bit                                   exp_drop;
+  bit                                   exp_reserve;
+  int                                   exp_reserve_lane;
+  int                                   exp_reserve_tiles;
+
+  // ===========================================================================
+  // Neighbour stand-ins
+  // ===========================================================================
+  dtq_desc_t                            desc_src_q        [           $];
+  int                                   cancel_src_q      [           $];
+  bit                                   desc_enable;
+  bit                                   desc_taken;
+
+  // QP unit with a fixed latency
+  int                                   qp_due            [           $];
+  int                                   qp_job_q          [           $];
+  dtq_job_t                             qp_data_q         [           $];
+
+  // Coefficient buffer, one block at a time in announcement order
+  int                                   ann_q             [           $];
+  bit                                   ann_drop          [     NumJobs];
+  int                                   owned             [     NumJobs];
+  bit                                   killed            [     NumJobs];
+  bit                                   blk_enable;
+  int                                   blk_active;
+  int                                   blk_count;
+  int                                   blk_extra;
+  bit                                   len_err_tag       [int];
+  int                                   ret_acc;
+
+  // Lane slots
+  bit                                   slot_busy         [NumLaneSlots];
+  int                                   slot_job          [NumLaneSlots];
+  int                                   slot_timer        [NumLaneSlots];
+  int                                   slot_read_at      [NumLaneSlots];
+  bit                                   slot_enable       [NumLaneSlots];
+  bit                                   slot_abandon      [NumLaneSlots];
+  int                                   ann_cancel_tag;
+  bit                                   lane_done         [     NumJobs];
+  int                                   lane_min_time;
+  int                                   lane_max_time;
+
+  // Output unit
+  int                                   l_free            [    NumLanes];
+  int                                   l_base            [    NumLanes];
+  int                                   out_ptr;
+  int                                   out_hold          [     NumJobs];
+  bit                                   out_enable;
+  int                                   out_gap_max;
+  int                                   stream_delay_max;
+  int                                   late_cancel_at;
+  int                                   race_tag;
+  int                                   race_mode;
+  bit                                   race_armed;
+  bit                                   race_cancel;
+  int                                   blk_cancel_tag;
+  int                                   blk_cancel_delay;
+  int                                   blk_cancel_at;
+  int                                   deferred_seen;
+
+  // Table loader
+  bit                                   load_req;
+  int                                   load_set;
+  int                                   load_depth;
+  int                                   load_target;
+  int                                   load_phase;
+  int                                   load_count;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+  function automatic int pages_of(input int tiles);
+    return (tiles + 15) / 16;
+  endfunction
+
+  function automatic int clamp_log2(input int v);
+    return (v > 5) ? 5 : ((v < 2) ? 2 : v);
+  endfunction
+
+  function automatic int tiles_of(input dtq_desc_t d);
+    return (1 << (clamp_log2(int'(d.log2w)) - 2)) * (1 << (clamp_log2(int'(d.log2h)) - 2));
+  endfunction
+
+  function automatic bit bank_has(input int b, input int set_id);
+    return s_bank_state[b].ready && !s_bank_state[b].loading
+        && (int'(s_bank_state[b].set_id) == set_id);
+  endfunction
+
+  // Status by the rules of the interface document, in their priority order
+  function automatic dtq_status_e expect_status(input dtq_desc_t d, output int bank);
+    int bd;
+    bank = int'(s_active);
+    if (d.slice_start && !bank_has(
+            bank, int'(d.table_set)
+        ) && bank_has(
+            1 - bank, int'(d.table_set)
+        )) begin
+      bank = 1 - bank;
+    end
+    if (!d.slice_start && !bank_has(int'(s_active), int'(d.table_set))) return StatusTableError;
+    if (d.log2w < 2 || d.log2w > 6 || d.log2h < 2 || d.log2h > 6) return StatusSizeError;
+    if ((d.comp == 1 || d.comp == 2 || d.ts) && (d.log2w > 5 || d.log2h > 5)) begin
+      return StatusSizeError;
+    end
+    if (d.comp == 3 || d.method > 3 || (d.scaling_id >= 28 && d.scaling_id <= 30)) begin
+      return StatusFieldError;
+    end
+    bd = int'(s_slice[bank].bit_depth);
+    if (int'(d.qp) < -6 * (bd - 8)) return StatusQpError;
+    for (int j = 0; j < NumJobs; j++) begin
+      if (s_valid[j] && s_tag[j] == d.tag) return StatusDupTag;
+    end
+    return StatusOk;
+  endfunction
+
+  function automatic dtq_desc_t make_desc(input int tag, input int lw, input int lh, input int comp,
+                                          input int qp, input int set_id, input bit slice_start);
+    dtq_desc_t d;
+    d             = '0;
+    d.tag         = TagW'(tag);
+    d.log2w       = 3'(lw);
+    d.log2h       = 3'(lh);
+    d.comp        = 2'(comp);
+    d.qp          = 7'(qp);
+    d.intra       = tag[0];
+    d.ts          = 1'b0;
+    d.scaling_id  = ScalingFlat;
+    d.method      = 3'(MethodDq);
+    d.slice_start = slice_start;
+    d.table_set   = SetIdW'(set_id);
+    return d;
+  endfunction
+
+  function automatic int slot_order(input int k);
+    return (k % NumLanes) * NumSlots + k / NumLanes;
+  endfunction
+
+  function automatic dtq_job_t make_params(input int job, input dtq_desc_t d, input bit bank);
+    dtq_job_t p;
+    p             = '0;
+    p.hdr.tag     = d.tag;
+    p.hdr.log2w   = d.log2w;
+    p.hdr.log2h   = d.log2h;
+    p.hdr.bank    = bank;
+    p.q.zero_thr  = CoefW'(16'h1000 + d.tag * 3 + job);
+    p.q.lambda    = LambdaW'(48'h123456789 + d.tag * 977);
+    p.q.bit_depth = 4'(10);
+    return p;
+  endfunction
+
+  // ===========================================================================
+  // Reset of the reference view and the stand-ins
+  // ===========================================================================
+  task automatic clear_models();
+    for (int j = 0; j < NumJobs; j++) begin
+      m_valid[j]       = 0;
+      m_tag[j]         = 0;
+      m_status[j]      = StatusOk;
+      m_bank[j]        = 0;
+      m_bound[j]       = 0;
+      m_pages[j]       = 0;
+      m_tiles[j]       = 1;
+      m_ann[j]         = 0;
+      m_handed[j]      = 0;
+      m_blkdone[j]     = 0;
+      m_disp[j]        = 0;
+      m_lane[j]        = 0;
+      m_committed[j]   = 0;
+      m_abandon_exp[j] = 0;
+      m_abandon_got[j] = 0;
+      m_done[j]        = 0;
+      ann_drop[j]      = 0;
+      owned[j]         = 0;
+      killed[j]        = 0;
+      lane_done[j]     = 0;
+      out_hold[j]      = 0;
+      s_valid[j]       = 0;
+      s_tag[j]         = 0;
+    end
+    m_head        = 0;
+    m_tail        = 0;
+    m_count       = 0;
+    m_active      = 0;
+    m_credits     = NumPages;
+    m_bank_cnt[0] = 0;
+    m_bank_cnt[1] = 0;
+    s_active      = 0;
+    s_tail        = 0;
+    s_swap        = 0;
+    accepted_q.delete();
+    desc_src_q.delete();
+    want_src_q.delete();
+    want_acc_q.delete();
+    cancel_src_q.delete();
+    qp_due.delete();
+    qp_job_q.delete();
+    qp_data_q.delete();
+    ann_q.delete();
+    blk_active = -1;
+    blk_count  = 0;
+    ret_acc    = 0;
+    for (int s = 0; s < NumLaneSlots; s++) begin
+      slot_busy[s]    = 0;
+      slot_abandon[s] = 0;
+      slot_job[s]     = 0;
+      slot_timer[s]   = 0;
+      slot_read_at[s] = 0;
+    end
+    for (int l = 0; l < NumLanes; l++) begin
+      l_free[l] = RingTiles;
+      l_base[l] = 0;
+    end
+    out_ptr      = 0;
+    race_armed   = 0;
+    race_cancel  = 0;
+    exp_cfree    = 0;
+    exp_drop     = 0;
+    exp_reserve  = 0;
+    s_disp_valid = '0;
+    s_jobs_held  = '0;
+    p_jobs_held  = '0;
+    desc_valid   = 1'b0;
+    desc_taken   = 0;
+    load_req     = 0;
+    load_phase   = 0;
+  endtask
+
+  // ===========================================================================
+  // Drive the inputs after the falling edge
+  // ===========================================================================
+  task automatic drive();
+    // Descriptor, held until accepted
+    if (desc_taken) desc_valid = 1'b0;
+    desc_taken = 0;
+    if (!desc_valid && desc_enable && desc_src_q.size() > 0) begin
+      desc_valid = 1'b1;
+      desc       = desc_src_q.pop_front();
+    end
+
+    // Cancel
+    cancel_valid = 1'b0;
+    race_cancel  = 0;
+    if (cancel_src_q.size() > 0) begin
+      cancel_valid = 1'b1;
+      cancel_tag   = TagW'(cancel_src_q.pop_front());
+    end
+
+    // Cancel in the cycle of the job's announcement
+    if (blk_job_valid && int'(blk_job.tag) == ann_cancel_tag && cancel_src_q.size() == 0) begin
+      cancel_valid   = 1'b1;
+      cancel_tag     = TagW'(ann_cancel_tag);
+      ann_cancel_tag = -1;
+    end
+
+    // Cancel one cycle after a commit
+    if (cycle == late_cancel_at) begin
+      cancel_valid = 1'b1;
+      cancel_tag   = TagW'(race_tag);
+    end
+
+    // Cancel timed from a block's end, to meet the dispatch choice
+    if (cycle == blk_cancel_at && cancel_src_q.size() == 0) begin
+      cancel_valid = 1'b1;
+      cancel_tag   = TagW'(blk_cancel_tag);
+    end
+
+    // QP responses
+    qp_resp_valid = 1'b0;
+    if (qp_due.size() > 0 && qp_due[0] <= cycle) begin
+      void'(qp_due.pop_front());
+      qp_resp_valid = 1'b1;
+      qp_resp_job   = JobIdW'(qp_job_q.pop_front());
+      qp_resp       = qp_data_q.pop_front();
+    end
+
+    // Page returns gathered in the cycle before
+    pages_freed_valid = (ret_acc != 0);
+    pages_freed_count = PageCountW'(ret_acc);
+    m_credits += ret_acc;
+    ret_acc = 0;
+
+    // Blocks
+    blk_done_valid = 1'b0;
+    if (blk_active < 0 && blk_enable && ann_q.size() > 0) begin
+      blk_active = ann_q.pop_front();
+      blk_count  = m_tiles[blk_active] + $urandom_range(blk_extra, 0);
+    end
+    if (blk_active >= 0) begin
+      if (blk_count == 0) begin
+        blk_done_valid = 1'b1;
+        blk_done_job = JobIdW'(blk_active);
+        blk_done_len_err = !ann_drop[blk_active] && !killed[blk_active] &&
+            len_err_tag.exists(int'(m_tag[blk_active]));
+        blk_done_info = '0;
+        blk_done_info.max_mag = MagW'(m_tag[blk_active] * 7 + 1);
+        blk_done_info.any_sig = 1'b1;
+        blk_done_info.last_cg = CgIdxW'(int'(m_tag[blk_active]) % m_tiles[blk_active]);
+        if (int'(m_tag[blk_active]) == blk_cancel_tag) blk_cancel_at = cycle + blk_cancel_delay;
+      end else begin
+        blk_count--;
+      end
+    end
+
+    // Lane slots and held records
+    for (int s = 0; s < NumLaneSlots; s++) begin
+      disp_ready[s] = !slot_busy[s] && slot_enable[s];
+    end
+    jobs_held = '0;
+    for (int s = 0; s < NumLaneSlots; s++) begin
+      if (slot_busy[s]) jobs_held[slot_job[s]] = 1'b1;
+    end
+    for (int j = 0; j < NumJobs; j++) begin
+      if (out_hold[j] > 0) jobs_held[j] = 1'b1;
+    end
+
+    // Result rings
+    for (int l = 0; l < NumLanes; l++) begin
+      ring_free[l] = RingCountW'(l_free[l]);
+      ring_base[l] = RingAddrW'(l_base[l]);
+    end
+
+    // Output walk: the next job in issue order commits once it is finished
+    commit = '0;
+    if (out_enable && m_valid[out_ptr] && !m_committed[out_ptr]
+        && (m_status[out_ptr] != StatusOk || lane_done[out_ptr])
+        && ($urandom_range(
+            out_gap_max, 0
+        ) == 0)) begin
+      if (race_armed && int'(m_tag[out_ptr]) == race_tag && m_status[out_ptr] == StatusOk) begin
+        // Mode 0: cancel with the first TVALID. Mode 1: cancel one cycle ahead.
+        cancel_valid = 1'b1;
+        cancel_tag   = TagW'(race_tag);
+        race_cancel  = 1;
+        if (race_mode != 1) commit[out_ptr] = 1'b1;
+        if (race_mode == 2) begin
+          cancel_valid   = 1'b0;
+          late_cancel_at = cycle + 1;
+        end
+        race_armed = 0;
+      end else begin
+        commit[out_ptr] = 1'b1;
+      end
+    end
+    // Each stream finishes a committed job after its own delay
+    for (int k = 0; k < 3; k++) begin
+      for (int j = 0; j < NumJobs; j++) begin
+        stream_done[k][j] = m_valid[j] && m_committed[j] && (cycle >= m_done_at[j][k]);
+      end
+    end
+
+    // Table loader: the target is the bank that is not active
+    if (load_req && load_phase == 0) begin
+      load_target = 1 - int'(m_active);
+      bank_state[load_target].ready = 1'b0;
+      bank_state[load_target].loading = 1'b1;
+      bank_state[load_target].set_id = SetIdW'(load_set);
+      load_phase = 1;
+      load_count = 0;
+    end else if (load_phase == 1) begin
+      if (!bank_busy[load_target]) begin
+        load_count++;
+        check(m_bank_cnt[load_target] == 0, "loader fetches only into an idle bank");
+      end
+      if (load_count == 6) begin
+        bank_state[load_target].ready       = 1'b1;
+        bank_state[load_target].loading     = 1'b0;
+        slice_params[load_target].bit_depth = 4'(load_depth);
+        load_phase                          = 0;
+        load_req                            = 0;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Observe the cycle in progress, just before the rising edge
+  // ===========================================================================
+  task automatic observe();
+    int          bank;
+    int          adm;
+    int          j;
+    int          lane;
+    int          slot;
+    int          first_k;
+    bit          found;
+    dtq_desc_t   d;
+    dtq_status_e st;
+
+    // ---- 1. Admission at the last edge -------------------------------------
+    adm = (int'(tail) - s_tail + NumJobs) % NumJobs;
+    if (adm == 0 && m_count == NumJobs - 1 && job_info[s_tail].valid && !m_valid[s_tail]) adm = 1;
+    check(adm <= 1, "at most one admission per cycle");
+    if (adm == 1) begin
+      j = s_tail;
+      check(accepted_q.size() > 0, "admitted descriptor was accepted before");
+      d  = accepted_q.pop_front();
+      st = expect_status(d, bank);
+      if (want_acc_q.size() > 0) begin
+        int want;
+        want = want_acc_q.pop_front();
+        if (want >= 0) begin
+          check(st == dtq_status_e'(want), $sformatf(
+                "tag %0d reference status %0d, intended %0d", d.tag, st, want));
+        end
+      end
+      if (st != StatusOk) errors_seen++;
+      check(m_count < NumJobs, "admission only into a free entry");
+      if (st == StatusOk) begin
+        check(m_credits >= pages_of(tiles_of(d)), $sformatf(
+              "credits cover the admission of tag %0d", d.tag));
+        m_credits -= pages_of(tiles_of(d));
+        m_bank_cnt[bank]++;
+      end
+      check(s_swap == (d.slice_start && bank != int'(s_active)), $sformatf(
+            "swap pulse matches the binding of tag %0d", d.tag));
+      if (d.slice_start) m_active = bank[0];
+      m_valid[j]       = 1;
+      m_tag[j]         = d.tag;
+      m_desc[j]        = d;
+      m_status[j]      = st;
+      m_bank[j]        = bank[0];
+      m_bound[j]       = (st == StatusOk);
+      m_tiles[j]       = tiles_of(d);
+      m_pages[j]       = pages_of(m_tiles[j]);
+      m_ann[j]         = 0;
+      m_handed[j]      = 0;
+      m_blkdone[j]     = 0;
+      m_disp[j]        = 0;
+      m_committed[j]   = 0;
+      m_abandon_exp[j] = 0;
+      m_abandon_got[j] = 0;
+      m_done[j]        = 0;
+      lane_done[j]     = 0;
+      owned[j]         = 0;
+      killed[j]        = 0;
+      m_tail           = (m_tail + 1) % NumJobs;
+      m_count++;
+      issue_tags.push_back(int'(d.tag));
+      check(job_error == (st != StatusOk), "job_error pulse follows an error admission");
+      check(qp_req_valid == (st == StatusOk), "QP request follows a valid admission");
+      if (st == StatusOk) begin
+        check(qp_req_job == JobIdW'(j) && qp_req_desc == d && qp_req_bank == bank[0],
+              "QP request carries job, descriptor and bank");
+        qp_due.push_back(cycle + QpLatency);
+        qp_job_q.push_back(j);
+        qp_data_q.push_back(make_params(j, d, bank[0]));
+      end
+    end else begin
+      check(!job_error && !qp_req_valid, "no admission pulses without an admission");
+      check(!s_swap, "no swap without an admission");
+    end
+
+    // ---- 2. Registered pulses from the cycle before ------------------------
+    check(cancel_drop == exp_drop, "cancel_drop pulse");
+    check(
+        cancel_free_valid == exp_cfree && (!exp_cfree || cancel_free_job == JobIdW'(exp_cfree_job)),
+        "cancel_free pulse and job");
+    check(
+        ring_reserve_valid == exp_reserve
+          && (!exp_reserve || (ring_reserve_lane == LaneW'(exp_reserve_lane)
+                              && ring_reserve_tiles == RingCountW'(exp_reserve_tiles))),
+        "ring reservation after a dispatch");
+    if (ring_reserve_valid) begin
+      l_free[ring_reserve_lane] -= int'(ring_reserve_tiles);
+      l_base[ring_reserve_lane] = (l_base[ring_reserve_lane] + int'(ring_reserve_tiles)) % RingTiles;
+      check(l_free[ring_reserve_lane] >= 0, "reservation fits the result ring");
+    end
+    if (cancel_free_valid) begin
+      j = int'(cancel_free_job);
+      if (owned[j] > 0) begin
+        if (!m_blkdone[j]) begin
+          killed[j] = 1;
+        end else begin
+          ret_acc += owned[j];
+          owned[j] = 0;
+        end
+      end
+    end
+    exp_drop    = 0;
+    exp_cfree   = 0;
+    exp_reserve = 0;
+
+    // ---- 3. Ring state against the reference view --------------------------
+    for (int k = 0; k < NumJobs; k++) begin
+      if (job_info[k].valid != m_valid[k]
+          || (m_valid[k] && (job_info[k].tag != m_tag[k] || job_info[k].status != 4'(m_status[k])
+                             || job_info[k].dispatched != m_disp[k]))) begin
+        check(0, $sformatf(
+              "job_info[%0d] valid %0d tag %0d status %0d disp %0d, expected %0d %0d %0d %0d",
+              k,
+              job_info[k].valid,
+              job_info[k].tag,
+              job_info[k].status,
+              job_info[k].dispatched,
+              m_valid[k],
+              m_tag[k],
+              m_status[k],
+              m_disp[k]
+              ));
+      end
+    end
+    check(int'(head) == m_head && int'(tail) == m_tail, "ring pointers");
+    check(active_bank == m_active, "active bank");
+    check(bank_busy[0] == (m_bank_cnt[0] != 0) && bank_busy[1] == (m_bank_cnt[1] != 0),
+          "bank in-flight flags");
+
+    // ---- 4. Snapshot of the cycle in progress ------------------------------
+    p_disp_ready = s_disp_ready;
+    p_ring_free  = s_ring_free;
+    p_ring_base  = s_ring_base;
+    p_jobs_held  = s_jobs_held;
+    for (int k = 0; k < NumJobs; k++) begin
+      s_valid[k] = m_valid[k];
+      s_tag[k]   = m_tag[k];
+    end
+    s_active     = m_active;
+    s_bank_state = bank_state;
+    s_slice      = slice_params;
+    s_tail       = int'(tail);
+    s_swap       = swap;
+    s_disp_ready = disp_ready;
+    s_ring_free  = ring_free;
+    s_ring_base  = ring_base;
+    s_jobs_held  = jobs_held;
+
+    // ---- 5a. Announcement ---------------------------------------------------
+    if (blk_job_valid) begin
+      j = int'(blk_job.job);
+      found = 0;
+      for (int k = 0; k < m_count; k++) begin
+        int e = (m_head + k) % NumJobs;
+        if (!found && !m_ann[e]) begin
+          found = 1;
+          check(e == j, $sformatf("announcement in issue order (job %0d, expected %0d)", j, e));
+        end
+      end
+      check(found, "announcement of a job in the ring");
+      check(blk_job.tag == m_tag[j], "announcement tag");
+      check(blk_job.drop == (m_status[j] != StatusOk), "announcement drop flag");
+      check(int'(blk_job.cgs_w) * int'(blk_job.cgs_h) == m_tiles[j], "announcement region");
+      if (m_bound[j]) begin
+        check(blk_job.zero_thr == m_params[j].q.zero_thr, "announcement zero threshold");
+      end
+      m_ann[j]    = 1;
+      m_handed[j] = !blk_job.drop;
+      ann_drop[j] = blk_job.drop;
+      owned[j]    = blk_job.drop ? 0 : m_pages[j];
+      ann_q.push_back(j);
+    end
+
+    // ---- 5b. Parameter response --------------------------------------------
+    if (qp_resp_valid) begin
+      m_params[qp_resp_job] = qp_resp;
+    end
+
+    // ---- 5c. Cancel, before a length error of the same cycle ---------------
+    if (cancel_valid && cancel_ready) begin
+      found = 0;
+      for (int k = 0; k < NumJobs; k++) begin
+        if (m_valid[k] && m_status[k] == StatusOk && m_tag[k] == cancel_tag && !m_committed[k]
+            && !commit[k]) begin
+          check(!found, "a cancel matches one job at most");
+          found = 1;
+          j = k;
+        end
+      end
+      if (found) begin
+        m_status[j]      = StatusCancelled;
+        m_abandon_exp[j] = 1;
+        if (m_handed[j]) begin
+          exp_cfree     = 1;
+          exp_cfree_job = j;
+          cfree_seen++;
+        end else begin
+          m_credits += m_pages[j];
+          self_returns++;
+        end
+      end else begin
+        exp_drop = 1;
+        drops_seen++;
+      end
+    end else begin
+      check(!(cancel_valid && !cancel_ready && rst_n && cycle > 2),
+            "cancel port ready out of reset");
+    end
+
+    // ---- 5d. Block consumed -------------------------------------------------
+    if (blk_done_valid) begin
+      j = blk_active;
+      m_blkdone[j] = 1;
+      m_info[j]    = blk_done_info;
+      if (blk_done_len_err && m_status[j] == StatusOk) begin
+        m_status[j] = StatusLenError;
+      end
+      if ((ann_drop[j] || killed[j] || blk_done_len_err) && owned[j] > 0) begin
+        ret_acc += owned[j];
+        owned[j] = 0;
+      end
+      blk_active = -1;
+    end
+
+    // ---- 5e. Commit by the output unit --------------------------------------
+    for (int k = 0; k < NumJobs; k++) begin
+      if (commit[k]) begin
+        m_committed[k] = 1;
+        for (int t = 0; t < 3; t++)
+        m_done_at[k][t] = cycle + 1 + $urandom_range(stream_delay_max, 0);
+        out_hold[k] = $urandom_range(10, 1);
+        check(job_info[k].status == 4'(m_status[k]), "status at commit");
+        if (m_status[k] == StatusCancelled) cancelled_seen++;
+        out_ptr = (out_ptr + 1) % NumJobs;
+      end
+    end
+
+    // ---- 5f. Dispatch -------------------------------------------------------
+    check($onehot0(disp_valid), "one dispatch slot at a time");
+    if (disp_valid != '0 && s_disp_valid == '0) begin
+      j = int'(disp.job);
+      found = 0;
+      for (int k = 0; k < m_count; k++) begin
+        int e = (m_head + k) % NumJobs;
+        if (e == j) break;
+        if (!m_disp[e] && m_status[e] == StatusOk) found = 1;
+      end
+      check(!found, $sformatf("dispatch of job %0d in issue order", j));
+      check(m_blkdone[j] && m_bound[j] && m_status[j] != StatusLenError,
+            "dispatch of a loaded valid job");
+      first_k = -1;
+      for (int k = 0; k < NumLaneSlots; k++) begin
+        slot = slot_order(k);
+        if (first_k < 0 && p_disp_ready[slot] && int'(p_ring_free[slot/NumSlots]) >= m_tiles[j]) begin
+          first_k = k;
+        end
+      end
+      check(first_k >= 0 && disp_valid[slot_order(first_k)], "dispatch to the first eligible slot");
+      lane = 0;
+      for (int s = 0; s < NumLaneSlots; s++) if (disp_valid[s]) lane = s / NumSlots;
+      check(disp.ring_base == p_ring_base[lane], "dispatch ring base");
+      check(disp.params == m_params[j], "dispatch parameters from the store");
+      check(disp.info == m_info[j], "dispatch block summary");
+    end
+    s_disp_valid = disp_valid;
+    for (int s = 0; s < NumLaneSlots; s++) begin
+      if (disp_valid[s] && disp_ready[s]) begin
+        j = int'(disp.job);
+        if (m_abandon_exp[j] && !m_abandon_got[j]) deferred_seen++;
+        m_disp[j]         = 1;
+        m_lane[j]         = s / NumSlots;
+        slot_busy[s]      = 1;
+        slot_abandon[s]   = 0;
+        slot_job[s]       = j;
+        slot_timer[s]     = $urandom_range(lane_max_time, lane_min_time);
+        slot_read_at[s]   = slot_timer[s] / 2;
+        exp_reserve       = 1;
+        exp_reserve_lane  = s / NumSlots;
+        exp_reserve_tiles = m_tiles[j];
+        s_disp_valid      = '0;
+      end
+    end
+
+    // ---- 5g. Abandon ----------------------------------------------------------
+    if (abandon_valid) begin
+      j = int'(abandon_job);
+      check(m_abandon_exp[j] && !m_abandon_got[j], $sformatf("abandon of cancelled job %0d once", j
+            ));
+      check(!(disp_valid != '0 && disp.job == abandon_job), "no abandon while the job is offered");
+      m_abandon_got[j] = 1;
+      abandons_seen++;
+      // The lane drains the abandoned job's records for a while
+      for (int s = 0; s < NumLaneSlots; s++) begin
+        if (slot_busy[s] && slot_job[s] == j && !slot_abandon[s]) begin
+          slot_abandon[s] = 1;
+          slot_timer[s]   = $urandom_range(20, 1);
+          slot_read_at[s] = -1;
+        end
+      end
+    end
+
+    // ---- 5h. Retirement --------------------------------------------------------
+    if (retire_valid) begin
+      j = int'(retire_job);
+      check(j == m_head && m_valid[j], "retirement of the head job");
+      check(
+          cycle > m_done_at[j][0] && cycle > m_done_at[j][1] && cycle > m_done_at[j][2]
+            && m_committed[j] && m_blkdone[j],
+          "retirement after all streams and the block");
+      check(!p_jobs_held[j], "retirement only when no record was held the cycle before");
+      check(!m_abandon_exp[j] || m_abandon_got[j], "retirement after the abandon");
+      if (m_bound[j]) m_bank_cnt[m_bank[j]]--;
+      if (m_disp[j]) l_free[m_lane[j]] += m_tiles[j];
+      retire_tags.push_back(int'(m_tag[j]));
+      m_valid[j] = 0;
+      m_done[j]  = 0;
+      m_head     = (m_head + 1) % NumJobs;
+      m_count--;
+    end
+
+    // ---- 5i. Descriptor accepted ------------------------------------------------
+    if (desc_valid && desc_ready) begin
+      accepted_q.push_back(desc);
+      want_acc_q.push_back(want_src_q.pop_front());
+      desc_taken = 1;
+    end
+
+    // ---- 5j. Lanes and output holds ------------------------------------------
+    for (int s = 0; s < NumLaneSlots; s++) begin
+      if (slot_busy[s]) begin
+        j = slot_job[s];
+        if (slot_timer[s] == slot_read_at[s] && owned[j] > 0) begin
+          ret_acc += owned[j];
+          owned[j] = 0;
+        end
+        if (slot_timer[s] == 0) begin
+          lane_done[j]    = !slot_abandon[s];
+          slot_busy[s]    = 0;
+          slot_abandon[s] = 0;
+        end else begin
+          slot_timer[s]--;
+        end
+      end
+    end
+    for (int k = 0; k < NumJobs; k++) begin
+      if (out_hold[k] > 0) out_hold[k]--;
+    end
+  endtask
+
+  // ===========================================================================
+  // Clock loop
+  // ===========================================================================
+  bit run_models;
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(negedge clk);
+      cycle++;
+      if (rst_n && run_models) drive();
+      #(HalfPeriod - 1);
+      if (rst_n && run_models) observe();
+    end
+  end
+
+  // ===========================================================================
+  // Scenario helpers
+  // ===========================================================================
+  task automatic wait_cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic send(input dtq_desc_t d, input int want);
+    desc_src_q.push_back(d);
+    want_src_q.push_back(want);
+  endtask
+
+  task automatic wait_idle(input int limit, input string what);
+    int n;
+    n = 0;
+    while ((desc_src_q.size() > 0 || desc_valid || accepted_q.size() > 0 || m_count > 0)
+           && n < limit) begin
+      @(negedge clk);
+      n++;
+    end
+    check(n < limit, $sformatf("queue drains (%s)", what));
+    if (n >= limit) begin
+      $display(
+          "  count %0d head %0d tail %0d src %0d acc %0d dv %0d dr %0d credits %0d blk_active %0d ann %0d",
+          m_count, m_head, m_tail, desc_src_q.size(), accepted_q.size(), desc_valid, desc_ready,
+          m_credits, blk_active, ann_q.size());
+      $display(
+          "  head: tag %0d status %0d ann %0d blkdone %0d disp %0d committed %0d done %0d held %0d abandon %0d/%0d",
+          m_tag[m_head], m_status[m_head], m_ann[m_head], m_blkdone[m_head], m_disp[m_head],
+          m_committed[m_head], m_done[m_head], jobs_held[m_head], m_abandon_exp[m_head],
+          m_abandon_got[m_head]);
+      $display("  desc: slice %0d set %0d; banks %p active %0d", desc.slice_start, desc.table_set,
+               bank_state, active_bank);
+    end
+  endtask
+
+  // Every credit is back once 16 jobs of four pages are admitted at once
+  task automatic check_credits_full(input string what);
+    int base;
+    base = tag_next;
+    tag_next += 16;
+    blk_enable = 0;
+    for (int k = 0; k < 16; k++)
+      send(make_desc((base + k) % 256, 6, 6, 0, 30, int'(bank_state[m_active].set_id), 0),
+           StatusOk);
+    wait_cycles(80);
+    check(m_count == 16, $sformatf("all 64 credits returned (%s)", what));
+    blk_enable = 1;
+    wait_idle(5000, what);
+  endtask
+
+  task automatic load_table(input int set_id, input int depth);
+    load_set   = set_id;
+    load_depth = depth;
+    load_req   = 1;
+    while (load_req) @(negedge clk);
+  endtask
+
+  task automatic apply_reset(input int hold);
+    run_models = 0;
+    rst_n = 1'b0;
+    desc_valid = 1'b0;
+    cancel_valid = 1'b0;
+    qp_resp_valid = 1'b0;
+    blk_done_valid = 1'b0;
+    pages_freed_valid = 1'b0;
+    disp_ready = '0;
+    jobs_held = '0;
+    commit = '0;
+    for (int k = 0; k < 3; k++) stream_done[k] = '0;
+    repeat (hold) begin
+      @(negedge clk);
+      check(!desc_ready && !cancel_ready, "ready outputs low in reset");
+      check(disp_valid == '0 && !retire_valid && !blk_job_valid && !qp_req_valid,
+            "valid outputs low in reset");
+    end
+    clear_models();
+    // Release just after a rising edge, as the reset synchronizer does
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    check(!desc_ready && !cancel_ready, "ready low in the first cycle after reset");
+    @(negedge clk);
+    check(!desc_ready && !cancel_ready, "ready low in the first cycle after reset");
+  endtask
+
+  // ===========================================================================
+  // Scenario
+  // ===========================================================================
+  int tag_next;
+  dtq_desc_t d0;
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    cancelled_seen = 0;
+    drops_seen = 0;
+    abandons_seen = 0;
+    self_returns = 0;
+    cfree_seen = 0;
+    errors_seen = 0;
+    deferred_seen = 0;
+    late_cancel_at = -1;
+    ann_cancel_tag = -1;
+    stream_delay_max = 6;
+    blk_cancel_tag = -1;
+    blk_cancel_at = -1;
+    rst_n = 1'b0;
+    run_models = 0;
+    desc_valid = 1'b0;
+    desc = '0;
+    cancel_valid = 1'b0;
+    cancel_tag = '0;
+    qp_resp_valid = 1'b0;
+    qp_resp_job = '0;
+    qp_resp = '0;
+    blk_done_valid = 1'b0;
+    blk_done_job = '0;
+    blk_done_len_err = 1'b0;
+    blk_done_info = '0;
+    pages_freed_valid = 1'b0;
+    pages_freed_count = '0;
+    disp_ready = '0;
+    jobs_held = '0;
+    commit = '0;
+    for (int k = 0; k < 3; k++) stream_done[k] = '0;
+    for (int l = 0; l < NumLanes; l++) begin
+      ring_free[l] = RingCountW'(RingTiles);
+      ring_base[l] = '0;
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      bank_state[b]   = '0;
+      slice_params[b] = '0;
+    end
+    for (int s = 0; s < NumLaneSlots; s++) slot_enable[s] = 1;
+    desc_enable   = 1;
+    blk_enable    = 1;
+    blk_extra     = 2;
+    out_enable    = 1;
+    out_gap_max   = 2;
+    lane_min_time = 4;
+    lane_max_time = 40;
+
+    // ---- Reset, then an access in the first cycle after it -----------------
+    apply_reset(4);
+    run_models = 1;
+    tag_next   = 1;
+
+    // Banks invalid: a descriptor without slice start is a table error
+    send(make_desc(tag_next++, 3, 3, 0, 30, 3, 0), StatusTableError);
+    wait_cycles(3);
+
+    // ---- Slice start waits until its set is loaded ---------------------------
+    send(make_desc(tag_next++, 3, 3, 0, 30, 3, 1), StatusOk);
+    wait_cycles(40);
+    check(!desc_ready && m_count <= 1, "slice start waits while no bank holds its set");
+    load_table(3, 10);
+    wait_cycles(4);
+    check(active_bank == 1'b1, "first slice start swaps to the loaded bank");
+    wait_idle(2000, "first slice");
+
+    // ---- Error descriptors of every kind ------------------------------------
+    send(make_desc(tag_next++, 3, 3, 0, 30, 5, 0), StatusTableError);
+    send(make_desc(tag_next++, 1, 3, 0, 30, 3, 0), StatusSizeError);
+    send(make_desc(tag_next++, 3, 7, 0, 30, 3, 0), StatusSizeError);
+    send(make_desc(tag_next++, 6, 5, 1, 30, 3, 0), StatusSizeError);
+    d0 = make_desc(tag_next++, 3, 6, 0, 30, 3, 0);
+    d0.ts = 1'b1;
+    send(d0, StatusSizeError);
+    send(make_desc(tag_next++, 3, 3, 3, 30, 3, 0), StatusFieldError);
+    d0 = make_desc(tag_next++, 3, 3, 0, 30, 3, 0);
+    d0.method = 3'd5;
+    send(d0, StatusFieldError);
+    d0 = make_desc(tag_next++, 3, 3, 0, 30, 3, 0);
+    d0.scaling_id = 5'd28;
+    send(d0, StatusFieldError);
+    d0 = make_desc(tag_next++, 3, 3, 0, 30, 3, 0);
+    d0.scaling_id = 5'd30;
+    send(d0, StatusFieldError);
+    d0 = make_desc(tag_next++, 3, 3, 0, 30, 3, 0);
+    d0.scaling_id = 5'd27;
+    send(d0, StatusOk);
+    send(make_desc(tag_next++, 3, 3, 0, -13, 3, 0), StatusQpError);
+    send(make_desc(tag_next++, 3, 3, 0, -12, 3, 0), StatusOk);
+    send(make_desc(tag_next++, 6, 6, 0, 63, 3, 0), StatusOk);
+    send(make_desc(tag_next++, 5, 5, 2, -12, 3, 0), StatusOk);
+    // Priorities: table over size, size over field, field over QP
+    send(make_desc(tag_next++, 1, 3, 0, 30, 4, 0), StatusTableError);
+    send(make_desc(tag_next++, 7, 3, 3, 30, 3, 0), StatusSizeError);
+    send(make_desc(tag_next++, 3, 3, 3, -20, 3, 0), StatusFieldError);
+    wait_idle(3000, "error kinds");
+
+    // Duplicate tag while the first is in flight, and QP before duplicate
+    blk_enable = 0;
+    send(make_desc(200, 3, 3, 0, 30, 3, 0), StatusOk);
+    send(make_desc(200, 3, 3, 0, 30, 3, 0), StatusDupTag);
+    send(make_desc(200, 3, 3, 0, -30, 3, 0), StatusQpError);
+    wait_cycles(30);
+    blk_enable = 1;
+    wait_idle(3000, "duplicate tags");
+    // A tag is free again once its job has retired
+    send(make_desc(200, 2, 2, 0, 30, 3, 0), StatusOk);
+    wait_idle(3000, "tag reuse");
+
+    // ---- Error job followed by 32 descriptors before its block ---------------
+    blk_enable = 0;
+    send(make_desc(tag_next++, 1, 1, 0, 30, 3, 0), StatusSizeError);
+    for (int k = 0; k < 32; k++) send(make_desc(tag_next++, 2, 3, 0, 30, 3, 0), StatusOk);
+    wait_cycles(200);
+    check(m_count == NumJobs, "ring holds 32 jobs while the error block is missing");
+    check(!desc_ready && accepted_q.size() == 1, "33rd descriptor waits in the input register");
+    check(retire_tags.size() == issue_tags.size() - NumJobs, "nothing retires before its block");
+    blk_enable = 1;
+    wait_idle(5000, "full ring");
+
+    // ---- Credits: 16 jobs of four pages fill the buffer ----------------------
+    blk_enable = 0;
+    for (int k = 0; k < 17; k++) send(make_desc(tag_next++, 6, 6, 0, 30, 3, 0), StatusOk);
+    wait_cycles(100);
+    check(m_count == 16, $sformatf("16 four-page jobs admitted, 17th waits (count %0d)", m_count));
+    blk_enable = 1;
+    wait_idle(5000, "credit stall");
+    blk_enable = 0;
+    for (int k = 0; k < 15; k++) send(make_desc(tag_next++, 6, 6, 0, 30, 3, 0), StatusOk);
+    send(make_desc(tag_next++, 5, 4, 0, 30, 3, 0), StatusOk);
+    send(make_desc(tag_next++, 6, 6, 0, 30, 3, 0), StatusOk);
+    wait_cycles(100);
+    check(m_count == 16, $sformatf("a four-page job waits on two free credits (count %0d)", m_count
+          ));
+    blk_enable = 1;
+    wait_idle(5000, "partial credits");
+
+    // ---- Cancels --------------------------------------------------------------
+    // Cancel in the same cycle as the first TVALID loses
+    base_cancelled = cancelled_seen;
+    base_drops = drops_seen;
+    race_tag = tag_next;
+    race_mode = 0;
+    race_armed = 1;
+    send(make_desc(tag_next++, 3, 3, 0, 30, 3, 0), StatusOk);
+    wait_idle(3000, "cancel racing commit");
+    check(!race_armed, "race cancel was driven");
+    check(cancelled_seen == base_cancelled && drops_seen == base_drops + 1,
+          "cancel with the first TVALID is dropped");
+    // Cancel one cycle before the first TVALID wins
+    race_tag   = tag_next;
+    race_mode  = 1;
+    race_armed = 1;
+    send(make_desc(tag_next++, 3, 3, 0, 30, 3, 0), StatusOk);
+    wait_idle(3000, "cancel before commit");
+    check(cancelled_seen == base_cancelled + 1 && drops_seen == base_drops + 1,
+          "cancel one cycle before the first TVALID wins");
+    // Cancel one cycle after the first TVALID loses
+    race_tag   = tag_next;
+    race_mode  = 2;
+    race_armed = 1;
+    send(make_desc(tag_next++, 3, 3, 0, 30, 3, 0), StatusOk);
+    wait_idle(3000, "cancel after commit");
+    check(cancelled_seen == base_cancelled + 1 && drops_seen == base_drops + 2,
+          "cancel one cycle after the first TVALID is dropped");
+    // Cancel before the announcement: the queue restores the credits itself
+    blk_enable = 0;
+    send(make_desc(tag_next, 6, 6, 0, 30, 3, 0), StatusOk);
+    while (m_count == 0) @(negedge clk);
+    cancel_src_q.push_back(tag_next++);
+    wait_cycles(10);
+    // Cancel after the announcement, before the block: the buffer returns them
+    send(make_desc(tag_next, 6, 6, 0, 30, 3, 0), StatusOk);
+    wait_cycles(20);
+    cancel_src_q.push_back(tag_next++);
+    // Cancel in the cycle of the announcement: the buffer returns the pages
+    ann_cancel_tag = tag_next;
+    send(make_desc(tag_next++, 6, 6, 0, 30, 3, 0), StatusOk);
+    wait_cycles(20);
+    check(ann_cancel_tag == -1, "cancel driven with the announcement");
+    // Cancel of an unknown tag, and a second cancel of the same tag
+    cancel_src_q.push_back(250);
+    cancel_src_q.push_back(tag_next - 1);
+    wait_cycles(10);
+    blk_enable = 1;
+    wait_idle(3000, "cancels before blocks");
+    check(cancelled_seen == base_cancelled + 4 && drops_seen == base_drops + 4,
+          "cancels before the block: two honoured, two dropped");
+    check(self_returns == 1 && cfree_seen == 3, $sformatf(
+          "credit return paths of early cancels (%0d, %0d)", self_returns, cfree_seen));
+    // Cancel timed around the dispatch choice, which defers the abandon
+    base_cancelled = cancelled_seen;
+    for (int k = 0; k < 6; k++) begin
+      blk_cancel_tag   = tag_next;
+      blk_cancel_delay = k;
+      send(make_desc(tag_next++, 2, 2, 0, 30, 3, 0), StatusOk);
+      wait_idle(3000, "cancel at dispatch");
+    end
+    blk_cancel_tag = -1;
+    check(deferred_seen >= 1, $sformatf(
+          "abandon deferred past a dispatch offer (%0d)", deferred_seen));
+    check(cancelled_seen > base_cancelled, "cancels around the dispatch choice honoured");
+
+    // Cancel while a lane holds the job
+    base_abandons  = abandons_seen;
+    base_cancelled = cancelled_seen;
+    lane_min_time  = 200;
+    lane_max_time  = 300;
+    send(make_desc(tag_next, 4, 4, 0, 30, 3, 0), StatusOk);
+    while (!(m_count > 0 && m_disp[m_head])) @(negedge clk);
+    wait_cycles(20);
+    cancel_src_q.push_back(tag_next++);
+    wait_idle(3000, "cancel in a lane");
+    check(cancelled_seen == base_cancelled + 1 && abandons_seen == base_abandons + 1, $sformatf(
+          "cancel of a job in a lane (%0d %0d %0d %0d)",
+          cancelled_seen,
+          base_cancelled,
+          abandons_seen,
+          base_abandons
+          ));
+    lane_min_time = 4;
+    lane_max_time = 40;
+
+    // ---- Bank swap while jobs of the old set are in flight -------------------
+    load_table(7, 8);
+    lane_min_time = 100;
+    lane_max_time = 150;
+    for (int k = 0; k < 4; k++) send(make_desc(tag_next++, 4, 4, 0, 30, 3, 0), StatusOk);
+    send(make_desc(tag_next++, 4, 4, 0, 30, 7, 1), StatusOk);
+    send(make_desc(tag_next++, 4, 4, 0, -1, 7, 0), StatusQpError);
+    send(make_desc(tag_next++, 4, 4, 0, 0, 7, 0), StatusOk);
+    send(make_desc(tag_next++, 4, 4, 0, 30, 3, 0), StatusTableError);
+    wait_cycles(60);
+    check(active_bank == 1'b0 && bank_busy[1] && bank_busy[0], "swap while the old bank is busy");
+    // Slice start naming a set still loading waits, then swaps
+    fork
+      load_table(9, 10);
+    join_none
+    wait_cycles(2);
+    send(make_desc(tag_next++, 3, 3, 0, 30, 9, 1), StatusOk);
+    wait_cycles(30);
+    check(active_bank == 1'b0 && desc_valid == 1'b0 && !desc_ready,
+          "slice start waits for a load in progress");
+    wait_idle(5000, "bank swap");
+    check(active_bank == 1'b1, "slice start swaps after the load");
+    // Swap back to a set that is still ready in the other bank
+    send(make_desc(tag_next++, 3, 3, 0, 30, 7, 1), StatusOk);
+    wait_idle(3000, "swap back");
+    check(active_bank == 1'b0, "swap back to the retained set");
+    // A slice start held by a full ring swaps only when it is admitted
+    blk_enable = 0;
+    for (int k = 0; k < 32; k++) send(make_desc(tag_next++, 2, 2, 0, 30, 7, 0), StatusOk);
+    send(make_desc(tag_next++, 2, 2, 0, 30, 9, 1), StatusOk);
+    send(make_desc(tag_next++, 2, 2, 0, 30, 9, 0), StatusOk);
+    wait_cycles(100);
+    check(m_count == 32 && active_bank == 1'b0,
+          "slice start waits for a ring entry without swapping");
+    blk_enable = 1;
+    wait_idle(5000, "slice start behind a full ring");
+    check(active_bank == 1'b1, "slice start swaps once admitted");
+    send(make_desc(tag_next++, 3, 3, 0, 30, 7, 1), StatusOk);
+    wait_idle(3000, "swap back again");
+    lane_min_time = 4;
+    lane_max_time = 40;
+
+    check_credits_full("directed part");
+
+    // ---- Random traffic with back-pressure ------------------------------------
+    out_gap_max = 4;
+    blk_extra   = 4;
+    for (int n = 0; n < 600; n++) begin
+      int lw;
+      int lh;
+      int tag;
+      lw = $urandom_range(6, 2);
+      lh = $urandom_range(6, 2);
+      tag = $urandom_range(255, 0);
+      d0 = make_desc(
+          tag,
+          lw,
+          lh,
+          $urandom_range(
+              9, 0
+          ) == 0 ? 1 : 0,
+          $urandom_range(
+              63, 0
+          ) - 14,
+          $urandom_range(
+              19, 0
+          ) == 0 ? 9 : 7,
+          $urandom_range(
+              49, 0) == 0
+      );
+      if ($urandom_range(29, 0) == 0) d0.method = 3'd6;
+      if ($urandom_range(19, 0) == 0) len_err_tag[tag] = 1;
+      else if (len_err_tag.exists(tag)) len_err_tag.delete(tag);
+      send(d0, -1);
+      if ($urandom_range(5, 0) == 0) cancel_src_q.push_back($urandom_range(255, 0));
+      if ($urandom_range(3, 0) == 0) wait_cycles($urandom_range(20, 1));
+      for (int s = 0; s < NumLaneSlots; s++)
+      slot_enable[s] = ($urandom_range(7, 0) != 0) || slot_busy[s];
+      if (n == 300) begin
+        // Reset in mid-traffic, then an access in its first cycle
+        check(retire_tags.size() <= issue_tags.size(), "retired before reset is a prefix");
+        for (int k = 0; k < retire_tags.size(); k++) begin
+          if (retire_tags[k] != issue_tags[k]) check(0, "retire order before reset");
+        end
+        issue_tags.delete();
+        retire_tags.delete();
+        for (int b = 0; b < NumBanks; b++) bank_state[b] = '0;
+        apply_reset(3);
+        desc_valid = 1'b1;
+        desc = make_desc(1, 3, 3, 0, 30, 3, 0);
+        @(posedge clk);
+        #1;
+        check(desc_ready, "descriptor taken in the second cycle after reset");
+        @(posedge clk);
+        #1;
+        accepted_q.push_back(desc);
+        want_acc_q.push_back(StatusTableError);
+        desc_valid = 1'b0;
+        run_models = 1;
+        load_table(7, 10);
+        send(make_desc(2, 3, 3, 0, 30, 7, 1), StatusOk);
+        wait_idle(2000, "first slice after reset");
+        load_table(9, 10);
+      end
+    end
+    for (int s = 0; s < NumLaneSlots; s++) slot_enable[s] = 1;
+    wait_idle(RetireTimeout, "random traffic");
+
+    // ---- Final checks -----------------------------------------------------------
+    check(retire_tags.size() == issue_tags.size(), "every issued job retired");
+    for (int k = 0; k < retire_tags.size() && k < issue_tags.size(); k++) begin
+      if (retire_tags[k] != issue_tags[k]) check(0, $sformatf("retire order at %0d", k));
+    end
+    check(cancelled_seen >= 5, $sformatf("cancelled jobs completed (%0d)", cancelled_seen));
+    check(errors_seen >= 30, $sformatf("error jobs completed (%0d)", errors_seen));
+    check_credits_full("random part");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  initial begin
+    #(HalfPeriod * 2 * 400000);
+    $display("FAIL timeout");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+endmodule

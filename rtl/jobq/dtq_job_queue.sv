@@ -1,0 +1,716 @@
+// =============================================================================
+// dtq_job_queue.sv : job ring, admission, dispatch and retirement
+// =============================================================================
+
+`include "dtq_assert.svh"
+
+module dtq_job_queue
+  import dtq_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Descriptors
+    input  logic      desc_valid_i,
+    output logic      desc_ready_o,
+    input  dtq_desc_t desc_i,
+
+    // Cancels
+    input  logic            cancel_valid_i,
+    output logic            cancel_ready_o,
+    input  logic [TagW-1:0] cancel_tag_i,
+
+    // QP and scaling unit
+    output logic                   qp_req_valid_o,
+    output logic      [JobIdW-1:0] qp_req_job_o,
+    output dtq_desc_t              qp_req_desc_o,
+    output logic                   qp_req_bank_o,
+    input  logic                   qp_resp_valid_i,
+    input  logic      [JobIdW-1:0] qp_resp_job_i,
+    input  dtq_job_t               qp_resp_i,
+
+    // Coefficient writer
+    output logic                       blk_job_valid_o,
+    output dtq_blk_job_t               blk_job_o,
+    input  logic                       blk_done_valid_i,
+    input  logic          [JobIdW-1:0] blk_done_job_i,
+    input  logic                       blk_done_len_err_i,
+    input  dtq_blk_info_t              blk_done_info_i,
+
+    // Page credits
+    input  logic                  pages_freed_valid_i,
+    input  logic [PageCountW-1:0] pages_freed_count_i,
+    output logic                  cancel_free_valid_o,
+    output logic [    JobIdW-1:0] cancel_free_job_o,
+
+    // Dispatch to lane slots
+    output logic          [NumLaneSlots-1:0] disp_valid_o,
+    input  logic          [NumLaneSlots-1:0] disp_ready_i,
+    output dtq_dispatch_t                    disp_o,
+
+    // Result-ring reservation
+    input  logic [RingCountW-1:0] ring_free_i         [NumLanes],
+    input  logic [ RingAddrW-1:0] ring_base_i         [NumLanes],
+    output logic                  ring_reserve_valid_o,
+    output logic [     LaneW-1:0] ring_reserve_lane_o,
+    output logic [RingCountW-1:0] ring_reserve_tiles_o,
+
+    // Abandon broadcast
+    output logic               abandon_valid_o,
+    output logic [ JobIdW-1:0] abandon_job_o,
+    input  logic [NumJobs-1:0] jobs_held_i,
+
+    // Output unit
+    output dtq_job_out_t               job_info_o    [NumJobs],
+    output logic         [ JobIdW-1:0] head_o,
+    output logic         [ JobIdW-1:0] tail_o,
+    input  logic         [NumJobs-1:0] commit_i,
+    input  logic         [NumJobs-1:0] stream_done_i [      3],
+    output logic                       retire_valid_o,
+    output logic         [ JobIdW-1:0] retire_job_o,
+
+    // Table banks
+    input  dtq_bank_state_t                  bank_state_i  [NumBanks],
+    input  dtq_slice_params_t                slice_params_i[NumBanks],
+    output logic                             active_bank_o,
+    output logic                             swap_o,
+    output logic              [NumBanks-1:0] bank_busy_o,
+
+    // Events
+    output logic cancel_drop_o,
+    output logic job_error_o
+);
+
+  // ===========================================================================
+  // Widths
+  // ===========================================================================
+  localparam int unsigned NumStreams = 3;
+  localparam int unsigned RingCntW = JobIdW + 1;
+  localparam int unsigned TilesW = CgIdxW + 1;
+  localparam int unsigned CreditSumW = PageCountW + 1;
+  localparam int unsigned JobW = $bits(dtq_job_t);
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+  logic                             init_q;
+
+  // Descriptor input register
+  logic                             desc_full_q;
+  dtq_desc_t                        desc_q;
+
+  // Ring pointers and shared counters
+  logic          [      JobIdW-1:0] head_q;
+  logic          [      JobIdW-1:0] tail_q;
+  logic          [      JobIdW-1:0] ann_ptr_q;
+  logic          [      JobIdW-1:0] blk_ptr_q;
+  logic          [      JobIdW-1:0] disp_ptr_q;
+  logic          [    RingCntW-1:0] count_q;
+  logic          [  PageCountW-1:0] credits_q;
+  logic                             active_bank_q;
+  logic          [    RingCntW-1:0] bank_count_q        [  NumBanks];
+
+  // Ring entries
+  logic          [     NumJobs-1:0] valid_q;
+  logic          [     NumJobs-1:0] bound_q;
+  logic          [     NumJobs-1:0] bank_q;
+  logic          [     NumJobs-1:0] params_q;
+  logic          [     NumJobs-1:0] blk_done_q;
+  logic          [     NumJobs-1:0] announced_q;
+  logic          [     NumJobs-1:0] issued_q;
+  logic          [     NumJobs-1:0] dispatched_q;
+  logic          [     NumJobs-1:0] committed_q;
+  logic          [     NumJobs-1:0] abandon_q;
+  logic          [     NumJobs-1:0] done_q              [NumStreams];
+  dtq_status_e                      status_q            [   NumJobs];
+  logic          [        TagW-1:0] tag_q               [   NumJobs];
+  logic          [        CgPosW:0] cgs_w_q             [   NumJobs];
+  logic          [        CgPosW:0] cgs_h_q             [   NumJobs];
+  logic          [      TilesW-1:0] tiles_q             [   NumJobs];
+  logic          [  PageCountW-1:0] pages_q             [   NumJobs];
+  logic          [       CoefW-1:0] zero_thr_q          [   NumJobs];
+  dtq_blk_info_t                    info_q              [   NumJobs];
+  logic          [       LaneW-1:0] lane_q              [   NumJobs];
+  logic          [   RingAddrW-1:0] ring_base_q         [   NumJobs];
+  logic          [     NumJobs-1:0] jobs_held_q;
+
+  // Dispatch stage
+  logic          [NumLaneSlots-1:0] disp_valid_q;
+  dtq_dispatch_t                    disp_q;
+  logic          [       LaneW-1:0] disp_lane_q;
+  logic          [      TilesW-1:0] disp_tiles_q;
+  logic                             reserve_valid_q;
+  logic          [       LaneW-1:0] reserve_lane_q;
+  logic          [      TilesW-1:0] reserve_tiles_q;
+
+  // Requests and events
+  logic                             qp_req_valid_q;
+  logic          [      JobIdW-1:0] qp_req_job_q;
+  dtq_desc_t                        qp_req_desc_q;
+  logic                             qp_req_bank_q;
+  logic                             cancel_free_valid_q;
+  logic          [      JobIdW-1:0] cancel_free_job_q;
+  logic                             self_return_valid_q;
+  logic          [  PageCountW-1:0] self_return_pages_q;
+  logic                             cancel_drop_q;
+  logic                             job_error_q;
+
+  // ===========================================================================
+  // Descriptor check and admission
+  // ===========================================================================
+  logic                             chk_wait;
+  logic                             chk_bank;
+  logic                             chk_swap;
+  dtq_status_e                      chk_status;
+  logic          [        CgPosW:0] chk_cgs_w;
+  logic          [        CgPosW:0] chk_cgs_h;
+  logic          [      TilesW-1:0] chk_tiles;
+  logic          [  PageCountW-1:0] chk_pages;
+  logic                             ring_full;
+  logic                             admit;
+  logic                             admit_ok;
+  logic                             desc_fire;
+
+  dtq_desc_check u_desc_check (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .desc_valid_i  (desc_full_q),
+      .desc_i        (desc_q),
+      .ring_valid_i  (valid_q),
+      .ring_tag_i    (tag_q),
+      .bank_state_i  (bank_state_i),
+      .slice_params_i(slice_params_i),
+      .active_bank_i (active_bank_q),
+      .wait_o        (chk_wait),
+      .bank_o        (chk_bank),
+      .swap_o        (chk_swap),
+      .status_o      (chk_status),
+      .cgs_w_o       (chk_cgs_w),
+      .cgs_h_o       (chk_cgs_h),
+      .tiles_o       (chk_tiles),
+      .pages_o       (chk_pages)
+  );
+
+  assign ring_full = (count_q == RingCntW'(NumJobs));
+
+  // Error jobs take no pages, so they never wait for credits
+  assign admit = desc_full_q && !ring_full && !chk_wait
+              && ((chk_status != StatusOk) || (credits_q >= chk_pages));
+  assign admit_ok = admit && (chk_status == StatusOk);
+
+  assign desc_ready_o = init_q && !desc_full_q;
+  assign desc_fire = desc_valid_i && desc_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_q      <= 1'b0;
+      desc_full_q <= 1'b0;
+      desc_q      <= '0;
+    end else begin
+      init_q <= 1'b1;
+      if (desc_fire) begin
+        desc_full_q <= 1'b1;
+        desc_q      <= desc_i;
+      end else if (admit) begin
+        desc_full_q <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Cancel search
+  // ===========================================================================
+  logic               cancel_fire;
+  logic [NumJobs-1:0] cancel_match;
+  logic               cancel_hit;
+  logic [ JobIdW-1:0] cancel_job;
+  logic               cancel_handed;
+
+  assign cancel_ready_o = init_q;
+  assign cancel_fire    = cancel_valid_i && cancel_ready_o;
+
+  dtq_cancel_match u_cancel_match (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cancel_valid_i(cancel_fire),
+      .cancel_tag_i  (cancel_tag_i),
+      .ring_valid_i  (valid_q),
+      .ring_tag_i    (tag_q),
+      .ring_status_i (status_q),
+      .committed_i   (committed_q),
+      .commit_i      (commit_i),
+      .match_o       (cancel_match),
+      .hit_o         (cancel_hit),
+      .hit_job_o     (cancel_job)
+  );
+
+  // ===========================================================================
+  // Block announcement
+  // ===========================================================================
+  logic blk_drop;
+  logic blk_fire;
+
+  // One announcement per job in issue order, once its parameters are back
+  assign blk_drop        = (status_q[ann_ptr_q] != StatusOk);
+  assign blk_job_valid_o = valid_q[ann_ptr_q] && !announced_q[ann_ptr_q] && params_q[ann_ptr_q];
+  assign blk_fire        = blk_done_valid_i;
+
+  always_comb begin
+    blk_job_o          = '0;
+    blk_job_o.job      = ann_ptr_q;
+    blk_job_o.tag      = tag_q[ann_ptr_q];
+    blk_job_o.cgs_w    = cgs_w_q[ann_ptr_q];
+    blk_job_o.cgs_h    = cgs_h_q[ann_ptr_q];
+    blk_job_o.zero_thr = zero_thr_q[ann_ptr_q];
+    blk_job_o.drop     = blk_drop;
+  end
+
+  // Only a job still valid can match a cancel, and such a job is announced with
+  // drop clear, so from its announcement the writer owns its reservation
+  assign cancel_handed = announced_q[cancel_job] || (blk_job_valid_o && (ann_ptr_q == cancel_job));
+
+  // ===========================================================================
+  // Dispatch
+  // ===========================================================================
+  logic                    disp_busy;
+  logic                    disp_fire;
+  logic                    disp_pass;
+  logic                    disp_cand;
+  logic [NumLaneSlots-1:0] slot_ok;
+  logic                    slot_found;
+  logic [NumLaneSlots-1:0] slot_sel;
+  logic [       LaneW-1:0] lane_sel;
+  logic [      JobIdW-1:0] disp_ptr_d;
+  logic                    disp_choose;
+  logic [        JobW-1:0] params_rdata;
+
+  assign disp_busy = |disp_valid_q;
+  assign disp_fire = |(disp_valid_q & disp_ready_i);
+
+  // Error, length-error and cancelled jobs are passed over in order
+  assign disp_pass = valid_q[disp_ptr_q] && !issued_q[disp_ptr_q]
+                  && (status_q[disp_ptr_q] != StatusOk) && !disp_busy;
+
+  // One idle cycle after each transfer lets the output unit post the reservation
+  assign disp_cand = valid_q[disp_ptr_q] && !issued_q[disp_ptr_q] && (status_q[disp_ptr_q] == StatusOk)
+                  && blk_done_q[disp_ptr_q] && !disp_busy && !reserve_valid_q;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumLaneSlots; s++) begin
+      slot_ok[s] = disp_ready_i[s] && (ring_free_i[s/NumSlots] >= RingCountW'(tiles_q[disp_ptr_q]));
+    end
+  end
+
+  // Slot order: slot 0 of lanes 0..5, then slot 1 of lanes 0..5
+  always_comb begin
+    slot_found = 1'b0;
+    slot_sel   = '0;
+    lane_sel   = '0;
+    for (int unsigned k = 0; k < NumLaneSlots; k++) begin
+      if (!slot_found && slot_ok[(k%NumLanes)*NumSlots+k/NumLanes]) begin
+        slot_found = 1'b1;
+        slot_sel[(k%NumLanes)*NumSlots+k/NumLanes] = 1'b1;
+        lane_sel = LaneW'(k % NumLanes);
+      end
+    end
+  end
+
+  assign disp_choose = disp_cand && slot_found;
+  assign disp_ptr_d  = disp_ptr_q + JobIdW'(disp_fire || disp_pass);
+
+  // Parameter store, read one cycle ahead of the dispatch pointer. A job's block
+  // is reported at least two cycles after its response is written, so a job
+  // that is ready to dispatch never reads a stale word.
+  dtq_ram_1r1w #(
+      .Depth(NumJobs),
+      .Width(JobW)
+  ) u_params (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (qp_resp_valid_i),
+      .waddr_i(qp_resp_job_i),
+      .wdata_i(qp_resp_i),
+      .re_i   (1'b1),
+      .raddr_i(disp_ptr_d),
+      .rdata_o(params_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      disp_ptr_q      <= '0;
+      disp_valid_q    <= '0;
+      disp_q          <= '0;
+      disp_lane_q     <= '0;
+      disp_tiles_q    <= '0;
+      reserve_valid_q <= 1'b0;
+      reserve_lane_q  <= '0;
+      reserve_tiles_q <= '0;
+    end else begin
+      disp_ptr_q      <= disp_ptr_d;
+      reserve_valid_q <= disp_fire;
+      if (disp_fire) begin
+        disp_valid_q    <= '0;
+        reserve_lane_q  <= disp_lane_q;
+        reserve_tiles_q <= disp_tiles_q;
+      end else if (disp_choose) begin
+        disp_valid_q     <= slot_sel;
+        disp_q.job       <= disp_ptr_q;
+        disp_q.params    <= params_rdata;
+        disp_q.info      <= info_q[disp_ptr_q];
+        disp_q.ring_base <= ring_base_i[lane_sel];
+        disp_lane_q      <= lane_sel;
+        disp_tiles_q     <= tiles_q[disp_ptr_q];
+      end
+    end
+  end
+
+  assign disp_valid_o         = disp_valid_q;
+  assign disp_o               = disp_q;
+  assign ring_reserve_valid_o = reserve_valid_q;
+  assign ring_reserve_lane_o  = reserve_lane_q;
+  assign ring_reserve_tiles_o = RingCountW'(reserve_tiles_q);
+
+  // ===========================================================================
+  // Abandon broadcast
+  // ===========================================================================
+  // A job still offered on the dispatch port is abandoned after its transfer
+  logic [NumJobs-1:0] abandon_ready;
+
+  always_comb begin
+    for (int unsigned j = 0; j < NumJobs; j++) begin
+      abandon_ready[j] = abandon_q[j] && !(disp_busy && (disp_q.job == JobIdW'(j)));
+    end
+  end
+
+  always_comb begin
+    abandon_job_o = '0;
+    for (int j = NumJobs - 1; j >= 0; j--) begin
+      if (abandon_ready[j]) begin
+        abandon_job_o = JobIdW'(j);
+      end
+    end
+  end
+
+  assign abandon_valid_o = |abandon_ready;
+
+  // ===========================================================================
+  // Retirement
+  // ===========================================================================
+  logic retire;
+
+  assign retire = valid_q[head_q] && done_q[0][head_q] && done_q[1][head_q] && done_q[2][head_q]
+               && blk_done_q[head_q] && !jobs_held_q[head_q] && !abandon_q[head_q]
+               && !(disp_busy && (disp_q.job == head_q));
+
+  assign retire_valid_o = retire;
+  assign retire_job_o = head_q;
+
+  // ===========================================================================
+  // Ring pointers, credits and bank counts
+  // ===========================================================================
+  logic [CreditSumW-1:0] credits_sum;
+
+  assign credits_sum = CreditSumW'(credits_q)
+                     + (pages_freed_valid_i ? CreditSumW'(pages_freed_count_i) : '0)
+                     + (self_return_valid_q ? CreditSumW'(self_return_pages_q) : '0)
+                     - (admit_ok ? CreditSumW'(chk_pages) : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q        <= '0;
+      tail_q        <= '0;
+      ann_ptr_q     <= '0;
+      blk_ptr_q     <= '0;
+      count_q       <= '0;
+      credits_q     <= PageCountW'(NumPages);
+      active_bank_q <= 1'b0;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        bank_count_q[b] <= '0;
+      end
+    end else begin
+      tail_q    <= tail_q + JobIdW'(admit);
+      head_q    <= head_q + JobIdW'(retire);
+      ann_ptr_q <= ann_ptr_q + JobIdW'(blk_job_valid_o);
+      blk_ptr_q <= blk_ptr_q + JobIdW'(blk_fire);
+      count_q   <= count_q + RingCntW'(admit) - RingCntW'(retire);
+      credits_q <= PageCountW'(credits_sum);
+      if (admit && chk_swap) begin
+        active_bank_q <= chk_bank;
+      end
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        bank_count_q[b] <= bank_count_q[b]
+                         + RingCntW'(admit_ok && (chk_bank == b[0]))
+                         - RingCntW'(retire && bound_q[head_q] && (bank_q[head_q] == b[0]));
+      end
+    end
+  end
+
+  assign head_o        = head_q;
+  assign tail_o        = tail_q;
+  assign active_bank_o = active_bank_q;
+  assign swap_o        = admit && chk_swap;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      bank_busy_o[b] = (bank_count_q[b] != '0);
+    end
+  end
+
+  // ===========================================================================
+  // Ring entries
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q      <= '0;
+      bound_q      <= '0;
+      bank_q       <= '0;
+      params_q     <= '0;
+      blk_done_q   <= '0;
+      announced_q  <= '0;
+      issued_q     <= '0;
+      dispatched_q <= '0;
+      committed_q  <= '0;
+      abandon_q    <= '0;
+      jobs_held_q  <= '0;
+      for (int unsigned k = 0; k < NumStreams; k++) begin
+        done_q[k] <= '0;
+      end
+      for (int unsigned j = 0; j < NumJobs; j++) begin
+        status_q[j]    <= StatusOk;
+        tag_q[j]       <= '0;
+        cgs_w_q[j]     <= '0;
+        cgs_h_q[j]     <= '0;
+        tiles_q[j]     <= '0;
+        pages_q[j]     <= '0;
+        zero_thr_q[j]  <= '0;
+        info_q[j]      <= '0;
+        lane_q[j]      <= '0;
+        ring_base_q[j] <= '0;
+      end
+    end else begin
+      jobs_held_q <= jobs_held_i;
+      for (int unsigned j = 0; j < NumJobs; j++) begin
+        if (admit && (tail_q == JobIdW'(j))) begin
+          // Allocation
+          valid_q[j]      <= 1'b1;
+          bound_q[j]      <= (chk_status == StatusOk);
+          bank_q[j]       <= chk_bank;
+          params_q[j]     <= (chk_status != StatusOk);
+          blk_done_q[j]   <= 1'b0;
+          announced_q[j]  <= 1'b0;
+          issued_q[j]     <= 1'b0;
+          dispatched_q[j] <= 1'b0;
+          committed_q[j]  <= 1'b0;
+          abandon_q[j]    <= 1'b0;
+          for (int unsigned k = 0; k < NumStreams; k++) begin
+            done_q[k][j] <= 1'b0;
+          end
+          status_q[j]    <= chk_status;
+          tag_q[j]       <= desc_q.tag;
+          cgs_w_q[j]     <= chk_cgs_w;
+          cgs_h_q[j]     <= chk_cgs_h;
+          tiles_q[j]     <= chk_tiles;
+          pages_q[j]     <= chk_pages;
+          zero_thr_q[j]  <= '0;
+          info_q[j]      <= '0;
+          lane_q[j]      <= '0;
+          ring_base_q[j] <= '0;
+        end else if (retire && (head_q == JobIdW'(j))) begin
+          // Retirement
+          valid_q[j]      <= 1'b0;
+          bound_q[j]      <= 1'b0;
+          params_q[j]     <= 1'b0;
+          blk_done_q[j]   <= 1'b0;
+          announced_q[j]  <= 1'b0;
+          issued_q[j]     <= 1'b0;
+          dispatched_q[j] <= 1'b0;
+          committed_q[j]  <= 1'b0;
+          for (int unsigned k = 0; k < NumStreams; k++) begin
+            done_q[k][j] <= 1'b0;
+          end
+          status_q[j] <= StatusOk;
+        end else if (valid_q[j]) begin
+          // Parameters returned
+          if (qp_resp_valid_i && (qp_resp_job_i == JobIdW'(j))) begin
+            params_q[j]   <= 1'b1;
+            zero_thr_q[j] <= qp_resp_i.q.zero_thr;
+          end
+
+          // Block announced and consumed
+          if (blk_job_valid_o && (ann_ptr_q == JobIdW'(j))) begin
+            announced_q[j] <= 1'b1;
+          end
+          if (blk_fire && (blk_ptr_q == JobIdW'(j))) begin
+            blk_done_q[j] <= 1'b1;
+            info_q[j]     <= blk_done_info_i;
+          end
+
+          // Status changes, a cancel taking precedence over a length error
+          if (cancel_match[j]) begin
+            status_q[j] <= StatusCancelled;
+          end else if (blk_fire && blk_done_len_err_i && (blk_ptr_q == JobIdW'(j))
+                       && (status_q[j] == StatusOk)) begin
+            status_q[j] <= StatusLenError;
+          end
+
+          // Dispatch transfer or pass
+          if ((disp_fire || disp_pass) && (disp_ptr_q == JobIdW'(j))) begin
+            issued_q[j] <= 1'b1;
+          end
+          if (disp_fire && (disp_q.job == JobIdW'(j))) begin
+            dispatched_q[j] <= 1'b1;
+            lane_q[j]       <= disp_lane_q;
+            ring_base_q[j]  <= disp_q.ring_base;
+          end
+
+          // Abandon pending until broadcast
+          if (cancel_match[j]) begin
+            abandon_q[j] <= 1'b1;
+          end else if (abandon_valid_o && (abandon_job_o == JobIdW'(j))) begin
+            abandon_q[j] <= 1'b0;
+          end
+
+          // Output-unit progress
+          committed_q[j] <= committed_q[j] || commit_i[j];
+          for (int unsigned k = 0; k < NumStreams; k++) begin
+            done_q[k][j] <= done_q[k][j] || stream_done_i[k][j];
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Export to the output unit
+  // ===========================================================================
+  always_comb begin
+    for (int unsigned j = 0; j < NumJobs; j++) begin
+      job_info_o[j] = '0;
+      if (valid_q[j]) begin
+        job_info_o[j].valid      = 1'b1;
+        job_info_o[j].tag        = tag_q[j];
+        job_info_o[j].status     = status_q[j];
+        job_info_o[j].dispatched = dispatched_q[j];
+        job_info_o[j].lane       = lane_q[j];
+        job_info_o[j].ring_base  = ring_base_q[j];
+        job_info_o[j].cgs_w      = cgs_w_q[j];
+        job_info_o[j].cgs_h      = cgs_h_q[j];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Requests and events
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      qp_req_valid_q      <= 1'b0;
+      qp_req_job_q        <= '0;
+      qp_req_desc_q       <= '0;
+      qp_req_bank_q       <= 1'b0;
+      cancel_free_valid_q <= 1'b0;
+      cancel_free_job_q   <= '0;
+      self_return_valid_q <= 1'b0;
+      self_return_pages_q <= '0;
+      cancel_drop_q       <= 1'b0;
+      job_error_q         <= 1'b0;
+    end else begin
+      qp_req_valid_q <= admit_ok;
+      if (admit_ok) begin
+        qp_req_job_q  <= tail_q;
+        qp_req_desc_q <= desc_q;
+        qp_req_bank_q <= chk_bank;
+      end
+      cancel_free_valid_q <= cancel_hit && cancel_handed;
+      self_return_valid_q <= cancel_hit && !cancel_handed;
+      if (cancel_hit) begin
+        cancel_free_job_q   <= cancel_job;
+        self_return_pages_q <= pages_q[cancel_job];
+      end
+      cancel_drop_q <= cancel_fire && !cancel_hit;
+      job_error_q   <= admit && (chk_status != StatusOk);
+    end
+  end
+
+  assign qp_req_valid_o      = qp_req_valid_q;
+  assign qp_req_job_o        = qp_req_job_q;
+  assign qp_req_desc_o       = qp_req_desc_q;
+  assign qp_req_bank_o       = qp_req_bank_q;
+  assign cancel_free_valid_o = cancel_free_valid_q;
+  assign cancel_free_job_o   = cancel_free_job_q;
+  assign cancel_drop_o       = cancel_drop_q;
+  assign job_error_o         = job_error_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  logic [  JobIdW-1:0] ann_offset;
+  logic [  JobIdW-1:0] blk_offset;
+  logic [  JobIdW-1:0] disp_offset;
+  logic [RingCntW-1:0] bank_total;
+
+  assign ann_offset  = ann_ptr_q - head_q;
+  assign blk_offset  = blk_ptr_q - head_q;
+  assign disp_offset = disp_ptr_q - head_q;
+  assign bank_total  = bank_count_q[0] + bank_count_q[1];
+`endif
+
+  // Handshakes
+  `DTQ_ASSERT_HANDSHAKE(DescInHandshake, desc_valid_i, desc_ready_o, desc_i)
+  `DTQ_ASSERT_HANDSHAKE(CancelInHandshake, cancel_valid_i, cancel_ready_o, cancel_tag_i)
+  for (genvar s = 0; s < NumLaneSlots; s++) begin : g_disp_assert
+    `DTQ_ASSERT_HANDSHAKE(DispHandshake, disp_valid_o[s], disp_ready_i[s], disp_o)
+  end
+  `DTQ_ASSERT(DispOneSlot, $onehot0(disp_valid_o))
+  `DTQ_ASSERT(DispBlockConsumed, disp_busy |-> blk_done_q[disp_q.job])
+  `DTQ_ASSERT(ReadyLowAfterReset, !init_q |-> !desc_ready_o && !cancel_ready_o)
+
+  // Ring pointers
+  `DTQ_ASSERT(RingCountInRange, count_q <= RingCntW'(NumJobs))
+  `DTQ_ASSERT(RingCountMatchesValid, $countones(valid_q) == 32'(count_q))
+  `DTQ_ASSERT(RingHeadValid, (count_q != '0) |-> valid_q[head_q])
+  `DTQ_ASSERT(RingTailFree, !ring_full |-> !valid_q[tail_q])
+  `DTQ_ASSERT(RingTailFromHead, tail_q == JobIdW'(head_q + count_q))
+  `DTQ_ASSERT(BlkPointerInRing, RingCntW'(blk_offset) <= count_q)
+  `DTQ_ASSERT(DispPointerInRing, RingCntW'(disp_offset) <= count_q)
+  `DTQ_ASSERT(AnnPointerInRing, RingCntW'(ann_offset) <= count_q)
+  `DTQ_ASSERT(DispFromPointer, disp_busy |-> disp_q.job == disp_ptr_q)
+  `DTQ_ASSERT(RetireOnlyConsumed, retire |-> blk_done_q[head_q] && !jobs_held_q[head_q])
+
+  // Block pairing
+  `DTQ_ASSERT(
+      BlkDoneInOrder,
+      blk_done_valid_i |-> valid_q[blk_ptr_q] && announced_q[blk_ptr_q] && !blk_done_q[blk_ptr_q] && (blk_done_job_i == blk_ptr_q))
+  `DTQ_ASSERT(AnnounceOnce, blk_job_valid_o |-> !announced_q[ann_ptr_q])
+  `DTQ_ASSERT(ParamsBeforeBlock, blk_done_valid_i |-> params_q[blk_ptr_q])
+  `DTQ_ASSERT(
+      QpRespExpected,
+      qp_resp_valid_i |-> valid_q[qp_resp_job_i] && bound_q[qp_resp_job_i] && !params_q[qp_resp_job_i])
+
+  // Credits
+  `DTQ_ASSERT(CreditsInRange, credits_q <= PageCountW'(NumPages))
+  `DTQ_ASSERT(CreditsNoOverflow, credits_sum <= CreditSumW'(NumPages))
+  `DTQ_ASSERT(CreditsCoverAdmission, admit_ok |-> credits_q >= chk_pages)
+
+  // Bank counts
+  `DTQ_ASSERT(BankCountsInRing, bank_total <= count_q)
+  `DTQ_ASSERT(BankCountNoUnderflow,
+              retire && bound_q[head_q] |-> bank_count_q[bank_q[head_q]] != '0)
+  `DTQ_ASSERT(SwapOnlyOnAdmission, swap_o |-> admit && desc_q.slice_start)
+
+  // Known outputs
+  `DTQ_ASSERT_KNOWN(ControlKnown, {desc_ready_o, cancel_ready_o, qp_req_valid_o, blk_job_valid_o,
+                                   disp_valid_o, ring_reserve_valid_o, abandon_valid_o,
+                                   retire_valid_o, swap_o, cancel_free_valid_o, bank_busy_o})
+
+  // Cover points
+  `DTQ_COVER(CoverRingFull, ring_full && desc_full_q)
+  `DTQ_COVER(CoverSwap, swap_o)
+  `DTQ_COVER(CoverSliceWait, desc_full_q && chk_wait)
+  `DTQ_COVER(CoverCancelHit, cancel_hit)
+  `DTQ_COVER(CoverCancelLost, cancel_fire && |(commit_i & valid_q & ~committed_q))
+  `DTQ_COVER(CoverAbandonDeferred, |abandon_q && disp_busy && abandon_q[disp_q.job])
+  `DTQ_COVER(CoverCreditStall, desc_full_q && !ring_full && !chk_wait && !admit)
+
+endmodule
