@@ -52,7 +52,7 @@ test-unit:
 	$(MAKE) -f dv/unit/unit.mk BUILD=$(BUILD)/unit JOBS=$(JOBS) run
 
 test-top:
-	$(MAKE) -f dv/tb/tb.mk BUILD=$(BUILD)/tb JOBS=$(JOBS) run
+	$(MAKE) -f dv/tb.mk TB_BUILD=$(BUILD)/tb tb-test
 
 # -----------------------------------------------------------------------------
 # Synthesis and layout (outside CI)

@@ -26,7 +26,8 @@ def main():
 
     latches = report_dir / "latches.txt"
     check = report_dir / "check.txt"
-    for report in (latches, check):
+    memories = report_dir / "memories.il"
+    for report in (latches, check, memories):
         if not report.is_file():
             fail(f"missing report {report}")
 
@@ -40,6 +41,20 @@ def main():
         if re.search(pattern, log, re.IGNORECASE):
             fail(f"log reports '{pattern}'")
 
+    # Arrays above 4,096 bits must sit inside a RAM wrapper
+    loose = []
+    for block in memories.read_text().split("cell $mem_v2")[1:]:
+        memid = re.search(r'parameter \\MEMID "([^"]*)"', block)
+        width = re.search(r"parameter \\WIDTH (\d+)", block)
+        size = re.search(r"parameter \\SIZE (\d+)", block)
+        if not (memid and width and size):
+            fail("unparsed memory in the memory report")
+        bits = int(width.group(1)) * int(size.group(1))
+        if bits > 4096 and not memid.group(1).endswith("g_model.mem_q"):
+            loose.append(f"{memid.group(1)}: {bits} bits")
+    if loose:
+        fail("arrays above 4,096 bits outside a RAM wrapper:\n  " + "\n  ".join(loose))
+
     text = check.read_text()
     match = re.search(r"Found and reported (\d+) problems", text)
     if not match:
@@ -48,7 +63,8 @@ def main():
     if problems:
         fail(f"check found {problems} problems:\n{text}")
 
-    print("elab: PASS (no latch, loop, undriven or multiply driven net)")
+    print("elab: PASS (no latch, loop, undriven or multiply driven net, "
+          "no unwrapped array above 4,096 bits)")
 
 
 if __name__ == "__main__":

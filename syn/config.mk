@@ -27,6 +27,9 @@ export ADDITIONAL_LEFS     = $(FAKERAM_DIR)/lef/fakeram7_256x256.lef \
                              $(FAKERAM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS     = $(FAKERAM_DIR)/lib/NLDM/fakeram7_256x256.lib \
                              $(FAKERAM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+# Constant tables (the 256-entry weight reciprocal) are inferred as ROMs and
+# mapped to logic. RAMs above 4,096 bits are held to the wrappers by make elab.
+export SYNTH_MEMORY_MAX_BITS = 8192
 export GDS_ALLOW_EMPTY     = fake.*
 export MACRO_PLACE_HALO    = 2 2
 

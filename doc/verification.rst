@@ -1,0 +1,433 @@
+.. ============================================================================
+.. verification.rst : top-level test plan and testbench
+.. ============================================================================
+
+==============================
+Dunbar-TQ Verification Plan
+==============================
+
+.. sectnum::
+
+Testbench
+=========
+
+The top-level testbench drives ``dtq_top`` through its ports alone. It is
+written in SystemVerilog with plain classes, mailboxes and tasks, and it runs
+under Verilator with timing and assertions enabled. Expected values come from
+the transaction-level reference model in C, called over DPI, and from checkers
+in the testbench that are written from the specification independently of the
+model.
+
+The components of the testbench are listed below. Every component drives its
+outputs at the falling clock edge and samples the design one time step later,
+so the design sees stable inputs at every rising edge.
+
+.. list-table:: Testbench components
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Component
+     - Function
+   * - Mode-decision issuer
+     - Sends descriptors in order, with optional random idle cycles, and
+       cancels. A cancel is sent at once or timed against the first TVALID of
+       its job (in that cycle or a set number of cycles later).
+   * - Transform source
+     - Sends one block per accepted descriptor as CG tiles with TID, TUSER on
+       the first beat and TLAST on the last. It can hold blocks back, insert
+       random gaps, send a wrong TID or a short block, and finish a block
+       across a reset.
+   * - Level, reconstruction and metric sinks
+     - Take beats with TREADY always high, high on 90% of cycles, high on a
+       set percentage of cycles, or low. Each beat goes to the scoreboard.
+   * - APB4 master
+     - Reads and writes registers. An access that does not complete in 1,000
+       cycles is an error.
+   * - AXI4 memory slave
+     - Serves table images from a sparse memory with a random latency per
+       burst, random ARREADY and RVALID gaps, and SLVERR or DECERR on a chosen
+       address. It checks ARSIZE, ARBURST, ARID, alignment and 4 KB crossings.
+   * - Scoreboard
+     - Keeps the accepted jobs in issue order, asks the model for the levels,
+       reconstruction and metric beat of each, and compares every beat.
+   * - Invariant checkers
+     - Run on the emitted results of every job with status OK (section
+       Invariants).
+   * - Port assertions
+     - Concurrent assertions on the handshakes of ``dtq_top`` (section
+       Assertions).
+   * - Watchdog
+     - Ends every test with FAIL once the cycle count passes its limit
+       (``+max_cycles``, one million cycles unless given).
+
+The table images come from ``dv/gen_table_image.py``, which writes
+``dv/tests/cases/table_image_b10.hex`` and ``table_image_b8.hex`` in the image
+layout of the register interface. Each holds flat scaling lists (weight,
+DC value and smallest weight 16), chroma QP tables that follow qPi below 30
+and bend over 30 to 43 as in common encoders (Cr one step above Cb), a lambda
+scale near 0.09 with a slope of one octave over 120 entries so that a wrong
+index changes the result, and 64 rate rows of U8.8 costs between 0.1 and 8
+bits. The testbench patches the set id of an image before each LOAD.
+
+Build and Run
+=============
+
+The testbench is built and run by ``dv/tb.mk`` from the repository root. The
+targets are listed below.
+
+.. list-table:: Make targets
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Command
+     - Action
+   * - ``make -f dv/tb.mk tb-images``
+     - Writes the two table images into ``dv/tests/cases``
+   * - ``make -f dv/tb.mk tb-build``
+     - Compiles the model with gcc and the testbench with Verilator into
+       ``build/tb``
+   * - ``make -f dv/tb.mk tb-run TEST=smoke SEED=1``
+     - Runs one test
+   * - ``make -f dv/tb.mk tb-test``
+     - Runs every test of ``dv/tests.list`` and ends with the line
+       ``N passed, N failed``
+
+Each test prints ``PASS name`` or ``FAIL name``. A test counts as passed only
+when its log holds the PASS line and the simulator exits with status 0, so a
+crash, a time-out or an assertion stop is a failure. Logs go to
+``build/tb/logs``.
+
+Invariants
+==========
+
+The checkers below run on every job with status OK. Only the rate function
+and the job lambda are taken from the model. Everything else is recomputed
+in the testbench from the job's input and its emitted beats.
+
+.. list-table:: Invariant checkers
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Invariant
+     - Check
+   * - Reconstruction
+     - A decoder-side state machine in the testbench reconstructs the emitted
+       levels with the normative dequantizer (qP derivation with the chroma
+       tables of the image, a[gamma][m], bdShift, the DQ form with the
+       four-state machine from the last significant coefficient down to DC,
+       and the transform-skip form) and must match the reconstruction stream
+       exactly. It reads weights only from flat lists, so a job with a
+       non-flat list is counted as skipped.
+   * - Cost
+     - D is recomputed as the sum of (c - recon)^2 over the coded region from
+       the input and the emitted reconstruction. R is the model's rate of the
+       emitted levels, and lambda is the model's job lambda, so this check
+       depends on the model's rate function. J must equal
+       (D << 8) + ((lambda x R) >> 16). The nonzero count, the any-nonzero
+       bit and the last position are recounted from the emitted levels.
+   * - Order and completion
+     - Every accepted job completes exactly once, with exactly one metric
+       beat, in issue order on every stream. Tile beats carry the job's tag,
+       TLAST is high on the last tile only, and error and cancelled jobs send
+       no tiles. A job that never completes is an error at the end of the
+       test.
+   * - Sign hiding
+     - In every CG of an SDH job that is not transform skip, where the first
+       and last nonzero levels lie more than 3 scan positions apart, the
+       parity of the sum of magnitudes must give the sign of the first
+       nonzero level in scan order (even for positive).
+   * - Cancel outcome
+     - A cancel transferred before the first TVALID of its job must be
+       honoured (status CANCELLED, zero metric, no tiles). A cancel in the
+       same cycle as that TVALID or later must lose.
+
+The test ``model_crosscheck`` runs the checkers on the model's own results for
+400 random jobs over both bit depths, and checks that the levels
+{3, 2, 4, 0, -1} reconstruct to {6, 3, 8, 0, -2} steps in the testbench
+decoder and in the model. It needs no design, so it separates a checker or
+model fault from a design fault.
+
+Assertions
+==========
+
+The testbench holds the concurrent assertions below on the ports of
+``dtq_top``. A failing assertion is logged as an error, so the test fails.
+
+.. list-table:: Port assertions
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Assertion
+     - Property
+   * - ``a_reset_quiet``
+     - Every ready output, every TVALID, ARVALID and ``irq_o`` are low while
+       ``rst_ni`` is low and on the first three rising edges after it rises
+       (two synchronizer stages and the first cycle after release)
+   * - ``a_outputs_known``
+     - No ready or valid output is unknown out of reset
+   * - ``a_lvl_hold``, ``a_rec_hold``, ``a_met_hold``
+     - TVALID is held and TDATA, TID and TLAST are stable until TREADY
+   * - ``a_ar_hold``, ``a_ar_fixed``
+     - ARVALID is held with a stable address until ARREADY, with ARCACHE,
+       ARPROT and ARLEN as specified
+   * - ``a_apb_ready_known``
+     - PREADY and PSLVERR are known in every access phase
+
+Test List
+=========
+
+The tests run from ``dv/tests.list``, one test and seed per line. Each test
+starts from reset, loads the tables it needs through the APB and AXI ports,
+and ends when every job has completed or its wait limit has passed.
+
+.. list-table:: Tests
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Content
+   * - ``model_crosscheck``
+     - Checkers against the model alone (section Invariants)
+   * - ``smoke``
+     - Reset, ID read, one LOAD, one 8x8 DZ job
+   * - ``reg_access``
+     - Reset values, DZ_OFFSET clamp to 256, IRQ_ENABLE, PSLVERR on an
+       unmapped address, write to a read-only register
+   * - ``access_after_reset``
+     - APB read and a waiting descriptor from the first cycle after reset
+   * - ``dz_offsets``
+     - DZ jobs with the reset offsets, then with offsets 256 and 40
+   * - ``methods_random``
+     - 60 random jobs of every method, size, component and transform skip,
+       outputs ready on 90% of cycles
+   * - ``random_backpressure``
+     - 40 random jobs with outputs ready on 30% of cycles and gaps on the
+       descriptor and coefficient ports
+   * - ``sizes_all``
+     - Every size from 4x4 to 64x64 in luma and to 32x32 in chroma
+   * - ``ts_sizes``
+     - Transform-skip jobs of every size up to 32x32 and every method
+   * - ``qp_extremes``
+     - QP -12 and 63 at 10 bits in every method, QP -13 rejected at 10 bits
+       and QP -1 at 8 bits
+   * - ``gamma_sizes``
+     - 4x16, 16x4, 32x8 and 8x32 (gamma 0) against 4x8, 16x8 and 32x64
+       (gamma 1)
+   * - ``sdh_span``
+     - SDH CGs with first and last nonzero 3 apart and 4 apart, and 5 apart
+       with zeros near half a step between them
+   * - ``dense_32x32``
+     - 14 dense 32x32 DQ jobs, so both slots of a lane finish together
+   * - ``slot_sequence``
+     - 32x32, 4x4 and 8x8 in sequence, twelve times
+   * - ``sparse_subthreshold``
+     - Sub-threshold coefficients above the last possible CG
+   * - ``full_scale``
+     - 32x32 and 64x64 at QP -12 with every coefficient at +-32767, 4x4 at
+       QP 63
+   * - ``error_status``
+     - Every error status in priority order, and a duplicate tag
+   * - ``error_then_32``
+     - An error descriptor, then 32 descriptors before its block arrives
+   * - ``len_and_tid``
+     - A short block (length error) and a block with a wrong TID, with their
+       counters
+   * - ``reset_mid_block``
+     - Reset in mid-block with the source finishing the block, then reload
+       and traffic
+   * - ``stale_tag_after_reset``
+     - As above, with the first job after reset using the stale block's tag
+   * - ``cancel_early``
+     - Cancels before the block arrives, a cancel of an unknown tag, reuse of
+       a cancelled tag
+   * - ``cancel_first_valid``
+     - Cancels in the cycle of the first TVALID and one cycle later, with
+       TREADY high and low
+   * - ``cancel_traceback``
+     - A 32x32 DQ job cancelled near the end of its loop while 16 more
+       32x32 jobs wait for pages, then a new job
+   * - ``table_two_loads``
+     - Two LOADs before a slice start (the second refused), then jobs on the
+       loaded set and a table error on the refused one
+   * - ``table_slice_before_load``
+     - A slice start naming a set that is not loaded waits until its LOAD
+   * - ``table_axi_error``
+     - A LOAD with SLVERR (BUS_ERROR, slice start keeps waiting), a good
+       LOAD, then a LOAD with a bad magic word (MALFORMED)
+   * - ``table_swap_in_flight``
+     - A swap to an 8-bit set while the sinks hold back jobs of the 10-bit
+       set
+   * - ``table_swap_back``
+     - A slice start returning to the swapped-out set during a LOAD that
+       removes it, then a LOAD of that set
+   * - ``table_unused_set``
+     - A set loaded and never used, then loaded over
+   * - ``throughput``
+     - The fixed mix (section Measurements)
+   * - ``latency``
+     - A dense 16x16 job of each method into an idle lane
+
+Cover Points
+============
+
+Each cover point below names the requirement or review case and the test
+that reaches it. A cover point is met when its test passes.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 8 52 40
+
+   * - No.
+     - Feature, error or corner case
+     - Test
+   * - C1
+     - DZ, RDOQ, SDH and DQ on luma and chroma, intra and inter
+     - ``methods_random``, ``sizes_all``
+   * - C2
+     - Every block size 4x4 to 64x64, chroma to 32x32
+     - ``sizes_all``
+   * - C3
+     - Transform skip of every allowed size, DQ and SDH quantized as RDOQ
+     - ``ts_sizes``
+   * - C4
+     - QP -12 and 63 at 10 bits
+     - ``qp_extremes``
+   * - C5
+     - 4x16 and 32x8 (gamma 0 by the derivation) and odd-sum sizes (gamma 1)
+     - ``gamma_sizes``
+   * - C6
+     - First and last nonzero exactly 3 apart (no hiding) versus 4 apart
+     - ``sdh_span``
+   * - C7
+     - A fix-up whose cheapest move raises a zero between first and last
+     - ``sdh_span`` (zeros near half a step between them); the move itself
+       is compared with the model, not counted
+   * - C8
+     - Table swap while lanes still hold jobs of the old slice
+     - ``table_swap_in_flight``
+   * - C9
+     - Cancel during traceback
+     - ``cancel_traceback``
+   * - C10
+     - Levels {3, 2, 4, 0, -1} reconstruct to {6, 3, 8, 0, -2} steps
+     - ``model_crosscheck``
+   * - C11
+     - Two dense 32x32 jobs finishing together in one lane
+     - ``dense_32x32``
+   * - C12
+     - 32x32, 4x4, 8x8 in one slot
+     - ``slot_sequence``
+   * - C13
+     - Error descriptor, then 32 descriptors before its block
+     - ``error_then_32``
+   * - C14
+     - Reset in mid-block with the source continuing
+     - ``reset_mid_block``
+   * - C15
+     - Two LOADs before a slice start
+     - ``table_two_loads``
+   * - C16
+     - Slice start before its LOAD
+     - ``table_slice_before_load``
+   * - C17
+     - LOAD with an AXI error response, and a malformed image
+     - ``table_axi_error``
+   * - C18
+     - Cancel in the cycle of the first TVALID and one cycle later
+     - ``cancel_first_valid``
+   * - C19
+     - Cancel during traceback with a job waiting for pages
+     - ``cancel_traceback``
+   * - C20
+     - Sparse blocks with sub-threshold coefficients above the last possible
+       CG
+     - ``sparse_subthreshold``
+   * - C21
+     - 32x32 at QP -12 with every coefficient at +-32767, 4x4 at QP 63
+     - ``full_scale``
+   * - C22
+     - Cancelled jobs returning survivor pages (later jobs must still run)
+     - ``cancel_traceback``
+   * - C23
+     - A loaded but unused set
+     - ``table_unused_set``
+   * - C24
+     - Id and tag reuse after a cancel
+     - ``cancel_early``
+   * - C25
+     - Slice start returning to the previous set during a pending LOAD
+     - ``table_swap_back``
+   * - C26
+     - Accountant bandwidth (dense large jobs back to back with 90% ready)
+     - ``dense_32x32``, ``throughput``
+   * - C27
+     - Stale beat with the same tag after reset
+     - ``stale_tag_after_reset``
+   * - C28
+     - Every error status and its priority, duplicate tag
+     - ``error_status``
+   * - C29
+     - Length error and TID mismatch, with counters
+     - ``len_and_tid``
+   * - C30
+     - Reset of the single clock domain in mid-traffic
+     - ``reset_mid_block``, ``stale_tag_after_reset``
+   * - C31
+     - An access in the first cycle after reset
+     - ``access_after_reset``
+   * - C32
+     - Random back-pressure on every output and gaps on every input
+     - ``random_backpressure``
+   * - C33
+     - Dead-zone offset registers, clamp at 256
+     - ``dz_offsets``, ``reg_access``
+
+Measurements
+============
+
+The two targets of the requirements are measured by the tests below. The
+figures are printed on lines that start with ``MEASURE``, and a test whose
+figure misses its target fails.
+
+.. list-table:: Measurements
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Figure
+     - Target
+     - Method
+   * - Throughput
+     - at least 4.0 coefficients per cycle
+     - ``throughput``: the architecture's fixed mix of 100 dense jobs
+       (28,800 coefficients, methods DQ 50, SDH 25, RDOQ 15, DZ 10, QP
+       uniform on 22 to 42, half intra, bit depth 10) issued back to back
+       with every output ready on 90% of cycles. The figure is the
+       coefficient count divided by the cycles from the first descriptor's
+       acceptance to the last output beat.
+   * - Latency
+     - at most 720 cycles
+     - ``latency``: a dense 16x16 job into an idle block, from its first
+       input beat to its last level beat, for each method
+
+Limitations
+===========
+
+The points below are not covered or are covered in part.
+
+* The decoder-side checker reads flat weights only. The generated images hold
+  flat lists, so every job is checked, but a non-flat list would be skipped
+  and counted.
+* The cost check takes R and lambda from the model, so a fault shared by the
+  model's rate function and the design is not caught by it.
+* The model sizes a table image by its array, so every image passed to it has
+  64 rate rows.
+* The rate rows of the generated image hold plausible costs with no layout
+  of their own. They follow the row format only in their width.
+* The fix-up cover point C7 is reached by construction of the input and
+  compared with the model. The testbench does not count which move was
+  taken.
+* Cancel timing against traceback (C9, C19) is set from the input timing of
+  the job, because the testbench sees only the ports. The test cancels at
+  several offsets near the end of the loop.
+* Coverage of the RTL's lines and branches, formal proofs and mutants are
+  outside this plan.

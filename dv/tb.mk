@@ -1,0 +1,68 @@
+# =============================================================================
+# tb.mk : build and run the top-level testbench
+# =============================================================================
+
+TB_BUILD    ?= build/tb
+TB_BIN      := $(TB_BUILD)/obj/dtq_tb
+TB_LIST     ?= dv/tests.list
+TB_TIMEOUT  ?= 300
+TB_CASES    := dv/tests/cases/table_image_b10.hex dv/tests/cases/table_image_b8.hex
+TB_SV       := dv/tb/dtq_tb_if.sv dv/tb/dtq_tb_pkg.sv dv/tb/dtq_tb_top.sv
+TB_MODEL_C  := $(filter-out dv/model/test_%.c,$(wildcard dv/model/*.c))
+TB_MODEL_O  := $(patsubst dv/model/%.c,$(TB_BUILD)/model/%.o,$(TB_MODEL_C))
+TB_VLTSTD   := $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
+TB_RTL      := $(shell grep -v '^+' rtl/dtq_top.f)
+
+TB_VFLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+               --timescale 1ns/1ps --top-module dtq_tb_top -f rtl/dtq_top.f -Idv/tb -Idv/model \
+               +define+DTQ_TB_MODEL -j $(shell nproc) \
+               -CFLAGS -O1 --Mdir $(TB_BUILD)/obj -o dtq_tb
+
+.PHONY: tb-images tb-build tb-run tb-test
+
+# Table images written by the generator
+dv/tests/cases/table_image_b10.hex: dv/gen_table_image.py
+	python3 dv/gen_table_image.py -o $@ --bit-depth 10
+
+dv/tests/cases/table_image_b8.hex: dv/gen_table_image.py
+	python3 dv/gen_table_image.py -o $@ --bit-depth 8
+
+tb-images: $(TB_CASES)
+
+# The model is C, so it is compiled by the C compiler and linked as objects
+$(TB_BUILD)/model/%.o: dv/model/%.c $(wildcard dv/model/*.h)
+	mkdir -p $(TB_BUILD)/model
+	gcc -O2 -std=c11 -Idv/model -I$(TB_VLTSTD) -c $< -o $@
+
+$(TB_BIN): $(TB_SV) $(TB_MODEL_O) $(TB_RTL) rtl/dtq_top.f
+	mkdir -p $(TB_BUILD)
+	verilator $(TB_VFLAGS) $(TB_SV) $(abspath $(TB_MODEL_O)) > $(TB_BUILD)/build.log 2>&1 || \
+	  (tail -40 $(TB_BUILD)/build.log; exit 1)
+
+tb-build: $(TB_BIN) $(TB_CASES)
+
+# One test: make -f dv/tb.mk tb-run TEST=smoke SEED=1
+tb-run: tb-build
+	$(TB_BIN) +test=$(TEST) +seed=$(or $(SEED),1)
+
+# Every test of the list; a test passes only on its PASS line and exit status 0.
+# A line whose third field is "known" is a known issue: it runs, its result is
+# printed, and its failure does not fail the run.
+tb-test: tb-build
+	@mkdir -p $(TB_BUILD)/logs; pass=0; fail=0; known=0; \
+	while read -r name seed flag; do \
+	  case "$$name" in ''|\#*) continue ;; esac; \
+	  log=$(TB_BUILD)/logs/$$name.$$seed.log; \
+	  timeout $(TB_TIMEOUT) $(TB_BIN) +test=$$name +seed=$$seed > $$log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q "^PASS $$name\$$" $$log; then \
+	    pass=$$((pass + 1)); echo "PASS $$name $$seed"; \
+	    [ "$$flag" != known ] || echo "NOTE $$name is listed as a known issue and now passes"; \
+	  elif [ "$$flag" = known ]; then \
+	    known=$$((known + 1)); echo "KNOWN-ISSUE $$name $$seed (exit $$rc, log $$log)"; \
+	  else \
+	    fail=$$((fail + 1)); echo "FAIL $$name $$seed (exit $$rc, log $$log)"; \
+	  fi; \
+	done < $(TB_LIST); \
+	echo "known issues still failing: $$known"; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]

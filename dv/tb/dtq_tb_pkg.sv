@@ -1,0 +1,1520 @@
+// =============================================================================
+// dtq_tb_pkg.sv : testbench models, scoreboard and checkers
+// =============================================================================
+
+package dtq_tb_pkg;
+  import dtq_pkg::*;
+
+`ifdef DTQ_TB_MODEL
+  `include "dtq_model_dpi.svh"
+`endif
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  localparam int LevScale[2][6] = '{'{40, 45, 51, 57, 64, 72}, '{57, 64, 72, 80, 90, 102}};
+  localparam int StateNext[4][2] = '{'{0, 2}, '{2, 0}, '{1, 3}, '{3, 1}};
+  localparam int DiagX[16] = '{0, 0, 1, 0, 1, 2, 0, 1, 2, 3, 1, 2, 3, 2, 3, 3};
+  localparam int DiagY[16] = '{0, 1, 0, 2, 1, 0, 3, 2, 1, 0, 3, 2, 1, 3, 2, 3};
+
+  localparam int MetricWords = 8;
+  localparam int ImageHeaderBeats = 167;
+  localparam int RateRowBeats = (RateRowW + 127) / 128;
+  localparam int MaxCoefs = 1024;
+
+  // The model sizes an image by its array, so every image has 64 rate rows
+  localparam int ImageWords = 4 * (ImageHeaderBeats + 64 * RateRowBeats);
+
+  // Fixed-size arrays, because Verilator passes only these to DPI open arrays
+  typedef shortint dtq_tb_block_t[MaxCoefs];
+  typedef int unsigned dtq_tb_image_t[ImageWords];
+
+  // Register offsets
+  localparam logic [ApbAddrW-1:0] RegId = 12'h000;
+  localparam logic [ApbAddrW-1:0] RegVersion = 12'h004;
+  localparam logic [ApbAddrW-1:0] RegCtrl = 12'h008;
+  localparam logic [ApbAddrW-1:0] RegStatus = 12'h00C;
+  localparam logic [ApbAddrW-1:0] RegIrqStatus = 12'h010;
+  localparam logic [ApbAddrW-1:0] RegIrqEnable = 12'h014;
+  localparam logic [ApbAddrW-1:0] RegIrqRaw = 12'h018;
+  localparam logic [ApbAddrW-1:0] RegLoadAddrLo = 12'h020;
+  localparam logic [ApbAddrW-1:0] RegLoadAddrHi = 12'h024;
+  localparam logic [ApbAddrW-1:0] RegLoadLength = 12'h028;
+  localparam logic [ApbAddrW-1:0] RegLoadCmd = 12'h02C;
+  localparam logic [ApbAddrW-1:0] RegDzOffset = 12'h030;
+  localparam logic [ApbAddrW-1:0] RegImageInfo = 12'h034;
+  localparam logic [ApbAddrW-1:0] RegCntJobsDone = 12'h040;
+  localparam logic [ApbAddrW-1:0] RegCntJobsError = 12'h044;
+  localparam logic [ApbAddrW-1:0] RegCntCancelDone = 12'h048;
+  localparam logic [ApbAddrW-1:0] RegCntCancelDrop = 12'h04C;
+  localparam logic [ApbAddrW-1:0] RegCntTidMismatch = 12'h050;
+  localparam logic [ApbAddrW-1:0] RegCntLenError = 12'h054;
+
+  localparam logic [31:0] IdValue = 32'h4454_5100;
+
+  // LOAD_RESULT codes
+  localparam int LoadNone = 0;
+  localparam int LoadOk = 1;
+  localparam int LoadBusError = 2;
+  localparam int LoadMalformed = 3;
+  localparam int LoadBadCommand = 4;
+
+  typedef enum int {
+    ReadyAlways,
+    ReadyNinety,
+    ReadyRandom,
+    ReadyStall
+  } dtq_tb_ready_e;
+
+  typedef enum int {
+    StreamLevel,
+    StreamRecon,
+    StreamMetric
+  } dtq_tb_stream_e;
+
+  typedef enum int {
+    ProfileDense,
+    ProfileRandom,
+    ProfileSparse,
+    ProfileSubThreshold,
+    ProfileFullScale,
+    ProfileZero
+  } dtq_tb_profile_e;
+
+  // ===========================================================================
+  // Error log shared by every component
+  // ===========================================================================
+  class dtq_tb_log;
+    static int errors = 0;
+    static int notes  = 0;
+
+    static function void error(string text);
+      errors++;
+      if (errors <= 40) $display("ERROR: %s", text);
+      if (errors == 40) $display("ERROR: further errors not printed");
+    endfunction
+
+    static function void note(string text);
+      notes++;
+      $display("NOTE: %s", text);
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Geometry and scan
+  // ===========================================================================
+  function automatic int region_dim(int log2);
+    return (log2 >= 5) ? 32 : (1 << log2);
+  endfunction
+
+  // Raster indices of the coded region in forward scan order
+  function automatic void scan_order(input int width, input int height, output int order[$]);
+    int cgs_w = width / 4;
+    int cgs_h = height / 4;
+    order = {};
+    for (int d = 0; d <= cgs_w + cgs_h - 2; d++) begin
+      for (int cy = (d < cgs_h ? d : cgs_h - 1); cy >= 0; cy--) begin
+        int cx = d - cy;
+        if (cx >= cgs_w) break;
+        for (int p = 0; p < 16; p++)
+        order.push_back((cy * 4 + DiagY[p]) * width + cx * 4 + DiagX[p]);
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Table set as the testbench sees it
+  // ===========================================================================
+  class dtq_tb_tables;
+    int           set_id;
+    int unsigned  words      [];
+    int           bit_depth;
+    int           cb_offset;
+    int           cr_offset;
+    int           ts_min_qp;
+    int           chroma_qp  [2 ] [76];
+    byte unsigned weights    [28] [64];
+    byte unsigned dc_value   [28];
+    bit           flat_lists;
+
+    function int unsigned word(int beat, int index);
+      return words[beat*4+index];
+    endfunction
+
+    function byte unsigned section_byte(int beat, int offset);
+      int unsigned w = words[(beat*4)+offset/4];
+      return byte'(w >> (8 * (offset % 4)));
+    endfunction
+
+    // Read the fields the decoder-side checker needs
+    function bit parse();
+      if (words.size() < ImageHeaderBeats * 4) return 0;
+      if (word(0, 0) != 32'h5451_5444) return 0;
+      bit_depth = int'(word(2, 0) & 32'hF);
+      cb_offset = int'($signed(word(2, 1) [4:0]));
+      cr_offset = int'($signed(word(2, 2) [4:0]));
+      ts_min_qp = int'(word(2, 3) & 32'h7F);
+      for (int i = 0; i < 76; i++) begin
+        chroma_qp[0][i] = int'($signed(section_byte(41, i) << 1)) >>> 1;
+        chroma_qp[1][i] = int'($signed(section_byte(41, 80 + i) << 1)) >>> 1;
+      end
+      flat_lists = 1;
+      for (int s = 0; s < 28; s++) begin
+        for (int k = 0; k < 64; k++) begin
+          weights[s][k] = section_byte(51 + 4 * s, k);
+          if (weights[s][k] != 16) flat_lists = 0;
+        end
+        dc_value[s] = section_byte(163, s);
+        if (dc_value[s] != 16) flat_lists = 0;
+      end
+      return 1;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Job record
+  // ===========================================================================
+  class dtq_tb_job;
+    dtq_desc_t                 desc;
+    int                        width;
+    int                        height;
+    int                        count;
+    int                        tiles;
+    dtq_tb_block_t             coef;
+
+    // Expectation
+    int                        exp_status;
+    dtq_tb_block_t             exp_level;
+    dtq_tb_block_t             exp_recon;
+    int unsigned               exp_metric        [MetricWords];
+    bit                        model_run;
+    bit                        status_free;
+    bit                        cancel_sent;
+    longint                    cancel_cycle;
+    int                        force_status;
+
+    // Observation
+    dtq_tb_block_t             got_level;
+    dtq_tb_block_t             got_recon;
+    int                        lvl_beats;
+    int                        rec_beats;
+    bit                        lvl_skipped;
+    bit                        rec_skipped;
+    bit                        met_done;
+    logic          [AxisW-1:0] got_metric;
+    longint                    accept_cycle;
+    longint                    first_coef_cycle;
+    longint                    last_lvl_cycle;
+    longint                    first_valid_cycle;
+    bit                        completed;
+
+    // Source tweaks
+    logic          [ TagW-1:0] coef_tid;
+    int                        coef_beats;
+
+    function new(dtq_desc_t d);
+      desc   = d;
+      width  = region_dim(int'(d.log2w));
+      height = region_dim(int'(d.log2h));
+      if (d.log2w < 2) width = 4;
+      if (d.log2h < 2) height = 4;
+      count = width * height;
+      tiles = count / 16;
+      foreach (coef[i]) begin
+        coef[i] = 0;
+        got_level[i] = 0;
+        got_recon[i] = 0;
+      end
+      coef_tid = d.tag;
+      coef_beats = tiles;
+      first_valid_cycle = -1;
+      accept_cycle = -1;
+      first_coef_cycle = -1;
+      force_status = -1;
+      cancel_cycle = -1;
+    endfunction
+
+    function logic [AxisW-1:0] tile(ref dtq_tb_block_t values, input int beat);
+      int cgs_w = width / 4;
+      int cg_x = beat % cgs_w;
+      int cg_y = beat / cgs_w;
+      logic [AxisW-1:0] data;
+      for (int i = 0; i < 16; i++) begin
+        int index = (cg_y * 4 + i / 4) * width + cg_x * 4 + (i % 4);
+        data[16*i+:16] = (index < count) ? values[index] : 16'sd0;
+      end
+      return data;
+    endfunction
+
+    function void store_tile(ref dtq_tb_block_t values, input int beat,
+                             input logic [AxisW-1:0] data);
+      int cgs_w = width / 4;
+      int cg_x = beat % cgs_w;
+      int cg_y = beat / cgs_w;
+      for (int i = 0; i < 16; i++) begin
+        int index = (cg_y * 4 + i / 4) * width + cg_x * 4 + (i % 4);
+        if (index < count) values[index] = shortint'(data[16*i+:16]);
+      end
+    endfunction
+
+    function string name();
+      return $sformatf(
+          "tag %0d (%0dx%0d comp %0d qp %0d m%0d ts%0d sl%0d set %0d%s)",
+          int'(desc.tag),
+          1 << int'(desc.log2w),
+          1 << int'(desc.log2h),
+          int'(desc.comp),
+          int'(desc.qp),
+          int'(desc.method),
+          int'(desc.ts),
+          int'(desc.scaling_id),
+          int'(desc.table_set),
+          desc.slice_start ? " ss" : ""
+      );
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Ready pattern of a sink or slave
+  // ===========================================================================
+  class dtq_tb_ready_gen;
+    dtq_tb_ready_e mode    = ReadyAlways;
+    int            percent = 50;
+
+    function bit next();
+      case (mode)
+        ReadyAlways: return 1;
+        ReadyNinety: return $urandom_range(99) < 90;
+        ReadyRandom: return $urandom_range(99) < percent;
+        default:     return 0;
+      endcase
+    endfunction
+  endclass
+
+  typedef class dtq_tb_scoreboard;
+
+  // ===========================================================================
+  // Transform source
+  // ===========================================================================
+  class dtq_tb_source;
+    virtual dtq_tb_if vif;
+    mailbox #(dtq_tb_job) blocks = new();
+    int gap_percent = 0;
+    bit hold = 0;
+    bit abort_req = 0;
+    bit busy = 0;
+    int beats_sent = 0;
+
+    function new(virtual dtq_tb_if v);
+      vif = v;
+    endfunction
+
+    function void push(dtq_tb_job job);
+      void'(blocks.try_put(job));
+    endfunction
+
+    function void flush();
+      dtq_tb_job job;
+      while (blocks.try_get(
+          job
+      )) begin
+      end
+    endfunction
+
+    task run();
+      dtq_tb_job job;
+      int beat = 0;
+      bit fire = 0;
+      vif.coef_tvalid = 0;
+      vif.coef_tdata = '0;
+      vif.coef_tid = '0;
+      vif.coef_tlast = 0;
+      vif.coef_tuser = 0;
+      forever begin
+        @(negedge vif.clk);
+        if (fire) begin
+          beats_sent++;
+          if (beat == 0 && job.first_coef_cycle < 0) job.first_coef_cycle = longint'(vif.cycle) - 1;
+          beat++;
+          if (beat == job.coef_beats) begin
+            job  = null;
+            busy = 0;
+          end
+        end
+        fire = 0;
+        if (abort_req) begin
+          job = null;
+          busy = 0;
+          abort_req = 0;
+        end
+        if (job == null && !hold && blocks.try_get(job)) begin
+          beat = 0;
+          busy = 1;
+        end
+        if (job != null && (vif.coef_tvalid || $urandom_range(99) >= gap_percent)) begin
+          vif.coef_tvalid = 1;
+          vif.coef_tdata = job.tile(job.coef, beat);
+          vif.coef_tid = job.coef_tid;
+          vif.coef_tlast = (beat == job.coef_beats - 1);
+          vif.coef_tuser = (beat == 0);
+        end else begin
+          vif.coef_tvalid = 0;
+        end
+        #1;
+        fire = vif.coef_tvalid && vif.coef_tready;
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Mode-decision issuer: descriptors and cancels
+  // ===========================================================================
+  class dtq_tb_issuer;
+    virtual dtq_tb_if vif;
+    dtq_tb_scoreboard sb;
+    dtq_tb_source src;
+    mailbox #(dtq_tb_job) jobs = new();
+    int gap_percent = 0;
+    bit flush_req = 0;
+    int pending = 0;
+
+    // Cancel requests
+    dtq_tb_job cancel_job[$];
+    int cancel_delay[$];
+    bit cancel_on_valid[$];
+    logic [TagW-1:0] cancel_tag[$];
+
+    function new(virtual dtq_tb_if v, dtq_tb_scoreboard s, dtq_tb_source c);
+      vif = v;
+      sb  = s;
+      src = c;
+    endfunction
+
+    function void push(dtq_tb_job job);
+      pending++;
+      void'(jobs.try_put(job));
+    endfunction
+
+    // Cancel at once, or a number of cycles after the job's first TVALID
+    function void cancel(logic [TagW-1:0] tag, dtq_tb_job job, bit on_valid, int delay);
+      cancel_tag.push_back(tag);
+      cancel_job.push_back(job);
+      cancel_on_valid.push_back(on_valid);
+      cancel_delay.push_back(delay);
+    endfunction
+
+    function void flush();
+      dtq_tb_job job;
+      flush_req = 1;
+      while (jobs.try_get(job)) pending--;
+      cancel_tag = {};
+      cancel_job = {};
+      cancel_on_valid = {};
+      cancel_delay = {};
+    endfunction
+
+    task run();
+      fork
+        run_desc();
+        run_cancel();
+      join
+    endtask
+
+    task run_desc();
+      dtq_tb_job job;
+      bit fire = 0;
+      vif.desc_valid = 0;
+      vif.desc = '0;
+      forever begin
+        @(negedge vif.clk);
+        if (fire) begin
+          job.accept_cycle = longint'(vif.cycle) - 1;
+          sb.accepted(job);
+          src.push(job);
+          job = null;
+          pending--;
+        end
+        fire = 0;
+        if (flush_req) begin
+          if (job != null) pending--;
+          job = null;
+          flush_req = 0;
+        end
+        if (job == null && $urandom_range(99) >= gap_percent) void'(jobs.try_get(job));
+        vif.desc_valid = (job != null);
+        vif.desc = (job != null) ? job.desc : '0;
+        #1;
+        fire = vif.desc_valid && vif.desc_ready;
+      end
+    endtask
+
+    task run_cancel();
+      bit fire = 0;
+      int wait_cycles = 0;
+      vif.cancel_valid = 0;
+      vif.cancel_tag   = '0;
+      forever begin
+        @(negedge vif.clk);
+        if (fire) begin
+          if (cancel_job[0] != null) begin
+            cancel_job[0].cancel_sent  = 1;
+            cancel_job[0].cancel_cycle = longint'(vif.cycle) - 1;
+          end
+          void'(cancel_tag.pop_front());
+          void'(cancel_job.pop_front());
+          void'(cancel_on_valid.pop_front());
+          void'(cancel_delay.pop_front());
+          wait_cycles = 0;
+        end
+        fire = 0;
+        vif.cancel_valid = 0;
+        if (cancel_tag.size() > 0) begin
+          if (!cancel_on_valid[0]) begin
+            vif.cancel_valid = 1;
+          end else if (cancel_job[0] != null && cancel_job[0].first_valid_cycle >= 0) begin
+            if (wait_cycles >= cancel_delay[0]) vif.cancel_valid = 1;
+            wait_cycles++;
+          end else if (sees_valid(cancel_tag[0])) begin
+            // First TVALID is visible in this cycle, so a cancel now meets it
+            if (cancel_delay[0] == 0) vif.cancel_valid = 1;
+            wait_cycles = 1;
+            if (cancel_job[0] != null) cancel_job[0].first_valid_cycle = longint'(vif.cycle);
+          end
+          vif.cancel_tag = cancel_tag[0];
+        end
+        #1;
+        fire = vif.cancel_valid && vif.cancel_ready;
+      end
+    endtask
+
+    function bit sees_valid(logic [TagW-1:0] tag);
+      return (vif.lvl_tvalid && vif.lvl_tid == tag) || (vif.rec_tvalid && vif.rec_tid == tag) ||
+          (vif.met_tvalid && vif.met_tid == tag);
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Output sinks: residual coder, inverse transform, mode decision
+  // ===========================================================================
+  class dtq_tb_sink;
+    virtual dtq_tb_if vif;
+    dtq_tb_scoreboard sb;
+    dtq_tb_stream_e kind;
+    dtq_tb_ready_gen ready = new();
+    longint beats = 0;
+    longint last_beat_cycle = 0;
+
+    function new(virtual dtq_tb_if v, dtq_tb_scoreboard s, dtq_tb_stream_e k);
+      vif  = v;
+      sb   = s;
+      kind = k;
+    endfunction
+
+    function void set_ready(bit value);
+      case (kind)
+        StreamLevel: vif.lvl_tready = value;
+        StreamRecon: vif.rec_tready = value;
+        default:     vif.met_tready = value;
+      endcase
+    endfunction
+
+    task run();
+      logic valid;
+      logic rdy;
+      logic [AxisW-1:0] data;
+      logic [TagW-1:0] tid;
+      logic last;
+      set_ready(0);
+      forever begin
+        @(negedge vif.clk);
+        set_ready(vif.rst_n ? ready.next() : 1'b0);
+        #1;
+        case (kind)
+          StreamLevel: begin
+            valid = vif.lvl_tvalid;
+            rdy   = vif.lvl_tready;
+            data  = vif.lvl_tdata;
+            tid   = vif.lvl_tid;
+            last  = vif.lvl_tlast;
+          end
+          StreamRecon: begin
+            valid = vif.rec_tvalid;
+            rdy   = vif.rec_tready;
+            data  = vif.rec_tdata;
+            tid   = vif.rec_tid;
+            last  = vif.rec_tlast;
+          end
+          default: begin
+            valid = vif.met_tvalid;
+            rdy   = vif.met_tready;
+            data  = vif.met_tdata;
+            tid   = vif.met_tid;
+            last  = vif.met_tlast;
+          end
+        endcase
+        if (valid === 1'b1) sb.saw_valid(tid, longint'(vif.cycle));
+        if (valid === 1'b1 && rdy) begin
+          beats++;
+          last_beat_cycle = longint'(vif.cycle);
+          sb.observe(kind, data, tid, last, longint'(vif.cycle));
+        end
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // APB4 master
+  // ===========================================================================
+  class dtq_tb_apb;
+    virtual dtq_tb_if vif;
+    semaphore lock = new(1);
+    int timeouts = 0;
+
+    function new(virtual dtq_tb_if v);
+      vif = v;
+      vif.psel = 0;
+      vif.penable = 0;
+      vif.pwrite = 0;
+      vif.paddr = '0;
+      vif.pwdata = '0;
+      vif.pstrb = 4'hF;
+      vif.pprot = 3'b000;
+    endfunction
+
+    task access (bit write, logic [ApbAddrW-1:0] addr, logic [31:0] wdata,
+                 output logic [31:0] rdata, output bit slverr, input int limit = 1000);
+      int waited = 0;
+      lock.get();
+      @(negedge vif.clk);
+      vif.psel = 1;
+      vif.penable = 0;
+      vif.pwrite = write;
+      vif.paddr = addr;
+      vif.pwdata = wdata;
+      vif.pstrb = 4'hF;
+      @(negedge vif.clk);
+      vif.penable = 1;
+      forever begin
+        #1;
+        if (vif.pready === 1'b1) break;
+        @(negedge vif.clk);
+        waited++;
+        if (waited > limit) begin
+          dtq_tb_log::error($sformatf("APB access to 0x%03x never completed", addr));
+          timeouts++;
+          break;
+        end
+      end
+      rdata  = vif.prdata;
+      slverr = vif.pslverr;
+      @(negedge vif.clk);
+      vif.psel = 0;
+      vif.penable = 0;
+      vif.pwrite = 0;
+      lock.put();
+    endtask
+
+    task write(logic [ApbAddrW-1:0] addr, logic [31:0] data);
+      logic [31:0] unused;
+      bit slverr;
+      access (1, addr, data, unused, slverr);
+      if (slverr) dtq_tb_log::error($sformatf("APB write to 0x%03x gave PSLVERR", addr));
+    endtask
+
+    task read(logic [ApbAddrW-1:0] addr, output logic [31:0] data);
+      bit slverr;
+      access (0, addr, '0, data, slverr);
+      if (slverr) dtq_tb_log::error($sformatf("APB read of 0x%03x gave PSLVERR", addr));
+      if ($isunknown(data)) dtq_tb_log::error($sformatf("APB read of 0x%03x returned X", addr));
+    endtask
+  endclass
+
+  // ===========================================================================
+  // AXI4 memory slave serving table images
+  // ===========================================================================
+  class dtq_tb_axi_mem;
+    virtual dtq_tb_if vif;
+    int unsigned mem[longint];
+    dtq_tb_ready_gen ar_ready = new();
+    int latency_min = 4;
+    int latency_max = 12;
+    int gap_percent = 0;
+    longint error_addr = -1;
+    logic [1:0] error_resp = 2'b10;
+    int bursts = 0;
+    int beats = 0;
+    int errors_sent = 0;
+    int max_outstanding = 0;
+    int protocol_errors = 0;
+
+    typedef struct {
+      longint addr;
+      int     len;
+      int     id;
+      longint due;
+    } burst_t;
+    burst_t pending[$];
+
+    function new(virtual dtq_tb_if v);
+      vif = v;
+    endfunction
+
+    function void write_image(longint base, int unsigned words[]);
+      for (int i = 0; i < words.size(); i++) mem[(base>>2)+i] = words[i];
+    endfunction
+
+    task run();
+      fork
+        run_ar();
+        run_r();
+      join
+    endtask
+
+    task run_ar();
+      bit fire = 0;
+      vif.arready = 0;
+      forever begin
+        @(negedge vif.clk);
+        if (!vif.rst_n) pending = {};
+        vif.arready = vif.rst_n && ar_ready.next();
+        #1;
+
+        // Capture the address while it is presented, ahead of the edge
+        fire = (vif.arvalid === 1'b1) && vif.arready;
+        if (fire) begin
+          burst_t b;
+          b.addr = longint'(vif.araddr);
+          b.len  = int'(vif.arlen) + 1;
+          b.id   = int'(vif.arid);
+          b.due  = longint'(vif.cycle) + 1 + $urandom_range(latency_max, latency_min);
+          pending.push_back(b);
+          bursts++;
+          if (pending.size() > max_outstanding) max_outstanding = pending.size();
+          check_ar();
+        end
+      end
+    endtask
+
+    function void check_ar();
+      if (vif.arsize != 3'b100 || vif.arburst != 2'b01 || vif.arid != '0) begin
+        protocol_errors++;
+        dtq_tb_log::error(
+            $sformatf("AXI AR with size %0d burst %0d id %0d", vif.arsize, vif.arburst, vif.arid));
+      end
+      if (vif.araddr[3:0] != 4'h0) begin
+        protocol_errors++;
+        dtq_tb_log::error($sformatf("AXI AR address 0x%0h not 16-byte aligned", vif.araddr));
+      end
+      if ((vif.araddr >> 12) != ((vif.araddr + 16 * (vif.arlen + 1) - 1) >> 12)) begin
+        protocol_errors++;
+        dtq_tb_log::error($sformatf("AXI burst at 0x%0h crosses 4 KB", vif.araddr));
+      end
+    endfunction
+
+    task run_r();
+      bit fire = 0;
+      int beat = 0;
+      vif.rvalid = 0;
+      vif.rdata = '0;
+      vif.rresp = 2'b00;
+      vif.rlast = 0;
+      vif.rid = '0;
+      forever begin
+        @(negedge vif.clk);
+        if (fire) begin
+          beats++;
+          beat++;
+          if (beat == pending[0].len) begin
+            void'(pending.pop_front());
+            beat = 0;
+          end
+        end
+        fire = 0;
+        if (!vif.rst_n) begin
+          pending = {};
+          beat = 0;
+        end
+        if (pending.size() > 0 && longint'(vif.cycle) >= pending[0].due &&
+            (vif.rvalid || $urandom_range(
+                99
+            ) >= gap_percent)) begin
+          longint addr = pending[0].addr + 16 * beat;
+          vif.rvalid = 1;
+          for (int k = 0; k < 4; k++) begin
+            longint index = (addr >> 2) + k;
+            vif.rdata[32*k+:32] = mem.exists(index) ? mem[index] : 32'hDEAD_BEEF;
+          end
+          vif.rresp = (error_addr >= 0 && addr <= error_addr && error_addr < addr + 16) ?
+              error_resp : 2'b00;
+          vif.rlast = (beat == pending[0].len - 1);
+          vif.rid = AxiIdW'(pending[0].id);
+        end else begin
+          vif.rvalid = 0;
+          vif.rlast  = 0;
+        end
+        #1;
+        fire = vif.rvalid && vif.rready;
+        if (fire && vif.rresp != 2'b00) errors_sent++;
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Reference model calls
+  // ===========================================================================
+  class dtq_tb_model;
+    static bit present = 0;
+
+    static function int set_image(int set_id, int unsigned words[]);
+`ifdef DTQ_TB_MODEL
+      dtq_tb_image_t image;
+      if (words.size() != ImageWords) begin
+        dtq_tb_log::error(
+            $sformatf("image of %0d words, the model call takes %0d", words.size(), ImageWords));
+        return -1;
+      end
+      foreach (image[i]) image[i] = words[i];
+      present = 1;
+      return dtq_model_set_image(set_id, image);
+`else
+      return -1;
+`endif
+    endfunction
+
+    static function void clear();
+`ifdef DTQ_TB_MODEL
+      dtq_model_clear();
+`endif
+    endfunction
+
+    static function void set_dz(int intra, int inter);
+`ifdef DTQ_TB_MODEL
+      dtq_model_set_dz(intra, inter);
+`endif
+    endfunction
+
+    static function bit job(dtq_tb_job j, int set_id);
+`ifdef DTQ_TB_MODEL
+      int unsigned metric[MetricWords];
+      j.exp_status = dtq_model_job(
+          set_id,
+          int'(j.desc.tag),
+          int'(j.desc.log2w),
+          int'(j.desc.log2h),
+          int'(j.desc.comp),
+          int'(j.desc.qp),
+          int'(j.desc.intra),
+          int'(j.desc.ts),
+          int'(j.desc.scaling_id),
+          int'(j.desc.method),
+          j.coef,
+          j.exp_level,
+          j.exp_recon,
+          metric
+      );
+      for (int i = 0; i < MetricWords; i++) j.exp_metric[i] = metric[i];
+      j.model_run = 1;
+      return 1;
+`else
+      j.model_run = 0;
+      return 0;
+`endif
+    endfunction
+
+    static function bit rate(dtq_tb_job j, int set_id, ref dtq_tb_block_t levels,
+                             output int unsigned r);
+`ifdef DTQ_TB_MODEL
+      int status = dtq_model_rate(
+          set_id,
+          int'(j.desc.log2w),
+          int'(j.desc.log2h),
+          int'(j.desc.comp),
+          int'(j.desc.qp),
+          int'(j.desc.intra),
+          int'(j.desc.ts),
+          int'(j.desc.scaling_id),
+          int'(j.desc.method),
+          levels,
+          r
+      );
+      return status == 0;
+`else
+      r = 0;
+      return 0;
+`endif
+    endfunction
+
+    static function longint unsigned lambda(dtq_tb_job j, int set_id);
+`ifdef DTQ_TB_MODEL
+      return dtq_model_lambda(
+          set_id,
+          int'(j.desc.log2w),
+          int'(j.desc.log2h),
+          int'(j.desc.comp),
+          int'(j.desc.qp),
+          int'(j.desc.intra),
+          int'(j.desc.ts),
+          int'(j.desc.scaling_id),
+          int'(j.desc.method)
+      );
+`else
+      return 0;
+`endif
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Decoder-side reconstruction, written from the normative rule
+  // ===========================================================================
+  class dtq_tb_decoder;
+    static function int clip3(int low, int high, int value);
+      return (value < low) ? low : (value > high) ? high : value;
+    endfunction
+
+    // qP' of a job with its table set
+    static function int job_qp(dtq_tb_tables t, dtq_desc_t d);
+      int offset = 6 * (t.bit_depth - 8);
+      int qp = int'(d.qp);
+      int result;
+      if (d.comp == 0) begin
+        result = qp + offset;
+      end else begin
+        int qpi = clip3(-offset, 63, qp);
+        int qpc = t.chroma_qp[d.comp-1][qpi+offset];
+        int comp_offset = (d.comp == 1) ? t.cb_offset : t.cr_offset;
+        result = clip3(-offset, 63, qpc + comp_offset) + offset;
+      end
+      if (d.ts && result < t.ts_min_qp) result = t.ts_min_qp;
+      return result;
+    endfunction
+
+    // Reconstruct a block of levels; weights are flat (16) and checked by the caller
+    static function void decode(dtq_tb_tables t, dtq_tb_job j, ref dtq_tb_block_t levels,
+                                ref dtq_tb_block_t recon);
+      int order[$];
+      bit dq = (j.desc.method == MethodDq) && !j.desc.ts;
+      int qp = job_qp(t, j.desc);
+      int qp_q = dq ? qp + 1 : qp;
+      int sum = int'(j.desc.log2w) + int'(j.desc.log2h);
+      int gamma = (!j.desc.ts && sum[0]) ? 1 : 0;
+      int shift = j.desc.ts ? 10 : t.bit_depth + gamma + sum / 2 - 5;
+      int shift_q = dq ? shift + 1 : shift;
+      longint scale = 16 * (longint'(LevScale[gamma][qp_q%6]) << (qp_q / 6));
+      int last = -1;
+      int state = 0;
+      scan_order(j.width, j.height, order);
+      for (int k = 0; k < order.size(); k++) if (levels[order[k]] != 0) last = k;
+      for (int k = 0; k < j.count; k++) recon[k] = 0;
+      for (int k = last; k >= 0; k--) begin
+        int q = levels[order[k]];
+        int mag = (q < 0) ? -q : q;
+        longint dz;
+        longint value;
+        if (dq) dz = (q == 0) ? 0 : (q > 0 ? 1 : -1) * (2 * mag - (state > 1 ? 1 : 0));
+        else dz = q;
+        value = (dz * scale + (longint'(1) << (shift_q - 1))) >>> shift_q;
+        recon[order[k]] = shortint'((value < -32768) ? -32768 : (value > 32767) ? 32767 : value);
+        if (dq) state = StateNext[state][mag&1];
+      end
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Scoreboard and invariant checkers
+  // ===========================================================================
+  class dtq_tb_scoreboard;
+    dtq_tb_job jobs[$];
+    int ptr[3];
+    dtq_tb_tables sets[16];
+    int active_set = -1;
+    int completed = 0;
+    int compared = 0;
+    int decoder_checked = 0;
+    int decoder_skipped = 0;
+    int cost_checked = 0;
+    int parity_checked = 0;
+    int cancels_honoured = 0;
+    int cancels_lost = 0;
+    longint coefs_done = 0;
+    longint last_activity = 0;
+    bit check_model = 1;
+
+    function void flush();
+      foreach (jobs[i]) jobs[i].completed = 1;
+      jobs = {};
+      ptr = '{0, 0, 0};
+      active_set = -1;
+    endfunction
+
+    function int outstanding();
+      int n = 0;
+      foreach (jobs[i]) if (!jobs[i].completed) n++;
+      return n;
+    endfunction
+
+    function dtq_tb_job find_tag(logic [TagW-1:0] tag);
+      foreach (jobs[i]) if (!jobs[i].completed && jobs[i].desc.tag == tag) return jobs[i];
+      return null;
+    endfunction
+
+    // Descriptor transfer: bind to a set and ask the model
+    function void accepted(dtq_tb_job job);
+      int set_id = int'(job.desc.table_set);
+      last_activity = job.accept_cycle;
+      if (job.desc.slice_start && sets[set_id] != null) active_set = set_id;
+      jobs.push_back(job);
+      if (!job.desc.slice_start && set_id != active_set) begin
+        job.exp_status = StatusTableError;
+        job.model_run  = 1;
+        for (int i = 0; i < MetricWords; i++) job.exp_metric[i] = 0;
+        job.exp_metric[0] = {20'd0, 4'(StatusTableError), job.desc.tag};
+        return;
+      end
+      if (!dtq_tb_model::job(job, set_id)) job.exp_status = StatusOk;
+      if (job.exp_status == StatusOk && job.force_status >= 0) begin
+        job.exp_status = job.force_status;
+        for (int i = 0; i < MetricWords; i++) job.exp_metric[i] = 0;
+        job.exp_metric[0] = {20'd0, 4'(job.force_status), job.desc.tag};
+      end
+    endfunction
+
+    function void saw_valid(logic [TagW-1:0] tag, longint cycle);
+      dtq_tb_job job = find_tag(tag);
+      if (job != null && job.first_valid_cycle < 0) job.first_valid_cycle = cycle;
+    endfunction
+
+    function bit expects_tiles(dtq_tb_job job);
+      return job.exp_status == StatusOk;
+    endfunction
+
+    function void observe(dtq_tb_stream_e kind, logic [AxisW-1:0] data, logic [TagW-1:0] tid,
+                          logic last, longint cycle);
+      dtq_tb_job job;
+      int k = int'(kind);
+      last_activity = cycle;
+      if (kind == StreamMetric) begin
+        if (ptr[k] >= jobs.size()) begin
+          dtq_tb_log::error($sformatf("metric beat for tag %0d with no job outstanding", tid));
+          return;
+        end
+        job = jobs[ptr[k]];
+        ptr[k]++;
+        if (tid != job.desc.tag)
+          dtq_tb_log::error($sformatf("metric beat TID %0d, expected %s", tid, job.name()));
+        if (last !== 1'b1)
+          dtq_tb_log::error($sformatf("metric beat without TLAST, %s", job.name()));
+        job.got_metric = data;
+        job.met_done   = 1;
+
+        // A job that reports an error or a cancel sends no tiles
+        if (unpack_metric(data).status != StatusOk) begin
+          job.lvl_skipped = 1;
+          job.rec_skipped = 1;
+        end
+        try_complete(job);
+        return;
+      end
+
+      // Level and reconstruction streams skip jobs that send no tiles
+      forever begin
+        if (ptr[k] >= jobs.size()) begin
+          dtq_tb_log::error($sformatf(
+                            "%s beat for tag %0d with no job outstanding", kind.name(), tid));
+          return;
+        end
+        job = jobs[ptr[k]];
+        if (expects_tiles(job) && !(job.cancel_sent && tid != job.desc.tag)) break;
+        if (kind == StreamLevel) job.lvl_skipped = 1;
+        else job.rec_skipped = 1;
+        ptr[k]++;
+        try_complete(job);
+      end
+      if (tid != job.desc.tag)
+        dtq_tb_log::error($sformatf("%s beat TID %0d, expected %s", kind.name(), tid, job.name()));
+      if (kind == StreamLevel) begin
+        if (job.lvl_beats == job.tiles - 1) job.last_lvl_cycle = cycle;
+        job.store_tile(job.got_level, job.lvl_beats, data);
+        check_last(kind, job, job.lvl_beats, last);
+        job.lvl_beats++;
+        if (job.lvl_beats == job.tiles) ptr[k]++;
+      end else begin
+        job.store_tile(job.got_recon, job.rec_beats, data);
+        check_last(kind, job, job.rec_beats, last);
+        job.rec_beats++;
+        if (job.rec_beats == job.tiles) ptr[k]++;
+      end
+      try_complete(job);
+    endfunction
+
+    function void check_last(dtq_tb_stream_e kind, dtq_tb_job job, int beat, logic last);
+      if (last !== (beat == job.tiles - 1))
+        dtq_tb_log::error(
+            $sformatf(
+            "%s TLAST %b on beat %0d of %0d, %s", kind.name(), last, beat, job.tiles, job.name()));
+    endfunction
+
+    function void try_complete(dtq_tb_job job);
+      bit lvl_done = job.lvl_skipped || job.lvl_beats == job.tiles;
+      bit rec_done = job.rec_skipped || job.rec_beats == job.tiles;
+      if (job.completed || !job.met_done || !lvl_done || !rec_done) return;
+      job.completed = 1;
+      completed++;
+      check_job(job);
+    endfunction
+
+    // Metric fields
+    static function dtq_metric_t unpack_metric(logic [AxisW-1:0] data);
+      return dtq_metric_t'(data);
+    endfunction
+
+    function void check_job(dtq_tb_job job);
+      dtq_metric_t got = unpack_metric(job.got_metric);
+      logic [AxisW-1:0] exp_beat;
+      bit honoured;
+      for (int i = 0; i < MetricWords; i++) exp_beat[32*i+:32] = job.exp_metric[i];
+
+      // Cancel outcome: honoured only before the first TVALID of the job
+      honoured = job.cancel_sent &&
+          (job.first_valid_cycle < 0 || job.cancel_cycle < job.first_valid_cycle);
+      if (job.cancel_sent) begin
+        if (honoured && job.exp_status == StatusOk) begin
+          cancels_honoured++;
+          if (got.status != StatusCancelled)
+            dtq_tb_log::error($sformatf(
+                              "cancel at cycle %0d before first TVALID (%0d) not honoured, status %0d, %s",
+                              job.cancel_cycle,
+                              job.first_valid_cycle,
+                              got.status,
+                              job.name()
+                              ));
+          if (job.lvl_beats != 0 || job.rec_beats != 0)
+            dtq_tb_log::error($sformatf(
+                              "cancelled job sent %0d level and %0d recon beats, %s",
+                              job.lvl_beats,
+                              job.rec_beats,
+                              job.name()
+                              ));
+          if (got.distortion != 0 || got.rate != 0 || got.cost != 0 || got.nonzero != 0 ||
+              got.tag != job.desc.tag)
+            dtq_tb_log::error($sformatf("cancelled job metric not zero, %s", job.name()));
+          return;
+        end
+        if (job.exp_status == StatusOk) cancels_lost++;
+        if (got.status == StatusCancelled) begin
+          dtq_tb_log::error($sformatf(
+                            "cancel at cycle %0d (first TVALID %0d, status %0d) was honoured, %s",
+                            job.cancel_cycle,
+                            job.first_valid_cycle,
+                            job.exp_status,
+                            job.name()
+                            ));
+          return;
+        end
+      end
+
+      if (!job.model_run) begin
+        dtq_tb_log::error($sformatf("no reference model linked, %s not compared", job.name()));
+        return;
+      end
+
+      // Error jobs: metric only
+      if (job.exp_status != StatusOk) begin
+        if (job.lvl_beats != 0 || job.rec_beats != 0)
+          dtq_tb_log::error($sformatf(
+                            "error job (status %0d) sent tiles, %s", job.exp_status, job.name()));
+        if (got.status != job.exp_status)
+          dtq_tb_log::error(
+              $sformatf("status %0d, expected %0d, %s", got.status, job.exp_status, job.name()));
+        else if (job.got_metric !== exp_beat)
+          dtq_tb_log::error(
+              $sformatf(
+              "error metric beat %h, expected %h, %s", job.got_metric, exp_beat, job.name()));
+        compared++;
+        return;
+      end
+
+      // Levels and reconstruction against the model
+      compared++;
+      coefs_done += job.count;
+      compare_array("level", job, job.got_level, job.exp_level);
+      compare_array("recon", job, job.got_recon, job.exp_recon);
+      if (job.got_metric !== exp_beat) begin
+        dtq_metric_t exp = unpack_metric(exp_beat);
+        dtq_tb_log::error($sformatf(
+                          "metric %s: status %0d/%0d D %0d/%0d R %0d/%0d J %0d/%0d nz %0d/%0d last (%0d,%0d)/(%0d,%0d)",
+                          job.name(),
+                          got.status,
+                          exp.status,
+                          got.distortion,
+                          exp.distortion,
+                          got.rate,
+                          exp.rate,
+                          got.cost,
+                          exp.cost,
+                          got.nonzero,
+                          exp.nonzero,
+                          got.last_x,
+                          got.last_y,
+                          exp.last_x,
+                          exp.last_y
+                          ));
+      end
+
+      check_decoder(job);
+      check_cost(job, got);
+      check_parity(job);
+    endfunction
+
+    function void compare_array(string what, dtq_tb_job job, ref dtq_tb_block_t got,
+                                ref dtq_tb_block_t exp);
+      int bad = 0;
+      for (int i = 0; i < job.count; i++) begin
+        if (got[i] != exp[i]) begin
+          if (bad == 0)
+            dtq_tb_log::error($sformatf(
+                              "%s mismatch at (%0d,%0d): %0d, model %0d, %s",
+                              what,
+                              i % job.width,
+                              i / job.width,
+                              got[i],
+                              exp[i],
+                              job.name()
+                              ));
+          bad++;
+        end
+      end
+      if (bad > 1) dtq_tb_log::note($sformatf("%0d %s mismatches in %s", bad, what, job.name()));
+    endfunction
+
+    // Invariant: an independent decoder reproduces the reconstruction
+    function void check_decoder(dtq_tb_job job);
+      dtq_tb_tables  t = sets[job.desc.table_set];
+      dtq_tb_block_t recon;
+      if (t == null || !(t.flat_lists || job.desc.ts || job.desc.scaling_id == ScalingFlat)) begin
+        decoder_skipped++;
+        return;
+      end
+      dtq_tb_decoder::decode(t, job, job.got_level, recon);
+      decoder_checked++;
+      for (int i = 0; i < job.count; i++) begin
+        if (recon[i] != job.got_recon[i]) begin
+          dtq_tb_log::error($sformatf(
+                            "decoder check: recon %0d at (%0d,%0d), level %0d decodes to %0d, %s",
+                            job.got_recon[i],
+                            i % job.width,
+                            i / job.width,
+                            job.got_level[i],
+                            recon[i],
+                            job.name()
+                            ));
+          break;
+        end
+      end
+    endfunction
+
+    // Invariant: J = D + lambda * R from the emitted levels (R and lambda from the model)
+    function void check_cost(dtq_tb_job job, dtq_metric_t got);
+      logic [127:0] distortion = 0;
+      logic [127:0] product;
+      logic [127:0] cost;
+      int unsigned rate;
+      longint unsigned lambda;
+      int nonzero = 0;
+      int last = -1;
+      int order[$];
+      for (int i = 0; i < job.count; i++) begin
+        longint diff = longint'(job.coef[i]) - longint'(job.got_recon[i]);
+        distortion += 128'(diff * diff);
+        if (job.got_level[i] != 0) nonzero++;
+      end
+      if (got.distortion != distortion[DistW-1:0])
+        dtq_tb_log::error(
+            $sformatf(
+            "cost check: D %0d, recomputed %0d, %s", got.distortion, distortion, job.name()));
+      if (got.nonzero != nonzero)
+        dtq_tb_log::error(
+            $sformatf("cost check: nonzero %0d, counted %0d, %s", got.nonzero, nonzero, job.name()
+            ));
+      if (got.any_nonzero != (nonzero != 0))
+        dtq_tb_log::error(
+            $sformatf("any_nonzero %0d with %0d nonzero, %s", got.any_nonzero, nonzero, job.name()
+            ));
+      scan_order(job.width, job.height, order);
+      foreach (order[k]) if (job.got_level[order[k]] != 0) last = order[k];
+      if (last < 0) last = 0;
+      if (got.last_x != last % job.width || got.last_y != last / job.width)
+        dtq_tb_log::error($sformatf(
+                          "last position (%0d,%0d), levels give (%0d,%0d), %s",
+                          got.last_x,
+                          got.last_y,
+                          last % job.width,
+                          last / job.width,
+                          job.name()
+                          ));
+      if (!dtq_tb_model::rate(job, int'(job.desc.table_set), job.got_level, rate)) begin
+        dtq_tb_log::error($sformatf("cost check: model rate unavailable, %s", job.name()));
+        return;
+      end
+      lambda = dtq_tb_model::lambda(job, int'(job.desc.table_set));
+      product = 128'(lambda) * 128'(rate);
+      cost = (distortion << JFracW) + (product >> LambdaFracW);
+      cost_checked++;
+      if (got.rate != rate)
+        dtq_tb_log::error(
+            $sformatf(
+            "cost check: R %0d, model rate of emitted levels %0d, %s", got.rate, rate, job.name()));
+      if (got.cost != cost[JW-1:0])
+        dtq_tb_log::error(
+            $sformatf(
+            "cost check: J %0d, D + lambda*R gives %0d, %s", got.cost, cost[JW-1:0], job.name()));
+    endfunction
+
+    // Invariant: sign-hiding parity in every CG with first and last nonzero more than 3 apart
+    function void check_parity(dtq_tb_job job);
+      int order[$];
+      if (job.desc.method != MethodSdh || job.desc.ts) return;
+      scan_order(job.width, job.height, order);
+      for (int cg = 0; cg < job.tiles; cg++) begin
+        int first = -1;
+        int last = -1;
+        int sum = 0;
+        for (int p = 0; p < 16; p++) begin
+          int q = job.got_level[order[16*cg+p]];
+          if (q != 0) begin
+            if (first < 0) first = p;
+            last = p;
+            sum += (q < 0) ? -q : q;
+          end
+        end
+        if (first >= 0 && last - first > 3) begin
+          bit negative = job.got_level[order[16*cg+first]] < 0;
+          parity_checked++;
+          if (negative != sum[0])
+            dtq_tb_log::error($sformatf(
+                              "parity: CG %0d scan %0d..%0d sum %0d, first level %0d, %s",
+                              cg,
+                              first,
+                              last,
+                              sum,
+                              job.got_level[order[16*cg+first]],
+                              job.name()
+                              ));
+        end
+      end
+    endfunction
+
+    function void report();
+      int lost = 0;
+      foreach (jobs[i]) begin
+        if (!jobs[i].completed) begin
+          lost++;
+          if (lost <= 8)
+            dtq_tb_log::error($sformatf(
+                              "job never completed (lvl %0d rec %0d met %0d of %0d tiles), %s",
+                              jobs[i].lvl_beats,
+                              jobs[i].rec_beats,
+                              jobs[i].met_done,
+                              jobs[i].tiles,
+                              jobs[i].name()
+                              ));
+        end
+      end
+      $display(
+          "SCOREBOARD: %0d jobs, %0d completed, %0d compared, decoder %0d checked %0d skipped, cost %0d, parity CGs %0d, cancels %0d honoured %0d lost",
+          jobs.size(), completed, compared, decoder_checked, decoder_skipped, cost_checked,
+          parity_checked, cancels_honoured, cancels_lost);
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+  class dtq_tb_env;
+    virtual dtq_tb_if vif;
+    dtq_tb_scoreboard sb;
+    dtq_tb_source src;
+    dtq_tb_issuer issuer;
+    dtq_tb_sink sinks[3];
+    dtq_tb_apb apb;
+    dtq_tb_axi_mem axi;
+    int next_tag = 0;
+    longint image_base = 64'h10_0000;
+
+    function new(virtual dtq_tb_if v);
+      vif = v;
+      sb = new();
+      src = new(v);
+      issuer = new(v, sb, src);
+      apb = new(v);
+      axi = new(v);
+      sinks[0] = new(v, sb, StreamLevel);
+      sinks[1] = new(v, sb, StreamRecon);
+      sinks[2] = new(v, sb, StreamMetric);
+    endfunction
+
+    task start();
+      fork
+        src.run();
+        issuer.run();
+        sinks[0].run();
+        sinks[1].run();
+        sinks[2].run();
+        axi.run();
+      join_none
+    endtask
+
+    function void set_ready(dtq_tb_ready_e mode, int percent = 50);
+      foreach (sinks[i]) begin
+        sinks[i].ready.mode = mode;
+        sinks[i].ready.percent = percent;
+      end
+    endfunction
+
+    // Reset for a number of cycles; the source may finish its block meanwhile
+    task reset(int cycles = 5, bit source_continues = 0);
+      @(negedge vif.clk);
+      vif.rst_n = 0;
+      issuer.flush();
+      src.flush();
+      if (!source_continues) src.abort_req = 1;
+      sb.flush();
+      repeat (cycles) @(negedge vif.clk);
+      vif.rst_n = 1;
+    endtask
+
+    function logic [TagW-1:0] new_tag();
+      logic [TagW-1:0] tag = TagW'(next_tag);
+      next_tag = (next_tag + 1) % 256;
+      return tag;
+    endfunction
+
+    // Write an image into memory and LOAD it; returns LOAD_RESULT
+    task load(dtq_tb_tables t, int set_id, output int result, input int limit = 20000,
+              input longint base = -1);
+      logic [31:0] value;
+      dtq_tb_tables previous;
+      longint started = longint'(vif.cycle);
+      if (base < 0) base = image_base + longint'(set_id) * 64'h1_0000;
+      axi.write_image(base, t.words);
+
+      // Register the set first, because a waiting slice start binds as soon as the bank is ready
+      previous = sb.sets[set_id];
+      t.set_id = set_id;
+      sb.sets[set_id] = t;
+      if (dtq_tb_model::set_image(set_id, t.words) != 0)
+        dtq_tb_log::error($sformatf("model refused image of set %0d", set_id));
+      apb.write(RegIrqStatus, 32'h1F);
+      apb.write(RegLoadAddrLo, base[31:0]);
+      apb.write(RegLoadAddrHi, {24'd0, base[39:32]});
+      apb.write(RegLoadLength, 32'(t.words.size() * 4));
+      apb.write(RegLoadCmd, 32'h8000_0000 | 32'(set_id));
+      forever begin
+        apb.read(RegIrqRaw, value);
+        if (value[0] || value[1]) break;
+        repeat (20) @(negedge vif.clk);
+        if (apb.timeouts > 0 || longint'(vif.cycle) - started > limit) begin
+          dtq_tb_log::error($sformatf("LOAD of set %0d did not finish in %0d cycles", set_id, limit
+                            ));
+          result = -1;
+          forget(set_id, previous);
+          return;
+        end
+      end
+      apb.read(RegStatus, value);
+      result = int'(value[22:20]);
+      if (result != LoadOk) forget(set_id, previous);
+    endtask
+
+    // Withdraw a set whose LOAD failed; a malformed image invalidates it in the model
+    function void forget(int set_id, dtq_tb_tables previous);
+      int unsigned words[] = new[ImageWords];
+      sb.sets[set_id] = null;
+      void'(dtq_tb_model::set_image(set_id, words));
+      if (previous != null)
+        dtq_tb_log::note($sformatf("set %0d withdrawn after a failed LOAD", set_id));
+    endfunction
+
+    task wait_idle(int limit = 200000);
+      int waited = 0;
+      while (sb.outstanding() > 0 || issuer.pending > 0 || src.busy) begin
+        @(negedge vif.clk);
+        waited++;
+        if (waited > limit) begin
+          dtq_tb_log::error($sformatf(
+                            "%0d jobs outstanding and %0d descriptors not accepted after %0d cycles",
+                            sb.outstanding(),
+                            issuer.pending,
+                            limit
+                            ));
+          return;
+        end
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Job and coefficient generation
+  // ===========================================================================
+  function automatic dtq_desc_t make_desc(logic [TagW-1:0] tag, int log2w, int log2h, int comp,
+                                          int qp, bit intra, bit ts, int scaling_id, int method,
+                                          bit slice_start, int set_id);
+    dtq_desc_t d;
+    d.tag = tag;
+    d.log2w = 3'(log2w);
+    d.log2h = 3'(log2h);
+    d.comp = 2'(comp);
+    d.qp = 7'(qp);
+    d.intra = intra;
+    d.ts = ts;
+    d.scaling_id = 5'(scaling_id);
+    d.method = 3'(method);
+    d.slice_start = slice_start;
+    d.table_set = 4'(set_id);
+    return d;
+  endfunction
+
+  // Rough scalar step of a job in coefficient units, for sizing test data
+  function automatic real step_of(dtq_desc_t d, int bit_depth);
+    int qp = int'(d.qp) + 6 * (bit_depth - 8);
+    int sum = int'(d.log2w) + int'(d.log2h);
+    int gamma = (!d.ts && sum[0]) ? 1 : 0;
+    int shift = d.ts ? 10 : bit_depth + gamma + sum / 2 - 5;
+    if (qp < 0) qp = 0;
+    return 16.0 * LevScale[gamma][qp%6] * (2.0 ** (qp / 6)) / (2.0 ** shift);
+  endfunction
+
+  function automatic shortint clamp16(real value);
+    if (value > 32767.0) return 16'sd32767;
+    if (value < -32768.0) return -16'sd32768;
+    return shortint'($rtoi(value));
+  endfunction
+
+  function automatic void fill_coefs(dtq_tb_job job, dtq_tb_profile_e profile, int bit_depth);
+    real step = step_of(job.desc, bit_depth);
+    int order[$];
+    scan_order(job.width, job.height, order);
+    for (int k = 0; k < job.count; k++) begin
+      int  index = order[k];
+      real decay = 1.0 - 0.8 * real'(k) / real'(job.count);
+      real magnitude;
+      bit  negative = $urandom_range(1);
+      case (profile)
+        ProfileDense: magnitude = step * (0.6 + real'($urandom_range(400)) / 100.0 * decay);
+        ProfileRandom:
+        magnitude = ($urandom_range(99) < 40) ? 0.0 :
+            step * real'($urandom_range(300)) / 100.0 * decay * decay;
+        ProfileSparse: magnitude = ($urandom_range(99) < 85) ? 0.0 : step * 1.5;
+        ProfileSubThreshold: magnitude = step * real'($urandom_range(30)) / 100.0;
+        ProfileFullScale: magnitude = 32767.0;
+        default: magnitude = 0.0;
+      endcase
+      if (profile == ProfileFullScale) job.coef[index] = negative ? -16'sd32767 : 16'sd32767;
+      else job.coef[index] = clamp16(negative ? -magnitude : magnitude);
+    end
+    // Dense blocks keep their last possible position at the end of the region
+    if (profile == ProfileDense) begin
+      int index = order[job.count-1];
+      job.coef[index] = clamp16(step * 2.5);
+    end
+  endfunction
+endpackage
