@@ -40,10 +40,6 @@ grep -viE 'valid|ready|state|ptr|count|credit|busy|done|free|full|empty|last|fir
   "$work/free" > "$work/data" || true
 
 half=$((count / 2))
-{
-  shuf -n "$half" --random-source=<(yes "$seed") "$work/control" | sed 's/^/control\t/'
-  shuf -n "$((count - half))" --random-source=<(yes "$seed") "$work/data" | sed 's/^/data\t/'
-} > "$work/picked"
 
 # Fault operators, first applicable one in this fixed order
 apply_fault() {
@@ -60,13 +56,22 @@ apply_fault() {
   printf '%s' "$text"
 }
 
-while IFS=$'\t' read -r class location; do
-  file=${location%%:*}
-  rest=${location#*:}
-  line=${rest%%:*}
-  old=${rest#*:}
-  old_trim=$(printf '%s' "$old" | sed 's/^[[:space:]]*//')
-  new=$(apply_fault "$old_trim")
-  [ "$new" != "$old_trim" ] || continue
-  printf '%s\t%s\t%s\t%s\t%s\n' "$file" "$line" "$class" "$old_trim" "$new"
-done < "$work/picked"
+# Walk each class in shuffled order and keep the first lines a fault applies to
+emit() {
+  local class=$1 wanted=$2 taken=0 location file rest line old old_trim new
+  while IFS= read -r location; do
+    [ "$taken" -lt "$wanted" ] || break
+    file=${location%%:*}
+    rest=${location#*:}
+    line=${rest%%:*}
+    old=${rest#*:}
+    old_trim=$(printf '%s' "$old" | sed 's/^[[:space:]]*//; s/[[:space:]]*$//')
+    new=$(apply_fault "$old_trim")
+    [ "$new" != "$old_trim" ] || continue
+    printf '%s\t%s\t%s\t%s\t%s\n' "$file" "$line" "$class" "$old_trim" "$new"
+    taken=$((taken + 1))
+  done < <(shuf --random-source=<(yes "$seed") "$work/$class")
+}
+
+emit control "$half"
+emit data "$((count - half))"
