@@ -54,10 +54,10 @@ evaluated exactly at elaboration. In the formulas ``g`` is gamma (0 or 1) and
        ``m < 5`` and ``an = 2 * a[g][0]`` for ``m = 5``
      - Distortion scale of DQ jobs
    * - ``RA[g][m]``
-     - ``round(2^24 / a[g][m])``
+     - ``floor(2^24 / a[g][m])``
      - Reciprocal of the step
    * - ``RW[w]``
-     - ``round(2^(19 + sw) / w)`` for ``w`` = 1..255, where
+     - ``floor(2^(19 + sw) / w)`` for ``w`` = 1..255, where
        ``sw = floor(log2(w))``
      - Reciprocal of the weight
 
@@ -155,6 +155,13 @@ cycle per distinct matrix row among the CG's four rows, which is
 ``4 / Min(4, 2^(lh - ls))`` cycles when ``lh > ls`` and four otherwise, because
 the table store returns one matrix row per read.
 
+This is a limit of the port. For list jobs with ``lh <= ls`` (for example
+4xN and 8xN blocks with an 8x8 list) it serves one CG every four cycles,
+which is four coefficients per cycle and matches the sustained rate of the
+requirements, but is below the peak demand of six lanes (six CGs every 16
+cycles). Readers then wait for weights, and lanes running such jobs together
+are slowed to the port's rate.
+
 Normative Dequantization
 ------------------------
 
@@ -234,23 +241,53 @@ so that the sum of the zero distortions over the coded region stays below
 * ``lm`` is the bit length of ``max_mag`` (0 for 0, else
   ``floor(log2(max_mag)) + 1``).
 * ``lr = Min(lw, 5) + Min(lh, 5)``.
-* ``fb = Clip3(8, 24, 29 - lr - 2 * lm - inv_lambda_exp)``.
+* ``fb = Clip3(0, 24, 29 - lr - 2 * lm - inv_lambda_exp)``.
 
-Rate-table entries are U8.8 bits, so the loop shifts every table entry left
-by ``rate_shift = fb - 8`` (0..16) to bring it into the cost domain. The
-candidate generator exports ``fb`` and ``rate_shift`` per slot.
+The lower bound is 0 because blocks of full-scale coefficients at the
+lowest QPs need fewer than 8 fraction bits. An example is a 32x32 block at
+QP -12 and 10 bits with every coefficient at +-32767 (``lm = 15``).
+
+Rate-table entries are U8.8 bits. A table entry ``e`` is brought into the
+cost domain as ``conv(e) = floor(e * 2^fb / 2^8)``, which is ``e`` shifted
+left by ``fb - 8`` when ``fb >= 8`` and ``floor(e / 2^(8 - fb))`` (a right
+shift) when ``fb < 8``. One bypass bit costs ``2^fb``. The same rule applies
+to the signed rate changes of sign hiding, with the right shift rounding
+towards minus infinity. The candidate generator exports ``fb``
+(``cost_point_o``, 0..24) and the signed ``rate_shift = fb - 8``
+(``rate_shift_o``, -8..16, ``CostPointW + 1`` bits) per slot.
 
 Candidate Levels
 ----------------
 
 The candidate generator takes a coefficient ``c`` (signed 16 bits) and its
-weight ``w``. With ``sw = floor(log2(w))`` and the job's ``pq``, ``bdq``,
-``gamma`` and ``mq``, the magnitude in units of the position's step is the
-U17.12 value ``v``:
+weight ``w``. The magnitude in units of the position's step is the rational
+number ``x = |c| / Delta = |c| * 2^E / W`` with ``W = w * a[gamma][mq]`` and
+``E = bdq - pq`` (-7..13). The candidate levels are derived from ``x``
+exactly, so a coefficient exactly half-way between two levels is rounded as
+in real arithmetic. With the integers ``X = |c| * 2^(E + 10)`` and
+``W``, the indices are:
+
+* ``Ls = Min(32767, floor((X + 512 * W) / (1024 * W)))``, which is
+  ``round(x)``;
+* ``Lz = Min(32767, floor((X + 2 * dz_offset * W) / (1024 * W)))``, which is
+  ``floor(x + dz_offset / 512)``;
+* ``K0 = Min(32766, floor(X / (2048 * W)))``, which is ``floor(x / 2)``;
+* ``K1 = Min(32766, floor((X + 1024 * W) / (2048 * W)))``, which is
+  ``floor((x + 1) / 2)``.
+
+Distortions and errors use the U17.12 approximation ``v`` of ``x * 2^12``,
+with ``sw = floor(log2(w))``:
 
 * ``M = floor(RW[w] * RA[gamma][mq] / 2^14)``.
 * ``sv = 17 + sw + pq - bdq`` (always 4..31).
 * ``v = Min(2^29 - 1, floor(|c| * M / 2^sv))``.
+
+Because both tables round down, ``v`` never exceeds ``x * 2^12``. The design
+relies on ``v`` being less than ``2^12 - 1`` below it over the whole input
+range, so that an index formed from ``v`` (for example
+``floor((v + 2^11) / 2^12)``) is the exact index or one less. The hardware
+adds one when the exact integer compare of ``X`` against the next index's
+threshold passes. Only the exact indices above are normative.
 
 The candidates depend on the effective method as follows. A candidate
 index above 32767 never occurs because of the clamps. A candidate is valid
@@ -267,25 +304,28 @@ reconstruction in steps.
      - Levels
      - ``r``
    * - DZ
-     - ``l = Min(32767, floor((v + 8 * dz_offset) / 2^12))``, the only
-       candidate. Zero is allowed only when ``l = 0``.
+     - ``Lz``, the only candidate. Zero is allowed only when ``Lz = 0``.
      - the level
    * - RDOQ, SDH
-     - ``L = Min(32767, floor((v + 2^11) / 2^12))``, candidates ``L`` and
-       ``L - 1``, and zero
+     - ``Ls`` and ``Ls - 1``, and zero
      - the level
    * - DQ, Q0
-     - ``ka = Min(32766, floor(v / 2^13))``, candidates ``ka`` and ``ka + 1``,
-       and zero
+     - ``K0`` and ``K0 + 1``, and zero
      - ``2 * k`` for index ``k``
    * - DQ, Q1
-     - ``ka = Min(32766, floor((v + 2^12) / 2^13))``, candidates ``ka`` and
-       ``ka + 1``, and zero
+     - ``K1`` and ``K1 + 1``, and zero
      - ``2 * k - 1`` for index ``k``
 
 Transform-skip jobs follow the row of their effective method. The two DQ
 candidates of each quantizer are the reconstruction points on either side of
-``v``, so one is even and one is odd. The output flag ``zero_ok`` is 0 only
+``x``, so one is even and one is odd. A value exactly on a boundary takes
+the upper pair, as in the examples below for ``x``:
+
+* RDOQ at ``x = 2.5``: ``Ls = 3``, candidates 3 and 2.
+* Q0 at ``x = 4``: ``K0 = 2``, reconstructions 4 and 6.
+* Q1 at ``x = 3``: ``K1 = 2``, reconstructions 3 and 5.
+
+The output flag ``zero_ok`` is 0 only
 for a DZ coefficient with a nonzero level, and the loop must then take that
 level.
 

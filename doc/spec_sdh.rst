@@ -13,6 +13,23 @@ collects each CG, applies the sign-hiding fix-up to SDH jobs, records the
 block's last position and nonzero count, and hands the CG to the
 dequantizer as one tile in raster order.
 
+Flow Control
+------------
+
+The beat and header inputs are ready on internal state alone, so no
+combinational path runs from ``tile_ready_i`` (or any other input) to
+``beat_ready_o`` or ``hdr_ready_o``. The unit holds four CG entries. A CG
+takes an entry with its first beat and frees it when the dequantizer takes
+its tile, and the first beat of a CG is refused while all four are in use.
+The first beat of a block also needs room in the header queue (five
+headers). The other beats of a CG are never refused. Inside, the move
+costs, the compare tree and the fix-up run in a pipeline that never stalls,
+and a CG's tile is offered 12 cycles after the cycle in which its last beat
+is taken. With the output always ready, the unit takes one beat every
+cycle. The header and the first beat of a block are transferred in the same
+cycle, so ``hdr_ready_o`` equals ``beat_ready_o`` while a first beat is
+expected, and ``hdr_valid_i`` must be raised only with that beat.
+
 Decided Positions
 -----------------
 
@@ -136,8 +153,11 @@ of the position (section Cost-Domain Distortion):
 
 * ``xu = 2^12 - 2 * qerr`` and ``xd = 2^12 + 2 * qerr`` (signed).
 * ``du = shl49s(xu * sp, shd)`` and ``dd = shl49s(xd * sp, shd)``.
-* ``cost_up = du + rate_up * 2^(fb - 8)`` and
-  ``cost_down = dd + rate_down * 2^(fb - 8)``, signed.
+* ``cost_up = du + conv(rate_up)`` and ``cost_down = dd + conv(rate_down)``,
+  signed, where ``conv(r) = floor(r * 2^fb / 2^8)`` is the table-entry
+  conversion of section Cost Binary Point applied to a signed value. It is a
+  left shift by ``fb - 8`` when ``fb >= 8`` and an arithmetic right shift by
+  ``8 - fb``, rounding towards minus infinity, when ``fb < 8``.
 
 The move with the smallest cost is applied. Ties go to the lowest scan
 position, and at one position to the up move. The zero-level distortion of

@@ -28,8 +28,8 @@ module dtq_cand_gen
     output dtq_cand_rec_t out_o,
 
     // Cost binary point and rate-table shift of each slot
-    output logic [CostPointW-1:0] cost_point_o[NumSlots],
-    output logic [CostPointW-1:0] rate_shift_o[NumSlots]
+    output logic        [CostPointW-1:0] cost_point_o[NumSlots],
+    output logic signed [  CostPointW:0] rate_shift_o[NumSlots]
 );
 
   // ---------------------------------------------------------------------------
@@ -43,7 +43,6 @@ module dtq_cand_gen
   localparam int unsigned VFixW = MagInW + RecipW;
   localparam int unsigned VFracW = 12;
   localparam int unsigned VW = 29;
-  localparam int unsigned ReconW = 17;
   localparam int unsigned DiffW = VW + 2;
   localparam int unsigned DcW = 14;
   localparam int unsigned D2W = 16;
@@ -51,8 +50,14 @@ module dtq_cand_gen
   localparam int unsigned ProdW = D2W + SpW;
   localparam int unsigned SqMagW = 2 * MagInW;
   localparam int unsigned D0W = SqMagW - 1 + 16;
-  localparam int unsigned FbMin = 8;
   localparam int unsigned FbMax = 24;
+  localparam int unsigned RateFbShift = 8;
+  localparam int unsigned ScaleW = 7;
+  localparam int unsigned WaW = WeightW + ScaleW;
+  localparam int unsigned CShiftW = MagInW + 24;
+  localparam int unsigned CorrW = WaW + 10;
+  localparam int unsigned CmpW = CShiftW + 2;
+  localparam int unsigned IdxProdW = MagW + 1 + WaW;
   localparam logic [MagW-1:0] LevelMaxL = MagW'(LevelMax);
 
   typedef enum logic [1:0] {
@@ -77,7 +82,7 @@ module dtq_cand_gen
 
   function automatic logic [NumScales*RaW-1:0] ra_table();
     for (int unsigned i = 0; i < NumScales; i++) begin
-      ra_table[i*RaW+:RaW] = RaW'(((64'd1 << 25) / 64'(level_scale(4'(i))) + 64'd1) >> 1);
+      ra_table[i*RaW+:RaW] = RaW'((64'd1 << 24) / 64'(level_scale(4'(i))));
     end
   endfunction
 
@@ -85,8 +90,7 @@ module dtq_cand_gen
     longint unsigned weight;
     for (int unsigned i = 0; i < 256; i++) begin
       weight = (i == 0) ? 64'd1 : 64'(i);
-      rw_table[i*RwW+:RwW] =
-          RwW'(((64'd1 << (20 + 32'(log2_floor8(8'(weight))))) / weight + 64'd1) >> 1);
+      rw_table[i*RwW+:RwW] = RwW'((64'd1 << (19 + 32'(log2_floor8(8'(weight))))) / weight);
     end
   endfunction
 
@@ -119,6 +123,8 @@ module dtq_cand_gen
   typedef struct packed {
     mode_e             mode;
     logic [RaW-1:0]    recip_a;
+    logic [ScaleW-1:0] scale_a;
+    logic [4:0]        exact_shift;
     logic signed [6:0] v_shift;
     logic [8:0]        dz_offset;
     logic [15:0]       il_mant;
@@ -132,6 +138,8 @@ module dtq_cand_gen
   logic        [    JobIdW-1:0] setup_job_q;
   mode_e                        setup_mode_q;
   logic        [       RaW-1:0] setup_recip_q;
+  logic        [    ScaleW-1:0] setup_scale_q;
+  logic signed [           6:0] setup_exact_shift_q;
   logic signed [           6:0] setup_v_shift_q;
   logic        [           8:0] setup_dz_q;
   logic        [          15:0] setup_il_mant_q;
@@ -142,11 +150,11 @@ module dtq_cand_gen
   logic        [           3:0] setup_region_q;
   logic signed [           9:0] setup_fb_raw;
   logic        [CostPointW-1:0] setup_fb;
-  slot_cfg_t                    cfg_q            [NumSlots];
-  logic        [CostPointW-1:0] fb_q             [NumSlots];
-  logic        [    JobIdW-1:0] job_q            [NumSlots];
-  logic        [           1:0] setup_age_q      [NumSlots];
-  logic                         configured_q     [NumSlots];
+  slot_cfg_t                    cfg_q               [NumSlots];
+  logic        [CostPointW-1:0] fb_q                [NumSlots];
+  logic        [    JobIdW-1:0] job_q               [NumSlots];
+  logic        [           1:0] setup_age_q         [NumSlots];
+  logic                         configured_q        [NumSlots];
 
   function automatic logic [4:0] bit_length(logic [MagW-1:0] value);
     bit_length = '0;
@@ -178,6 +186,11 @@ module dtq_cand_gen
       setup_recip_q <= RaTable[32'(scale_index(
           setup_i.params.q.gamma, setup_i.params.q.rem_m
       ))*RaW+:RaW];
+      setup_scale_q <= ScaleW'(level_scale(
+          scale_index(setup_i.params.q.gamma, setup_i.params.q.rem_m)
+      ));
+      setup_exact_shift_q <= 7'sd10 + 7'(signed'({3'b0, setup_i.params.q.bd_shift})) -
+                             7'(signed'({3'b0, setup_i.params.q.shift_p}));
       setup_v_shift_q  <= 7'sd17 + 7'(signed'({3'b0, setup_i.params.q.shift_p})) -
                           7'(signed'({3'b0, setup_i.params.q.bd_shift}));
       setup_dz_q <= setup_i.params.q.dz_offset;
@@ -190,17 +203,17 @@ module dtq_cand_gen
     end
   end
 
-  // fb = Clip3(8, 24, 29 - lr - 2 lm - inv_lambda_exp)
+  // fb = Clip3(0, 24, 29 - lr - 2 lm - inv_lambda_exp)
   assign setup_fb_raw = 10'sd29 - 10'(signed'({6'b0, setup_region_q})) -
                         10'(signed'({5'b0, setup_mag_bits_q})) * 10'sd2 - setup_il_exp_q;
-  assign setup_fb     = (setup_fb_raw < 10'sd8) ? CostPointW'(FbMin) :
-                        (setup_fb_raw > 10'sd24) ? CostPointW'(FbMax) :
+  assign setup_fb     = (setup_fb_raw < 10'sd0) ? '0 :
+                        (setup_fb_raw > 10'(FbMax)) ? CostPointW'(FbMax) :
                         CostPointW'(setup_fb_raw);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned s = 0; s < NumSlots; s++) begin
-        fb_q[s]         <= CostPointW'(FbMin);
+        fb_q[s]         <= CostPointW'(RateFbShift);
         setup_age_q[s]  <= '0;
         configured_q[s] <= 1'b0;
       end
@@ -221,21 +234,23 @@ module dtq_cand_gen
 
   always_ff @(posedge clk_i) begin
     if (setup_valid_q) begin
-      job_q[setup_slot_q]            <= setup_job_q;
-      cfg_q[setup_slot_q].mode       <= setup_mode_q;
-      cfg_q[setup_slot_q].recip_a    <= setup_recip_q;
-      cfg_q[setup_slot_q].v_shift    <= setup_v_shift_q;
-      cfg_q[setup_slot_q].dz_offset  <= setup_dz_q;
-      cfg_q[setup_slot_q].il_mant    <= setup_il_mant_q;
-      cfg_q[setup_slot_q].zero_shift <= setup_il_exp_q + 10'(signed'({5'b0, setup_fb}));
-      cfg_q[setup_slot_q].ds_mant    <= setup_ds_mant_q;
-      cfg_q[setup_slot_q].dist_shift <= setup_ds_exp_q + 10'(signed'({5'b0, setup_fb})) - 10'sd10;
+      job_q[setup_slot_q]             <= setup_job_q;
+      cfg_q[setup_slot_q].mode        <= setup_mode_q;
+      cfg_q[setup_slot_q].recip_a     <= setup_recip_q;
+      cfg_q[setup_slot_q].scale_a     <= setup_scale_q;
+      cfg_q[setup_slot_q].exact_shift <= 5'(setup_exact_shift_q);
+      cfg_q[setup_slot_q].v_shift     <= setup_v_shift_q;
+      cfg_q[setup_slot_q].dz_offset   <= setup_dz_q;
+      cfg_q[setup_slot_q].il_mant     <= setup_il_mant_q;
+      cfg_q[setup_slot_q].zero_shift  <= setup_il_exp_q + 10'(signed'({5'b0, setup_fb}));
+      cfg_q[setup_slot_q].ds_mant     <= setup_ds_mant_q;
+      cfg_q[setup_slot_q].dist_shift  <= setup_ds_exp_q + 10'(signed'({5'b0, setup_fb})) - 10'sd10;
     end
   end
 
   for (genvar s = 0; s < NumSlots; s++) begin : gen_slot_out
     assign cost_point_o[s] = fb_q[s];
-    assign rate_shift_o[s] = fb_q[s] - CostPointW'(8);
+    assign rate_shift_o[s] = signed'({1'b0, fb_q[s]}) - (CostPointW + 1)'(RateFbShift);
   end
 
   // ---------------------------------------------------------------------------
@@ -275,7 +290,7 @@ module dtq_cand_gen
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: reciprocal of the weight, square of the coefficient
+  // Stage 2: reciprocal of the weight, square of the coefficient, exact step
   // ---------------------------------------------------------------------------
   logic [ MagInW-1:0] s1_mag;
   logic [WeightW-1:0] s1_weight;
@@ -285,6 +300,8 @@ module dtq_cand_gen
   logic [WeightW-1:0] s2_wnorm_q;
   logic [    RwW-1:0] s2_rw_q;
   logic [ SqMagW-2:0] s2_sq_q;
+  logic [    WaW-1:0] s2_wa_q;
+  logic [CShiftW-1:0] s2_cshift_q;
 
   assign s1_mag    = meta_q[0].coef[CoefW-1] ? MagInW'(-meta_q[0].coef) : MagInW'(meta_q[0].coef);
   assign s1_weight = (meta_q[0].weight == '0) ? WeightW'(1) : meta_q[0].weight;
@@ -292,11 +309,13 @@ module dtq_cand_gen
 
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
-      s2_mag_q   <= s1_mag;
-      s2_log2w_q <= s1_log2w;
-      s2_wnorm_q <= s1_weight << (3'd7 - s1_log2w);
-      s2_rw_q    <= RwTable[s1_weight*RwW+:RwW];
-      s2_sq_q    <= (SqMagW - 1)'(s1_mag * s1_mag);
+      s2_mag_q    <= s1_mag;
+      s2_log2w_q  <= s1_log2w;
+      s2_wnorm_q  <= s1_weight << (3'd7 - s1_log2w);
+      s2_rw_q     <= RwTable[s1_weight*RwW+:RwW];
+      s2_sq_q     <= (SqMagW - 1)'(s1_mag * s1_mag);
+      s2_wa_q     <= WaW'(s1_weight * pcfg_q[0].scale_a);
+      s2_cshift_q <= CShiftW'(s1_mag) << pcfg_q[0].exact_shift;
     end
   end
 
@@ -305,12 +324,15 @@ module dtq_cand_gen
   // ---------------------------------------------------------------------------
   localparam int unsigned MFullW = RwW + RaW;
 
-  logic [MagInW-1:0] s3_mag_q;
-  logic [       2:0] s3_log2w_q;
-  logic [MFullW-1:0] s3_recip_q;
-  logic [      15:0] s3_wsq_q;
-  logic [      31:0] s3_zero_lo_q;
-  logic [      30:0] s3_zero_hi_q;
+  logic [ MFullW-1:0] s3_recip_q;
+  logic [ MagInW-1:0] s3_mag_q;
+  logic [        2:0] s3_log2w_q;
+  logic [       15:0] s3_wsq_q;
+  logic [       31:0] s3_zero_lo_q;
+  logic [       30:0] s3_zero_hi_q;
+  logic [    WaW-1:0] s3_wa_q;
+  logic [CShiftW-1:0] s3_cshift_q;
+  logic [  CorrW-1:0] s3_corr_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
@@ -320,39 +342,53 @@ module dtq_cand_gen
       s3_wsq_q     <= s2_wnorm_q * s2_wnorm_q;
       s3_zero_lo_q <= s2_sq_q[15:0] * pcfg_q[1].il_mant;
       s3_zero_hi_q <= s2_sq_q[SqMagW-2:16] * pcfg_q[1].il_mant;
+      s3_wa_q      <= s2_wa_q;
+      s3_cshift_q  <= s2_cshift_q;
+      unique case (pcfg_q[1].mode)
+        ModeDz:     s3_corr_q <= CorrW'(s2_wa_q * pcfg_q[1].dz_offset) << 1;
+        ModeScalar: s3_corr_q <= CorrW'(s2_wa_q) << 9;
+        default:    s3_corr_q <= '0;
+      endcase
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: scaled magnitude, position scale, zero distortion sum
+  // Stage 4: scaled magnitude, position scale, zero distortion sum, thresholds
   // ---------------------------------------------------------------------------
-  logic [       2:0] s4_log2w_q;
-  logic [ VFixW-1:0] s4_vfix_q;
-  logic [      31:0] s4_sp_full_q;
-  logic [   D0W-1:0] s4_zero_q;
-  logic [RecipW-1:0] s3_recip;
+  logic [       2:0]           s4_log2w_q;
+  logic [ VFixW-1:0]           s4_vfix_q;
+  logic [      31:0]           s4_sp_full_q;
+  logic [   D0W-1:0]           s4_zero_q;
+  logic [   WaW-1:0]           s4_wa_q;
+  logic [       1:0][CmpW-1:0] s4_cplus_q;
+  logic [RecipW-1:0]           s3_recip;
 
   assign s3_recip = RecipW'(s3_recip_q >> 14);
 
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
-      s4_log2w_q   <= s3_log2w_q;
-      s4_vfix_q    <= s3_mag_q * s3_recip;
-      s4_sp_full_q <= s3_wsq_q * pcfg_q[2].ds_mant;
-      s4_zero_q    <= D0W'(s3_zero_lo_q) + (D0W'(s3_zero_hi_q) << 16);
+      s4_log2w_q    <= s3_log2w_q;
+      s4_vfix_q     <= s3_mag_q * s3_recip;
+      s4_sp_full_q  <= s3_wsq_q * pcfg_q[2].ds_mant;
+      s4_zero_q     <= D0W'(s3_zero_lo_q) + (D0W'(s3_zero_hi_q) << 16);
+      s4_wa_q       <= s3_wa_q;
+      s4_cplus_q[0] <= CmpW'(s3_cshift_q) + CmpW'(s3_corr_q);
+      s4_cplus_q[1] <= CmpW'(s3_cshift_q) + (CmpW'(s3_wa_q) << 10);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Stage 5: v, position scale, zero distortion
   // ---------------------------------------------------------------------------
-  logic        [      2:0] s5_log2w_q;
-  logic        [   VW-1:0] s5_v_q;
-  logic        [  SpW-1:0] s5_sp_q;
-  logic        [CostW-1:0] s5_dist_zero_q;
-  logic signed [      7:0] s4_v_shift;
-  logic        [VFixW-1:0] s4_v_wide;
-  logic        [   VW-1:0] s4_v;
+  logic        [      2:0]           s5_log2w_q;
+  logic        [   VW-1:0]           s5_v_q;
+  logic        [  SpW-1:0]           s5_sp_q;
+  logic        [CostW-1:0]           s5_dist_zero_q;
+  logic        [  WaW-1:0]           s5_wa_q;
+  logic        [      1:0][CmpW-1:0] s5_cplus_q;
+  logic signed [      7:0]           s4_v_shift;
+  logic        [VFixW-1:0]           s4_v_wide;
+  logic        [   VW-1:0]           s4_v;
 
   assign s4_v_shift = 8'(pcfg_q[3].v_shift) + 8'(signed'({5'b0, s4_log2w_q}));
 
@@ -367,154 +403,138 @@ module dtq_cand_gen
       s5_v_q         <= s4_v;
       s5_sp_q        <= SpW'(s4_sp_full_q >> 16);
       s5_dist_zero_q <= shl48(64'(s4_zero_q), pcfg_q[3].zero_shift);
+      s5_wa_q        <= s4_wa_q;
+      s5_cplus_q     <= s4_cplus_q;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 6: candidate levels
+  // Stage 6: levels from v, the first of them at most one below the exact index
   // ---------------------------------------------------------------------------
-  typedef struct packed {
-    logic              valid;
-    logic [MagW-1:0]   level;
-    logic [ReconW-1:0] recon;
-  } pick_t;
+  // Each quantizer gets three consecutive levels: index - 1 to index + 1 for RDOQ and SDH,
+  // index to index + 2 otherwise. The exact compare later picks two neighbours among them.
+  localparam int unsigned NumSlotsQ = 3;
+  localparam int unsigned LvlW = MagW + 4;
+  localparam int unsigned SumW = VW + 2;
 
-  logic  [      2:0]      s6_log2w_q;
-  logic  [   VW-1:0]      s6_v_q;
-  logic  [  SpW-1:0]      s6_sp_q;
-  logic  [CostW-1:0]      s6_dist_zero_q;
-  logic                   s6_zero_ok_q;
-  pick_t [      1:0][1:0] s6_pick_q;
-  pick_t [      1:0][1:0] s5_pick;
-  logic                   s5_zero_ok;
+  typedef logic signed [LvlW-1:0] lvl_t;
 
-  function automatic logic [MagW-1:0] clamp_level(logic [VW:0] value, logic [MagW-1:0] limit);
-    return (value > (VW + 1)'(limit)) ? limit : MagW'(value);
-  endfunction
+  logic        [          2:0]                s6_log2w_q;
+  logic        [VW-VFracW-1:0]                s6_v_hi_q;
+  logic        [   VFracW-1:0]                s6_v_lo_q;
+  logic        [      SpW-1:0]                s6_sp_q;
+  logic        [    CostW-1:0]                s6_dist_zero_q;
+  logic signed [    QErrW-1:0]                s6_qerr_zero_q;
+  logic        [      WaW-1:0]                s6_wa_q;
+  logic        [          1:0][     CmpW-1:0] s6_cplus_q;
+  lvl_t        [          1:0][NumSlotsQ-1:0] s6_level_q;
+  logic        [          1:0][       MagW:0] s6_next_q;
+  logic        [          1:0]                s6_top_q;
+  lvl_t        [          1:0][NumSlotsQ-1:0] s5_level;
+  logic        [          1:0][       MagW:0] s5_next;
+  logic        [          1:0]                s5_top;
 
-  // Invalid entries carry zero fields
-  function automatic pick_t make_pick(logic valid, logic [MagW-1:0] level,
-                                      logic [ReconW-1:0] recon);
-    pick_t pick;
-    pick = '{valid: 1'b1, level: level, recon: recon};
-    return valid ? pick : '0;
-  endfunction
-
-  // Two neighbouring levels have opposite parities
-  function automatic pick_t [1:0] place_pair(pick_t pick_a, pick_t pick_b, logic parity_a);
-    pick_t [1:0] pair;
-    pair[0] = parity_a ? pick_b : pick_a;
-    pair[1] = parity_a ? pick_a : pick_b;
-    return pair;
-  endfunction
-
+  // Offsets are constants or the dead-zone offset beside a constant, so no adder precedes v's
   always_comb begin
-    logic [MagW-1:0] level_a;
-    logic [MagW-1:0] level_b;
-    logic [MagW-1:0] q1_a;
-    logic [MagW-1:0] q1_b;
-    s5_pick    = '0;
-    s5_zero_ok = 1'b1;
-    level_a    = '0;
-    level_b    = '0;
-    q1_a       = '0;
-    q1_b       = '0;
-    unique case (pcfg_q[4].mode)
-      ModeDz: begin
-        level_a = clamp_level(((VW + 1)'(s5_v_q) + (VW + 1)'({pcfg_q[4].dz_offset, 3'b000})) >>
-                              VFracW, LevelMaxL);
-        s5_pick[0] =
-            place_pair(make_pick(level_a != '0, level_a, ReconW'(level_a)), '0, level_a[0]);
-        s5_zero_ok = (level_a == '0);
+    logic        [MagW-1:0] limit;
+    logic signed [SumW-1:0] offset;
+    logic signed [SumW-1:0] sum;
+    lvl_t                   raw       [NumSlotsQ];
+    int                     shift;
+    int                     base_slot;
+    limit     = (pcfg_q[4].mode == ModeDq) ? LevelMaxL - MagW'(1) : LevelMaxL;
+    shift     = (pcfg_q[4].mode == ModeDq) ? VFracW + 1 : VFracW;
+    base_slot = (pcfg_q[4].mode == ModeScalar) ? 1 : 0;
+    for (int unsigned q = 0; q < 2; q++) begin
+      for (int unsigned j = 0; j < NumSlotsQ; j++) begin
+        unique case (pcfg_q[4].mode)
+          ModeDz:  offset = SumW'({2'(j), pcfg_q[4].dz_offset, 3'b000});
+          ModeDq:  offset = SumW'({2'(j), q[0], 12'b0});
+          default: offset = SumW'(2048) + SumW'(4096) * SumW'(j) - SumW'(4096);
+        endcase
+        sum    = SumW'(s5_v_q) + offset;
+        raw[j] = LvlW'(sum >>> shift);
       end
-      ModeDq: begin
-        level_a = clamp_level((VW + 1)'(s5_v_q) >> (VFracW + 1), LevelMaxL - MagW'(1));
-        level_b = level_a + MagW'(1);
-        q1_a = clamp_level(((VW + 1)'(s5_v_q) + (VW + 1)'(1 << VFracW)) >> (VFracW + 1),
-                           LevelMaxL - MagW'(1));
-        q1_b = q1_a + MagW'(1);
-        s5_pick[0] = place_pair(
-          make_pick(
-            level_a != '0, level_a, ReconW'({level_a, 1'b0})
-          ),
-          make_pick(
-            1'b1, level_b, ReconW'({level_b, 1'b0})
-          ),
-          level_a[0]
-        );
-        s5_pick[1] = place_pair(
-          make_pick(
-            q1_a != '0, q1_a, ReconW'({q1_a, 1'b0}) - ReconW'(1)
-          ),
-          make_pick(
-            1'b1, q1_b, ReconW'({q1_b, 1'b0}) - ReconW'(1)
-          ),
-          q1_a[0]
-        );
+      s5_top[q] = (raw[base_slot] >= lvl_t'(limit));
+      for (int unsigned j = 0; j < NumSlotsQ; j++) begin
+        s5_level[q][j] = s5_top[q] ? lvl_t'(limit) + lvl_t'(j) - lvl_t'(base_slot) : raw[j];
       end
-      default: begin
-        level_a =
-            clamp_level(((VW + 1)'(s5_v_q) + (VW + 1)'(1 << (VFracW - 1))) >> VFracW, LevelMaxL);
-        level_b = level_a - MagW'(1);
-        s5_pick[0] = place_pair(
-          make_pick(
-            level_a != '0, level_a, ReconW'(level_a)
-          ),
-          make_pick(
-            level_a >= MagW'(2), level_b, ReconW'(level_b)
-          ),
-          level_a[0]
-        );
-      end
-    endcase
+      s5_next[q] = (MagW + 1)'(s5_level[q][base_slot+1]);
+    end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_q[4]) begin
       s6_log2w_q     <= s5_log2w_q;
-      s6_v_q         <= s5_v_q;
+      s6_v_hi_q      <= s5_v_q[VW-1:VFracW];
+      s6_v_lo_q      <= s5_v_q[VFracW-1:0];
       s6_sp_q        <= s5_sp_q;
       s6_dist_zero_q <= s5_dist_zero_q;
-      s6_zero_ok_q   <= s5_zero_ok;
-      s6_pick_q      <= s5_pick;
+      s6_qerr_zero_q <= (s5_v_q > VW'(32767)) ? 16'sd32767 : QErrW'(s5_v_q);
+      s6_wa_q        <= s5_wa_q;
+      s6_cplus_q     <= s5_cplus_q;
+      s6_level_q     <= s5_level;
+      s6_next_q      <= s5_next;
+      s6_top_q       <= s5_top;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 7: quantization errors
+  // Stage 7: exact threshold product, errors of the three levels
   // ---------------------------------------------------------------------------
-  logic        [      2:0]                 s7_log2w_q;
-  logic        [  SpW-1:0]                 s7_sp_q;
-  logic        [CostW-1:0]                 s7_dist_zero_q;
-  logic                                    s7_zero_ok_q;
-  logic signed [QErrW-1:0]                 s7_qerr_zero_q;
-  logic        [      1:0][1:0]            s7_valid_q;
-  logic        [      1:0][1:0][ MagW-1:0] s7_level_q;
-  logic        [      1:0][1:0][QErrW-1:0] s7_qerr_q;
-  logic        [      1:0][1:0][  DcW-1:0] s7_dc_q;
+  typedef struct packed {
+    logic                    valid;
+    logic [MagW-1:0]         level;
+    logic signed [QErrW-1:0] qerr;
+  } opt_t;
 
+  logic        [      2:0]                         s7_log2w_q;
+  logic        [  SpW-1:0]                         s7_sp_q;
+  logic        [CostW-1:0]                         s7_dist_zero_q;
+  logic signed [QErrW-1:0]                         s7_qerr_zero_q;
+  logic        [      1:0][     CmpW-1:0]          s7_cplus_q;
+  logic        [      1:0][ IdxProdW-1:0]          s7_prod_q;
+  logic        [      1:0]                         s7_top_q;
+  opt_t        [      1:0][NumSlotsQ-1:0]          s7_opt_q;
+  logic        [      1:0][NumSlotsQ-1:0][DcW-1:0] s7_dc_q;
+
+  // The error is v - r * 2^12, so only the integer part needs a subtract
   always_ff @(posedge clk_i) begin
-    logic signed [DiffW-1:0] diff;
-    logic        [DiffW-1:0] diff_mag;
+    lvl_t                           level;
+    logic signed [        LvlW+1:0] recon;
+    logic signed [DiffW-VFracW-1:0] diff_hi;
+    logic signed [       DiffW-1:0] diff;
+    logic                           valid;
+    logic                           in_range;
     if (valid_q[5]) begin
       s7_log2w_q     <= s6_log2w_q;
       s7_sp_q        <= s6_sp_q;
       s7_dist_zero_q <= s6_dist_zero_q;
-      s7_zero_ok_q   <= s6_zero_ok_q;
-      s7_qerr_zero_q <= (s6_v_q > VW'(32767)) ? 16'sd32767 : QErrW'(s6_v_q);
+      s7_qerr_zero_q <= s6_qerr_zero_q;
+      s7_cplus_q     <= s6_cplus_q;
+      s7_top_q       <= s6_top_q;
       for (int unsigned q = 0; q < 2; q++) begin
-        for (int unsigned p = 0; p < 2; p++) begin
-          diff     = DiffW'(s6_v_q) - (DiffW'(s6_pick_q[q][p].recon) << VFracW);
-          diff_mag = (diff < 0) ? DiffW'(-diff) : DiffW'(diff);
-          s7_valid_q[q][p] <= s6_pick_q[q][p].valid;
-          s7_level_q[q][p] <= s6_pick_q[q][p].level;
-          if (!s6_pick_q[q][p].valid) begin
-            s7_qerr_q[q][p] <= '0;
-            s7_dc_q[q][p]   <= '0;
+        s7_prod_q[q] <= IdxProdW'(s6_next_q[q]) * IdxProdW'(s6_wa_q);
+        for (int unsigned j = 0; j < NumSlotsQ; j++) begin
+          level = s6_level_q[q][j];
+          recon = (LvlW + 2)'(level);
+          if (pcfg_q[5].mode == ModeDq) begin
+            recon = (q == 0) ? (recon <<< 1) : ((recon <<< 1) - (LvlW + 2)'(1));
+          end
+          valid    = (level >= lvl_t'(1)) && ((q == 0) || (pcfg_q[5].mode == ModeDq));
+          diff_hi  = (DiffW - VFracW)'((LvlW + 2)'(signed'({1'b0, s6_v_hi_q})) - recon);
+          diff     = {diff_hi, s6_v_lo_q};
+          in_range = (diff >= -DiffW'(16383)) && (diff <= DiffW'(16383));
+          s7_opt_q[q][j].valid <= valid;
+          s7_opt_q[q][j].level <= valid ? MagW'(level) : '0;
+          if (!valid) begin
+            s7_opt_q[q][j].qerr <= '0;
+            s7_dc_q[q][j]       <= '0;
           end else begin
-            s7_qerr_q[q][p] <= (diff > DiffW'(32767)) ? 16'sd32767 :
-                               (diff < -DiffW'(32768)) ? -16'sd32768 : QErrW'(diff);
-            s7_dc_q[q][p] <= (diff_mag > DiffW'(16383)) ? DcW'(16383) : DcW'(diff_mag);
+            s7_opt_q[q][j].qerr <= (diff > DiffW'(32767)) ? 16'sd32767 :
+                                   (diff < -DiffW'(32768)) ? -16'sd32768 : QErrW'(diff);
+            s7_dc_q[q][j] <= !in_range ? DcW'(16383) :
+                             diff[DiffW-1] ? DcW'(-diff[DcW-1:0]) : diff[DcW-1:0];
           end
         end
       end
@@ -522,68 +542,110 @@ module dtq_cand_gen
   end
 
   // ---------------------------------------------------------------------------
-  // Stages 8 to 10: square, scale, shift
+  // Stage 8: exact compare, squares
   // ---------------------------------------------------------------------------
-  logic        [      2:0]                 s8_log2w_q;
-  logic        [  SpW-1:0]                 s8_sp_q;
-  logic        [      1:0][1:0][  D2W-1:0] s8_d2_q;
-  logic        [      2:0]                 s9_log2w_q;
-  logic        [      1:0][1:0][ProdW-1:0] s9_prod_q;
-  logic        [CostW-1:0]                 dist_zero_q [7:9];
-  logic                                    zero_ok_q   [7:9];
-  logic signed [QErrW-1:0]                 qerr_zero_q [7:9];
-  logic        [      1:0][1:0]            cand_valid_q[7:9];
-  logic        [      1:0][1:0][ MagW-1:0] level_q     [7:9];
-  logic        [      1:0][1:0][QErrW-1:0] qerr_q      [7:9];
-  logic        [      1:0][1:0][CostW-1:0] s10_cost_q;
-  logic signed [      9:0]                 s9_shift;
+  logic        [      2:0]                         s8_log2w_q;
+  logic        [  SpW-1:0]                         s8_sp_q;
+  logic        [CostW-1:0]                         s8_dist_zero_q;
+  logic signed [QErrW-1:0]                         s8_qerr_zero_q;
+  logic        [      1:0]                         s8_up_q;
+  opt_t        [      1:0][NumSlotsQ-1:0]          s8_opt_q;
+  logic        [      1:0][NumSlotsQ-1:0][D2W-1:0] s8_d2_q;
 
   always_ff @(posedge clk_i) begin
+    logic [CmpW-1:0] threshold;
     if (valid_q[6]) begin
-      s8_log2w_q      <= s7_log2w_q;
-      s8_sp_q         <= s7_sp_q;
-      dist_zero_q[7]  <= s7_dist_zero_q;
-      zero_ok_q[7]    <= s7_zero_ok_q;
-      qerr_zero_q[7]  <= s7_qerr_zero_q;
-      cand_valid_q[7] <= s7_valid_q;
-      level_q[7]      <= s7_level_q;
-      qerr_q[7]       <= s7_qerr_q;
+      s8_log2w_q     <= s7_log2w_q;
+      s8_sp_q        <= s7_sp_q;
+      s8_dist_zero_q <= s7_dist_zero_q;
+      s8_qerr_zero_q <= s7_qerr_zero_q;
+      s8_opt_q       <= s7_opt_q;
       for (int unsigned q = 0; q < 2; q++) begin
-        for (int unsigned p = 0; p < 2; p++) begin
-          s8_d2_q[q][p] <= D2W'((2 * DcW)'(s7_dc_q[q][p]) * (2 * DcW)'(s7_dc_q[q][p]) >> VFracW);
-        end
-      end
-    end
-    if (valid_q[7]) begin
-      s9_log2w_q      <= s8_log2w_q;
-      dist_zero_q[8]  <= dist_zero_q[7];
-      zero_ok_q[8]    <= zero_ok_q[7];
-      qerr_zero_q[8]  <= qerr_zero_q[7];
-      cand_valid_q[8] <= cand_valid_q[7];
-      level_q[8]      <= level_q[7];
-      qerr_q[8]       <= qerr_q[7];
-      for (int unsigned q = 0; q < 2; q++) begin
-        for (int unsigned p = 0; p < 2; p++) begin
-          s9_prod_q[q][p] <= s8_d2_q[q][p] * s8_sp_q;
-        end
-      end
-    end
-    if (valid_q[8]) begin
-      dist_zero_q[9]  <= dist_zero_q[8];
-      zero_ok_q[9]    <= zero_ok_q[8];
-      qerr_zero_q[9]  <= qerr_zero_q[8];
-      cand_valid_q[9] <= cand_valid_q[8];
-      level_q[9]      <= level_q[8];
-      qerr_q[9]       <= qerr_q[8];
-      for (int unsigned q = 0; q < 2; q++) begin
-        for (int unsigned p = 0; p < 2; p++) begin
-          s10_cost_q[q][p] <= cand_valid_q[8][q][p] ? shl48(64'(s9_prod_q[q][p]), s9_shift) : '0;
+        threshold = CmpW'(s7_prod_q[q]) << ((pcfg_q[6].mode == ModeDq) ? 11 : 10);
+        s8_up_q[q] <= !s7_top_q[q] && (s7_cplus_q[q] >= threshold);
+        for (int unsigned j = 0; j < NumSlotsQ; j++) begin
+          s8_d2_q[q][j] <= D2W'((2 * DcW)'(s7_dc_q[q][j]) * (2 * DcW)'(s7_dc_q[q][j]) >> VFracW);
         end
       end
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Stage 9: pick two neighbours, scale
+  // ---------------------------------------------------------------------------
+  logic        [      2:0]                 s9_log2w_q;
+  logic        [CostW-1:0]                 s9_dist_zero_q;
+  logic signed [QErrW-1:0]                 s9_qerr_zero_q;
+  logic                                    s9_zero_ok_q;
+  opt_t        [      1:0][1:0]            s9_cand_q;
+  logic        [      1:0][1:0][ProdW-1:0] s9_prod_q;
+  opt_t        [      1:0][1:0]            s8_cand;
+  logic        [      1:0][1:0][  D2W-1:0] s8_cand_d2;
+  logic                                    s8_zero_ok;
+
+  // Two neighbouring levels have opposite parities
+  always_comb begin
+    opt_t           low;
+    opt_t           high;
+    logic [D2W-1:0] low_d2;
+    logic [D2W-1:0] high_d2;
+    for (int unsigned q = 0; q < 2; q++) begin
+      low     = s8_up_q[q] ? s8_opt_q[q][1] : s8_opt_q[q][0];
+      high    = s8_up_q[q] ? s8_opt_q[q][2] : s8_opt_q[q][1];
+      low_d2  = s8_up_q[q] ? s8_d2_q[q][1] : s8_d2_q[q][0];
+      high_d2 = s8_up_q[q] ? s8_d2_q[q][2] : s8_d2_q[q][1];
+      if (pcfg_q[7].mode == ModeDz) begin
+        high    = '0;
+        high_d2 = '0;
+      end
+      s8_cand[q][0]    = low.level[0] ? high : low;
+      s8_cand[q][1]    = low.level[0] ? low : high;
+      s8_cand_d2[q][0] = low.level[0] ? high_d2 : low_d2;
+      s8_cand_d2[q][1] = low.level[0] ? low_d2 : high_d2;
+    end
+    s8_zero_ok = (pcfg_q[7].mode != ModeDz) || (!s8_cand[0][0].valid && !s8_cand[0][1].valid);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[7]) begin
+      s9_log2w_q     <= s8_log2w_q;
+      s9_dist_zero_q <= s8_dist_zero_q;
+      s9_qerr_zero_q <= s8_qerr_zero_q;
+      s9_zero_ok_q   <= s8_zero_ok;
+      s9_cand_q      <= s8_cand;
+      for (int unsigned q = 0; q < 2; q++) begin
+        for (int unsigned p = 0; p < 2; p++) begin
+          s9_prod_q[q][p] <= s8_cand_d2[q][p] * s8_sp_q;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 10: shift into the cost domain
+  // ---------------------------------------------------------------------------
+  logic        [CostW-1:0]                 s10_dist_zero_q;
+  logic signed [QErrW-1:0]                 s10_qerr_zero_q;
+  logic                                    s10_zero_ok_q;
+  opt_t        [      1:0][1:0]            s10_cand_q;
+  logic        [      1:0][1:0][CostW-1:0] s10_cost_q;
+  logic signed [      9:0]                 s9_shift;
+
   assign s9_shift = pcfg_q[8].dist_shift + 10'(signed'({6'b0, s9_log2w_q, 1'b0}));
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[8]) begin
+      s10_dist_zero_q <= s9_dist_zero_q;
+      s10_qerr_zero_q <= s9_qerr_zero_q;
+      s10_zero_ok_q   <= s9_zero_ok_q;
+      s10_cand_q      <= s9_cand_q;
+      for (int unsigned q = 0; q < 2; q++) begin
+        for (int unsigned p = 0; p < 2; p++) begin
+          s10_cost_q[q][p] <= s9_cand_q[q][p].valid ? shl48(64'(s9_prod_q[q][p]), s9_shift) : '0;
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Output record
@@ -600,15 +662,15 @@ module dtq_cand_gen
     out_o.blk_last  = meta_q[9].blk_last;
     out_o.coef      = meta_q[9].coef;
     out_o.weight    = meta_q[9].weight;
-    out_o.dist_zero = dist_zero_q[9];
-    out_o.qerr_zero = qerr_zero_q[9];
-    out_o.zero_ok   = zero_ok_q[9];
+    out_o.dist_zero = s10_dist_zero_q;
+    out_o.qerr_zero = s10_qerr_zero_q;
+    out_o.zero_ok   = s10_zero_ok_q;
     for (int unsigned q = 0; q < 2; q++) begin
       for (int unsigned p = 0; p < 2; p++) begin
-        out_o.cand[q][p].valid = cand_valid_q[9][q][p];
-        out_o.cand[q][p].level = level_q[9][q][p];
+        out_o.cand[q][p].valid = s10_cand_q[q][p].valid;
+        out_o.cand[q][p].level = s10_cand_q[q][p].level;
         out_o.cand[q][p].cost  = s10_cost_q[q][p];
-        out_o.cand[q][p].qerr  = qerr_q[9][q][p];
+        out_o.cand[q][p].qerr  = s10_cand_q[q][p].qerr;
       end
     end
   end
@@ -624,7 +686,11 @@ module dtq_cand_gen
   `DTQ_ASSERT(SetupBeforeCoefficients, accept |-> (setup_age_q[in_i.slot] == '0))
   `DTQ_ASSERT(CoefficientOfSlotJob, accept |-> (in_i.job == job_q[in_i.slot]))
   `DTQ_ASSERT(VShiftInRange, valid_q[3] |-> (s4_v_shift >= 8'sd4) && (s4_v_shift <= 8'sd31))
+  `DTQ_ASSERT(ExactShiftInRange,
+              setup_valid_q |-> (setup_exact_shift_q >= 7'sd3) && (setup_exact_shift_q <= 7'sd23))
   `DTQ_COVER(VSaturated, valid_q[3] && (s4_v_wide >= (VFixW'(1) << VW)))
   `DTQ_COVER(CostSaturated, valid_q[9] && (s10_cost_q[0][0] == '1))
+  `DTQ_COVER(ExactStepUp, valid_q[7] && s8_up_q[0])
+  `DTQ_COVER(ExactStepUpQ1, valid_q[7] && (pcfg_q[7].mode == ModeDq) && s8_up_q[1])
 
 endmodule

@@ -30,14 +30,19 @@ module dtq_group_dec
   // Widths
   // ---------------------------------------------------------------------------
   localparam int unsigned BeatItems = 4;
+  localparam int unsigned BeatMoves = 2 * BeatItems;
   localparam int unsigned NumMoves = 2 * TileCoefs;
   localparam int unsigned MoveIdxW = $clog2(NumMoves);
   localparam int unsigned XW = QErrW + 2;
   localparam int unsigned SpW = 16;
   localparam int unsigned ProdW = XW + SpW;
   localparam int unsigned MoveW = CostW + 2;
-  localparam int unsigned HdrDepth = 4;
-  localparam int unsigned TreeLevels = MoveIdxW;
+  localparam int unsigned Entries = 4;
+  localparam int unsigned EntryW = $clog2(Entries);
+  localparam int unsigned EntryCountW = $clog2(Entries + 1);
+  localparam int unsigned HdrDepth = Entries + 1;
+  localparam int unsigned HdrCountW = $clog2(HdrDepth + 1);
+  localparam int unsigned FbMax = 24;
   localparam logic [MagW-1:0] LevelMaxL = MagW'(LevelMax);
 
   typedef logic signed [MoveW-1:0] move_cost_t;
@@ -110,10 +115,10 @@ module dtq_group_dec
     region_h = (log2h > 3'd5) ? 3'd5 : log2h;
     raw = 10'sd29 - 10'(signed'({7'b0, region_w})) - 10'(signed'({7'b0, region_h})) -
           10'(signed'({5'b0, bit_length(max_mag)})) * 10'sd2 - 10'(inv_lambda_exp);
-    if (raw < 10'sd8) begin
-      return CostPointW'(8);
-    end else if (raw > 10'sd24) begin
-      return CostPointW'(24);
+    if (raw < 10'sd0) begin
+      return '0;
+    end else if (raw > 10'(FbMax)) begin
+      return CostPointW'(FbMax);
     end
     return CostPointW'(raw);
   endfunction
@@ -141,43 +146,70 @@ module dtq_group_dec
     return MoveW'(wide);
   endfunction
 
+  // Rate change into the cost domain: left shift, or a flooring right shift below 8 bits
+  function automatic move_cost_t rate_conv(logic signed [RateW-1:0] rate,
+                                           logic signed [CostPointW:0] shift);
+    if (shift < 0) begin
+      return MoveW'(rate) >>> (-shift);
+    end
+    return MoveW'(rate) <<< shift;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Intake
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [JobIdW-1:0]     job;
-    logic [CgPosW-1:0]     cg_x;
-    logic [CgPosW-1:0]     cg_y;
-    logic [1:0]            quarter;
-    logic                  cg_coded;
-    logic                  blk_first;
-    logic                  blk_last;
-    logic                  sdh;
-    logic                  dq;
-    logic [15:0]           ds_mant;
-    logic signed [9:0]     dist_shift;
-    logic [CostPointW-1:0] rate_shift;
-  } beat_meta_t;
+    logic                       quarter_last;
+    logic                       sdh;
+    logic [15:0]                ds_mant;
+    logic signed [9:0]          dist_shift;
+    logic signed [CostPointW:0] rate_shift;
+  } job_meta_t;
 
-  logic                          out_of_reset_q;
-  logic                          advance;
-  logic                          first_beat;
-  logic                          beat_accept;
-  logic                          hdr_push_ready;
-  logic                          hdr_head_valid;
-  dtq_blk_hdr_t                  hdr_head;
-  logic                          hdr_pop;
-  logic         [           2:0] hdr_count;
-  beat_meta_t                    cur_meta_q;
-  beat_meta_t                    in_meta;
-  logic         [CostPointW-1:0] in_fb;
-  logic                          out_valid_q;
+  typedef struct packed {
+    logic                       quarter_last;
+    logic signed [9:0]          dist_shift;
+    logic signed [CostPointW:0] rate_shift;
+  } shift_meta_t;
 
-  assign advance = !out_valid_q || tile_ready_i;
-  assign first_beat = (beat_i.cg_scan == '0) && (beat_i.quarter == '0);
-  assign beat_ready_o = out_of_reset_q && advance && (!first_beat || (hdr_valid_i && hdr_push_ready));
-  assign hdr_ready_o = out_of_reset_q && advance && beat_valid_i && first_beat && hdr_push_ready;
+  typedef struct packed {
+    logic signed [QErrW-1:0] qerr;
+    logic signed [RateW-1:0] rate_up;
+    logic signed [RateW-1:0] rate_down;
+  } beat_item_t;
+
+  logic                           out_of_reset_q;
+  logic         [            1:0] quarter_q;
+  logic                           expect_first_q;
+  logic         [EntryCountW-1:0] used_q;
+  logic         [     EntryW-1:0] fill_entry_q;
+  logic                           start_ok;
+  logic                           beat_accept;
+  logic                           cg_start;
+  logic                           cg_end;
+  logic                           hdr_push_ready;
+  logic                           hdr_head_valid;
+  dtq_blk_hdr_t                   hdr_head;
+  logic                           hdr_pop;
+  logic         [  HdrCountW-1:0] hdr_count;
+  job_meta_t                      job_meta_q;
+  job_meta_t                      in_meta;
+  logic         [ CostPointW-1:0] in_fb;
+  logic                           tile_pop;
+  logic                           first_beat;
+  logic                           in_dq;
+  logic                           job_dq_q;
+
+  assign in_dq = expect_first_q ? hdr_i.disp.params.q.dq : job_dq_q;
+
+  // Ready depends on registered state only, so nothing from the output reaches the input
+  assign start_ok = (used_q != EntryCountW'(Entries)) && (!expect_first_q || hdr_push_ready);
+  assign beat_ready_o = out_of_reset_q && ((quarter_q != '0) || start_ok);
+  assign hdr_ready_o = out_of_reset_q && expect_first_q && start_ok;
   assign beat_accept = beat_valid_i && beat_ready_o;
+  assign cg_start = beat_accept && (quarter_q == '0);
+  assign cg_end = beat_accept && (quarter_q == 2'd3);
+  assign first_beat = (beat_i.cg_scan == '0) && (beat_i.quarter == '0);
   assign in_fb = cost_point(
       hdr_i.disp.params.hdr.log2w,
       hdr_i.disp.params.hdr.log2h,
@@ -186,35 +218,41 @@ module dtq_group_dec
   );
 
   always_comb begin
-    in_meta = cur_meta_q;
-    if (first_beat) begin
+    in_meta = job_meta_q;
+    if (expect_first_q) begin
       in_meta.sdh = (hdr_i.disp.params.hdr.method == MethodSdh);
-      in_meta.dq = hdr_i.disp.params.q.dq;
       in_meta.ds_mant = hdr_i.disp.params.q.dist_scale_mant;
       in_meta.dist_shift = 10'(hdr_i.disp.params.q.dist_scale_exp) +
                            10'(signed'({5'b0, in_fb})) - 10'sd10;
-      in_meta.rate_shift = in_fb - CostPointW'(8);
+      in_meta.rate_shift = signed'({1'b0, in_fb}) - (CostPointW + 1)'(8);
     end
-    in_meta.job       = beat_i.job;
-    in_meta.cg_x      = beat_i.cg_x;
-    in_meta.cg_y      = beat_i.cg_y;
-    in_meta.quarter   = beat_i.quarter;
-    in_meta.cg_coded  = beat_i.cg_coded;
-    in_meta.blk_first = first_beat;
-    in_meta.blk_last  = beat_i.blk_last;
+    in_meta.quarter_last = (quarter_q == 2'd3);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_of_reset_q <= 1'b0;
+      quarter_q      <= '0;
+      expect_first_q <= 1'b1;
+      used_q         <= '0;
+      fill_entry_q   <= '0;
     end else begin
       out_of_reset_q <= 1'b1;
+      if (beat_accept) begin
+        quarter_q      <= quarter_q + 2'd1;
+        expect_first_q <= beat_i.blk_last;
+      end
+      if (cg_end) begin
+        fill_entry_q <= fill_entry_q + EntryW'(1);
+      end
+      used_q <= used_q + EntryCountW'(cg_start) - EntryCountW'(tile_pop);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (beat_accept) begin
-      cur_meta_q <= in_meta;
+      job_meta_q <= in_meta;
+      job_dq_q   <= in_dq;
     end
   end
 
@@ -224,7 +262,7 @@ module dtq_group_dec
   ) u_hdr_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (beat_accept && first_beat),
+      .in_valid_i (beat_accept && expect_first_q),
       .in_ready_o (hdr_push_ready),
       .in_data_i  (hdr_i),
       .out_valid_o(hdr_head_valid),
@@ -234,218 +272,412 @@ module dtq_group_dec
   );
 
   // ---------------------------------------------------------------------------
-  // Beat pipeline: move costs of four positions
+  // Tile store: one entry per CG from its first beat until the dequantizer takes it
   // ---------------------------------------------------------------------------
-  localparam int unsigned BeatStages = 5;
+  typedef struct packed {
+    logic [JobIdW-1:0]                 job;
+    logic [CgPosW-1:0]                 cg_x;
+    logic [CgPosW-1:0]                 cg_y;
+    logic                              blk_first;
+    logic                              blk_last;
+    logic [CountW-1:0]                 nonzero;
+    logic [PosW-1:0]                   last_x;
+    logic [PosW-1:0]                   last_y;
+    logic [TileCoefs-1:0][CoefW-1:0]   coef;
+    logic [TileCoefs-1:0][WeightW-1:0] weight;
+    logic [TileCoefs-1:0][CoefW-1:0]   level;
+    logic [TileCoefs-1:0][1:0]         state;
+  } entry_t;
 
-  logic         [BeatStages-1:0]            bvalid_q;
-  beat_meta_t                               bmeta_q        [BeatStages];
-  dtq_decided_t [ BeatItems-1:0]            bitem_q        [BeatStages];
-  logic         [ BeatItems-1:0][      2:0] b1_log2w;
-  logic         [ BeatItems-1:0][     15:0] b2_wsq_q;
-  logic         [ BeatItems-1:0][      2:0] b2_log2w_q;
-  logic         [ BeatItems-1:0][  SpW-1:0] b3_sp_q;
-  logic         [ BeatItems-1:0][      2:0] b3_log2w_q;
-  logic         [ BeatItems-1:0][ProdW-1:0] b4_up_q;
-  logic         [ BeatItems-1:0][ProdW-1:0] b4_down_q;
-  logic         [ BeatItems-1:0][      2:0] b4_log2w_q;
-  logic         [ BeatItems-1:0][MoveW-1:0] b5_dist_up_q;
-  logic         [ BeatItems-1:0][MoveW-1:0] b5_dist_down_q;
-  logic         [ BeatItems-1:0][MoveW-1:0] b5_rate_up_q;
-  logic         [ BeatItems-1:0][MoveW-1:0] b5_rate_down_q;
+  entry_t [Entries-1:0] store_q;
+  logic   [Entries-1:0] done_q;
+  logic   [ EntryW-1:0] apply_entry_q;
+  logic   [ EntryW-1:0] read_entry_q;
+  logic                 apply_valid;
+  logic                 apply_fix;
+  logic   [        3:0] apply_raster;
+  logic   [  CoefW-1:0] apply_level;
+  logic   [ CountW-1:0] apply_nonzero;
+  logic   [   PosW-1:0] apply_last_x;
+  logic   [   PosW-1:0] apply_last_y;
+
+  // Payload written at intake, fix-up and counts written when the CG is decided
+  always_ff @(posedge clk_i) begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (beat_accept && (fill_entry_q == EntryW'(e))) begin
+        if (quarter_q == '0) begin
+          store_q[e].job       <= beat_i.job;
+          store_q[e].cg_x      <= beat_i.cg_x;
+          store_q[e].cg_y      <= beat_i.cg_y;
+          store_q[e].blk_first <= expect_first_q;
+        end
+        store_q[e].blk_last <= beat_i.blk_last;
+        for (int unsigned q = 0; q < 4; q++) begin
+          if (quarter_q == 2'(q)) begin
+            for (int unsigned i = 0; i < BeatItems; i++) begin
+              store_q[e].coef[raster_of(4'(4*q+i))]   <= beat_i.item[i].coef;
+              store_q[e].weight[raster_of(4'(4*q+i))] <= beat_i.item[i].weight;
+              store_q[e].level[raster_of(4'(4*q+i))]  <= beat_i.item[i].level;
+              store_q[e].state[raster_of(4'(4*q+i))]  <= beat_i.item[i].state;
+            end
+          end
+        end
+      end
+      if (apply_valid && (apply_entry_q == EntryW'(e))) begin
+        store_q[e].nonzero <= apply_nonzero;
+        store_q[e].last_x  <= apply_last_x;
+        store_q[e].last_y  <= apply_last_y;
+        for (int unsigned r = 0; r < TileCoefs; r++) begin
+          if (apply_fix && (apply_raster == 4'(r))) begin
+            store_q[e].level[r] <= apply_level;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CG summary: flags of the levels, gathered at intake
+  // ---------------------------------------------------------------------------
+  logic [TileCoefs-1:0] sum_nz_q;
+  logic [TileCoefs-1:0] sum_neg_q;
+  logic [TileCoefs-1:0] sum_big_q;
+  logic [TileCoefs-1:0] sum_top_q;
+  logic [TileCoefs-1:0] sum_odd_q;
+
+  always_ff @(posedge clk_i) begin
+    logic signed [CoefW-1:0] level;
+    logic        [ MagW-1:0] mag;
+    if (beat_accept) begin
+      for (int unsigned q = 0; q < 4; q++) begin
+        if (quarter_q == 2'(q)) begin
+          for (int unsigned i = 0; i < BeatItems; i++) begin
+            level = beat_i.item[i].level;
+            mag   = (level < 0) ? MagW'(-level) : MagW'(level);
+            sum_nz_q[4*q+i]  <= (level != '0);
+            sum_neg_q[4*q+i] <= level[CoefW-1];
+            sum_big_q[4*q+i] <= (mag >= MagW'(2));
+            sum_top_q[4*q+i] <= (mag >= LevelMaxL);
+            sum_odd_q[4*q+i] <= level[0];
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beat pipeline: move costs of four positions, and the CG's allowed moves
+  // ---------------------------------------------------------------------------
+  // Stage 1: intake register
+  logic                                    b1_valid_q;
+  job_meta_t                               b1_meta_q;
+  beat_item_t [BeatItems-1:0]              b1_item_q;
+  logic       [BeatItems-1:0][WeightW-1:0] b1_weight_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bvalid_q <= '0;
-    end else if (advance) begin
-      bvalid_q <= {bvalid_q[BeatStages-2:0], beat_accept};
+      b1_valid_q <= 1'b0;
+    end else begin
+      b1_valid_q <= beat_accept;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (advance) begin
-      if (beat_accept) begin
-        bmeta_q[0] <= in_meta;
-        bitem_q[0] <= beat_i.item;
-      end
-      for (int unsigned k = 1; k < BeatStages; k++) begin
-        if (bvalid_q[k-1]) begin
-          bmeta_q[k] <= bmeta_q[k-1];
-          bitem_q[k] <= bitem_q[k-1];
-        end
+    if (beat_accept) begin
+      b1_meta_q <= in_meta;
+      for (int unsigned i = 0; i < BeatItems; i++) begin
+        b1_item_q[i].qerr      <= beat_i.item[i].qerr;
+        b1_item_q[i].rate_up   <= beat_i.item[i].rate_up;
+        b1_item_q[i].rate_down <= beat_i.item[i].rate_down;
+        b1_weight_q[i]         <= beat_i.item[i].weight;
       end
     end
   end
 
-  for (genvar i = 0; i < BeatItems; i++) begin : gen_beat_item
+  // Stage 2: normalized weight squared, first, second and last nonzero
+  typedef struct packed {
+    logic [3:0] first_pos;
+    logic [3:0] second_pos;
+    logic [3:0] last_pos;
+    logic       any_nz;
+    logic       has_second;
+    logic       parity;
+    logic       neg_first;
+    logic       neg_second;
+    logic [4:0] nonzero;
+  } cg_scan_t;
+
+  logic                             b2_valid_q;
+  job_meta_t                        b2_meta_q;
+  beat_item_t [BeatItems-1:0]       b2_item_q;
+  logic       [BeatItems-1:0][15:0] b2_wsq_q;
+  logic       [BeatItems-1:0][ 2:0] b2_log2w_q;
+  cg_scan_t                         b2_scan_q;
+  logic       [TileCoefs-1:0]       b2_nz_q;
+  logic       [TileCoefs-1:0]       b2_big_q;
+  logic       [TileCoefs-1:0]       b2_top_q;
+  cg_scan_t                         b1_scan;
+
+  // The summary is complete in the cycle after the CG's last beat
+  always_comb begin
+    b1_scan = '0;
+    b1_scan.parity = ^sum_odd_q;
+    for (int i = TileCoefs - 1; i >= 0; i--) begin
+      if (sum_nz_q[i]) begin
+        b1_scan.second_pos = b1_scan.first_pos;
+        b1_scan.has_second = b1_scan.any_nz;
+        b1_scan.first_pos  = 4'(i);
+        b1_scan.any_nz     = 1'b1;
+      end
+    end
+    for (int unsigned i = 0; i < TileCoefs; i++) begin
+      if (sum_nz_q[i]) begin
+        b1_scan.last_pos = 4'(i);
+        b1_scan.nonzero  = b1_scan.nonzero + 5'd1;
+      end
+    end
+    b1_scan.neg_first  = sum_neg_q[b1_scan.first_pos];
+    b1_scan.neg_second = sum_neg_q[b1_scan.second_pos];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b2_valid_q <= 1'b0;
+    end else begin
+      b2_valid_q <= b1_valid_q;
+    end
+  end
+
+  for (genvar i = 0; i < BeatItems; i++) begin : gen_b2
     logic [WeightW-1:0] weight;
     logic [WeightW-1:0] wnorm;
-    logic signed [XW-1:0] x_up;
-    logic signed [XW-1:0] x_down;
-    logic signed [9:0] shift;
+    logic [        2:0] log2w;
 
-    assign weight      = (bitem_q[0][i].weight == '0) ? WeightW'(1) : bitem_q[0][i].weight;
-    assign b1_log2w[i] = log2_floor8(weight);
-    assign wnorm       = weight << (3'd7 - b1_log2w[i]);
-    assign x_up        = XW'(1 << 12) - (XW'(bitem_q[2][i].qerr) <<< 1);
-    assign x_down      = XW'(1 << 12) + (XW'(bitem_q[2][i].qerr) <<< 1);
-    assign shift       = bmeta_q[3].dist_shift + 10'(signed'({6'b0, b4_log2w_q[i], 1'b0}));
+    assign weight = (b1_weight_q[i] == '0) ? WeightW'(1) : b1_weight_q[i];
+    assign log2w  = log2_floor8(weight);
+    assign wnorm  = weight << (3'd7 - log2w);
 
     always_ff @(posedge clk_i) begin
-      if (advance) begin
-        if (bvalid_q[0]) begin
-          b2_wsq_q[i]   <= wnorm * wnorm;
-          b2_log2w_q[i] <= b1_log2w[i];
-        end
-        if (bvalid_q[1]) begin
-          b3_sp_q[i]    <= SpW'((32'(b2_wsq_q[i]) * 32'(bmeta_q[1].ds_mant)) >> 16);
-          b3_log2w_q[i] <= b2_log2w_q[i];
-        end
-        if (bvalid_q[2]) begin
-          b4_up_q[i]    <= ProdW'(x_up * $signed({1'b0, b3_sp_q[i]}));
-          b4_down_q[i]  <= ProdW'(x_down * $signed({1'b0, b3_sp_q[i]}));
-          b4_log2w_q[i] <= b3_log2w_q[i];
-        end
-        if (bvalid_q[3]) begin
-          b5_dist_up_q[i]   <= shl49s(b4_up_q[i], shift);
-          b5_dist_down_q[i] <= shl49s(b4_down_q[i], shift);
-          b5_rate_up_q[i]   <= MoveW'(bitem_q[3][i].rate_up) <<< bmeta_q[3].rate_shift;
-          b5_rate_down_q[i] <= MoveW'(bitem_q[3][i].rate_down) <<< bmeta_q[3].rate_shift;
-        end
+      if (b1_valid_q) begin
+        b2_wsq_q[i]   <= wnorm * wnorm;
+        b2_log2w_q[i] <= log2w;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b1_valid_q) begin
+      b2_meta_q <= b1_meta_q;
+      b2_item_q <= b1_item_q;
+      if (b1_meta_q.quarter_last) begin
+        b2_scan_q <= b1_scan;
+        b2_nz_q   <= sum_nz_q;
+        b2_big_q  <= sum_big_q;
+        b2_top_q  <= sum_top_q;
+      end
+    end
+  end
+
+  // Stage 3: position scale and the CG's allowed moves
+  typedef struct packed {
+    logic [3:0]          last_pos;
+    logic                any_nz;
+    logic [4:0]          nonzero;
+    logic [NumMoves-1:0] allowed;
+  } cg_moves_t;
+
+  logic                                 b3_valid_q;
+  shift_meta_t                          b3_meta_q;
+  beat_item_t  [BeatItems-1:0]          b3_item_q;
+  logic        [BeatItems-1:0][SpW-1:0] b3_sp_q;
+  logic        [BeatItems-1:0][    2:0] b3_log2w_q;
+  cg_moves_t                            b3_moves_q;
+  cg_moves_t                            b2_moves;
+  logic                                 b2_need_fix;
+  logic                                 b2_case_b;
+
+  // The hidden sign is negative for an odd sum, so a mismatch is a sign that differs from parity
+  assign b2_need_fix = b2_meta_q.sdh && b2_scan_q.any_nz &&
+                       ((5'(b2_scan_q.last_pos) - 5'(b2_scan_q.first_pos)) > 5'd3) &&
+                       (b2_scan_q.parity != b2_scan_q.neg_first);
+  assign b2_case_b   = b2_scan_q.has_second &&
+                       ((5'(b2_scan_q.last_pos) - 5'(b2_scan_q.second_pos)) > 5'd3) &&
+                       (b2_scan_q.neg_second == !b2_scan_q.parity);
+
+  always_comb begin
+    logic between;
+    b2_moves          = '0;
+    b2_moves.last_pos = b2_scan_q.last_pos;
+    b2_moves.any_nz   = b2_scan_q.any_nz;
+    b2_moves.nonzero  = b2_scan_q.nonzero;
+    for (int unsigned i = 0; i < TileCoefs; i++) begin
+      between = (4'(i) > b2_scan_q.first_pos) && (4'(i) < b2_scan_q.last_pos);
+      b2_moves.allowed[2*i] = b2_need_fix && (b2_nz_q[i] ? !b2_top_q[i] : between);
+      b2_moves.allowed[2*i+1] = b2_need_fix && b2_nz_q[i] &&
+                                (b2_big_q[i] || ((4'(i) != b2_scan_q.last_pos) &&
+                                 ((4'(i) != b2_scan_q.first_pos) || b2_case_b)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b3_valid_q <= 1'b0;
+    end else begin
+      b3_valid_q <= b2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b2_valid_q) begin
+      b3_meta_q <= '{
+          quarter_last: b2_meta_q.quarter_last,
+          dist_shift: b2_meta_q.dist_shift,
+          rate_shift: b2_meta_q.rate_shift
+      };
+      b3_item_q <= b2_item_q;
+      b3_log2w_q <= b2_log2w_q;
+      if (b2_meta_q.quarter_last) begin
+        b3_moves_q <= b2_moves;
+      end
+      for (int unsigned i = 0; i < BeatItems; i++) begin
+        b3_sp_q[i] <= SpW'((32'(b2_wsq_q[i]) * 32'(b2_meta_q.ds_mant)) >> 16);
+      end
+    end
+  end
+
+  // Stage 4: distortion products
+  logic                                   b4_valid_q;
+  shift_meta_t                            b4_meta_q;
+  logic        [BeatItems-1:0][RateW-1:0] b4_rate_up_q;
+  logic        [BeatItems-1:0][RateW-1:0] b4_rate_down_q;
+  logic        [BeatItems-1:0][ProdW-1:0] b4_up_q;
+  logic        [BeatItems-1:0][ProdW-1:0] b4_down_q;
+  logic        [BeatItems-1:0][      2:0] b4_log2w_q;
+  cg_moves_t                              b4_moves_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b4_valid_q <= 1'b0;
+    end else begin
+      b4_valid_q <= b3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    logic signed [XW-1:0] x_up;
+    logic signed [XW-1:0] x_down;
+    if (b3_valid_q) begin
+      b4_meta_q  <= b3_meta_q;
+      b4_log2w_q <= b3_log2w_q;
+      if (b3_meta_q.quarter_last) begin
+        b4_moves_q <= b3_moves_q;
+      end
+      for (int unsigned i = 0; i < BeatItems; i++) begin
+        x_up   = XW'(1 << 12) - (XW'(b3_item_q[i].qerr) <<< 1);
+        x_down = XW'(1 << 12) + (XW'(b3_item_q[i].qerr) <<< 1);
+        b4_up_q[i]        <= ProdW'(x_up * $signed({1'b0, b3_sp_q[i]}));
+        b4_down_q[i]      <= ProdW'(x_down * $signed({1'b0, b3_sp_q[i]}));
+        b4_rate_up_q[i]   <= b3_item_q[i].rate_up;
+        b4_rate_down_q[i] <= b3_item_q[i].rate_down;
+      end
+    end
+  end
+
+  // Stage 5: shifts into the cost domain
+  logic                                 b5_valid_q;
+  logic                                 b5_last_q;
+  logic      [          1:0]            b5_quarter_q;
+  logic      [BeatItems-1:0][MoveW-1:0] b5_dist_up_q;
+  logic      [BeatItems-1:0][MoveW-1:0] b5_dist_down_q;
+  logic      [BeatItems-1:0][MoveW-1:0] b5_rate_up_q;
+  logic      [BeatItems-1:0][MoveW-1:0] b5_rate_down_q;
+  cg_moves_t                            b5_moves_q;
+  logic      [          1:0]            b4_quarter_q;
+  logic      [          1:0]            b3_quarter_q;
+  logic      [          1:0]            b2_quarter_q;
+  logic      [          1:0]            b1_quarter_q;
+
+  // Quarter of each beat in flight, for the cost assembly
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b5_valid_q   <= 1'b0;
+      b1_quarter_q <= '0;
+      b2_quarter_q <= '0;
+      b3_quarter_q <= '0;
+      b4_quarter_q <= '0;
+      b5_quarter_q <= '0;
+    end else begin
+      b5_valid_q <= b4_valid_q;
+      if (beat_accept) begin
+        b1_quarter_q <= quarter_q;
+      end
+      b2_quarter_q <= b1_quarter_q;
+      b3_quarter_q <= b2_quarter_q;
+      b4_quarter_q <= b3_quarter_q;
+      b5_quarter_q <= b4_quarter_q;
+    end
+  end
+
+  for (genvar i = 0; i < BeatItems; i++) begin : gen_b5
+    logic signed [9:0] shift;
+
+    assign shift = b4_meta_q.dist_shift + 10'(signed'({6'b0, b4_log2w_q[i], 1'b0}));
+
+    always_ff @(posedge clk_i) begin
+      if (b4_valid_q) begin
+        b5_dist_up_q[i]   <= shl49s(b4_up_q[i], shift);
+        b5_dist_down_q[i] <= shl49s(b4_down_q[i], shift);
+        b5_rate_up_q[i]   <= rate_conv(b4_rate_up_q[i], b4_meta_q.rate_shift);
+        b5_rate_down_q[i] <= rate_conv(b4_rate_down_q[i], b4_meta_q.rate_shift);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b4_valid_q) begin
+      b5_last_q <= b4_meta_q.quarter_last;
+      if (b4_meta_q.quarter_last) begin
+        b5_moves_q <= b4_moves_q;
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // CG assembly
+  // CG assembly of the move costs
   // ---------------------------------------------------------------------------
-  logic                                      cg_valid_q;
-  beat_meta_t                                cg_meta_q;
-  dtq_decided_t [  TileCoefs-1:0]            cg_item_q;
-  logic         [  TileCoefs-1:0][MoveW-1:0] cg_cost_up_q;
-  logic         [  TileCoefs-1:0][MoveW-1:0] cg_cost_down_q;
-  dtq_decided_t [3*BeatItems-1:0]            asm_item_q;
-  logic         [3*BeatItems-1:0][MoveW-1:0] asm_up_q;
-  logic         [3*BeatItems-1:0][MoveW-1:0] asm_down_q;
-  logic                                      asm_first_q;
-  logic                                      beat_done;
-  logic         [  BeatItems-1:0][MoveW-1:0] beat_cost_up;
-  logic         [  BeatItems-1:0][MoveW-1:0] beat_cost_down;
-
-  assign beat_done = bvalid_q[BeatStages-1];
+  logic                                   cg_valid_q;
+  cg_moves_t                              cg_moves_q;
+  logic      [  BeatMoves-1:0][MoveW-1:0] beat_cost;
+  logic      [3*BeatMoves-1:0][MoveW-1:0] asm_cost_q;
+  logic      [  BeatMoves-1:0][MoveW-1:0] cg_last_cost_q;
 
   always_comb begin
     for (int unsigned i = 0; i < BeatItems; i++) begin
-      beat_cost_up[i]   = b5_dist_up_q[i] + b5_rate_up_q[i];
-      beat_cost_down[i] = b5_dist_down_q[i] + b5_rate_down_q[i];
+      beat_cost[2*i]   = b5_dist_up_q[i] + b5_rate_up_q[i];
+      beat_cost[2*i+1] = b5_dist_down_q[i] + b5_rate_down_q[i];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cg_valid_q <= 1'b0;
-    end else if (advance) begin
-      cg_valid_q <= beat_done && (bmeta_q[BeatStages-1].quarter == 2'd3);
+    end else begin
+      cg_valid_q <= b5_valid_q && b5_last_q;
     end
   end
 
+  // The first three quarters are read by the tree one cycle after the last one, before the
+  // next CG's first quarter can overwrite them, because the pipeline never stalls.
   always_ff @(posedge clk_i) begin
-    if (advance && beat_done) begin
-      if (bmeta_q[BeatStages-1].quarter == 2'd3) begin
-        cg_meta_q           <= bmeta_q[BeatStages-1];
-        cg_meta_q.blk_first <= asm_first_q;
-        cg_item_q           <= {bitem_q[BeatStages-1], asm_item_q};
-        cg_cost_up_q        <= {beat_cost_up, asm_up_q};
-        cg_cost_down_q      <= {beat_cost_down, asm_down_q};
-      end else begin
-        asm_item_q[bmeta_q[BeatStages-1].quarter*BeatItems+:BeatItems] <= bitem_q[BeatStages-1];
-        asm_up_q[bmeta_q[BeatStages-1].quarter*BeatItems+:BeatItems]   <= beat_cost_up;
-        asm_down_q[bmeta_q[BeatStages-1].quarter*BeatItems+:BeatItems] <= beat_cost_down;
+    if (b5_valid_q) begin
+      for (int unsigned q = 0; q < 3; q++) begin
+        if (b5_quarter_q == 2'(q)) begin
+          asm_cost_q[q*BeatMoves+:BeatMoves] <= beat_cost;
+        end
       end
-      if (bmeta_q[BeatStages-1].quarter == '0) begin
-        asm_first_q <= bmeta_q[BeatStages-1].blk_first;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Parity check and allowed moves
-  // ---------------------------------------------------------------------------
-  logic [TileCoefs-1:0]           nz;
-  logic [          3:0]           first_pos;
-  logic [          3:0]           second_pos;
-  logic [          3:0]           last_pos;
-  logic                           any_nz;
-  logic                           has_second;
-  logic                           parity;
-  logic                           need_fix;
-  logic                           case_b;
-  logic [ NumMoves-1:0]           allowed;
-  logic [TileCoefs-1:0][MagW-1:0] mag;
-
-  always_comb begin
-    first_pos  = '0;
-    second_pos = '0;
-    last_pos   = '0;
-    any_nz     = 1'b0;
-    has_second = 1'b0;
-    parity     = 1'b0;
-    for (int i = TileCoefs - 1; i >= 0; i--) begin
-      logic signed [CoefW-1:0] level;
-      level  = cg_item_q[i].level;
-      mag[i] = (level < 0) ? MagW'(-level) : MagW'(level);
-      nz[i]  = (level != '0);
-      parity = parity ^ level[0];
-    end
-    for (int i = TileCoefs - 1; i >= 0; i--) begin
-      if (nz[i]) begin
-        second_pos = first_pos;
-        has_second = any_nz;
-        first_pos  = 4'(i);
-        any_nz     = 1'b1;
-      end
-    end
-    for (int unsigned i = 0; i < TileCoefs; i++) begin
-      if (nz[i]) begin
-        last_pos = 4'(i);
-      end
-    end
-  end
-
-  // The hidden sign is negative for an odd sum, so a mismatch is a sign that differs from parity
-  assign need_fix = cg_meta_q.sdh && any_nz && ((5'(last_pos) - 5'(first_pos)) > 5'd3) &&
-                    (parity != cg_item_q[first_pos].level[CoefW-1]);
-  assign case_b   = has_second && ((5'(last_pos) - 5'(second_pos)) > 5'd3) &&
-                    (cg_item_q[second_pos].level[CoefW-1] == !parity);
-
-  always_comb begin
-    for (int unsigned i = 0; i < TileCoefs; i++) begin
-      logic between;
-      between = (4'(i) > first_pos) && (4'(i) < last_pos);
-      allowed[2*i] = need_fix && (nz[i] ? (mag[i] < LevelMaxL) : between);
-      allowed[2*i+1] = need_fix && nz[i] &&
-                       ((mag[i] >= MagW'(2)) ||
-                        ((4'(i) != last_pos) && ((4'(i) != first_pos) || case_b)));
-    end
-  end
-
-  // DQ states follow the levels in decoding order, across CGs too
-  logic       state_chain_ok;
-  logic [1:0] entry_state;
-  logic [1:0] prev_top_state_q;
-
-  always_ff @(posedge clk_i) begin
-    if (advance && cg_valid_q) begin
-      prev_top_state_q <= cg_item_q[TileCoefs-1].state;
-    end
-  end
-
-  always_comb begin
-    state_chain_ok = 1'b1;
-    entry_state    = next_dq_state(cg_item_q[0].state, cg_item_q[0].level[0]);
-    for (int unsigned i = 0; i + 1 < TileCoefs; i++) begin
-      if (cg_item_q[i].state != next_dq_state(cg_item_q[i+1].state, cg_item_q[i+1].level[0])) begin
-        state_chain_ok = 1'b0;
+      if (b5_last_q) begin
+        cg_last_cost_q <= beat_cost;
+        cg_moves_q     <= b5_moves_q;
       end
     end
   end
@@ -459,12 +691,12 @@ module dtq_group_dec
     logic [MoveW-1:0]    cost;
   } move_t;
 
-  localparam int unsigned TreeStages = TreeLevels + 1;
-
-  logic         [TreeStages-1:0] tvalid_q;
-  beat_meta_t                    tmeta_q  [TreeStages];
-  dtq_decided_t [ TileCoefs-1:0] titem_q  [TreeStages];
-  move_t        [  NumMoves-1:0] tmove_q  [TreeStages];
+  // Per-CG fields needed when the move is applied
+  typedef struct packed {
+    logic [3:0] last_pos;
+    logic       any_nz;
+    logic [4:0] nonzero;
+  } tree_meta_t;
 
   function automatic move_t better(move_t left, move_t right);
     if (right.valid && (!left.valid || (move_cost_t'(right.cost) < move_cost_t'(left.cost)))) begin
@@ -473,171 +705,223 @@ module dtq_group_dec
     return left;
   endfunction
 
+  move_t      [NumMoves-1:0] leaf;
+  logic       [         4:0] tvalid_q;
+  tree_meta_t [         4:0] tmeta_q;
+  move_t      [        15:0] t1_q;
+  move_t      [         7:0] t2_q;
+  move_t      [         3:0] t3_q;
+  move_t      [         1:0] t4_q;
+  move_t                     t5_q;
+
+  always_comb begin
+    for (int unsigned m = 0; m < NumMoves; m++) begin
+      leaf[m].valid = cg_moves_q.allowed[m];
+      leaf[m].index = MoveIdxW'(m);
+      leaf[m].cost  = (m < 3 * BeatMoves) ? asm_cost_q[m] : cg_last_cost_q[m-3*BeatMoves];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tvalid_q <= '0;
-    end else if (advance) begin
-      tvalid_q <= {tvalid_q[TreeStages-2:0], cg_valid_q};
+    end else begin
+      tvalid_q <= {tvalid_q[3:0], cg_valid_q};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (advance) begin
-      if (cg_valid_q) begin
-        tmeta_q[0] <= cg_meta_q;
-        titem_q[0] <= cg_item_q;
-        for (int unsigned i = 0; i < TileCoefs; i++) begin
-          tmove_q[0][2*i] <= '{
-              valid: allowed[2*i],
-              index: MoveIdxW'(2 * i),
-              cost: cg_cost_up_q[i]
-          };
-          tmove_q[0][2*i+1] <= '{
-              valid: allowed[2*i+1],
-              index: MoveIdxW'(2 * i + 1),
-              cost: cg_cost_down_q[i]
-          };
-        end
+    if (cg_valid_q) begin
+      tmeta_q[0] <= '{
+          last_pos: cg_moves_q.last_pos,
+          any_nz: cg_moves_q.any_nz,
+          nonzero: cg_moves_q.nonzero
+      };
+      for (int unsigned j = 0; j < 16; j++) begin
+        t1_q[j] <= better(leaf[2*j], leaf[2*j+1]);
       end
-      for (int unsigned k = 1; k < TreeStages; k++) begin
-        if (tvalid_q[k-1]) begin
-          tmeta_q[k] <= tmeta_q[k-1];
-          titem_q[k] <= titem_q[k-1];
-          tmove_q[k] <= '0;
-          for (int unsigned j = 0; j < (NumMoves >> k); j++) begin
-            tmove_q[k][j] <= better(tmove_q[k-1][2*j], tmove_q[k-1][2*j+1]);
-          end
-        end
+    end
+    if (tvalid_q[0]) begin
+      tmeta_q[1] <= tmeta_q[0];
+      for (int unsigned j = 0; j < 8; j++) begin
+        t2_q[j] <= better(t1_q[2*j], t1_q[2*j+1]);
       end
+    end
+    if (tvalid_q[1]) begin
+      tmeta_q[2] <= tmeta_q[1];
+      for (int unsigned j = 0; j < 4; j++) begin
+        t3_q[j] <= better(t2_q[2*j], t2_q[2*j+1]);
+      end
+    end
+    if (tvalid_q[2]) begin
+      tmeta_q[3] <= tmeta_q[2];
+      for (int unsigned j = 0; j < 2; j++) begin
+        t4_q[j] <= better(t3_q[2*j], t3_q[2*j+1]);
+      end
+    end
+    if (tvalid_q[3]) begin
+      tmeta_q[4] <= tmeta_q[3];
+      t5_q       <= better(t4_q[0], t4_q[1]);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Apply the move, count, reorder to raster
+  // Apply the move and count, in the tile store
   // ---------------------------------------------------------------------------
-  // The winner's cost and the beat-only fields are not needed past the tree
+  // The winner's cost is not needed past the tree
   /* verilator lint_off UNUSEDSIGNAL */
-  move_t                        winner;
-  beat_meta_t                   apply_meta;
+  move_t                    winner;
   /* verilator lint_on UNUSEDSIGNAL */
-  dtq_decided_t [TileCoefs-1:0] final_item;
-  logic         [          4:0] cg_nonzero;
-  logic         [          3:0] cg_last_pos;
-  logic                         cg_any;
-  dtq_cg_tile_t                 tile_q;
-  dtq_cg_tile_t                 tile_next;
-  logic         [   CountW-1:0] blk_nonzero_q;
-  logic         [     PosW-1:0] blk_last_x_q;
-  logic         [     PosW-1:0] blk_last_y_q;
-  logic                         apply_valid;
+  tree_meta_t               apply_meta;
+  logic signed [ CoefW-1:0] old_level;
+  logic                     negative;
+  logic        [       4:0] cg_nonzero;
+  logic        [       3:0] last_raster;
+  logic        [CountW-1:0] blk_nonzero_q;
+  logic        [  PosW-1:0] blk_last_x_q;
+  logic        [  PosW-1:0] blk_last_y_q;
 
-  assign winner      = tmove_q[TreeStages-1][0];
-  assign apply_valid = tvalid_q[TreeStages-1];
-  assign apply_meta  = tmeta_q[TreeStages-1];
+  assign winner = t5_q;
+  assign apply_valid = tvalid_q[4];
+  assign apply_meta = tmeta_q[4];
+  assign apply_fix = winner.valid;
+  assign apply_raster = raster_of(winner.index[MoveIdxW-1:1]);
+  assign old_level = store_q[apply_entry_q].level[apply_raster];
+  assign negative     = (old_level < 0) ||
+                        ((old_level == '0) && store_q[apply_entry_q].coef[apply_raster][CoefW-1]);
+  assign last_raster = raster_of(apply_meta.last_pos);
 
+  // Every allowed move keeps the last nonzero position, so only the count changes
   always_comb begin
-    logic        [      3:0] pos;
-    logic signed [CoefW-1:0] level;
-    logic                    negative;
-    final_item = titem_q[TreeStages-1];
-    pos        = winner.index[MoveIdxW-1:1];
-    level      = '0;
-    negative   = 1'b0;
-    if (winner.valid) begin
-      level    = final_item[pos].level;
-      negative = (level < 0) || ((level == '0) && final_item[pos].coef[CoefW-1]);
-      if (winner.index[0] == 1'b0) begin
-        final_item[pos].level = negative ? level - CoefW'(1) : level + CoefW'(1);
-      end else begin
-        final_item[pos].level = negative ? level + CoefW'(1) : level - CoefW'(1);
-      end
+    apply_level = (negative == winner.index[0]) ? old_level + CoefW'(1) : old_level - CoefW'(1);
+    cg_nonzero  = apply_meta.nonzero;
+    if (apply_fix && (old_level == '0)) begin
+      cg_nonzero = cg_nonzero + 5'd1;
+    end else if (apply_fix && (apply_level == '0)) begin
+      cg_nonzero = cg_nonzero - 5'd1;
     end
-    cg_nonzero  = '0;
-    cg_last_pos = '0;
-    cg_any      = 1'b0;
-    for (int unsigned i = 0; i < TileCoefs; i++) begin
-      if (final_item[i].level != '0) begin
-        cg_nonzero  = cg_nonzero + 5'd1;
-        cg_last_pos = 4'(i);
-        cg_any      = 1'b1;
-      end
+    apply_nonzero = (store_q[apply_entry_q].blk_first ? '0 : blk_nonzero_q) + CountW'(cg_nonzero);
+    apply_last_x  = store_q[apply_entry_q].blk_first ? '0 : blk_last_x_q;
+    apply_last_y  = store_q[apply_entry_q].blk_first ? '0 : blk_last_y_q;
+    if (apply_meta.any_nz) begin
+      apply_last_x = {store_q[apply_entry_q].cg_x, last_raster[1:0]};
+      apply_last_y = {store_q[apply_entry_q].cg_y, last_raster[3:2]};
     end
   end
-
-  always_comb begin
-    logic [3:0] raster;
-    tile_next               = '0;
-    tile_next.job           = apply_meta.job;
-    tile_next.cg_x          = apply_meta.cg_x;
-    tile_next.cg_y          = apply_meta.cg_y;
-    tile_next.blk_first     = apply_meta.blk_first;
-    tile_next.blk_last      = apply_meta.blk_last;
-    tile_next.params        = hdr_head.disp.params;
-    tile_next.skipped_sumsq = hdr_head.skipped_sumsq;
-    for (int unsigned i = 0; i < TileCoefs; i++) begin
-      raster                   = raster_of(4'(i));
-      tile_next.coef[raster]   = final_item[i].coef;
-      tile_next.weight[raster] = final_item[i].weight;
-      tile_next.level[raster]  = final_item[i].level;
-      tile_next.state[raster]  = final_item[i].state;
-    end
-    tile_next.nonzero = (apply_meta.blk_first ? '0 : blk_nonzero_q) + CountW'(cg_nonzero);
-    tile_next.last_x  = apply_meta.blk_first ? '0 : blk_last_x_q;
-    tile_next.last_y  = apply_meta.blk_first ? '0 : blk_last_y_q;
-    if (cg_any) begin
-      raster           = raster_of(cg_last_pos);
-      tile_next.last_x = {apply_meta.cg_x, raster[1:0]};
-      tile_next.last_y = {apply_meta.cg_y, raster[3:2]};
-    end
-  end
-
-  assign hdr_pop = advance && apply_valid && apply_meta.blk_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q   <= 1'b0;
+      apply_entry_q <= '0;
+      read_entry_q  <= '0;
+      done_q        <= '0;
       blk_nonzero_q <= '0;
       blk_last_x_q  <= '0;
       blk_last_y_q  <= '0;
-    end else if (advance) begin
-      out_valid_q <= apply_valid;
+    end else begin
       if (apply_valid) begin
-        blk_nonzero_q <= tile_next.nonzero;
-        blk_last_x_q  <= tile_next.last_x;
-        blk_last_y_q  <= tile_next.last_y;
+        apply_entry_q <= apply_entry_q + EntryW'(1);
+        blk_nonzero_q <= apply_nonzero;
+        blk_last_x_q  <= apply_last_x;
+        blk_last_y_q  <= apply_last_y;
+      end
+      if (tile_pop) begin
+        read_entry_q <= read_entry_q + EntryW'(1);
+      end
+      for (int unsigned e = 0; e < Entries; e++) begin
+        if (apply_valid && (apply_entry_q == EntryW'(e))) begin
+          done_q[e] <= 1'b1;
+        end else if (tile_pop && (read_entry_q == EntryW'(e))) begin
+          done_q[e] <= 1'b0;
+        end
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (advance && apply_valid) begin
-      tile_q <= tile_next;
-    end
-  end
+  // ---------------------------------------------------------------------------
+  // Output
+  // ---------------------------------------------------------------------------
+  entry_t read_entry;
 
-  assign tile_valid_o = out_valid_q;
-  assign tile_o       = tile_q;
+  assign read_entry   = store_q[read_entry_q];
+  assign tile_valid_o = done_q[read_entry_q];
+  assign tile_pop     = tile_valid_o && tile_ready_i;
+  assign hdr_pop      = tile_pop && read_entry.blk_last;
+
+  always_comb begin
+    tile_o               = '0;
+    tile_o.job           = read_entry.job;
+    tile_o.cg_x          = read_entry.cg_x;
+    tile_o.cg_y          = read_entry.cg_y;
+    tile_o.blk_first     = read_entry.blk_first;
+    tile_o.blk_last      = read_entry.blk_last;
+    tile_o.params        = hdr_head.disp.params;
+    tile_o.skipped_sumsq = hdr_head.skipped_sumsq;
+    tile_o.nonzero       = read_entry.nonzero;
+    tile_o.last_x        = read_entry.last_x;
+    tile_o.last_y        = read_entry.last_y;
+    tile_o.coef          = read_entry.coef;
+    tile_o.weight        = read_entry.weight;
+    tile_o.level         = read_entry.level;
+    tile_o.state         = read_entry.state;
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  logic [1:0] prev_state_q;
+
+  // DQ state of the last position of the previous beat, for the chain check
+  always_ff @(posedge clk_i) begin
+    if (beat_accept) begin
+      prev_state_q <= beat_i.item[BeatItems-1].state;
+    end
+  end
+
+  function automatic logic beat_chain_ok(dtq_decided_t [BeatItems-1:0] item);
+    beat_chain_ok = 1'b1;
+    for (int unsigned i = 0; i + 1 < BeatItems; i++) begin
+      if (item[i].state != next_dq_state(item[i+1].state, item[i+1].level[0])) begin
+        beat_chain_ok = 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic logic beat_all_zero(dtq_decided_t [BeatItems-1:0] item);
+    beat_all_zero = 1'b1;
+    for (int unsigned i = 0; i < BeatItems; i++) begin
+      if (item[i].level != '0) begin
+        beat_all_zero = 1'b0;
+      end
+    end
+  endfunction
+
   `DTQ_ASSERT_HANDSHAKE(TileHandshake, tile_valid_o, tile_ready_i, tile_o)
   `DTQ_ASSERT_KNOWN(BeatReadyKnown, beat_ready_o)
-  `DTQ_ASSERT(HeaderForEveryTile, apply_valid |-> hdr_head_valid)
+  `DTQ_ASSERT_KNOWN(TileValidKnown, tile_valid_o)
+  `DTQ_ASSERT(HeaderWithFirstBeat, beat_accept && expect_first_q |-> hdr_valid_i)
+  `DTQ_ASSERT(HeaderOnlyWithBeat, hdr_valid_i && hdr_ready_o |-> beat_valid_i)
+  `DTQ_ASSERT(FirstBeatWhereExpected, beat_accept |-> (first_beat == expect_first_q))
+  `DTQ_ASSERT(QuartersInOrder, beat_accept |-> (beat_i.quarter == quarter_q))
+  `DTQ_ASSERT(BlockEndsWithCg, beat_accept && beat_i.blk_last |-> (quarter_q == 2'd3))
+  `DTQ_ASSERT(HeaderForEveryTile, tile_valid_o |-> hdr_head_valid)
   `DTQ_ASSERT(HeaderCountInRange, 32'(hdr_count) <= HdrDepth)
-  `DTQ_ASSERT(HeaderMatchesJob, apply_valid |-> (hdr_head.disp.job == apply_meta.job))
-  `DTQ_ASSERT(DqStateChain, cg_valid_q && cg_meta_q.dq |-> state_chain_ok)
-  `DTQ_ASSERT(
-      DqStateAcrossCgs,
-      cg_valid_q && cg_meta_q.dq && !cg_meta_q.blk_first |-> (prev_top_state_q == entry_state))
-  `DTQ_ASSERT(UncodedCgIsZero, cg_valid_q && !cg_meta_q.cg_coded |-> !any_nz)
-  `DTQ_ASSERT(FixupMovesExist, cg_valid_q && need_fix |-> (allowed != '0))
-  `DTQ_ASSERT(QuartersInOrder,
-              beat_accept && !first_beat |-> (beat_i.quarter == cur_meta_q.quarter + 2'd1))
-  `DTQ_COVER(FixupApplied, apply_valid && winner.valid)
-  `DTQ_COVER(
-      FirstToZero,
-      apply_valid && winner.valid && winner.index[0] && (titem_q[TreeStages-1][winner.index[MoveIdxW-1:1]].level == 16'sd1))
+  `DTQ_ASSERT(HeaderMatchesJob, tile_valid_o |-> (hdr_head.disp.job == read_entry.job))
+  `DTQ_ASSERT(EntriesInRange, 32'(used_q) <= Entries)
+  `DTQ_ASSERT(ApplyToFilledEntry, apply_valid |-> !done_q[apply_entry_q])
+  `DTQ_ASSERT(FillAwayFromApply, beat_accept && apply_valid |-> (fill_entry_q != apply_entry_q))
+  `DTQ_ASSERT(CgCadence, cg_valid_q |=> !cg_valid_q)
+  `DTQ_ASSERT(DqStateChain, beat_accept && in_dq |-> beat_chain_ok(beat_i.item))
+  `DTQ_ASSERT(DqStateAcrossBeats,
+              beat_accept && in_dq && !expect_first_q |-> (prev_state_q == next_dq_state(
+              beat_i.item[0].state, beat_i.item[0].level[0])))
+  `DTQ_ASSERT(UncodedCgIsZero, beat_accept && !beat_i.cg_coded |-> beat_all_zero(beat_i.item))
+  `DTQ_ASSERT(FixupMovesExist,
+              b2_valid_q && b2_meta_q.quarter_last && b2_need_fix |-> (b2_moves.allowed != '0))
+  `DTQ_ASSERT(FixKeepsLast,
+              apply_valid && apply_fix |-> ((apply_raster != last_raster) || (apply_level != '0)))
+  `DTQ_COVER(FixupApplied, apply_valid && apply_fix)
+  `DTQ_COVER(FirstToZero, apply_valid && apply_fix && winner.index[0] && (old_level == 16'sd1))
   `DTQ_COVER(TileBackpressure, tile_valid_o && !tile_ready_i)
+  `DTQ_COVER(StoreFull, used_q == EntryCountW'(Entries))
 
 endmodule

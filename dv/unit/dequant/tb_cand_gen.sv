@@ -20,7 +20,7 @@ module tb_cand_gen;
   logic                           out_valid;
   dtq_cand_rec_t                  out_rec;
   logic          [CostPointW-1:0] cost_point  [NumSlots];
-  logic          [CostPointW-1:0] rate_shift  [NumSlots];
+  logic signed   [  CostPointW:0] rate_shift  [NumSlots];
 
   dtq_cand_gen dut (
       .clk_i        (clk),
@@ -44,10 +44,6 @@ module tb_cand_gen;
   // Reference model, written from the specification
   // ---------------------------------------------------------------------------
   int level_scale[2][6] = '{'{40, 45, 51, 57, 64, 72}, '{57, 64, 72, 80, 90, 102}};
-
-  function automatic longint unsigned rounded(longint unsigned num, longint unsigned den);
-    return (2 * num + den) / (2 * den);
-  endfunction
 
   function automatic int floor_log2(longint unsigned x);
     int n;
@@ -74,7 +70,7 @@ module tb_cand_gen;
     lr = ((d.params.hdr.log2w > 5) ? 5 : int'(d.params.hdr.log2w)) +
          ((d.params.hdr.log2h > 5) ? 5 : int'(d.params.hdr.log2h));
     fb = 29 - lr - 2 * lm - int'(d.params.q.inv_lambda_exp);
-    if (fb < 8) fb = 8;
+    if (fb < 0) fb = 0;
     if (fb > 24) fb = 24;
     return fb;
   endfunction
@@ -82,6 +78,7 @@ module tb_cand_gen;
   function automatic dtq_cand_rec_t reference(dtq_dispatch_t d, dtq_cand_in_t c);
     dtq_cand_rec_t r;
     longint unsigned mag, w, sw, m_recip, v, wn, sp, d2, dc, levels[2][2], recon[2][2];
+    longint unsigned num, den;
     longint diff;
     int sv, fb, mode, g, mq, shd, ka;
     bit valid[2][2];
@@ -102,11 +99,14 @@ module tb_cand_gen;
     mag        = (c.coef < 0) ? longint'(-int'(c.coef)) : longint'(c.coef);
     w          = (c.weight == 0) ? 1 : longint'(c.weight);
     sw         = floor_log2(w);
-    m_recip    = (rounded(64'd1 << (19 + sw), w) * rounded(64'd1 << 24, level_scale[g][mq])) >> 14;
+    m_recip    = (((64'd1 << (19 + sw)) / w) * ((64'd1 << 24) / level_scale[g][mq])) >> 14;
     sv         = 17 + int'(sw) + int'(d.params.q.shift_p) - int'(d.params.q.bd_shift);
     v          = (mag * m_recip) >> sv;
     if (v > (64'd1 << 29) - 1) v = (64'd1 << 29) - 1;
     mode = (d.params.hdr.method == MethodDz) ? 0 : (d.params.q.dq ? 2 : 1);
+    // Exact x = num / den in steps, scaled by 2^10
+    num  = mag << (10 + int'(d.params.q.bd_shift) - int'(d.params.q.shift_p));
+    den  = w * longint'(level_scale[g][mq]);
     for (int q = 0; q < 2; q++) begin
       for (int p = 0; p < 2; p++) begin
         valid[q][p]  = 1'b0;
@@ -116,7 +116,8 @@ module tb_cand_gen;
     end
     r.zero_ok = 1'b1;
     if (mode == 0) begin
-      ka = int'((v + 8 * longint'(d.params.q.dz_offset)) >> 12);
+      ka = int'((num + 2 * longint'(d.params.q.dz_offset) * den) / (1024 * den));
+      if (ka != int'((v + 8 * longint'(d.params.q.dz_offset)) >> 12) && ka <= 32767) exact_ups++;
       if (ka > 32767) ka = 32767;
       if (ka >= 1) begin
         valid[0][ka%2] = 1'b1;
@@ -125,7 +126,12 @@ module tb_cand_gen;
         r.zero_ok = 1'b0;
       end
     end else if (mode == 1) begin
-      ka = int'((v + 2048) >> 12);
+      ka = int'((num + 512 * den) / (1024 * den));
+      if (ka != int'((v + 2048) >> 12) && ka <= 32767) exact_ups++;
+      if (ka < 32767 && (ka - int'((v + 2048) >> 12)) inside {[-32768 : -1], [2 : 32768]}) begin
+        $display("FAIL index from v more than one below the exact index");
+        failed++;
+      end
       if (ka > 32767) ka = 32767;
       for (int l = ka - 1; l <= ka; l++) begin
         if (l >= 1) begin
@@ -136,7 +142,8 @@ module tb_cand_gen;
       end
     end else begin
       for (int q = 0; q < 2; q++) begin
-        ka = int'((q == 0) ? (v >> 13) : ((v + 4096) >> 13));
+        ka = int'((q == 0) ? (num / (2048 * den)) : ((num + 1024 * den) / (2048 * den)));
+        if (ka != int'((q == 0) ? (v >> 13) : ((v + 4096) >> 13)) && ka <= 32766) exact_ups++;
         if (ka > 32766) ka = 32766;
         for (int k = ka; k <= ka + 1; k++) begin
           if (k >= 1) begin
@@ -181,8 +188,8 @@ module tb_cand_gen;
         $pow(2.0, real'(int'(d.params.q.shift_p) - int'(d.params.q.bd_shift)));
     ideal = real'(mag) / step;
     sw = floor_log2(w);
-    m_recip = (rounded(64'd1 << (19 + sw), w) *
-               rounded(64'd1 << 24, level_scale[d.params.q.gamma][d.params.q.rem_m])) >> 14;
+    m_recip = (((64'd1 << (19 + sw)) / w) *
+               ((64'd1 << 24) / level_scale[d.params.q.gamma][d.params.q.rem_m])) >> 14;
     sv = 17 + int'(sw) + int'(d.params.q.shift_p) - int'(d.params.q.bd_shift);
     v = (mag * m_recip) >> sv;
     if (ideal >= 131000.0) return 1'b1;
@@ -198,6 +205,7 @@ module tb_cand_gen;
   int            cycle = 0;
   int            passed;
   int            failed;
+  int            exact_ups;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -286,15 +294,27 @@ module tb_cand_gen;
     c.cg_first = 1'($urandom);
     c.cg_last  = 1'($urandom);
     c.blk_last = 1'($urandom);
+    c.weight   = ($urandom % 3 == 0) ? 8'd16 : 8'($urandom);
+    if (slot_job[slot].params.hdr.ts) c.weight = 8'd16;
     case (kind)
       0: value = int'($urandom % 129) - 64;
       1: value = int'($urandom % 4097) - 2048;
       2: value = int'($urandom % 65536) - 32768;
-      default: value = ($urandom % 2) ? 32767 : -32768;
+      3: value = ($urandom % 2) ? 32767 : -32768;
+      default: begin
+        // Near or on a half step: |c| = n * w * a / 2^(E + 1)
+        longint unsigned step2;
+        int e1;
+        e1 = int'(slot_job[slot].params.q.bd_shift) - int'(slot_job[slot].params.q.shift_p) + 1;
+        step2 = longint'((c.weight == 0) ? 1 : c.weight) *
+            longint'(level_scale[slot_job[slot].params.q.gamma][slot_job[slot].params.q.rem_m]);
+        step2 = longint'($urandom % 64 + 1) * step2;
+        step2 = (e1 >= 0) ? (step2 >> e1) : (step2 << (-e1));
+        value = (step2 > 32767) ? int'($urandom % 32768) : int'(step2);
+        if ($urandom % 2) value = -value;
+      end
     endcase
-    c.coef   = 16'(value);
-    c.weight = ($urandom % 3 == 0) ? 8'd16 : 8'($urandom);
-    if (slot_job[slot].params.hdr.ts) c.weight = 8'd16;
+    c.coef = 16'(value);
     return c;
   endfunction
 
@@ -325,6 +345,7 @@ module tb_cand_gen;
   initial begin
     passed      = 0;
     failed      = 0;
+    exact_ups   = 0;
     job_counter = 0;
     setup_valid = 1'b0;
     setup_slot  = 1'b0;
@@ -348,7 +369,7 @@ module tb_cand_gen;
       do_setup(1, random_job(0));
       if (cost_point[0] !== 5'(cost_point_ref(
               slot_job[0]
-          )) || rate_shift[0] !== 5'(cost_point_ref(
+          )) || rate_shift[0] !== 6'(cost_point_ref(
               slot_job[0]
           ) - 8)) begin
         $display("FAIL cost point %0d expected %0d", cost_point[0], cost_point_ref(slot_job[0]));
@@ -357,7 +378,7 @@ module tb_cand_gen;
         passed++;
       end
       for (int n = 0; n < 64; n++) begin
-        push(random_coef(n % 2, int'($urandom % 4)));
+        push(random_coef(n % 2, int'($urandom % 5)));
         // Reset in mid-stream: records in flight are lost, slots need a new set-up
         if (blk == 200 && n == 30) begin
           @(negedge clk);
@@ -384,6 +405,11 @@ module tb_cand_gen;
       $display("FAIL %0d records missing", expected.size());
       failed++;
     end
+    if (exact_ups < 20) begin
+      $display("FAIL too few levels set by the exact compare: %0d", exact_ups);
+      failed++;
+    end
+    $display("levels set by the exact compare %0d", exact_ups);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

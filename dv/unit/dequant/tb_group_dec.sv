@@ -69,25 +69,32 @@ module tb_group_dec;
     lr = ((d.params.hdr.log2w > 5) ? 5 : int'(d.params.hdr.log2w)) +
          ((d.params.hdr.log2h > 5) ? 5 : int'(d.params.hdr.log2h));
     fb = 29 - lr - 2 * lm - int'(d.params.q.inv_lambda_exp);
-    if (fb < 8) fb = 8;
+    if (fb < 0) fb = 0;
     if (fb > 24) fb = 24;
     return fb;
   endfunction
 
   function automatic longint move_cost(dtq_dispatch_t d, dtq_decided_t it, bit down);
-    longint w, sw, wn, sp, x;
+    longint w, sw, wn, sp, x, rate;
     int fb, shd;
-    fb  = cost_point_ref(d);
-    w   = (it.weight == 0) ? 1 : longint'(it.weight);
-    sw  = floor_log2(w);
-    wn  = w << (7 - sw);
-    sp  = (wn * wn * longint'(d.params.q.dist_scale_mant)) >> 16;
+    fb = cost_point_ref(d);
+    w = (it.weight == 0) ? 1 : longint'(it.weight);
+    sw = floor_log2(w);
+    wn = w << (7 - sw);
+    sp = (wn * wn * longint'(d.params.q.dist_scale_mant)) >> 16;
     shd = 2 * int'(sw) + int'(d.params.q.dist_scale_exp) + fb - 10;
-    x   = down ? 4096 + 2 * longint'(it.qerr) : 4096 - 2 * longint'(it.qerr);
-    return shl49s(x * sp, shd) + (longint'(down ? it.rate_down : it.rate_up) <<< (fb - 8));
+    x = down ? 4096 + 2 * longint'(it.qerr) : 4096 - 2 * longint'(it.qerr);
+    rate = longint'(down ? it.rate_down : it.rate_up);
+    rate = (fb >= 8) ? (rate <<< (fb - 8)) : (rate >>> (8 - fb));
+    if (fb < 8) low_fb_moves++;
+    return shl49s(x * sp, shd) + rate;
   endfunction
 
   int fixups;
+  int low_fb_moves;
+  int stall_cycles;
+  int path_errors;
+  bit no_gaps;
   int first_to_zero;
   int zero_raised;
   int span3_left;
@@ -194,6 +201,39 @@ module tb_group_dec;
     tile_ready = ready_random ? ($urandom % 3 != 0) : 1'b1;
   end
 
+  // The input ready must not follow the output ready within a cycle
+  always @(negedge clk) begin
+    logic beat_ready_before;
+    logic hdr_ready_before;
+    #0.2;
+    beat_ready_before = beat_ready;
+    hdr_ready_before  = hdr_ready;
+    tile_ready        = !tile_ready;
+    #0.01;
+    if (beat_ready !== beat_ready_before || hdr_ready !== hdr_ready_before) path_errors++;
+    tile_ready = !tile_ready;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && no_gaps && beat_valid && !beat_ready) stall_cycles++;
+  end
+
+  // Latency from the last beat of a CG to its tile, with the output ready
+  int cycle = 0;
+  int last_beat_cycle[$];
+  int latency_errors;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && beat_valid && beat_ready && beat.quarter == 2'd3) begin
+      last_beat_cycle.push_back(cycle);
+    end
+    if (rst_n && tile_valid && tile_ready && last_beat_cycle.size() != 0) begin
+      if (no_gaps && (cycle - last_beat_cycle[0]) != 12) latency_errors++;
+      void'(last_beat_cycle.pop_front());
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
@@ -212,7 +252,7 @@ module tb_group_dec;
     #0.1;
     beat_valid = 1'b0;
     hdr_valid  = 1'b0;
-    if ($urandom % 4 == 0) @(negedge clk);
+    if (!no_gaps && $urandom % 4 == 0) @(negedge clk);
   endtask
 
   function automatic dtq_decided_t random_item(int style, int k);
@@ -257,10 +297,11 @@ module tb_group_dec;
       h.disp.params.hdr.method = MethodDq;
       h.disp.params.q.dq       = 1'b1;
     end
-    h.disp.params.hdr.log2w         = 3'(2 + $urandom % 5);
-    h.disp.params.hdr.log2h         = 3'(2 + $urandom % 5);
-    h.disp.params.q.lambda          = {$urandom, $urandom};
-    h.disp.params.q.inv_lambda_exp  = 8'(-int'($urandom % 60) - 20);
+    h.disp.params.hdr.log2w        = 3'(2 + $urandom % 5);
+    h.disp.params.hdr.log2h        = 3'(2 + $urandom % 5);
+    h.disp.params.q.lambda         = {$urandom, $urandom};
+    h.disp.params.q.inv_lambda_exp = 8'(-int'($urandom % 60) - 20);
+    if ($urandom % 4 == 0) h.disp.params.q.inv_lambda_exp = 8'($urandom % 24);
     h.disp.params.q.dist_scale_mant = 16'(32768 + $urandom % 32768);
     h.disp.params.q.dist_scale_exp  = 8'(-int'($urandom % 30) - 25);
     h.disp.info.max_mag             = 15'($urandom);
@@ -345,18 +386,23 @@ module tb_group_dec;
 
   initial begin
     int job;
-    passed        = 0;
-    failed        = 0;
-    fixups        = 0;
-    zero_raised   = 0;
-    span3_left    = 0;
-    first_to_zero = 0;
-    hdr_valid     = 1'b0;
-    beat_valid    = 1'b0;
-    hdr           = '0;
-    beat          = '0;
-    ready_random  = 1'b0;
-    rst_n         = 1'b0;
+    passed         = 0;
+    failed         = 0;
+    fixups         = 0;
+    zero_raised    = 0;
+    span3_left     = 0;
+    first_to_zero  = 0;
+    low_fb_moves   = 0;
+    stall_cycles   = 0;
+    path_errors    = 0;
+    latency_errors = 0;
+    no_gaps        = 1'b0;
+    hdr_valid      = 1'b0;
+    beat_valid     = 1'b0;
+    hdr            = '0;
+    beat           = '0;
+    ready_random   = 1'b0;
+    rst_n          = 1'b0;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -373,6 +419,21 @@ module tb_group_dec;
       job = (job + 1) % NumJobs;
     end
 
+    // Back-to-back beats with a ready output: one beat per cycle, never refused
+    ready_random = 1'b0;
+    repeat (20) @(posedge clk);
+    no_gaps = 1'b1;
+    for (int n = 0; n < 40; n++) begin
+      send_block(job, 1 + int'($urandom % 5), 0);
+      job = (job + 1) % NumJobs;
+    end
+    no_gaps = 1'b0;
+    if (stall_cycles != 0) begin
+      $display("FAIL %0d beats refused at full rate with a ready output", stall_cycles);
+      failed++;
+    end
+    ready_random = 1'b1;
+
     // Reset in mid-block with backpressure, then traffic again
     fork
       send_block(job, 5, 0);
@@ -387,6 +448,7 @@ module tb_group_dec;
     beat_valid = 1'b0;
     hdr_valid  = 1'b0;
     expected.delete();
+    last_beat_cycle.delete();
     @(negedge clk);
     rst_n = 1'b1;
     #0.1;
@@ -401,6 +463,18 @@ module tb_group_dec;
     repeat (60) @(posedge clk);
     if (expected.size() != 0) begin
       $display("FAIL %0d tiles missing", expected.size());
+      failed++;
+    end
+    if (latency_errors != 0) begin
+      $display("FAIL %0d tiles not offered 12 cycles after their last beat", latency_errors);
+      failed++;
+    end
+    if (path_errors != 0) begin
+      $display("FAIL input ready changed with tile_ready within a cycle %0d times", path_errors);
+      failed++;
+    end
+    if (low_fb_moves == 0) begin
+      $display("FAIL no move costed with fb below 8");
       failed++;
     end
     if (fixups < 100 || first_to_zero == 0 || zero_raised == 0 || span3_left == 0) begin
