@@ -65,3 +65,11 @@ pnr:
 
 clean:
 	rm -rf $(BUILD)
+
+# -----------------------------------------------------------------------------
+# Mutants (deliberate one-line faults on copies, table in dv/mutants)
+# -----------------------------------------------------------------------------
+.PHONY: mutants
+mutants:
+	BUILD=$(BUILD) JOBS=$(JOBS) dv/mutants/run.sh | tee $(BUILD)/mutants.log
+	python3 dv/mutants/verdict.py $(BUILD)/mutants/results.tsv dv/mutants/mutants.tsv

@@ -1,9 +1,8 @@
-=====================================
 Output Streams
-=====================================
+==============
 
-1. Overview
-===========
+Overview
+--------
 
 Every job returns its results on three AXI4-Streams: the level stream to the
 residual coder, the reconstruction stream to the inverse transform and the
@@ -31,11 +30,11 @@ A transfer takes place in a cycle where TVALID and TREADY are both high. Once
 TVALID is high, it stays high and TDATA, TID and TLAST stay stable until the
 transfer. TVALID never depends on TREADY.
 
-2. Tile Streams
-===============
+Tile Streams
+------------
 
-2.1 Tile Format
----------------
+Tile Format
+~~~~~~~~~~~
 
 The level and reconstruction streams carry one 4x4 coefficient group (CG)
 per beat, in the same format as the coefficient input. Element i = 4y + x of
@@ -44,8 +43,8 @@ the CG, with x the column and y the row inside the CG, sits in TDATA bits
 the quantization levels of the CG, and a reconstruction beat holds the
 reconstructed coefficients, each clipped to -32768..32767.
 
-2.2 Beat Order
---------------
+Beat Order
+~~~~~~~~~~
 
 A job with status OK sends cgs_w x cgs_h beats on each tile stream, where
 cgs_w = min(W, 32) / 4 and cgs_h = min(H, 32) / 4. The beats cover the coded
@@ -65,17 +64,17 @@ The streams send each CG as soon as it and every CG before it in raster
 order have been written. For a transform-coded block, CG 0 is written last,
 so its first level beat follows the end of the block's traceback.
 
-2.3 Jobs Without Tiles
-----------------------
+Jobs Without Tiles
+~~~~~~~~~~~~~~~~~~
 
 Jobs with an error status and cancelled jobs send no beat on either tile
 stream.
 
-3. Metric Stream
-================
+Metric Stream
+-------------
 
-3.1 Metric Record
------------------
+Metric Record
+~~~~~~~~~~~~~
 
 Every job sends exactly one metric beat, in issue order, whatever its status.
 TID is the job's tag and TLAST is always high. TDATA holds a ``dtq_metric_t``
@@ -85,7 +84,7 @@ record, laid out in the table below.
 Bits         Field     Content
 ============ ========= ======================================================
 7:0          tag       Job tag, equal to TID
-11:8         status    Completion status (section 3.2)
+11:8         status    Completion status (section Status Codes)
 22:12        nonzero   Number of nonzero levels in the coded region
 27:23        last_x    Column of the last significant coefficient
 32:28        last_y    Row of the last significant coefficient
@@ -100,8 +99,8 @@ The last significant coefficient is the last nonzero level in forward scan
 order (section Scan and Processing Order of the specification). For a job
 whose levels are all zero, last_x and last_y are zero. D, R and J are defined in the specification, section Accounting.
 
-3.2 Status Codes
-----------------
+Status Codes
+~~~~~~~~~~~~
 
 The status codes are listed below. Only status OK carries a nonzero D, R, J,
 count or position. Every other status reports all of them as zero.
@@ -122,8 +121,8 @@ Code  Name            Meaning
 The conditions that give each error status, and their priority, are given in
 section Job port.
 
-3.3 Metric Latency
-------------------
+Metric Latency
+~~~~~~~~~~~~~~
 
 The metric beat of a job with status OK waits for the rate to be recomputed
 from the final levels after the lane has finished the block. The accountant
@@ -131,8 +130,8 @@ of a lane reads the block's level tiles back at up to one tile per cycle,
 sharing the level ring's read port with the level stream. No order between
 the metric stream and the tile streams is guaranteed.
 
-4. Commit and Cancel
-====================
+Commit and Cancel
+-----------------
 
 A job becomes committed in the first cycle in which any of the three streams
 raises TVALID with a beat of that job. The output unit drives its commit bits
@@ -146,8 +145,8 @@ beats. Tiles of the job that were already read from the result ring but not
 yet offered on a stream are dropped. A cancelled job's metric beat is sent in
 issue order like every other beat.
 
-5. Reset
-========
+Reset
+-----
 
 While ``rst_ni`` is low and in the first cycle after the internal reset is
 released, ``lvl_tvalid_o``, ``rec_tvalid_o`` and ``met_tvalid_o`` are low.

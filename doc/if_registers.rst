@@ -1,9 +1,8 @@
-=====================================
 Registers, Table Loader and Banks
-=====================================
+=================================
 
-1. Overview
-===========
+Overview
+--------
 
 Software controls Dunbar-TQ through an APB4 register port and supplies its
 tables as a table image in system memory. A LOAD command makes the table
@@ -15,15 +14,15 @@ interrupt logic and the event counters.
 
 Every register is 32 bits wide. Reserved bits read as zero and ignore writes.
 
-2. APB4 Port
-============
+APB4 Port
+---------
 
 The port is an APB4 completer with a 12-bit address and 32-bit data.
 
 * Out of reset ``PREADY`` is high, so every transfer completes in its access
   phase without wait states.
 * ``PSLVERR`` is asserted in the access phase of a read or write to an address
-  that holds no register (section 3). Such a write has no effect and such a
+  that holds no register (section Register Map). Such a write has no effect and such a
   read returns zero.
 * ``PADDR`` bits 1:0 are ignored. ``PSTRB`` and ``PPROT`` are ignored, so a
   write always updates the whole register.
@@ -32,11 +31,11 @@ The port is an APB4 completer with a 12-bit address and 32-bit data.
   reset, so a transfer started then is held in its access phase until the
   block can take it.
 
-3. Register Map
-===============
+Register Map
+------------
 
-3.1 Summary
------------
+Summary
+~~~~~~~
 
 The registers are listed below by byte offset. Access types are RO (read
 only), RW (read and write), W1C (write 1 to clear), WC (any write clears)
@@ -66,8 +65,8 @@ Offset Name             Access  Content
 0x054  CNT_LEN_ERROR    RO/WC   Coefficient blocks with a length error
 ====== ================ ======= ==============================================
 
-3.2 Fields
-----------
+Fields
+~~~~~~
 
 The fields of every register are given in the next table. Bits not listed are
 reserved.
@@ -89,7 +88,7 @@ STATUS           16     ACTIVE_BANK      RO     0           Bank used by jobs wi
 STATUS           17     LOAD_BUSY        RO     0           A LOAD is in progress
 STATUS           18     LOAD_WAITING     RO     0           The LOAD waits for jobs in flight on its target bank
 STATUS           19     SWAP_SEEN        W1C    0           A slice start swapped the banks
-STATUS           22:20  LOAD_RESULT      RO     0           Result of the last finished LOAD (section 3.3)
+STATUS           22:20  LOAD_RESULT      RO     0           Result of the last finished LOAD (section Load Results)
 IRQ_STATUS       0      LOAD_DONE        W1C    0           A LOAD finished and its bank is ready
 IRQ_STATUS       1      LOAD_ERROR       W1C    0           A LOAD finished with an error
 IRQ_STATUS       2      LOAD_REFUSED     W1C    0           A LOAD was refused
@@ -122,8 +121,8 @@ A write of any value to a counter clears it. An event in the same cycle as the
 clearing write is lost. Every counter counts one per event pulse, with at most
 one event of each kind per cycle.
 
-3.3 Load Results
-----------------
+Load Results
+~~~~~~~~~~~~
 
 LOAD_RESULT takes one of the codes below. It is updated when a LOAD finishes,
 and a refused LOAD leaves it unchanged.
@@ -134,15 +133,15 @@ Code Name          Meaning
 0    NONE          No LOAD has finished since reset
 1    OK            The image was fetched and checked, and the bank is ready
 2    BUS_ERROR     A read returned a response other than OKAY
-3    MALFORMED     The image broke a rule of section 5.8
-4    BAD_COMMAND   The address or length broke a rule of section 5.8, and nothing was read
+3    MALFORMED     The image broke a rule of section Command and Image Rules
+4    BAD_COMMAND   The address or length broke a rule of section Command and Image Rules, and nothing was read
 ==== ============= ======================================================================
 
 When a bus error and a malformed image occur in one LOAD, BUS_ERROR is
 reported.
 
-4. Interrupts
-=============
+Interrupts
+----------
 
 ``irq_o`` is a level, high while any bit of IRQ_STATUS is set, that is, while
 a pending bit has its enable set. An event sets its pending bit whatever the
@@ -162,19 +161,19 @@ BANK_SWAP    A slice start that swaps the banks (also sets STATUS.SWAP_SEEN)
 JOB_ERROR    A job completing with a status other than OK or CANCELLED
 ============ ==========================================================================
 
-5. Table Loader
-===============
+Table Loader
+------------
 
-5.1 Banks
----------
+Banks
+~~~~~
 
 There are two table banks. Each holds the tables of one image and a state:
 invalid, loading or ready, with the image's 4-bit set id. After reset both
 banks are invalid and bank 0 is active. The active bank is changed only by
 the job queue, at a slice start that names the ready set in the other bank.
 
-5.2 LOAD Acceptance
--------------------
+LOAD Acceptance
+~~~~~~~~~~~~~~~
 
 A LOAD always targets the bank that is not active. It is refused only while
 another LOAD is in progress (STATUS.LOAD_BUSY set), which includes the cycle
@@ -194,11 +193,11 @@ fetches and checks the image. On success the bank becomes ready with the set
 id, and LOAD_DONE is raised. On any error the bank becomes invalid and
 LOAD_ERROR is raised. LOAD_BUSY clears in the same cycle.
 
-A LOAD whose command breaks a rule of section 5.8 finishes with BAD_COMMAND in
+A LOAD whose command breaks a rule of section Command and Image Rules finishes with BAD_COMMAND in
 the cycle after acceptance, without a read, and leaves the bank invalid.
 
-5.3 AXI4 Read Master
---------------------
+AXI4 Read Master
+~~~~~~~~~~~~~~~~
 
 The read master issues INCR bursts of 16-byte beats over the image, in
 address order. Its fixed signal values are given below.
@@ -227,8 +226,8 @@ discards the data of every outstanding burst, and finishes with BUS_ERROR
 once the last outstanding burst has returned RLAST. A malformed image ends
 the fetch in the same way.
 
-5.4 Image Layout
-----------------
+Image Layout
+~~~~~~~~~~~~
 
 A table image is a sequence of 16-byte beats of little-endian 32-bit words.
 Word k of a beat occupies bits 32k+31 to 32k of the beat and bytes 4k to
@@ -251,8 +250,8 @@ Beats   Section                       Length        Content
 The image length is therefore 16 x (167 + N x RB) bytes, with N the rate-row
 count of the header and RB the beats per rate row.
 
-5.5 Header
-----------
+Header
+~~~~~~
 
 The two header beats hold the words below.
 
@@ -273,8 +272,8 @@ Word Bits   Field                Required value
 
 Bits of word 1 above bit 11 are ignored.
 
-5.6 Slice Parameters
---------------------
+Slice Parameters
+~~~~~~~~~~~~~~~~
 
 The slice parameter beat holds the fields below. Bits not listed are ignored.
 
@@ -287,8 +286,8 @@ Word Bits   Field            Range
 3    6:0    TS_MIN_QP        unsigned
 ==== ====== ================ ===========================================
 
-5.7 Tables
-----------
+Tables
+~~~~~~
 
 Lambda entry i (qP' from 0 to 75) takes bytes 8i to 8i+7 of the section as
 a 64-bit little-endian value, with inv_kappa in bits 31:0 and kappa in bits
@@ -316,8 +315,8 @@ in every rate RAM. The contents of a row are defined with the rate model.
 MAX_RATE_ROWS is 2^RateRowAddrW. With the package values RateRowW = 864 and
 RateRowAddrW = 6, RB is 7 and MAX_RATE_ROWS is 64.
 
-5.8 Command and Image Rules
----------------------------
+Command and Image Rules
+~~~~~~~~~~~~~~~~~~~~~~~
 
 A LOAD command is rejected with BAD_COMMAND when any of the following holds:
 
@@ -327,7 +326,7 @@ A LOAD command is rejected with BAD_COMMAND when any of the following holds:
 
 An image is malformed, with result MALFORMED, when any of the following holds:
 
-* a header word differs from its required value in section 5.5;
+* a header word differs from its required value in section Header;
 * IMAGE_BYTES differs from 16 x (167 + RATE_ROWS x RATE_ROW_BEATS);
 * BIT_DEPTH is outside 8 to 10.
 
@@ -336,8 +335,8 @@ first error. The tables themselves are not checked. The contents of a bank
 whose LOAD failed are undefined, and the bank stays invalid until a later
 LOAD of it succeeds.
 
-5.9 Rate-Row Broadcast
-----------------------
+Rate-Row Broadcast
+~~~~~~~~~~~~~~~~~~
 
 Rate rows go to every lane and every accountant on ``rate_wr_valid_o`` and
 ``rate_wr_o``, at most one row per cycle and without backpressure. A row is
@@ -345,8 +344,8 @@ sent in the cycle after its last beat is accepted, with the target bank in
 the bank field. Rows of a failed LOAD may have been sent, which is harmless
 because the bank is not ready.
 
-6. LOAD and Slice-Start Contention
-==================================
+LOAD and Slice-Start Contention
+-------------------------------
 
 The job queue reads the bank states and binds descriptors, and the loader
 owns the bank states. When they meet on one bank the outcomes are as follows.
@@ -369,11 +368,11 @@ job binds to it until that job retires, so that the loader, which samples it
 from the cycle after acceptance, never misses a job bound in the acceptance
 cycle.
 
-7. Ports
-========
+Ports
+-----
 
-7.1 dtq_regs
-------------
+dtq_regs
+~~~~~~~~
 
 The register block's ports besides ``clk_i`` and ``rst_ni`` are listed below.
 Event inputs are single-cycle pulses.
@@ -402,8 +401,8 @@ len_error_i            in    1                              Pulse, a block had a
 irq_o                  out   1                              Interrupt level
 ====================== ===== ============================== ============================================
 
-7.2 dtq_table_loader
---------------------
+dtq_table_loader
+~~~~~~~~~~~~~~~~
 
 The loader's ports besides ``clk_i`` and ``rst_ni`` are listed below.
 
@@ -428,8 +427,8 @@ rate_wr_valid_o        out   1                              Rate-row broadcast
 rate_wr_o              out   dtq_rate_wr_t                  Bank, row and data
 ====================== ===== ============================== ============================================
 
-7.3 dtq_table_store
--------------------
+dtq_table_store
+~~~~~~~~~~~~~~~
 
 The store's read ports have a latency of one cycle. The read data of a port
 holds its value while the port's enable is low. The store's ports besides

@@ -34,7 +34,7 @@ $(BUILD)/$(1)/V$(1): $(2) $$(wildcard rtl/*.sv rtl/*/*.sv rtl/common/*.svh $(dir
 $(BUILD)/$(1).result: $(BUILD)/$(1)/V$(1)
 	@set +e; timeout 600 $(BUILD)/$(1)/V$(1) +verilator+rand+reset+2 +verilator+seed+1 \
 	  > $(BUILD)/$(1)/run.log 2>&1; status=$$$$?; set -e; \
-	closing=$$$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/$(1)/run.log | tail -1); \
+	closing=$$$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/$(1)/run.log | tail -1 || true); \
 	echo "$(1): exit $$$$status, $$$${closing:-no closing line}"; \
 	if [ $$$$status -eq 0 ] && [[ "$$$$closing" =~ ^[0-9]+\ passed,\ 0\ failed ]]; then \
 	  echo "PASS $(1) $$$$closing" > $$@; \

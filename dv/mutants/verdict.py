@@ -1,0 +1,44 @@
+#!/usr/bin/env python3
+# =============================================================================
+# verdict.py : pass or fail the mutant run
+# =============================================================================
+"""Every row of the table must have a result. A survivor fails the run unless
+the table's waiver list names it with a reason (at most two)."""
+
+import sys
+
+
+def main():
+    results_path, table_path = sys.argv[1], sys.argv[2]
+    rows = [line.split("\t")[0] for line in open(table_path)
+            if line.startswith("m")]
+    waived = {}
+    for line in open(table_path):
+        if line.startswith("# waive "):
+            ident, _, reason = line[len("# waive "):].partition(" ")
+            waived[ident] = reason.strip()
+    if len(waived) > 2:
+        print("mutants: FAIL: more than two waivers")
+        sys.exit(1)
+    results = {}
+    for line in open(results_path):
+        fields = line.rstrip("\n").split("\t")
+        if len(fields) != 3:
+            print(f"mutants: FAIL: unparsed result line {line!r}")
+            sys.exit(1)
+        results[fields[0]] = fields[1]
+    missing = [ident for ident in rows if ident not in results]
+    if missing:
+        print(f"mutants: FAIL: no result for {' '.join(missing)}")
+        sys.exit(1)
+    bad = [f"{i} {results[i]}" for i in rows
+           if results[i] != "killed" and i not in waived]
+    killed = sum(1 for i in rows if results[i] == "killed")
+    print(f"mutants: {killed} killed, {len(waived)} waived, {len(bad)} open")
+    if bad:
+        print("mutants: FAIL: " + ", ".join(bad))
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()
