@@ -152,10 +152,12 @@ Edge Costs
 ----------
 
 Costs are unsigned 48-bit values in the job's cost domain, in which one bit of
-rate is 2^fb. The binary point fb (8 to 24) is the job's, formed by the
-candidate generator (section Cost Binary Point). A rate entry e of the tables
-(U8.8 bits) is converted to ``conv(e) = e << (fb - 8)``, which is exact, and
-one bypass bit costs ``2^fb``. Every edge cost saturates at 2^48 - 1.
+rate is 2^fb. The binary point fb (0 to 24) is the job's, formed by the
+candidate generator, and a rate entry e of the tables (U8.8 bits) enters the
+cost domain as ``conv(e) = floor(e * 2^fb / 2^8)`` (section Cost Binary
+Point). Every entry is converted on its own before any sum, so for fb below
+8 a sum of entries is the sum of the truncated terms. One bypass bit costs
+``2^fb`` exactly. Every edge cost saturates at 2^48 - 1.
 
 With R_c(a) the coefficient rate of section `Coefficient Rate`_ under the
 source node's template, the edge costs are:
@@ -447,28 +449,46 @@ last processed CG, followed by zero beats for the CGs above the last possible
 CG up to the last CG of the coded region. ``blk_last`` marks the last beat of
 the block, and ``cg_coded`` is the group flag of the CG on the chosen path
 (1 in the CG holding the last position and in CG 0 when the path is coded
-there). A transform-skip job emits its processed CGs in reverse scan order,
-which is the order its traceback reads them.
+there). The order is the same for transform-skip jobs. Their loop has a
+single node, so the path inside a CG depends only on the edge taken at the
+CG's last position in processing order, and traceback reads the row holding
+that position before it reads the CG's rows in forward order.
 
 Each item carries the coefficient, its weight (both 0 in the CGs above the
 last possible CG), the signed level, the quantization error of the chosen
 level and, for DQ, the state in which the coefficient was quantized (0 for
-the scalar methods and on the uncoded part). The quantization error is
-``qerr`` of the chosen candidate, or ``qerr_zero`` where a coded edge chose
-zero, and 0 on the uncoded part, in skipped CGs and above the last possible
-CG.
+the scalar methods and on the uncoded part). In a skipped CG of a DQ job the
+states follow the transition table through the 16 zeros from the state t of
+the skip edge: scan index n carries t, except that it carries 3 - t when t
+is 1 or 2 and n is even. For the scalar methods the quantization
+error is ``qerr`` of the chosen candidate, or ``qerr_zero`` where a coded edge
+chose zero, and 0 on the uncoded part, in skipped CGs and above the last
+possible CG. DQ items carry a quantization error of 0, because sign hiding
+never applies to DQ jobs.
 
-For SDH jobs, at a position decided on a coded edge with magnitude m, the
-item also carries the rate changes of a move by one, in signed U8.8 bits
-without conversion to the cost domain:
+Sign-Hiding Rates
+~~~~~~~~~~~~~~~~~
 
-* ``rate_up`` = R_c(m + 1) - R_c(m);
-* ``rate_down`` = R_c(m - 1) - R_c(m), and 0 when m is 0.
+For SDH jobs (transform-skip SDH jobs run as RDOQ and are not included)
+every item also carries ``rate_up`` and ``rate_down``, the rate
+changes of moving the decided magnitude m by one. They are signed 16-bit
+values in U8.8 bits and are not converted to the cost domain. With R8(a)
+the coefficient rate of section `Coefficient Rate`_ taken as the sum of the
+raw U8.8 entries plus 256 per bypass bit, at a position decided on an s to t
+edge (level 0 included) or on the U to coded edge:
 
-Both use the template, state set and sig rule of the decided edge, so the sig
-flag is left out at the last position. Each difference saturates to the
-signed 16-bit range. For other methods, on the uncoded part, in skipped CGs
-and above the last possible CG both fields are 0.
+* ``rate_up = Sat16(R8(m + 1) - R8(m))``, also when m is 32767;
+* ``rate_down = Sat16(R8(m - 1) - R8(m))`` when m is 1 or more, and 0 when
+  m is 0.
+
+Sat16 clips to -32768..32767. R8 uses the classes of the decided edge's
+source node (the empty template on the U to coded edge) and leaves out the
+sig term on the U to coded edge. The group-flag cost G1 is never part of
+R8. Both fields are 0 for the other methods, on the uncoded part, in
+skipped CGs and above the last possible CG. No allowed move lowers a zero
+(section Moves of the sign data hiding specification), so ``rate_down`` at
+m = 0 never affects a result, and it is still 0 so that decided records can
+be compared bit for bit.
 
 Lane Operation
 --------------
@@ -481,10 +501,24 @@ one carry-save level and one 48-bit carry-propagate add. Stage 2 compares
 every pair of edges into a destination, selects, and forms the template
 classes of the next position for each edge in parallel with the compare.
 
-After the last coefficient of a CG a slot skips one turn of the loop, in
-which the halo of the next CG is taken from the frontier and the classes of
-its first position are formed. A slot therefore takes 17 turns (34 cycles)
-per CG. The front end inserts the skipped turn and the loop checks it.
+A slot moves from one CG to the next without a spare turn, so a CG takes 16
+turns (32 cycles). The template of scan index 15 of the next CG never
+reaches scan index 0 of the finished CG, so stage 1 of the finished CG's
+last coefficient forms, for every source node and every skip edge, the
+classes of scan index 15 of the next CG and its group-flag context. Stage 2
+then selects them with the winning edge, writes each state's frontier from
+its ancestor's frontier and the finished CG, and writes the next CG's halo
+from the same selection.
+
+Each stage leaves one survivor record of 96 bits. A scalar record holds the
+chosen edge of state 0, its level, its quantization error and the two
+sign-hiding rates. A DQ record holds, for each destination state, the kind of
+the chosen edge, which of the two source states that reach it was taken and
+whether the level is nonzero, together with the base level of each
+quantizer: the smaller of its two candidate levels, or one less than its
+only valid candidate. The level of a DQ edge follows from its source state,
+whose quantizer gives the candidate pair, and from the parity that leads to
+the destination.
 
 A slot takes ceil(stages / 256) survivor pages of 256 stages when it starts a
 block and waits while too few are free. Tracebacks run one at a time in the

@@ -551,13 +551,14 @@ package dtq_pkg;
   localparam int unsigned RateEntries    = RateRowW / RateW;
   localparam int unsigned RateBankRows   = 16;
   localparam int unsigned RateRamAddrW   = 5;
-  localparam int unsigned RateShiftW     = 5;
+  localparam int unsigned RateShiftW     = CostPointW + 1;
   localparam int unsigned RateSumW       = 34;
   localparam int unsigned RateRawW       = 20;
   localparam int unsigned TplMagW        = 6;
   localparam int unsigned TplTaps        = 5;
   localparam int unsigned HaloW          = 16;
   localparam int unsigned NumCodedStates = 4;
+  localparam int unsigned NumStateSets   = 3;
   localparam int unsigned NumSigClasses  = 4;
   localparam int unsigned NumGtxClasses  = 5;
   localparam int unsigned NumRiceParams  = 4;
@@ -602,6 +603,22 @@ package dtq_pkg;
     logic signed [RateW-1:0] rate_down;
   } dtq_surv_rec_t;
 
+  // One survivor stage of a DQ job: per destination state the chosen edge,
+  // the source among the two that reach it and whether the level is nonzero
+  typedef struct packed {
+    dtq_edge_e kind;
+    logic      src;
+    logic      nz;
+  } dtq_dq_choice_t;
+
+  typedef struct packed {
+    logic [SurvRecW-CoefW-WeightW-2*MagW-4*NumCodedStates-1:0] spare;
+    logic signed [CoefW-1:0]                coef;
+    logic [WeightW-1:0]                     weight;
+    logic [1:0][MagW-1:0]                   base;
+    dtq_dq_choice_t [NumCodedStates-1:0]    choice;
+  } dtq_surv_dq_t;
+
   // Per-slot job setup of the rate estimator and the trellis
   typedef struct packed {
     logic [JobIdW-1:0]     job;
@@ -609,11 +626,12 @@ package dtq_pkg;
     logic                  chroma;
     logic                  ts;
     logic                  sdh;
+    logic                  dq;
     logic [2:0]            log2w;
     logic [2:0]            log2h;
     logic [CgPosW:0]       cgs_w;
     logic [CgPosW:0]       cgs_h;
-    logic [RateShiftW-1:0] rate_shift;
+    logic signed [RateShiftW-1:0] rate_shift;
   } dtq_lane_cfg_t;
 
   // Position record from the rate estimator to the trellis
@@ -631,13 +649,13 @@ package dtq_pkg;
     logic [WeightW-1:0]                                                        weight;
     logic                                                                      zero_ok;
     logic                                                                      skip_ok;
-    logic [1:0]                                                                lvl_valid;
-    logic [1:0][MagW-1:0]                                                      lvl;
+    logic [1:0][1:0]                                                           lvl_valid;
+    logic [1:0][1:0][MagW-1:0]                                                 lvl;
     logic [1:0][QErrW-1:0]                                                     qerr;
     logic [QErrW-1:0]                                                          qerr_zero;
     logic [CostW-1:0]                                                          dist_zero;
-    logic [1:0][NumRiceParams-1:0][NumGtxClasses-1:0][CostW-1:0]               cost_lvl;
-    logic [NumCsbfClasses-1:0][NumSigClasses-1:0][1:0][RateSumW-1:0]           cost_sig;
+    logic [1:0][1:0][NumRiceParams-1:0][NumGtxClasses-1:0][CostW-1:0]          cost_lvl;
+    logic [NumStateSets-1:0][NumCsbfClasses-1:0][NumSigClasses-1:0][1:0][RateSumW-1:0] cost_sig;
     logic [1:0][CostW-1:0]                                                     cost_first;
     logic [1:0][CostW-1:0]                                                     cost_skip;
     logic [NumSigClasses-1:0][1:0][RateW-1:0]                                  sig_entry;
@@ -649,6 +667,8 @@ package dtq_pkg;
     logic [JobIdW-1:0]                  job;
     logic                               empty;
     logic                               final_coded;
+    logic [1:0]                         final_state;
+    logic                               dq;
     logic [StageW-1:0]                  stages;
     logic [BlkPagesW-1:0]               num_pages;
     logic [MaxJobPages-1:0][SurvPageW-1:0] pages;

@@ -1,5 +1,6 @@
 +incdir+rtl/common
 rtl/dtq_pkg.sv
+rtl/lane/dtq_tpl_pkg.sv
 rtl/common/dtq_fifo.sv
 rtl/common/dtq_ram_1r1w.sv
 rtl/common/dtq_ram_1rw.sv
@@ -25,6 +26,8 @@ rtl/lane/dtq_rate_est.sv
 rtl/lane/dtq_survivor_mem.sv
 rtl/lane/dtq_traceback.sv
 rtl/lane/dtq_trellis.sv
+rtl/lane/dtq_trellis_front.sv
+rtl/lane/dtq_trellis_rec.sv
 rtl/output/dtq_acct_tile.sv
 rtl/output/dtq_out_metric.sv
 rtl/output/dtq_out_ring.sv

@@ -24,8 +24,10 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 FAKERAM_DIR                = $(FLOW_HOME)/platforms/asap7
 export ADDITIONAL_LEFS     = $(FAKERAM_DIR)/lef/fakeram7_256x256.lef \
+                             $(FAKERAM_DIR)/lef/fakeram7_256x32.lef \
                              $(FAKERAM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS     = $(FAKERAM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                             $(FAKERAM_DIR)/lib/NLDM/fakeram7_256x32.lib \
                              $(FAKERAM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 # Constant tables (the 256-entry weight reciprocal) are inferred as ROMs and
 # mapped to logic. RAMs above 4,096 bits are held to the wrappers by make elab.

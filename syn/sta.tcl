@@ -7,6 +7,7 @@ foreach lib [glob $platform/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*] {
   read_liberty $lib
 }
 read_liberty $platform/lib/NLDM/fakeram7_256x256.lib
+read_liberty $platform/lib/NLDM/fakeram7_256x32.lib
 read_liberty $platform/lib/NLDM/fakeregfile_128x64.lib
 
 read_verilog $env(NETLIST)

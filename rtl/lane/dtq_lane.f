@@ -1,9 +1,12 @@
 +incdir+rtl/common
 rtl/dtq_pkg.sv
+rtl/lane/dtq_tpl_pkg.sv
 rtl/common/dtq_fifo.sv
 rtl/common/dtq_ram_1r1w.sv
 rtl/lane/dtq_cand_gen.sv
 rtl/lane/dtq_rate_est.sv
+rtl/lane/dtq_trellis_rec.sv
+rtl/lane/dtq_trellis_front.sv
 rtl/lane/dtq_trellis.sv
 rtl/lane/dtq_survivor_mem.sv
 rtl/lane/dtq_traceback.sv

@@ -81,11 +81,11 @@ module dtq_lane
   logic [NumSlots-1:0] tile_full_q;
   dtq_tile_t [NumSlots-1:0] tile_q;
   logic [NumSlots-1:0][3:0] pos_q;
-  logic [NumSlots-1:0] gap_q;
   logic [NumSlots-1:0][1:0] wait_q;
   logic [NumSlots-1:0][DrainW-1:0] drain_q;
   logic [NumSlots-1:0] drain_tiles_q;
   logic [NumSlots-1:0] coded_q;
+  logic [NumSlots-1:0][1:0] final_state_q;
   logic [NumSlots-1:0][SumSqW+CgIdxW-1:0] skipped_q;
   dtq_lane_cfg_t [NumSlots-1:0] cfg;
   logic [NumSlots-1:0] abandon_hit;
@@ -120,7 +120,7 @@ module dtq_lane
   /* verilator lint_off UNUSEDSIGNAL */
   logic [CostPointW-1:0] cg_cost_point[NumSlots];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [CostPointW-1:0] cg_rate_shift[NumSlots];
+  logic signed [CostPointW:0] cg_rate_shift[NumSlots];
   logic [NumSlots-1:0] rate_cfg_valid;
   logic [NumSlots-1:0] rate_cfg_done;
   logic pos_valid;
@@ -136,6 +136,7 @@ module dtq_lane
   logic fin_valid;
   logic fin_slot;
   logic fin_coded;
+  logic [1:0] fin_state;
   logic [NumSlots-1:0] alloc_req;
   logic [NumSlots-1:0][BlkPagesW-1:0] alloc_count;
   logic [NumSlots-1:0] alloc_gnt;
@@ -183,12 +184,13 @@ module dtq_lane
       cfg[s].bank       = disp_q[s].params.hdr.bank;
       cfg[s].chroma     = (disp_q[s].params.hdr.comp != CompY);
       cfg[s].ts         = disp_q[s].params.hdr.ts;
-      cfg[s].sdh        = (disp_q[s].params.hdr.method == MethodSdh);
+      cfg[s].sdh        = (disp_q[s].params.hdr.method == MethodSdh) && !disp_q[s].params.hdr.ts;
+      cfg[s].dq         = (disp_q[s].params.hdr.method == MethodDq) && !disp_q[s].params.hdr.ts;
       cfg[s].log2w      = disp_q[s].params.hdr.log2w;
       cfg[s].log2h      = disp_q[s].params.hdr.log2h;
       cfg[s].cgs_w      = disp_q[s].params.hdr.cgs_w;
       cfg[s].cgs_h      = disp_q[s].params.hdr.cgs_h;
-      cfg[s].rate_shift = RateShiftW'(cg_rate_shift[s]);
+      cfg[s].rate_shift = cg_rate_shift[s];
       alloc_count[s]    = BlkPagesW'((disp_q[s].info.last_cg >> 4) + 1'b1);
     end
   end
@@ -200,7 +202,7 @@ module dtq_lane
 
   // One coefficient per cycle, on the turn of the slot that will meet the loop
   assign issue = out_of_reset_q && cg_in_ready && (state_q[issue_slot] == SlotRun)
-      && tile_full_q[issue_slot] && !gap_q[issue_slot] && !abandon_hit[issue_slot];
+      && tile_full_q[issue_slot] && !abandon_hit[issue_slot];
 
   always_comb begin
     logic [3:0] n;
@@ -246,11 +248,11 @@ module dtq_lane
       state_q          <= {NumSlots{SlotIdle}};
       tile_full_q      <= '0;
       pos_q            <= '0;
-      gap_q            <= '0;
       wait_q           <= '0;
       drain_q          <= '0;
       drain_tiles_q    <= '0;
       coded_q          <= '0;
+      final_state_q    <= '0;
       dead_q           <= '0;
       req_done_q       <= '0;
       last_taken_q     <= '0;
@@ -266,15 +268,13 @@ module dtq_lane
       push_hold_slot_q <= push_slot;
       if (issue) begin
         pos_q[issue_slot] <= pos_q[issue_slot] - 1'b1;
-        gap_q[issue_slot] <= (pos_q[issue_slot] == 4'd0);
         if (pos_q[issue_slot] == 4'd0) begin
           tile_full_q[issue_slot] <= 1'b0;
         end
-      end else begin
-        gap_q[issue_slot] <= 1'b0;
       end
       if (fin_valid) begin
-        coded_q[fin_slot] <= fin_coded;
+        coded_q[fin_slot]       <= fin_coded;
+        final_state_q[fin_slot] <= fin_state;
       end
 
       for (int s = 0; s < NumSlots; s++) begin
@@ -412,6 +412,8 @@ module dtq_lane
     tb_job.job           = disp_q[push_slot].job;
     tb_job.empty         = !disp_q[push_slot].info.any_sig;
     tb_job.final_coded   = coded_q[push_slot];
+    tb_job.final_state   = final_state_q[push_slot];
+    tb_job.dq            = cfg[push_slot].dq;
     tb_job.stages        = StageW'({disp_q[push_slot].info.last_cg, 4'd0}) + StageW'(16);
     tb_job.num_pages     = tb_job.empty ? '0 : alloc_count[push_slot];
     tb_job.pages         = slot_pages[push_slot];
@@ -469,7 +471,8 @@ module dtq_lane
       .surv_rec_o  (surv_rec),
       .fin_valid_o (fin_valid),
       .fin_slot_o  (fin_slot),
-      .fin_coded_o (fin_coded)
+      .fin_coded_o (fin_coded),
+      .fin_state_o (fin_state)
   );
 
   // ---------------------------------------------------------------------------

@@ -169,16 +169,18 @@ module dtq_rate_est
   // ---------------------------------------------------------------------------
   // Stage A: row read, candidate order, bypass bits
   // ---------------------------------------------------------------------------
-  logic                  bank_a;
-  logic                  chroma_a;
-  logic [3:0]            row_a;
-  logic [1:0]            lvl_valid_a;
-  logic [1:0][ MagW-1:0] lvl_a;
-  logic [1:0][QErrW-1:0] qerr_a;
-  logic [1:0][CostW-1:0] dist_a;
-  logic                  swap_a;
+  logic                             bank_a;
+  logic                             chroma_a;
+  logic [3:0]                       row_a;
+  logic                             dq_a;
+  logic [1:0][      1:0]            lvl_valid_a;
+  logic [1:0][      1:0][ MagW-1:0] lvl_a;
+  logic [1:0][QErrW-1:0]            qerr_a;
+  logic [1:0][      1:0][CostW-1:0] dist_a;
+  logic                             swap_a;
 
   assign bank_a = cfg_q[cand_i.slot].bank;
+  assign dq_a = cfg_q[cand_i.slot].dq;
   assign chroma_a = cfg_q[cand_i.slot].chroma;
   assign row_a = chroma_a ? {2'b01, diag_class(
       cand_i.pos_x, cand_i.pos_y
@@ -205,46 +207,57 @@ module dtq_rate_est
     end
   end
 
-  // Nonzero candidates of quantizer 0, smaller magnitude first
+  // Nonzero candidates: scalar jobs smaller magnitude first in quantizer 0,
+  // DQ jobs by parity in both quantizers
   always_comb begin
-    logic [1:0] valid;
-    valid = {
-      cand_i.cand[0][1].valid && (cand_i.cand[0][1].level != '0),
-      cand_i.cand[0][0].valid && (cand_i.cand[0][0].level != '0)
-    };
-    swap_a = (valid == 2'b11) ? (cand_i.cand[0][1].level < cand_i.cand[0][0].level)
-                              : (valid == 2'b10);
-    for (int c = 0; c < 2; c++) begin
-      lvl_a[c]  = cand_i.cand[0][c^int'(swap_a)].level;
-      qerr_a[c] = cand_i.cand[0][c^int'(swap_a)].qerr;
-      dist_a[c] = cand_i.cand[0][c^int'(swap_a)].cost;
+    logic [1:0][1:0] valid;
+    for (int q = 0; q < 2; q++) begin
+      for (int c = 0; c < 2; c++) begin
+        valid[q][c] = cand_i.cand[q][c].valid && (cand_i.cand[q][c].level != '0);
+      end
     end
-    lvl_valid_a = (valid == 2'b11) ? 2'b11 : ((valid != 2'b00) ? 2'b01 : 2'b00);
+    swap_a = !dq_a && ((valid[0] == 2'b11) ? (cand_i.cand[0][1].level < cand_i.cand[0][0].level)
+                                           : (valid[0] == 2'b10));
+    for (int q = 0; q < 2; q++) begin
+      for (int c = 0; c < 2; c++) begin
+        lvl_a[q][c]  = cand_i.cand[q][c^int'(swap_a)].level;
+        dist_a[q][c] = cand_i.cand[q][c^int'(swap_a)].cost;
+      end
+    end
+    for (int c = 0; c < 2; c++) begin
+      qerr_a[c] = cand_i.cand[0][c^int'(swap_a)].qerr;
+    end
+    if (dq_a) begin
+      lvl_valid_a = valid;
+    end else begin
+      lvl_valid_a[0] = (valid[0] == 2'b11) ? 2'b11 : ((valid[0] != 2'b00) ? 2'b01 : 2'b00);
+      lvl_valid_a[1] = 2'b00;
+    end
   end
 
   typedef struct packed {
-    logic                               slot;
-    logic [JobIdW-1:0]                  job;
-    logic [CgPosW-1:0]                  cg_x;
-    logic [CgPosW-1:0]                  cg_y;
-    logic                               dc_cg;
-    logic [3:0]                         cg_pos;
-    logic                               cg_first;
-    logic                               cg_last;
-    logic                               blk_last;
-    logic signed [CoefW-1:0]            coef;
-    logic [WeightW-1:0]                 weight;
-    logic                               zero_ok;
-    logic [1:0]                         lvl_valid;
-    logic [1:0][MagW-1:0]               lvl;
-    logic [1:0][QErrW-1:0]              qerr;
-    logic [QErrW-1:0]                   qerr_zero;
-    logic [CostW-1:0]                   dist_zero;
-    logic [1:0][CostW-1:0]              dist_lvl;
-    logic [1:0][NumRiceParams-1:0][5:0] bypass;
-    logic [3:0]                         group_x;
-    logic [3:0]                         group_y;
-    logic [3:0]                         suffix;
+    logic                                    slot;
+    logic [JobIdW-1:0]                       job;
+    logic [CgPosW-1:0]                       cg_x;
+    logic [CgPosW-1:0]                       cg_y;
+    logic                                    dc_cg;
+    logic [3:0]                              cg_pos;
+    logic                                    cg_first;
+    logic                                    cg_last;
+    logic                                    blk_last;
+    logic signed [CoefW-1:0]                 coef;
+    logic [WeightW-1:0]                      weight;
+    logic                                    zero_ok;
+    logic [1:0][1:0]                         lvl_valid;
+    logic [1:0][1:0][MagW-1:0]               lvl;
+    logic [1:0][QErrW-1:0]                   qerr;
+    logic [QErrW-1:0]                        qerr_zero;
+    logic [CostW-1:0]                        dist_zero;
+    logic [1:0][1:0][CostW-1:0]              dist_lvl;
+    logic [1:0][1:0][NumRiceParams-1:0][5:0] bypass;
+    logic [3:0]                              group_x;
+    logic [3:0]                              group_y;
+    logic [3:0]                              suffix;
   } stage_a_t;
 
   stage_a_t a_d;
@@ -271,9 +284,11 @@ module dtq_rate_est
     a_d.qerr_zero = cand_i.qerr_zero;
     a_d.dist_zero = cand_i.dist_zero;
     a_d.dist_lvl  = dist_a;
-    for (int c = 0; c < 2; c++) begin
-      for (int k = 0; k < NumRiceParams; k++) begin
-        a_d.bypass[c][k] = dtq_bypass_bits(lvl_a[c], 2'(k));
+    for (int q = 0; q < 2; q++) begin
+      for (int c = 0; c < 2; c++) begin
+        for (int k = 0; k < NumRiceParams; k++) begin
+          a_d.bypass[q][c][k] = dtq_bypass_bits(lvl_a[q][c], 2'(k));
+        end
       end
     end
     a_d.group_x = dtq_last_group(cand_i.pos_x);
@@ -298,43 +313,49 @@ module dtq_rate_est
   // ---------------------------------------------------------------------------
   // Stage B: entry conversion and partial sums
   // ---------------------------------------------------------------------------
-  logic  [    RateShiftW-1:0]                                                shift_b;
-  conv_t [   RateEntries-1:0]                                                conv_b;
-  logic  [               1:0][NumGtxClasses-1:0][RateSumW-1:0]               flag_sum_b;
-  logic  [               1:0][NumRiceParams-1:0][   CostW-1:0]               base_b;
-  logic  [NumCsbfClasses-1:0][NumSigClasses-1:0][         1:0][RateSumW-1:0] sig_sum_b;
-  logic  [         CostW-1:0]                                                last_cost_b;
-  logic  [NumCsbfClasses-1:0][     RateSumW-1:0]                             csbf_one_b;
-  logic  [               1:0][     RateSumW-1:0]                             csbf_zero_b;
-  logic  [         CostW-1:0]                                                zero_acc_b;
-  logic                                                                      skip_ok_b;
-  logic  [      NumSlots-1:0][        CostW-1:0]                             zero_acc_q;
-  logic  [      NumSlots-1:0]                                                skip_ok_q;
+  logic [CostPointW-1:0] fb_b;
+  conv_t [RateEntries-1:0] conv_b;
+  logic [1:0][1:0][NumGtxClasses-1:0][RateSumW-1:0] flag_sum_b;
+  logic [1:0][1:0][NumRiceParams-1:0][CostW-1:0] base_b;
+  logic [NumStateSets-1:0][NumCsbfClasses-1:0][NumSigClasses-1:0][1:0][RateSumW-1:0] sig_sum_b;
+  logic [CostW-1:0] last_cost_b;
+  logic [NumCsbfClasses-1:0][RateSumW-1:0] csbf_one_b;
+  logic [1:0][RateSumW-1:0] csbf_zero_b;
+  logic [CostW-1:0] zero_acc_b;
+  logic skip_ok_b;
+  logic [NumSlots-1:0][CostW-1:0] zero_acc_q;
+  logic [NumSlots-1:0] skip_ok_q;
 
-  assign shift_b = cfg_q[a_q.slot].rate_shift;
+  // Cost binary point of the slot, 0 to 24
+  assign fb_b = CostPointW'(cfg_q[a_q.slot].rate_shift + RateShiftW'(RateFracW));
 
-  function automatic conv_t conv(input entry_t e, input logic [RateShiftW-1:0] sh);
-    return conv_t'(e) << sh;
+  // U8.8 entry to the cost domain, floor(e * 2^fb / 2^8)
+  function automatic conv_t conv(input entry_t e, input logic [CostPointW-1:0] fb);
+    logic [ConvW+RateFracW-1:0] wide;
+    wide = (ConvW + RateFracW)'(e) << fb;
+    return conv_t'(wide >> RateFracW);
   endfunction
 
   always_comb begin
     for (int e = 0; e < RateEntries; e++) begin
-      conv_b[e] = conv(row_entry[e], shift_b);
+      conv_b[e] = conv(row_entry[e], fb_b);
     end
 
     // gt1, parity and gt3 entries by gtx class
-    for (int c = 0; c < 2; c++) begin
-      for (int g = 0; g < NumGtxClasses; g++) begin
-        logic [MagW-1:0] lv;
-        lv = a_q.lvl[c];
-        flag_sum_b[c][g] = RateSumW'(conv_b[24+6*g+((lv>MagW'(1))?1 : 0)]);
-        if (lv > MagW'(1)) begin
-          flag_sum_b[c][g] = flag_sum_b[c][g] + RateSumW'(conv_b[24+6*g+2+int'(lv[0])])
-              + RateSumW'(conv_b[24+6*g+4+((lv > MagW'(3)) ? 1 : 0)]);
+    for (int q = 0; q < 2; q++) begin
+      for (int c = 0; c < 2; c++) begin
+        for (int g = 0; g < NumGtxClasses; g++) begin
+          logic [MagW-1:0] lv;
+          lv = a_q.lvl[q][c];
+          flag_sum_b[q][c][g] = RateSumW'(conv_b[24+6*g+((lv>MagW'(1))?1 : 0)]);
+          if (lv > MagW'(1)) begin
+            flag_sum_b[q][c][g] = flag_sum_b[q][c][g] + RateSumW'(conv_b[24+6*g+2+int'(lv[0])])
+                + RateSumW'(conv_b[24+6*g+4+((lv > MagW'(3)) ? 1 : 0)]);
+          end
         end
-      end
-      for (int k = 0; k < NumRiceParams; k++) begin
-        base_b[c][k] = sat_add(a_q.dist_lvl[c], CostW'({a_q.bypass[c][k], 8'd0}) << shift_b);
+        for (int k = 0; k < NumRiceParams; k++) begin
+          base_b[q][c][k] = sat_add(a_q.dist_lvl[q][c], CostW'(a_q.bypass[q][c][k]) << fb_b);
+        end
       end
     end
 
@@ -342,22 +363,24 @@ module dtq_rate_est
     csbf_one_b  = '0;
     csbf_zero_b = '0;
     for (int c = 0; c < 2; c++) begin
-      csbf_zero_b[c] = RateSumW'(conv(csbf_q[a_q.slot][c][0], shift_b));
+      csbf_zero_b[c] = RateSumW'(conv(csbf_q[a_q.slot][c][0], fb_b));
       if (a_q.cg_last) begin
-        csbf_one_b[c] = RateSumW'(conv(csbf_q[a_q.slot][c][1], shift_b));
+        csbf_one_b[c] = RateSumW'(conv(csbf_q[a_q.slot][c][1], fb_b));
       end
     end
 
-    for (int b = 0; b < NumCsbfClasses; b++) begin
-      for (int cl = 0; cl < NumSigClasses; cl++) begin
-        for (int v = 0; v < 2; v++) begin
-          sig_sum_b[b][cl][v] = RateSumW'(conv_b[2*cl+v]) + csbf_one_b[b];
+    for (int ss = 0; ss < NumStateSets; ss++) begin
+      for (int b = 0; b < NumCsbfClasses; b++) begin
+        for (int cl = 0; cl < NumSigClasses; cl++) begin
+          for (int v = 0; v < 2; v++) begin
+            sig_sum_b[ss][b][cl][v] = RateSumW'(conv_b[8*ss+2*cl+v]) + csbf_one_b[b];
+          end
         end
       end
     end
 
-    last_cost_b = CostW'(conv(last_x_q[a_q.slot][a_q.group_x], shift_b)) + CostW
-        '(conv(last_y_q[a_q.slot][a_q.group_y], shift_b)) + (CostW'({a_q.suffix, 8'd0}) << shift_b);
+    last_cost_b = CostW'(conv(last_x_q[a_q.slot][a_q.group_x], fb_b)) +
+        CostW'(conv(last_y_q[a_q.slot][a_q.group_y], fb_b)) + (CostW'(a_q.suffix) << fb_b);
 
     zero_acc_b = sat_add(a_q.cg_first ? '0 : zero_acc_q[a_q.slot], a_q.dist_zero);
     skip_ok_b = (a_q.cg_first || skip_ok_q[a_q.slot]) && a_q.zero_ok;
@@ -374,16 +397,16 @@ module dtq_rate_est
   end
 
   typedef struct packed {
-    stage_a_t                                                        a;
-    logic [1:0][NumGtxClasses-1:0][RateSumW-1:0]                     flag_sum;
-    logic [1:0][NumRiceParams-1:0][CostW-1:0]                        base;
-    logic [NumCsbfClasses-1:0][NumSigClasses-1:0][1:0][RateSumW-1:0] sig_sum;
-    logic [CostW-1:0]                                                last_cost;
-    logic [1:0][RateSumW-1:0]                                        csbf_zero;
-    logic [CostW-1:0]                                                zero_acc;
-    logic                                                            skip_ok;
-    logic [NumSigClasses-1:0][1:0][RateW-1:0]                        sig_entry;
-    logic [NumGtxClasses-1:0][NumGtxFlags-1:0][RateW-1:0]            gtx_entry;
+    stage_a_t                                                                          a;
+    logic [1:0][1:0][NumGtxClasses-1:0][RateSumW-1:0]                                  flag_sum;
+    logic [1:0][1:0][NumRiceParams-1:0][CostW-1:0]                                     base;
+    logic [NumStateSets-1:0][NumCsbfClasses-1:0][NumSigClasses-1:0][1:0][RateSumW-1:0] sig_sum;
+    logic [CostW-1:0]                                                                  last_cost;
+    logic [1:0][RateSumW-1:0]                                                          csbf_zero;
+    logic [CostW-1:0]                                                                  zero_acc;
+    logic                                                                              skip_ok;
+    logic [NumSigClasses-1:0][1:0][RateW-1:0]                                          sig_entry;
+    logic [NumGtxClasses-1:0][NumGtxFlags-1:0][RateW-1:0]                              gtx_entry;
   } stage_b_t;
 
   stage_b_t b_d;
@@ -456,14 +479,18 @@ module dtq_rate_est
     c_d.cost_sig  = b_q.sig_sum;
     c_d.sig_entry = b_q.sig_entry;
     c_d.gtx_entry = b_q.gtx_entry;
-    for (int c = 0; c < 2; c++) begin
-      for (int k = 0; k < NumRiceParams; k++) begin
-        for (int g = 0; g < NumGtxClasses; g++) begin
-          c_d.cost_lvl[c][k][g] = sat_add(b_q.base[c][k], CostW'(b_q.flag_sum[c][g]));
+    for (int q = 0; q < 2; q++) begin
+      for (int c = 0; c < 2; c++) begin
+        for (int k = 0; k < NumRiceParams; k++) begin
+          for (int g = 0; g < NumGtxClasses; g++) begin
+            c_d.cost_lvl[q][c][k][g] = sat_add(b_q.base[q][c][k], CostW'(b_q.flag_sum[q][c][g]));
+          end
         end
       end
+    end
+    for (int c = 0; c < 2; c++) begin
       c_d.cost_first[c] =
-          sat_add(sat_add(b_q.base[c][0], CostW'(b_q.flag_sum[c][0])), b_q.last_cost);
+          sat_add(sat_add(b_q.base[0][c][0], CostW'(b_q.flag_sum[0][c][0])), b_q.last_cost);
       c_d.cost_skip[c] = sat_add(b_q.zero_acc, CostW'(b_q.csbf_zero[c]));
     end
   end

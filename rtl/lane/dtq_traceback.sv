@@ -83,6 +83,7 @@ module dtq_traceback
   logic run_q;
   typedef struct packed {
     logic [JobIdW-1:0]                     job;
+    logic                                  dq;
     logic [BlkPagesW-1:0]                  num_pages;
     logic [MaxJobPages-1:0][SurvPageW-1:0] pages;
     logic [CgPosW:0]                       cgs_w;
@@ -95,6 +96,7 @@ module dtq_traceback
   logic              [  RowCountW-1:0] row_q;
   logic              [MaxJobPages-1:0] held_q;
   logic                                node_coded_q;
+  logic              [            1:0] node_state_q;
   logic              [            3:0] skip_q;
   logic                                cg_coded_q;
   logic              [   QuarterW-1:0] quarter_q;
@@ -151,27 +153,75 @@ module dtq_traceback
   // ---------------------------------------------------------------------------
   // Decode of one row, four stages in forward scan order
   // ---------------------------------------------------------------------------
-  logic                             dec_coded    [SurvRowStages+1];
-  logic         [              3:0] dec_skip     [SurvRowStages+1];
-  dtq_decided_t [SurvRowStages-1:0] dec_item;
-  logic                             dec_cg_coded;
+  logic                               dec_coded     [SurvRowStages+1];
+  logic           [              3:0] dec_skip      [SurvRowStages+1];
+  logic           [              1:0] dec_state     [SurvRowStages+1];
+  dtq_decided_t   [SurvRowStages-1:0] dec_item;
+  logic                               dec_cg_coded;
+  // Only the edge kind of the node's state is read at the CG end
+  /* verilator lint_off UNUSEDSIGNAL */
+  dtq_surv_dq_t                       cg_end_rec;
+  dtq_dq_choice_t                     cg_end_choice;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Choice of the node's state at the CG's last stage in processing order
+  assign cg_end_rec    = dtq_surv_dq_t'(rd_data_i[SurvRowStages-1]);
+  assign cg_end_choice = cg_end_rec.choice[node_state_q];
 
   always_comb begin
     dec_coded[0] = node_coded_q;
     dec_skip[0]  = skip_q;
+    dec_state[0] = node_state_q;
     dec_item     = '0;
     for (int i = 0; i < SurvRowStages; i++) begin
-      // The spare bits of a scalar record are not read
+      // The spare bits of either record are not read
       /* verilator lint_off UNUSEDSIGNAL */
-      dtq_surv_rec_t rec;
+      dtq_surv_rec_t             rec;
+      dtq_surv_dq_t              dq_rec;
       /* verilator lint_on UNUSEDSIGNAL */
-      rec                = rd_data_i[SurvRowStages-1-i];
-      dec_item[i].coef   = rec.coef;
-      dec_item[i].weight = rec.weight;
-      dec_coded[i+1]     = dec_coded[i];
-      dec_skip[i+1]      = dec_skip[i];
+      dtq_dq_choice_t            choice;
+      logic           [     1:0] src;
+      logic                      parity;
+      logic           [MagW-1:0] mag;
+      logic           [     1:0] skip_state;
+      rec = rd_data_i[SurvRowStages-1-i];
+      dq_rec = dtq_surv_dq_t'(rec);
+      choice = dq_rec.choice[dec_state[i]];
+      dec_item[i].coef = cur_q.dq ? dq_rec.coef : rec.coef;
+      dec_item[i].weight = cur_q.dq ? dq_rec.weight : rec.weight;
+      dec_coded[i+1] = dec_coded[i];
+      dec_skip[i+1] = dec_skip[i];
+      dec_state[i+1] = dec_state[i];
+
+      // DQ: the source state quantized this position, and the parity of the
+      // level is the one that leads from the source to the node's state
+      src = (choice.kind == EdgeFirst) ? 2'd0 : {dec_state[i][0], choice.src};
+      parity = dec_state[i][1] ^ src[0];
+      mag = dq_rec.base[src[1]] + MagW'(dq_rec.base[src[1]][0] != parity);
+
+      // Zeros of a skipped CG step the state machine too: states 1 and 2
+      // alternate and the CG ends in its start state. The row starts at a
+      // multiple of four, so i gives the parity of the scan index.
+      skip_state = ((dec_state[i] == 2'd1 || dec_state[i] == 2'd2) && (i % 2 == 0))
+          ? 2'd3 - dec_state[i] : dec_state[i];
+
       if (dec_skip[i] != '0) begin
         dec_skip[i+1] = dec_skip[i] - 1'b1;
+        dec_item[i].state = cur_q.dq ? skip_state : 2'd0;
+      end else if (dec_coded[i] && cur_q.dq) begin
+        if (choice.kind == EdgeSkip) begin
+          dec_skip[i+1] = 4'd15;
+          dec_item[i].state = skip_state;
+        end else begin
+          dec_item[i].state = src;
+          if (choice.nz) begin
+            dec_item[i].level = dq_rec.coef[CoefW-1] ? -$signed({1'b0, mag}) : $signed({1'b0, mag});
+          end
+          dec_state[i+1] = src;
+          if (choice.kind == EdgeFirst) begin
+            dec_coded[i+1] = 1'b0;
+          end
+        end
       end else if (dec_coded[i]) begin
         if (rec.edge_kind == EdgeSkip) begin
           dec_skip[i+1] = 4'd15;
@@ -187,8 +237,8 @@ module dtq_traceback
         end
       end
     end
-    dec_cg_coded = node_coded_q && (skip_q == '0)
-        && (rd_data_i[SurvRowStages-1].edge_kind != EdgeSkip);
+    dec_cg_coded = node_coded_q && (skip_q == '0) && (cur_q.dq
+        ? (cg_end_choice.kind != EdgeSkip) : (rd_data_i[SurvRowStages-1].edge_kind != EdgeSkip));
   end
 
   // Beat assembled from the decode or as a zero beat
@@ -241,6 +291,7 @@ module dtq_traceback
       row_q         <= '0;
       held_q        <= '0;
       node_coded_q  <= 1'b0;
+      node_state_q  <= '0;
       skip_q        <= '0;
       cg_coded_q    <= 1'b0;
       quarter_q     <= '0;
@@ -278,6 +329,7 @@ module dtq_traceback
         row_q <= RowCountW'((queue_q[head_q].job.stages >> 2) - 1'b1);
         held_q <= '1;
         node_coded_q <= queue_q[head_q].job.final_coded;
+        node_state_q <= queue_q[head_q].job.final_state;
         skip_q <= '0;
         cg_coded_q <= 1'b0;
         quarter_q <= '0;
@@ -301,6 +353,7 @@ module dtq_traceback
       // Decode and beats
       if (rd_pend_q) begin
         node_coded_q <= dec_coded[SurvRowStages];
+        node_state_q <= dec_state[SurvRowStages];
         skip_q       <= dec_skip[SurvRowStages];
       end
       if (out_push) begin
@@ -337,6 +390,7 @@ module dtq_traceback
     end
     if (pop) begin
       cur_q.job       <= queue_q[head_q].job.job;
+      cur_q.dq        <= queue_q[head_q].job.dq;
       cur_q.num_pages <= queue_q[head_q].job.num_pages;
       cur_q.pages     <= queue_q[head_q].job.pages;
       cur_q.cgs_w     <= queue_q[head_q].job.cgs_w;
@@ -428,7 +482,10 @@ module dtq_traceback
       job_valid_i && !job_i.empty |-> (32'(job_i.num_pages) * SurvPageStages) >= 32'(job_i.stages))
   `DTQ_ASSERT(
       CodedPathHasEdge,
-      rd_pend_q && node_coded_q && skip_q == '0 |-> rd_data_i[SurvRowStages-1].edge_kind != EdgeNone)
+      rd_pend_q && node_coded_q && skip_q == '0 && !cur_q.dq |-> rd_data_i[SurvRowStages-1].edge_kind != EdgeNone)
+  `DTQ_ASSERT(
+      DqPathHasEdge,
+      rd_pend_q && node_coded_q && skip_q == '0 && cur_q.dq |-> cg_end_choice.kind != EdgeNone)
   `DTQ_ASSERT_KNOWN(BeatValidKnown, beat_valid_o)
   `DTQ_ASSERT_KNOWN(FreeValidKnown, free_valid_o)
 

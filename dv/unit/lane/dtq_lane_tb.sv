@@ -1,5 +1,5 @@
 // =============================================================================
-// dtq_lane_tb.sv : unit testbench of one lane, scalar methods
+// dtq_lane_tb.sv : unit testbench of one lane, scalar methods and DQ
 // =============================================================================
 
 `timescale 1ns / 1ps
@@ -134,9 +134,10 @@ module dtq_lane_tb;
       b.chroma  = 1'b0;
       b.empty   = 1'b0;
     end
-    meth  = $urandom_range(0, 2);
+    meth  = $urandom_range(0, 3);
     b.dz  = (meth == 0);
     b.sdh = (meth == 2);
+    b.dq  = (meth == 3);
     idx   = 0;
     for (int dg = 0; dg <= b.cgs_w + b.cgs_h - 2; dg++) begin
       for (int cy = b.cgs_h - 1; cy >= 0; cy--) begin
@@ -169,6 +170,7 @@ module dtq_lane_tb;
     d.params.hdr.bank          = b.bank;
     d.params.q.bit_depth       = 4'd10;
     d.params.q.qp_prime        = 7'd39;
+    d.params.q.dq              = b.dq;
     d.params.q.shift_p         = 4'd6;
     d.params.q.rem_m           = 3'd3;
     d.params.q.gamma           = 1'b0;
@@ -199,12 +201,15 @@ module dtq_lane_tb;
       b.qzero[gp] = int'($signed(r.qerr_zero));
       b.weight[gp] = int'(r.weight);
       for (int p = 0; p < 2; p++) begin
-        b.cv[gp][p] = r.cand[0][p].valid;
-        b.cl[gp][p] = int'(r.cand[0][p].level);
-        b.cd[gp][p] = longint'(r.cand[0][p].cost);
-        b.cq[gp][p] = int'($signed(r.cand[0][p].qerr));
+        b.cv[gp][p]  = r.cand[0][p].valid;
+        b.cl[gp][p]  = int'(r.cand[0][p].level);
+        b.cd[gp][p]  = longint'(r.cand[0][p].cost);
+        b.cq[gp][p]  = int'($signed(r.cand[0][p].qerr));
+        b.cv1[gp][p] = r.cand[1][p].valid;
+        b.cl1[gp][p] = int'(r.cand[1][p].level);
+        b.cd1[gp][p] = longint'(r.cand[1][p].cost);
       end
-      b.rshift = int'(u_lane.u_rate_est.cfg_q[r.slot].rate_shift);
+      b.rshift = int'($signed(u_lane.u_rate_est.cfg_q[r.slot].rate_shift));
       check(int'($signed(r.coef)) == b.coef[gp], $sformatf(
             "job %0d pos %0d coefficient order", r.job, gp));
     end
@@ -244,7 +249,8 @@ module dtq_lane_tb;
     if (b.abandoned) begin
       aband_done++;
     end else begin
-      if (!b.empty) run_model(b);
+      if (!b.empty && b.dq) run_model_dq(b);
+      else if (!b.empty) run_model(b);
       nz = 0;
       for (int p = 0; p < 16 * b.num_cg; p++) begin
         if (res_level[job][p] != 0) nz++;

@@ -27,6 +27,7 @@ class blk_c;
   bit chroma;
   bit sdh;
   bit dz;
+  bit dq;
   bit bank;
   bit empty;
   int cg_x[64];
@@ -39,6 +40,10 @@ class blk_c;
   int cl[MaxPos][2];
   longint cd[MaxPos][2];
   int cq[MaxPos][2];
+  // Quantizer 1 of DQ blocks
+  bit cv1[MaxPos][2];
+  int cl1[MaxPos][2];
+  longint cd1[MaxPos][2];
   longint dzero[MaxPos];
   int qzero[MaxPos];
   // Expected outputs by global scan position
@@ -46,6 +51,7 @@ class blk_c;
   int exp_qerr[MaxPos];
   int exp_up[MaxPos];
   int exp_down[MaxPos];
+  int exp_state[MaxPos];
   bit exp_coded[64];
 endclass
 
@@ -60,11 +66,14 @@ typedef struct {
   int     qerr[MaxPos];
   int     up[MaxPos];
   int     down[MaxPos];
+  int     st[MaxPos];
   bit     cgc[64];
 } path_t;
 
+// Table entry in the cost domain, rs = fb - 8 (-8 to 16)
 function automatic longint conv(int e, int rs);
-  return longint'(e) << rs;
+  if (rs >= 0) return longint'(e) << rs;
+  return longint'(e) >> (-rs);
 endfunction
 
 function automatic int rem_len(int r, int k);
@@ -421,6 +430,7 @@ task automatic run_model(blk_c b);
       b.exp_qerr[i]  = (i < 16 * (b.last_cg + 1)) ? s.qerr[i] : 0;
       b.exp_up[i]    = (i < 16 * (b.last_cg + 1)) ? s.up[i] : 0;
       b.exp_down[i]  = (i < 16 * (b.last_cg + 1)) ? s.down[i] : 0;
+      b.exp_state[i] = 0;
     end
     for (int c = 0; c < b.num_cg; c++) b.exp_coded[c] = (c <= b.last_cg) ? s.cgc[c] : 1'b0;
   end else begin
@@ -429,8 +439,249 @@ task automatic run_model(blk_c b);
       b.exp_qerr[i]  = 0;
       b.exp_up[i]    = 0;
       b.exp_down[i]  = 0;
+      b.exp_state[i] = 0;
     end
     for (int c = 0; c < b.num_cg; c++) b.exp_coded[c] = 1'b0;
   end
   nstages = 0;
+endtask
+
+// ===========================================================================
+// Reference DQ trellis: four coded states and U, written from the trellis
+// specification (edges, edge costs, tie-breaks, templates, group flags)
+// ===========================================================================
+const int DqNext[4][2] = '{'{0, 2}, '{2, 0}, '{1, 3}, '{3, 1}};
+
+function automatic longint last_cost(blk_c b, int x, int y);
+  longint lc;
+  int gx;
+  int gy;
+  gx = group_idx(x);
+  gy = group_idx(y);
+  lc = conv(rate_tab[b.bank][10+(b.chroma?2 : 0)][10*(b.log2w-2)+gx], b.rshift) +
+      conv(rate_tab[b.bank][11+(b.chroma?2 : 0)][10*(b.log2h-2)+gy], b.rshift);
+  lc += longint'(((gx > 3) ? (gx >> 1) - 1 : 0) + ((gy > 3) ? (gy >> 1) - 1 : 0)) << (b.rshift + 8);
+  return lc;
+endfunction
+
+// Rate of magnitude a with state set ss, in the cost domain
+function automatic longint dq_coef_cost(int row[RateEntries], int a, bit sig_on, int ss, int cls,
+                                        int g, int k, int rs);
+  longint r;
+  r = 0;
+  if (sig_on) r += conv(row[8*ss+2*cls+((a>0)?1 : 0)], rs);
+  r += coef_cost(row, a, 1'b0, 0, g, k, rs);
+  return r;
+endfunction
+
+task automatic run_model_dq(blk_c b);
+  path_t s[4];
+  path_t u;
+  path_t start[4];
+  path_t ns[4];
+  longint zsum;
+  bit zall;
+  int best_t;
+  for (int t = 0; t < 4; t++) begin
+    s[t] = '{default: 0};
+    s[t].reach = 1'b0;
+    s[t].left_u_cg = -1;
+  end
+  u = '{default: 0};
+  u.reach = 1'b1;
+  u.cost = 0;
+  u.left_u_cg = -1;
+  for (int c = b.last_cg; c >= 0; c--) begin
+    int cx;
+    int cy;
+    cx = b.cg_x[c];
+    cy = b.cg_y[c];
+    start = s;
+    zsum = 0;
+    zall = 1'b1;
+    for (int n = 15; n >= 0; n--) begin
+      int gp;
+      int x;
+      int y;
+      int row[RateEntries];
+      // Candidates per quantizer: magnitude and distortion, zero first
+      int qn[2];
+      int qa[2][3];
+      longint qd[2][3];
+      gp  = 16 * c + n;
+      x   = 4 * cx + ScanX[n];
+      y   = 4 * cy + ScanY[n];
+      row = rate_tab[b.bank][diag_row(b.chroma, x, y)];
+      zsum += b.dzero[gp];
+      zall &= b.zero_ok[gp];
+      for (int q = 0; q < 2; q++) begin
+        qn[q] = 0;
+        if (b.zero_ok[gp]) begin
+          qa[q][0] = 0;
+          qd[q][0] = b.dzero[gp];
+          qn[q] = 1;
+        end
+        for (int p = 0; p < 2; p++) begin
+          bit v;
+          int l;
+          longint d;
+          v = (q == 0) ? b.cv[gp][p] : b.cv1[gp][p];
+          l = (q == 0) ? b.cl[gp][p] : b.cl1[gp][p];
+          d = (q == 0) ? b.cd[gp][p] : b.cd1[gp][p];
+          if (v && l != 0) begin
+            qa[q][qn[q]] = l;
+            qd[q][qn[q]] = d;
+            qn[q]++;
+          end
+        end
+        // Magnitude order
+        for (int i = 0; i < qn[q]; i++) begin
+          for (int j = i + 1; j < qn[q]; j++) begin
+            if (qa[q][j] < qa[q][i]) begin
+              int ti;
+              longint td;
+              ti = qa[q][i];
+              qa[q][i] = qa[q][j];
+              qa[q][j] = ti;
+              td = qd[q][i];
+              qd[q][i] = qd[q][j];
+              qd[q][j] = td;
+            end
+          end
+        end
+      end
+
+      for (int t = 0; t < 4; t++) begin
+        bit     found;
+        longint bcost;
+        int     bkind;  // 0 coded, 1 skip, 2 from U
+        int     bsrc;
+        int     blvl;
+        found = 1'b0;
+        bcost = 0;
+        bkind = 0;
+        bsrc  = 0;
+        blvl  = 0;
+        for (int src = 0; src < 4; src++) begin
+          // Skip edge into t counts as an edge from source t, ranked first
+          if (src == t && n == 0 && c != 0 && start[t].reach && start[t].left_u_cg != c && zall)
+          begin
+            int ctx;
+            longint cost;
+            ctx = (cg_is_coded(start[t], b, cx + 1, cy) || cg_is_coded(start[t], b, cx, cy + 1)) ?
+                1 : 0;
+            cost = start[t].cost + zsum +
+                conv(rate_tab[b.bank][14][(b.chroma?4 : 0)+2*ctx], b.rshift);
+            if (!found || cost < bcost) begin
+              found = 1'b1;
+              bcost = cost;
+              bkind = 1;
+              bsrc  = t;
+              blvl  = 0;
+            end
+          end
+          if (s[src].reach) begin
+            int q;
+            int ss;
+            int cls;
+            int g;
+            int k;
+            int ctx;
+            longint g1;
+            q  = src >> 1;
+            ss = (src == 0) ? 0 : src - 1;
+            classes(s[src], b, x, y, cls, g, k);
+            ctx = (cg_is_coded(s[src], b, cx + 1, cy) || cg_is_coded(s[src], b, cx, cy + 1)) ? 1 :
+                0;
+            g1 = (n == 0 && c != 0 && s[src].left_u_cg != c) ?
+                conv(rate_tab[b.bank][14][(b.chroma?4 : 0)+2*ctx+1], b.rshift) : 0;
+            for (int i = 0; i < qn[q]; i++) begin
+              if (DqNext[src][qa[q][i]&1] == t) begin
+                longint cost;
+                cost = s[src].cost + qd[q][i] +
+                    dq_coef_cost(row, qa[q][i], 1'b1, ss, cls, g, k, b.rshift) + g1;
+                if (!found || cost < bcost) begin
+                  found = 1'b1;
+                  bcost = cost;
+                  bkind = 0;
+                  bsrc  = src;
+                  blvl  = qa[q][i];
+                end
+              end
+            end
+          end
+        end
+        // Edges from U, quantizer 0 nonzero candidates
+        if (u.reach) begin
+          for (int i = 0; i < qn[0]; i++) begin
+            if (qa[0][i] != 0 && DqNext[0][qa[0][i]&1] == t) begin
+              longint cost;
+              cost = u.cost + qd[0][i] + last_cost(b, x, y) +
+                  dq_coef_cost(row, qa[0][i], 1'b0, 0, 0, 0, 0, b.rshift);
+              if (!found || cost < bcost) begin
+                found = 1'b1;
+                bcost = cost;
+                bkind = 2;
+                bsrc  = 0;
+                blvl  = qa[0][i];
+              end
+            end
+          end
+        end
+
+        if (!found) begin
+          ns[t] = s[t];
+          ns[t].reach = 1'b0;
+        end else begin
+          if (bkind == 1) begin
+            ns[t] = start[t];
+            for (int j = 0; j < 16; j++) begin
+              ns[t].mag[4*cx+ScanX[j]][4*cy+ScanY[j]] = 0;
+              ns[t].level[16*c+j] = 0;
+              // Sixteen zeros from t: states 1 and 2 alternate
+              ns[t].st[16*c+j] = ((t == 1 || t == 2) && (j % 2 == 0)) ? 3 - t : t;
+            end
+          end else if (bkind == 2) begin
+            ns[t] = u;
+            ns[t].left_u_cg = c;
+          end else begin
+            ns[t] = s[bsrc];
+          end
+          ns[t].reach = 1'b1;
+          ns[t].cost  = bcost;
+          if (bkind != 1) begin
+            ns[t].mag[x][y] = blvl;
+            ns[t].level[gp] = (b.coef[gp] < 0) ? -blvl : blvl;
+            ns[t].st[gp]    = bsrc;
+          end
+          if (n == 0) begin
+            ns[t].cg_coded[cx][cy] = (bkind != 1);
+            ns[t].cgc[c] = (bkind != 1);
+          end
+        end
+      end
+      u.reach = u.reach && b.zero_ok[gp];
+      u.cost = u.cost + b.dzero[gp];
+      s = ns;
+    end
+  end
+
+  // Final node: lowest cost, ties to the lower state, U last
+  best_t = -1;
+  for (int t = 0; t < 4; t++) begin
+    if (s[t].reach && (best_t < 0 || s[t].cost < s[best_t].cost)) best_t = t;
+  end
+  if (best_t >= 0 && u.reach && u.cost < s[best_t].cost) best_t = -1;
+  for (int i = 0; i < 16 * b.num_cg; i++) begin
+    bit in_path;
+    in_path = (best_t >= 0) && (i < 16 * (b.last_cg + 1));
+    b.exp_level[i] = in_path ? s[best_t].level[i] : 0;
+    b.exp_state[i] = in_path ? s[best_t].st[i] : 0;
+    b.exp_qerr[i]  = 0;
+    b.exp_up[i]    = 0;
+    b.exp_down[i]  = 0;
+  end
+  for (int c = 0; c < b.num_cg; c++) begin
+    b.exp_coded[c] = (best_t >= 0 && c <= b.last_cg) ? s[best_t].cgc[c] : 1'b0;
+  end
 endtask

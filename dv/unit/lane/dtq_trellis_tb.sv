@@ -38,6 +38,7 @@ module dtq_trellis_tb;
   logic                                                                  fin_valid;
   logic                                                                  fin_slot;
   logic                                                                  fin_coded;
+  logic              [              1:0]                                 fin_state;
   logic              [     NumSlots-1:0]                                 alloc_req;
   logic              [     NumSlots-1:0][  BlkPagesW-1:0]                alloc_count;
   logic              [     NumSlots-1:0]                                 alloc_gnt;
@@ -94,7 +95,8 @@ module dtq_trellis_tb;
       .surv_rec_o  (surv_rec),
       .fin_valid_o (fin_valid),
       .fin_slot_o  (fin_slot),
-      .fin_coded_o (fin_coded)
+      .fin_coded_o (fin_coded),
+      .fin_state_o (fin_state)
   );
 
   dtq_survivor_mem u_surv (
@@ -157,19 +159,23 @@ module dtq_trellis_tb;
   int dbg_serial = -1;
   int hw_serial = -1;
 
-  // Edge statistics, printed at the end
-  int win_count[6];
-  int tie_count;
+  // Edge statistics by destination state and rank slot, printed at the end
+  int win_count[2][4][6];
+  int tie_count[2];
 
   always @(posedge clk) begin
     if (rst_n && u_trellis.s1_valid_q) begin
-      for (int i = 0; i < 6; i++) begin
-        if (u_trellis.win[i]) win_count[i]++;
-        // Another edge at the winner's cost: a tie that the rank decides
-        for (int j = 0; j < 6; j++) begin
-          if (u_trellis.win[i] && j != i && u_trellis.s1_q.edge_valid[j]
-              && u_trellis.s1_q.edge_cost[i] == u_trellis.s1_q.edge_cost[j])
-            tie_count++;
+      int m;
+      m = int'(u_trellis.s1_q.dq);
+      for (int t = 0; t < 4; t++) begin
+        for (int i = 0; i < 6; i++) begin
+          if (u_trellis.win[t][i]) win_count[m][t][i]++;
+          // Another edge at the winner's cost: a tie that the rank decides
+          for (int j = 0; j < 6; j++) begin
+            if (u_trellis.win[t][i] && j != i && u_trellis.s1_q.slot_valid[t][j]
+                && u_trellis.s1_q.slot_cost[t][i] == u_trellis.s1_q.slot_cost[t][j])
+              tie_count[m]++;
+          end
         end
       end
     end
@@ -177,12 +183,9 @@ module dtq_trellis_tb;
 
   always @(posedge clk) begin
     if (u_trellis.s1_valid_q && u_trellis.s1_q.pos.job == JobIdW'(dbg_job) && dbg_job >= 0) begin
-      $display("HW  gp %0d v %b c %0d %0d %0d %0d %0d %0d uu %0d/%0d win %b", {
-               u_trellis.s1_q.pos.cg_x, u_trellis.s1_q.pos.cg_y, u_trellis.s1_q.pos.cg_pos},
-               u_trellis.s1_q.edge_valid, u_trellis.s1_q.edge_cost[0], u_trellis.s1_q.edge_cost[1],
-               u_trellis.s1_q.edge_cost[2], u_trellis.s1_q.edge_cost[3],
-               u_trellis.s1_q.edge_cost[4], u_trellis.s1_q.edge_cost[5], u_trellis.s1_q.uu_valid,
-               u_trellis.s1_q.uu_cost, u_trellis.win);
+      $display("HW  pos %0d valid %b win %b", {u_trellis.s1_q.pos.cg_x, u_trellis.s1_q.pos.cg_y,
+                                               u_trellis.s1_q.pos.cg_pos},
+               u_trellis.s1_q.slot_valid, u_trellis.win);
     end
   end
   int failed = 0;
@@ -214,12 +217,13 @@ module dtq_trellis_tb;
     b.log2h   = (b.cgs_h == 8) ? $urandom_range(5, 6) : $clog2(b.cgs_h) + 2;
     b.num_cg  = b.cgs_w * b.cgs_h;
     b.last_cg = $urandom_range(0, b.num_cg - 1);
-    b.rshift  = (mode == 1) ? 0 : $urandom_range(0, 16);
+    b.rshift  = (mode == 1) ? 0 : $urandom_range(0, 24) - 8;
     b.chroma  = $urandom_range(0, 1);
     // Tie-prone blocks: bank 1 entries and distortions are multiples of one bit
     b.bank    = (mode == 1) ? 1'b1 : 1'($urandom_range(0, 1));
-    b.dz      = ($urandom_range(0, 5) == 0);
-    b.sdh     = !b.dz && $urandom_range(0, 1);
+    b.dq      = ($urandom_range(0, 2) == 0);
+    b.dz      = !b.dq && ($urandom_range(0, 5) == 0);
+    b.sdh     = !b.dq && !b.dz && $urandom_range(0, 1);
     b.empty   = ($urandom_range(0, 15) == 0);
     // CG scan order
     idx       = 0;
@@ -250,8 +254,37 @@ module dtq_trellis_tb;
       b.cl[i] = '{0, 0};
       b.cd[i] = '{0, 0};
       b.cq[i] = '{0, 0};
+      b.cv1[i] = '{0, 0};
+      b.cl1[i] = '{0, 0};
+      b.cd1[i] = '{0, 0};
       b.qzero[i] = $urandom_range(0, 65535) - 32768;
-      if (b.dz) begin
+      if (b.dq) begin
+        // Two adjacent indices per quantizer, the lower one absent when 0
+        b.zero_ok[i] = 1'b1;
+        for (int q = 0; q < 2; q++) begin
+          int ka;
+          ka = (l == 0) ?
+              $urandom_range(0, 1) : (q == 0) ? l / 2 + $urandom_range(0, 1) : (l + 1) / 2;
+          for (int k = ka; k <= ka + 1; k++) begin
+            longint d;
+            d = (mode == 1) ? sc * $urandom_range(0, 3) : sc * $urandom_range(0, 48);
+            if (k >= 1) begin
+              if (q == 0) begin
+                b.cv[i][k&1] = 1'b1;
+                b.cl[i][k&1] = k;
+                b.cd[i][k&1] = d;
+                b.cq[i][k&1] = $urandom_range(0, 65535) - 32768;
+              end else begin
+                b.cv1[i][k&1] = 1'b1;
+                b.cl1[i][k&1] = k;
+                b.cd1[i][k&1] = d;
+              end
+            end
+          end
+        end
+        b.dzero[i] = (mode == 1) ? sc * $urandom_range(0, 4) * l :
+            sc * (16 * l * l + $urandom_range(0, 16));
+      end else if (b.dz) begin
         b.zero_ok[i] = (l == 0);
         if (l != 0) begin
           b.cv[i][l&1] = 1'b1;
@@ -285,7 +318,10 @@ module dtq_trellis_tb;
         b.exp_qerr[i]  = 0;
         b.exp_up[i]    = 0;
         b.exp_down[i]  = 0;
+        b.exp_state[i] = 0;
       end
+    end else if (b.dq) begin
+      run_model_dq(b);
     end else begin
       run_model(b);
     end
@@ -299,9 +335,9 @@ module dtq_trellis_tb;
   blk_c slot_blk[2];
   int slot_state[2];
   int slot_pos[2];
-  bit slot_gap[2];
   bit slot_fin[2];
   bit slot_coded[2];
+  int slot_final[2];
   int next_blk;
   int beats_seen;
   int beat_idx;
@@ -344,6 +380,10 @@ module dtq_trellis_tb;
       cand.cand[0][p].level = MagW'(b.cl[gp][p]);
       cand.cand[0][p].cost  = CostW'(b.cd[gp][p]);
       cand.cand[0][p].qerr  = QErrW'(b.cq[gp][p]);
+      cand.cand[1][p].valid = b.cv1[gp][p];
+      cand.cand[1][p].level = MagW'(b.cl1[gp][p]);
+      cand.cand[1][p].cost  = CostW'(b.cd1[gp][p]);
+      cand.cand[1][p].qerr  = QErrW'(b.cq[gp][p]);
     end
   endfunction
 
@@ -354,6 +394,7 @@ module dtq_trellis_tb;
     c.bank       = b.bank;
     c.chroma     = b.chroma;
     c.sdh        = b.sdh;
+    c.dq         = b.dq;
     c.log2w      = 3'(b.log2w);
     c.log2h      = 3'(b.log2h);
     c.cgs_w      = 4'(b.cgs_w);
@@ -430,6 +471,8 @@ module dtq_trellis_tb;
                 b.exp_up[p],
                 b.exp_down[p]
                 ));
+          check(int'(beat.item[i].state) == b.exp_state[p], $sformatf(
+                "job %0d pos %0d state %0d exp %0d", b.job, p, beat.item[i].state, b.exp_state[p]));
           if (!b.empty && p < 16 * (b.last_cg + 1)) begin
             check($signed(beat.item[i].coef
                   ) == b.coef[p] && beat.item[i].weight == WeightW'(b.weight[p]), $sformatf(
@@ -544,6 +587,7 @@ module dtq_trellis_tb;
       if (fin_valid) begin
         slot_fin[fin_slot]   = 1'b1;
         slot_coded[fin_slot] = fin_coded;
+        slot_final[fin_slot] = int'(fin_state);
       end
 
       for (int s = 0; s < 2; s++) begin
@@ -554,7 +598,6 @@ module dtq_trellis_tb;
               slot_blk[s] = blocks[next_blk];
               next_blk++;
               slot_pos[s]   = 0;
-              slot_gap[s]   = 1'b0;
               slot_fin[s]   = 1'b0;
               slot_state[s] = slot_blk[s].empty ? SlotPush : SlotAlloc;
             end
@@ -568,12 +611,9 @@ module dtq_trellis_tb;
           end
           SlotRun: begin
             if (phase == 1'(s ^ 1) && !cand_valid) begin
-              if (slot_gap[s]) begin
-                slot_gap[s] = 1'b0;
-              end else if ($urandom_range(0, 7) != 0) begin
+              if ($urandom_range(0, 7) != 0) begin
                 drive_cand(slot_blk[s], s, slot_pos[s]);
-                cand_valid  = 1'b1;
-                slot_gap[s] = cand.cg_last;
+                cand_valid = 1'b1;
                 slot_pos[s]++;
                 if (slot_pos[s] == 16 * (slot_blk[s].last_cg + 1)) slot_state[s] = SlotFin;
               end
@@ -601,6 +641,8 @@ module dtq_trellis_tb;
           tb_job.job         = JobIdW'(b.job);
           tb_job.empty       = b.empty;
           tb_job.final_coded = slot_coded[s];
+          tb_job.final_state = 2'(slot_final[s]);
+          tb_job.dq          = b.dq;
           tb_job.stages      = StageW'(16 * (b.last_cg + 1));
           tb_job.num_pages   = b.empty ? '0 : BlkPagesW'((16 * (b.last_cg + 1) + 255) / 256);
           tb_job.pages       = slot_pages[s];
@@ -647,9 +689,15 @@ module dtq_trellis_tb;
     check(jobs_held == '0, "no job held at the end");
     repeat (4) @(negedge clk);
     $display(
-        "edge wins: skip %0d zero %0d low %0d high %0d first-low %0d first-high %0d, ties at the minimum %0d",
-        win_count[0], win_count[1], win_count[2], win_count[3], win_count[4], win_count[5],
-        tie_count);
+        "scalar edge wins: skip %0d zero %0d low %0d high %0d first-low %0d first-high %0d, ties at the minimum %0d",
+        win_count[0][0][0], win_count[0][0][1], win_count[0][0][2], win_count[0][0][3],
+        win_count[0][0][4], win_count[0][0][5], tie_count[0]);
+    for (int t = 0; t < 4; t++) begin
+      $display("DQ edge wins into state %0d by rank slot: %0d %0d %0d %0d %0d", t,
+               win_count[1][t][0], win_count[1][t][1], win_count[1][t][2], win_count[1][t][3],
+               win_count[1][t][4]);
+    end
+    $display("DQ ties at the minimum %0d", tie_count[1]);
     $display("abandoned blocks: %0d", abandon_count);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -1,0 +1,124 @@
+// =============================================================================
+// dtq_tpl_pkg.sv : trellis template types and context classes
+// =============================================================================
+
+package dtq_tpl_pkg;
+  import dtq_pkg::*;
+
+  localparam int unsigned CgRegions = 8;
+  localparam int unsigned FrontW = 8;
+  localparam int unsigned SumAbs1W = 5;
+  localparam int unsigned NumSigW = 3;
+  localparam int unsigned SumAbsW = 9;
+
+  localparam int unsigned ScanX[16] = '{0, 0, 1, 0, 1, 2, 0, 1, 2, 3, 1, 2, 3, 2, 3, 3};
+  localparam int unsigned ScanY[16] = '{0, 1, 0, 2, 1, 0, 3, 2, 1, 0, 3, 2, 1, 3, 2, 3};
+
+  typedef logic [TplMagW-1:0] mag_t;
+
+  typedef struct packed {
+    logic [SumAbs1W-1:0] sum_abs1;
+    logic [NumSigW-1:0]  num_sig;
+    logic [SumAbsW-1:0]  sum_abs;
+  } tpl_sum_t;
+
+  typedef struct packed {
+    logic [1:0] sig_class;
+    logic [2:0] gtx_class;
+    logic [1:0] rice;
+  } tpl_class_t;
+
+  // ---------------------------------------------------------------------------
+  // Template geometry
+  // ---------------------------------------------------------------------------
+  // Tap source of neighbour t of scan index n: {zero, halo, index}
+  function automatic logic [5:0] tap_src(input logic [3:0] n, input int unsigned t);
+    int unsigned tx;
+    int unsigned ty;
+    tx = ScanX[n] + ((t == 0 || t == 4) ? 1 : (t == 1) ? 2 : 0);
+    ty = ScanY[n] + ((t == 2 || t == 4) ? 1 : (t == 3) ? 2 : 0);
+    if (tx < 4 && ty < 4) begin
+      return {2'b00, 4'(4 * ty + tx)};
+    end
+    if (tx >= 4 && ty >= 4) begin
+      return 6'b100000;
+    end
+    if (tx >= 4) begin
+      return {2'b01, 4'((tx - 4) * 4 + ty)};
+    end
+    return {2'b01, 4'(8 + (ty - 4) * 4 + tx)};
+  endfunction
+
+  // Scan index n + 1 is a neighbour of scan index n
+  function automatic logic prev_is_tap(input int unsigned n);
+    logic hit;
+    hit = 1'b0;
+    if (n < 15) begin
+      for (int unsigned t = 0; t < TplTaps; t++) begin
+        if (tap_src(4'(n), t) == {2'b00, 4'(4 * ScanY[n+1] + ScanX[n+1])}) begin
+          hit = 1'b1;
+        end
+      end
+    end
+    return hit;
+  endfunction
+
+  function automatic logic [3:0] raster_of(input logic [3:0] n);
+    return 4'(4 * ScanY[n] + ScanX[n]);
+  endfunction
+
+  function automatic tpl_sum_t tap_value(input mag_t a);
+    tpl_sum_t v;
+    v.sum_abs1 = SumAbs1W'((a < (mag_t'(4) + mag_t'(a[0]))) ? a : (mag_t'(4) + mag_t'(a[0])));
+    v.num_sig  = NumSigW'(a != '0);
+    v.sum_abs  = SumAbsW'(a);
+    return v;
+  endfunction
+
+  function automatic tpl_sum_t sum_add(input tpl_sum_t x, input tpl_sum_t y);
+    tpl_sum_t r;
+    r.sum_abs1 = x.sum_abs1 + y.sum_abs1;
+    r.num_sig  = x.num_sig + y.num_sig;
+    r.sum_abs  = x.sum_abs + y.sum_abs;
+    return r;
+  endfunction
+
+  function automatic tpl_class_t classes(input tpl_sum_t s);
+    tpl_class_t                c;
+    logic       [  SumAbs1W:0] half;
+    logic       [SumAbs1W-1:0] excess;
+    logic       [ SumAbsW-1:0] local_sum;
+    half        = ({1'b0, s.sum_abs1} + 1'b1) >> 1;
+    c.sig_class = (half > 3) ? 2'd3 : 2'(half);
+    excess      = s.sum_abs1 - SumAbs1W'(s.num_sig);
+    c.gtx_class = (excess > 4) ? 3'd4 : 3'(excess);
+    local_sum   = (s.sum_abs < 20) ? '0 : s.sum_abs - SumAbsW'(20);
+    if (local_sum < 7) begin
+      c.rice = 2'd0;
+    end else if (local_sum < 14) begin
+      c.rice = 2'd1;
+    end else if (local_sum < 24) begin
+      c.rice = 2'd2;
+    end else begin
+      c.rice = 2'd3;
+    end
+    return c;
+  endfunction
+
+  function automatic mag_t clip_mag(input logic [MagW-1:0] level);
+    return (level > MagW'(63)) ? mag_t'(63) : mag_t'(level);
+  endfunction
+
+  // One loop stage on its way to the survivor memory
+  typedef struct packed {
+    logic                                                 slot;
+    logic                                                 last;
+    logic                                                 sdh;
+    logic                                                 dq;
+    dtq_surv_rec_t                                        rec;
+    tpl_class_t                                           src_class;
+    logic [NumSigClasses-1:0][1:0][RateW-1:0]             sig_entry;
+    logic [NumGtxClasses-1:0][NumGtxFlags-1:0][RateW-1:0] gtx_entry;
+  } surv_stage_t;
+
+endpackage
