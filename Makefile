@@ -72,4 +72,10 @@ clean:
 .PHONY: mutants
 mutants:
 	BUILD=$(BUILD) JOBS=$(JOBS) dv/mutants/run.sh | tee $(BUILD)/mutants.log
-	python3 dv/mutants/verdict.py $(BUILD)/mutants/results.tsv dv/mutants/mutants.tsv
+	@grep '^# equivalent ' dv/mutants/mutants.tsv | while read -r _ _ ident proof _; do \
+	  eqy -f -j $(JOBS) -d $(BUILD)/mutants/eqy_$$ident $$proof > $(BUILD)/mutants/eqy_$$ident.log 2>&1; \
+	  if grep -q 'DONE (PASS' $(BUILD)/mutants/eqy_$$ident.log; then echo PASS; else echo FAIL; fi \
+	    > $(BUILD)/mutants/eqy_$$ident.status; \
+	  echo "mutants: $$ident equivalence proof $$(cat $(BUILD)/mutants/eqy_$$ident.status)"; \
+	done
+	python3 dv/mutants/verdict.py $(BUILD)/mutants/results.tsv dv/mutants/mutants.tsv $(BUILD)/mutants

@@ -3,13 +3,14 @@
 # verdict.py : pass or fail the mutant run
 # =============================================================================
 """Every row of the table must have a result. A survivor fails the run unless
-the table's waiver list names it with a reason (at most two)."""
+an equivalence proof named in the table passed in this run, or the table's
+waiver list names it with a reason (at most two)."""
 
 import sys
 
 
 def main():
-    results_path, table_path = sys.argv[1], sys.argv[2]
+    results_path, table_path, work = sys.argv[1], sys.argv[2], sys.argv[3]
     rows = [line.split("\t")[0] for line in open(table_path)
             if line.startswith("m")]
     waived = {}
@@ -17,6 +18,19 @@ def main():
         if line.startswith("# waive "):
             ident, _, reason = line[len("# waive "):].partition(" ")
             waived[ident] = reason.strip()
+    proved = set()
+    for line in open(table_path):
+        if line.startswith("# equivalent "):
+            ident = line.split()[2]
+            status = f"{work}/eqy_{ident}.status"
+            try:
+                verdict = open(status).read().strip()
+            except OSError:
+                verdict = "missing"
+            if verdict != "PASS":
+                print(f"mutants: FAIL: equivalence proof of {ident}: {verdict}")
+                sys.exit(1)
+            proved.add(ident)
     if len(waived) > 2:
         print("mutants: FAIL: more than two waivers")
         sys.exit(1)
@@ -32,9 +46,10 @@ def main():
         print(f"mutants: FAIL: no result for {' '.join(missing)}")
         sys.exit(1)
     bad = [f"{i} {results[i]}" for i in rows
-           if results[i] != "killed" and i not in waived]
+           if results[i] != "killed" and i not in waived and i not in proved]
     killed = sum(1 for i in rows if results[i] == "killed")
-    print(f"mutants: {killed} killed, {len(waived)} waived, {len(bad)} open")
+    print(f"mutants: {killed} killed, {len(proved)} proved equivalent, "
+          f"{len(waived)} waived, {len(bad)} open")
     if bad:
         print("mutants: FAIL: " + ", ".join(bad))
         sys.exit(1)

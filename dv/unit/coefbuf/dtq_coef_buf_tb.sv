@@ -738,6 +738,92 @@ module dtq_coef_buf_tb;
     check(credits == credit_before, "cancel before block: credits returned");
   endtask
 
+  // Cancel frees of other jobs, each in the cycle of one beat of a streaming
+  // block. Beat 0 opens the block and beat 16 opens its second page.
+  task automatic test_cancel_other_in_block();
+    localparam int Points = 5;
+    int   at              [Points] = '{0, 16, 37, 50, 63};
+    job_c held            [     4];
+    job_c b;
+    job_c c;
+    job_c target          [Points];
+    bit   seen;
+    int   credit_before;
+    int   errors_before;
+    int   mismatch_before;
+    int   met;
+
+    // Jobs that hold their pages
+    credit_before   = credits;
+    errors_before   = len_errors;
+    mismatch_before = mismatches;
+    for (int k = 0; k < 4; k++) begin
+      held[k] = new_job(0, 0, 1'b0, 1);
+      fork
+        announce(held[k]);
+        send_block(held[k], held[k].tag, held[k].n, held[k].n - 1);
+      join
+      check_done(held[k], "cancel of another job");
+    end
+    b = new_job(3, 3, 1'b0, 1);
+    c = new_job(0, 1, 1'b0, 0);
+    target = '{held[0], held[1], c, held[2], held[3]};
+
+    // One cancel on each chosen beat of b
+    gap_pct = 0;
+    met = 0;
+    fork
+      begin
+        announce(b);
+        announce(c);
+      end
+      send_block(b, b.tag, b.n, b.n - 1);
+      begin
+        int beat_index;
+        int point;
+        int guard;
+        beat_index = 0;
+        point = 0;
+        guard = 0;
+        while (beat_index < b.n && guard < 5000) begin
+          @(negedge clk);
+          if (coef_tvalid && coef_tready && (beat_index > 0 || coef_tuser)) begin
+            if (point < Points && beat_index == at[point]) begin
+              cancel_free_valid = 1'b1;
+              cancel_free_job   = JobIdW'(target[point].id);
+              point++;
+              met++;
+            end
+            beat_index++;
+          end
+          @(posedge clk);
+          #1;
+          cancel_free_valid = 1'b0;
+          guard++;
+        end
+      end
+    join
+    gap_pct = 20;
+    check(met == Points, $sformatf("cancel of another job: %0d of %0d on a beat", met, Points));
+
+    // The streaming block is stored whole
+    check_done(b, "block under cancels of other jobs");
+    settle(5);
+    check(credits == credit_before - b.need - c.need,
+          "cancel of another job: held pages returned, streamed block keeps its own");
+    read_job(b, 2, 1, "block under cancels of other jobs");
+
+    // The job cancelled before its block is dropped
+    send_block(c, c.tag, c.n, c.n - 1);
+    wait_done(c, seen);
+    settle(10);
+    check(seen && !done_err[c.id] && (done_info[c.id] == '0),
+          "cancel of a waiting job in another block: dropped");
+    check(len_errors == errors_before, "cancel of another job: no length error");
+    check(mismatches == mismatch_before, "cancel of another job: no tid mismatch");
+    check(credits == credit_before, "cancel of another job: every credit returned once");
+  endtask
+
   // A cancel free in the cycle where the reader returns the same job's pages
   int collisions = 0;
 
@@ -977,6 +1063,7 @@ module dtq_coef_buf_tb;
     test_tid_mismatch();
     test_length_error();
     test_drop_and_cancel();
+    test_cancel_other_in_block();
     test_both_slots();
     test_page_reuse();
     test_throughput();
