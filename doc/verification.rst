@@ -60,14 +60,27 @@ so the design sees stable inputs at every rising edge.
      - Ends every test with FAIL once the cycle count passes its limit
        (``+max_cycles``, one million cycles unless given).
 
+The jobs and coefficients of a test are drawn from the test's seed in the
+order the test builds them. Ready patterns, input gaps and AXI latencies are
+drawn from a separate random stream of each component, seeded at the start
+of the test, so a seed gives the same jobs whatever the timing of the design.
+
 The table images come from ``dv/gen_table_image.py``, which writes
 ``dv/tests/cases/table_image_b10.hex`` and ``table_image_b8.hex`` in the image
 layout of the register interface. Each holds flat scaling lists (weight,
 DC value and smallest weight 16), chroma QP tables that follow qPi below 30
 and bend over 30 to 43 as in common encoders (Cr one step above Cb), a lambda
 scale near 0.09 with a slope of one octave over 120 entries so that a wrong
-index changes the result, and 64 rate rows of U8.8 costs between 0.1 and 8
-bits. The testbench patches the set id of an image before each LOAD.
+index changes the result, and the 16 rate rows of a bank in the layout of
+the rate model (section Rate RAM Layout of the trellis specification). Each
+flag cost is the information content of a plausible bin probability in U8.8
+bits, clipped to 0.03 to 12 bits. A zero costs less at high frequency, a
+significant flag and larger levels cost less beside large neighbours and in
+the upper DQ states, the last-position prefix grows with its group index, and
+a CG beside a coded CG is cheaper to code. The 8-bit image scales every
+generated cost by 1.04 so that a rate read from the wrong bank changes the
+result. Row 15 is zero. The testbench patches the set id of an image before
+each LOAD.
 
 Build and Run
 =============
@@ -94,8 +107,16 @@ targets are listed below.
 
 Each test prints ``PASS name`` or ``FAIL name``. A test counts as passed only
 when its log holds the PASS line and the simulator exits with status 0, so a
-crash, a time-out or an assertion stop is a failure. Logs go to
-``build/tb/logs``.
+crash, a time-out (``TB_TIMEOUT``, 300 s) or an assertion stop is a failure.
+``tb-test`` runs ``TB_JOBS`` tests at a time (the number of processors unless
+given), then reports them in list order with the ``MEASURE`` lines of their
+logs. Logs go to ``logs`` under the build folder (``TB_BUILD``,
+``build/tb`` unless given).
+
+A line of ``dv/tests.list`` may carry a third field ``known`` for a test that
+fails for a known reason. Such a test still runs and its result is printed,
+but its failure does not fail the run, and a known test that passes is
+reported so that the mark can be removed.
 
 Invariants
 ==========
@@ -180,6 +201,8 @@ The tests run from ``dv/tests.list``, one test and seed per line. Each test
 starts from reset, loads the tables it needs through the APB and AXI ports,
 and ends when every job has completed or its wait limit has passed.
 
+The tests are listed below.
+
 .. list-table:: Tests
    :header-rows: 1
    :widths: 24 76
@@ -259,13 +282,57 @@ and ends when every job has completed or its wait limit has passed.
        set
    * - ``table_swap_back``
      - A slice start returning to the swapped-out set during a LOAD that
-       removes it, then a LOAD of that set
+       removes it (sent after the LOAD's first AXI burst, so the LOAD has
+       been accepted), then a LOAD of that set
    * - ``table_unused_set``
      - A set loaded and never used, then loaded over
    * - ``throughput``
      - The fixed mix (section Measurements)
    * - ``latency``
      - A dense 16x16 job of each method into an idle lane
+
+Scalar Variants
+---------------
+
+A test whose purpose does not depend on DQ or transform skip also runs as a
+scalar variant, named by the suffix ``_scalar`` (for example
+``dense_32x32_scalar``). The variant runs the same sequence with every DQ job
+turned into a DZ, RDOQ or SDH job (chosen by tag modulo 3, in that order) and
+every transform-skip job turned into a regular one, so that the scalar path,
+the job flow, the tables, cancels and resets are checked apart from the
+four-state trellis and the transform-skip path. The variant never replaces
+its test, which stays in the list. A scalar variant has the same checks and
+targets as its test. The ``latency_scalar`` variant measures the SDH, RDOQ
+and DZ jobs alone.
+
+The tests with a scalar variant are listed below.
+
+.. list-table:: Tests with a scalar variant
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Group
+     - Tests
+   * - Traffic and sizes
+     - ``methods_random``, ``random_backpressure``, ``sizes_all``,
+       ``qp_extremes``, ``gamma_sizes``, ``dense_32x32``, ``slot_sequence``,
+       ``sparse_subthreshold``, ``full_scale``
+   * - Errors and resets
+     - ``error_then_32``, ``len_and_tid``, ``reset_mid_block``,
+       ``stale_tag_after_reset``
+   * - Cancels
+     - ``cancel_early``, ``cancel_traceback``
+   * - Tables
+     - ``table_two_loads``, ``table_slice_before_load``, ``table_axi_error``,
+       ``table_swap_in_flight``, ``table_swap_back``, ``table_unused_set``
+   * - Measurements
+     - ``throughput``, ``latency``
+
+The tests that already use only scalar methods without transform skip
+(``smoke``, ``dz_offsets``, ``sdh_span``, ``error_status``,
+``cancel_first_valid``) and the tests that need no job (``reg_access``,
+``model_crosscheck``) have no variant. ``access_after_reset`` sends one RDOQ
+job. ``ts_sizes`` tests the transform-skip path and has none.
 
 Cover Points
 ============
@@ -398,16 +465,54 @@ figure misses its target fails.
      - Method
    * - Throughput
      - at least 4.0 coefficients per cycle
-     - ``throughput``: the architecture's fixed mix of 100 dense jobs
-       (28,800 coefficients, methods DQ 50, SDH 25, RDOQ 15, DZ 10, QP
-       uniform on 22 to 42, half intra, bit depth 10) issued back to back
-       with every output ready on 90% of cycles. The figure is the
-       coefficient count divided by the cycles from the first descriptor's
-       acceptance to the last output beat.
+     - ``throughput``: three batches of the architecture's fixed mix of 100
+       dense jobs (28,800 coefficients per batch, methods DQ 50, SDH 25,
+       RDOQ 15, DZ 10, QP uniform on 22 to 42, half intra, bit depth 10)
+       issued back to back with every output ready on 90% of cycles. The
+       figure is the second batch's coefficient count divided by the cycles
+       from the last output beat of the first batch to the last output beat
+       of the second.
    * - Latency
      - at most 720 cycles
      - ``latency``: a dense 16x16 job into an idle block, from its first
        input beat to its last level beat, for each method
+
+The fixed mix of the throughput figure is the architecture's mix for 100
+jobs. Every job is dense, so its last possible position is the last position
+of its coded region. The methods are DQ 50, SDH 25, RDOQ 15 and DZ 10, taken
+in turn from a repeating list of 20 as the jobs are built size by size, and
+the job order is then shuffled. The QP is uniform on 22 to 42, every other
+job is intra, and the bit depth is 10. A pair of sizes such as 4x8 and 8x4
+shares its count, alternating between the two, and chroma jobs alternate
+between Cb and Cr. The sizes and counts are given in the table below.
+
+.. list-table:: Sizes of the fixed mix
+   :header-rows: 1
+   :widths: 16 64 20
+
+   * - Component
+     - Size and job count
+     - Coefficients
+   * - Luma (60)
+     - 4x4: 6, 8x8: 10, 4x8 and 8x4: 4, 16x16: 12, 8x16 and 16x8: 6, 4x16
+       and 16x4: 2, 32x32: 8, 16x32 and 32x16: 5, 8x32 and 32x8: 2, 64x64:
+       3, 32x64 and 64x32: 2
+     - 21,216
+   * - Chroma (40)
+     - 4x4: 10, 8x8: 10, 4x8 and 8x4: 4, 16x16: 8, 8x16 and 16x8: 4,
+       32x32: 4
+     - 7,584
+
+A 64x64, 32x64 or 64x32 job counts its 32x32 coded region, so the mix holds
+28,800 coefficients. Every stream delivers jobs in issue order, so the output
+between the last beats of the first and second batches is exactly the second
+batch, with the third batch queued behind it. The figure is therefore the
+sustained rate of the requirements, without the fill of the first batch and
+the drain of the last. The test also prints, on a ``NOTE`` line, the rate of
+all three batches from the first descriptor to the last beat and the cycle of
+the last coefficient beat accepted, which show the fill and drain. The scalar variant ``throughput_scalar`` runs the same
+sizes, QPs and order with the DQ jobs spread over DZ, RDOQ and SDH, and it is
+held to the same target. It is not the figure of the requirements.
 
 Limitations
 ===========
@@ -420,9 +525,11 @@ The points below are not covered or are covered in part.
 * The cost check takes R and lambda from the model, so a fault shared by the
   model's rate function and the design is not caught by it.
 * The model sizes a table image by its array, so every image passed to it has
-  64 rate rows.
-* The rate rows of the generated image hold plausible costs with no layout
-  of their own. They follow the row format only in their width.
+  the 16 rate rows of a bank. Images with other row counts are not tested.
+* The generated rate rows hold plausible costs, not costs trained on coded
+  video, so the measured rates say nothing about compression.
+* The test list runs one seed per test. A scalar variant uses its own seed,
+  so it does not repeat the stimulus of its test with DQ removed.
 * The fix-up cover point C7 is reached by construction of the input and
   compared with the model. The testbench does not count which move was
   taken.

@@ -11,7 +11,8 @@ VERSION = 1
 TABLE_BEATS = 167
 RATE_ROW_BITS = 864
 RATE_ROW_BEATS = (RATE_ROW_BITS + 127) // 128
-MAX_RATE_ROWS = 64
+ROW_ENTRIES = RATE_ROW_BITS // 16
+RATE_ROWS = 16
 
 # HEVC-like chroma mapping of qPi 30..43, used as a plausible default
 CHROMA_KNEE = [29, 30, 31, 32, 33, 33, 34, 34, 35, 35, 36, 36, 37, 37]
@@ -31,13 +32,116 @@ def fixed_u8_24(value):
     return max(0, min(0xFFFFFFFF, int(round(value * (1 << 24)))))
 
 
+# =============================================================================
+# Rate rows
+# =============================================================================
+
+def bits_of(probability, variant):
+    # U8.8 cost of a bin, clipped to 0.03..12 bits
+    probability = min(max(probability, 2.0 ** -12), 0.98)
+    bits = -math.log2(probability) * (1.0 + 0.04 * variant)
+    return max(8, min(12 * 256, int(round(bits * 256))))
+
+
+def flag_pair(probability_one, variant):
+    return [bits_of(1.0 - probability_one, variant), bits_of(probability_one, variant)]
+
+
+def sigmoid(value):
+    return 1.0 / (1.0 + math.exp(-value))
+
+
+# Coefficient row of one component and diagonal class. A zero costs less at
+# high frequency and a significant flag costs less beside large neighbours or
+# in the upper DQ states; larger levels cost less beside large neighbours.
+def coefficient_row(chroma, diagonal, variant):
+    entries = [0] * ROW_ENTRIES
+    for state_set in range(3):
+        for sig_class in range(4):
+            bias = 0.4 - 0.7 * diagonal + 0.9 * sig_class + 0.35 * state_set - 0.4 * chroma
+            pair = flag_pair(sigmoid(bias), variant)
+            entries[8 * state_set + 2 * sig_class:8 * state_set + 2 * sig_class + 2] = pair
+    for gtx_class in range(5):
+        base = 24 + 6 * gtx_class
+        gt1 = sigmoid(-0.9 + 0.6 * gtx_class - 0.25 * diagonal - 0.3 * chroma)
+        parity = 0.5 - 0.03 * (gtx_class - 2)
+        gt3 = sigmoid(-1.2 + 0.55 * gtx_class - 0.2 * diagonal - 0.3 * chroma)
+        entries[base:base + 2] = flag_pair(gt1, variant)
+        entries[base + 2:base + 4] = flag_pair(1.0 - parity, variant)
+        entries[base + 4:base + 6] = flag_pair(gt3, variant)
+    return entries
+
+
+# Transform-skip row: neighbours steer the sig, gt1 and sign flags
+def transform_skip_row(chroma, variant):
+    entries = [0] * ROW_ENTRIES
+    for neighbours in range(3):
+        sig = sigmoid(-0.6 + 1.1 * neighbours - 0.4 * chroma)
+        gt1 = sigmoid(-0.8 + 0.7 * neighbours - 0.3 * chroma)
+        entries[2 * neighbours:2 * neighbours + 2] = flag_pair(sig, variant)
+        entries[6 + 2 * neighbours:8 + 2 * neighbours] = flag_pair(gt1, variant)
+        coded = sigmoid(-0.2 + 0.9 * neighbours - 0.3 * chroma)
+        entries[22 + 2 * neighbours:24 + 2 * neighbours] = flag_pair(coded, variant)
+    entries[12:14] = flag_pair(0.48, variant)
+    entries[14:16] = flag_pair(sigmoid(-0.9 - 0.3 * chroma), variant)
+    negative = [0.5, 0.3, 0.7]
+    for sign_class in range(3):
+        entries[16 + 2 * sign_class:18 + 2 * sign_class] = flag_pair(negative[sign_class], variant)
+    return entries
+
+
+# Last prefix row: entry 10(L - 2) + g holds the truncated-unary prefix of group g
+def last_prefix_row(chroma, vertical, variant):
+    entries = [0] * ROW_ENTRIES
+    for log2_size in range(2, 7):
+        largest = min(2 * log2_size - 1, 9)
+        for group in range(largest + 1):
+            bits = 0.0
+            for bin_index in range(group):
+                stop = 0.45 + 0.02 * bin_index + 0.05 * chroma + 0.03 * vertical
+                bits += -math.log2(1.0 - stop)
+            if group < largest:
+                stop = 0.45 + 0.02 * group + 0.05 * chroma + 0.03 * vertical
+                bits += -math.log2(stop)
+            entries[10 * (log2_size - 2) + group] = max(
+                8, min(0xFFFF, int(round(bits * 256 * (1.0 + 0.04 * variant)))))
+    return entries
+
+
+# Group flags: a CG beside a coded one is more likely coded
+def group_flag_row(variant):
+    entries = [0] * ROW_ENTRIES
+    entries[0:2] = flag_pair(0.4, variant)
+    entries[2:4] = flag_pair(0.8, variant)
+    entries[4:6] = flag_pair(0.3, variant)
+    entries[6:8] = flag_pair(0.7, variant)
+    return entries
+
+
+def rate_rows(variant):
+    rows = []
+    for chroma in range(2):
+        for diagonal in range(4):
+            rows.append(coefficient_row(chroma, diagonal, variant))
+    rows.append(transform_skip_row(0, variant))
+    rows.append(transform_skip_row(1, variant))
+    rows.append(last_prefix_row(0, 0, variant))
+    rows.append(last_prefix_row(0, 1, variant))
+    rows.append(last_prefix_row(1, 0, variant))
+    rows.append(last_prefix_row(1, 1, variant))
+    rows.append(group_flag_row(variant))
+    rows.append([0] * ROW_ENTRIES)
+    assert len(rows) == RATE_ROWS
+    return rows
+
+
 def build(args):
-    beats = [[0, 0, 0, 0] for _ in range(TABLE_BEATS + args.rows * RATE_ROW_BEATS)]
+    beats = [[0, 0, 0, 0] for _ in range(TABLE_BEATS + RATE_ROWS * RATE_ROW_BEATS)]
     image_bytes = 16 * len(beats)
 
     # Header
     beats[0] = [MAGIC, VERSION | (args.set_id << 8), image_bytes,
-                args.rows | (RATE_ROW_BEATS << 16)]
+                RATE_ROWS | (RATE_ROW_BEATS << 16)]
     beats[1] = [1, 38, 10, 116]
 
     # Slice parameters
@@ -64,13 +168,10 @@ def build(args):
     put_bytes(beats, 163, bytes([16]) * 32)
     put_bytes(beats, 165, bytes([16]) * 32)
 
-    # Rate rows of U8.8 bit costs between about 0.1 and 8 bits
-    entries = RATE_ROW_BITS // 16
-    for row in range(args.rows):
+    # Rate rows in the layout of the rate model
+    for row, entries in enumerate(rate_rows(args.rate_variant)):
         data = bytearray(16 * RATE_ROW_BEATS)
-        for entry in range(entries):
-            bits = 0.1 + 7.9 * (((row * 37 + entry * 11) % 29) / 28.0) ** 1.5
-            cost = int(round(bits * 256))
+        for entry, cost in enumerate(entries):
             data[2 * entry] = cost & 0xFF
             data[2 * entry + 1] = cost >> 8
         put_bytes(beats, TABLE_BEATS + row * RATE_ROW_BEATS, data)
@@ -95,17 +196,17 @@ def main():
     parser.add_argument("--cr-shift", type=int, default=1)
     parser.add_argument("--ts-min-qp", type=int, default=4)
     parser.add_argument("--kappa", type=float, default=0.57 * 2.0 ** (-8.0 / 3.0))
-    parser.add_argument("--rows", type=int, default=MAX_RATE_ROWS)
+    parser.add_argument("--rate-variant", type=int, default=0)
     args = parser.parse_args()
-    if not 0 <= args.rows <= MAX_RATE_ROWS:
-        parser.error("rows out of range")
+    if not 0 <= args.rate_variant <= 4:
+        parser.error("rate variant out of range")
     if math.isnan(args.kappa) or args.kappa <= 0:
         parser.error("kappa must be positive")
 
     words = build(args)
     with open(args.output, "w", encoding="ascii") as out:
         out.write("// Generated by dv/gen_table_image.py, do not edit\n")
-        out.write(f"// set {args.set_id}, bit depth {args.bit_depth}, {args.rows} rate rows, "
+        out.write(f"// set {args.set_id}, bit depth {args.bit_depth}, {RATE_ROWS} rate rows, "
                   f"{len(words) * 4} bytes\n")
         for word in words:
             out.write(f"{word:08x}\n")

@@ -6,6 +6,7 @@ TB_BUILD    ?= build/tb
 TB_BIN      := $(TB_BUILD)/obj/dtq_tb
 TB_LIST     ?= dv/tests.list
 TB_TIMEOUT  ?= 300
+TB_JOBS     ?= $(shell nproc)
 TB_CASES    := dv/tests/cases/table_image_b10.hex dv/tests/cases/table_image_b8.hex
 TB_SV       := dv/tb/dtq_tb_if.sv dv/tb/dtq_tb_pkg.sv dv/tb/dtq_tb_top.sv
 TB_MODEL_C  := $(filter-out dv/model/test_%.c,$(wildcard dv/model/*.c))
@@ -25,7 +26,7 @@ dv/tests/cases/table_image_b10.hex: dv/gen_table_image.py
 	python3 dv/gen_table_image.py -o $@ --bit-depth 10
 
 dv/tests/cases/table_image_b8.hex: dv/gen_table_image.py
-	python3 dv/gen_table_image.py -o $@ --bit-depth 8
+	python3 dv/gen_table_image.py -o $@ --bit-depth 8 --rate-variant 1
 
 tb-images: $(TB_CASES)
 
@@ -34,8 +35,11 @@ $(TB_BUILD)/model/%.o: dv/model/%.c $(wildcard dv/model/*.h)
 	mkdir -p $(TB_BUILD)/model
 	gcc -O2 -std=c11 -Idv/model -I$(TB_VLTSTD) -c $< -o $@
 
+# Verilator relinks only when its own sources change, so a new model object
+# needs the old binary removed first
 $(TB_BIN): $(TB_SV) $(TB_MODEL_O) $(TB_RTL) rtl/dtq_top.f
 	mkdir -p $(TB_BUILD)
+	rm -f $(TB_BIN)
 	verilator $(TB_VFLAGS) $(TB_SV) $(abspath $(TB_MODEL_O)) > $(TB_BUILD)/build.log 2>&1 || \
 	  (tail -40 $(TB_BUILD)/build.log; exit 1)
 
@@ -45,16 +49,21 @@ tb-build: $(TB_BIN) $(TB_CASES)
 tb-run: tb-build
 	$(TB_BIN) +test=$(TEST) +seed=$(or $(SEED),1)
 
-# Every test of the list; a test passes only on its PASS line and exit status 0.
-# A line whose third field is "known" is a known issue: it runs, its result is
-# printed, and its failure does not fail the run.
+# Every test of the list, TB_JOBS at a time; a test passes only on its PASS line
+# and exit status 0. A line whose third field is "known" is a known issue: it
+# runs, its result is printed, and its failure does not fail the run.
 tb-test: tb-build
-	@mkdir -p $(TB_BUILD)/logs; pass=0; fail=0; known=0; \
+	@mkdir -p $(TB_BUILD)/logs; rm -f $(TB_BUILD)/logs/*.rc; \
+	awk '$$1 !~ /^#/ && NF >= 2 { print $$1, $$2 }' $(TB_LIST) | \
+	  xargs -P $(TB_JOBS) -L 1 sh -c 'timeout $(TB_TIMEOUT) $(TB_BIN) +test=$$0 +seed=$$1 \
+	    > $(TB_BUILD)/logs/$$0.$$1.log 2>&1; echo $$? > $(TB_BUILD)/logs/$$0.$$1.rc'; \
+	pass=0; fail=0; known=0; \
 	while read -r name seed flag; do \
 	  case "$$name" in ''|\#*) continue ;; esac; \
 	  log=$(TB_BUILD)/logs/$$name.$$seed.log; \
-	  timeout $(TB_TIMEOUT) $(TB_BIN) +test=$$name +seed=$$seed > $$log 2>&1; rc=$$?; \
-	  if [ $$rc -eq 0 ] && grep -q "^PASS $$name\$$" $$log; then \
+	  rc=$$(cat $(TB_BUILD)/logs/$$name.$$seed.rc 2>/dev/null || echo none); \
+	  grep -h "^MEASURE" $$log 2>/dev/null; \
+	  if [ "$$rc" = 0 ] && grep -q "^PASS $$name\$$" $$log; then \
 	    pass=$$((pass + 1)); echo "PASS $$name $$seed"; \
 	    [ "$$flag" != known ] || echo "NOTE $$name is listed as a known issue and now passes"; \
 	  elif [ "$$flag" = known ]; then \

@@ -22,8 +22,9 @@ package dtq_tb_pkg;
   localparam int RateRowBeats = (RateRowW + 127) / 128;
   localparam int MaxCoefs = 1024;
 
-  // The model sizes an image by its array, so every image has 64 rate rows
-  localparam int ImageWords = 4 * (ImageHeaderBeats + 64 * RateRowBeats);
+  // The model sizes an image by its array, so every image has the 16 rows of a bank
+  localparam int ImageRateRows = 16;
+  localparam int ImageWords = 4 * (ImageHeaderBeats + ImageRateRows * RateRowBeats);
 
   // Fixed-size arrays, because Verilator passes only these to DPI open arrays
   typedef shortint dtq_tb_block_t[MaxCoefs];
@@ -205,6 +206,7 @@ package dtq_tb_pkg;
     longint                    accept_cycle;
     longint                    first_coef_cycle;
     longint                    last_lvl_cycle;
+    longint                    last_cycle;
     longint                    first_valid_cycle;
     bit                        completed;
 
@@ -275,17 +277,39 @@ package dtq_tb_pkg;
   endclass
 
   // ===========================================================================
+  // Random stream of a timing component
+  // ===========================================================================
+  // Handshake timing draws from its own xorshift stream, seeded once at
+  // construction, so the jobs of a seed stay the same when the design's timing
+  // changes.
+  class dtq_tb_rng;
+    int unsigned state;
+
+    function new();
+      state = $urandom() | 32'h1;
+    endfunction
+
+    function int unsigned range(int unsigned high, int unsigned low = 0);
+      state ^= state << 13;
+      state ^= state >> 17;
+      state ^= state << 5;
+      return low + state % (high - low + 1);
+    endfunction
+  endclass
+
+  // ===========================================================================
   // Ready pattern of a sink or slave
   // ===========================================================================
   class dtq_tb_ready_gen;
     dtq_tb_ready_e mode    = ReadyAlways;
     int            percent = 50;
+    dtq_tb_rng     rng     = new();
 
     function bit next();
       case (mode)
         ReadyAlways: return 1;
-        ReadyNinety: return $urandom_range(99) < 90;
-        ReadyRandom: return $urandom_range(99) < percent;
+        ReadyNinety: return rng.range(99) < 90;
+        ReadyRandom: return rng.range(99) < percent;
         default:     return 0;
       endcase
     endfunction
@@ -299,11 +323,13 @@ package dtq_tb_pkg;
   class dtq_tb_source;
     virtual dtq_tb_if vif;
     mailbox #(dtq_tb_job) blocks = new();
+    dtq_tb_rng rng = new();
     int gap_percent = 0;
     bit hold = 0;
     bit abort_req = 0;
     bit busy = 0;
     int beats_sent = 0;
+    longint last_beat_cycle = 0;
 
     function new(virtual dtq_tb_if v);
       vif = v;
@@ -334,6 +360,7 @@ package dtq_tb_pkg;
         @(negedge vif.clk);
         if (fire) begin
           beats_sent++;
+          last_beat_cycle = longint'(vif.cycle) - 1;
           if (beat == 0 && job.first_coef_cycle < 0) job.first_coef_cycle = longint'(vif.cycle) - 1;
           beat++;
           if (beat == job.coef_beats) begin
@@ -351,7 +378,7 @@ package dtq_tb_pkg;
           beat = 0;
           busy = 1;
         end
-        if (job != null && (vif.coef_tvalid || $urandom_range(99) >= gap_percent)) begin
+        if (job != null && (vif.coef_tvalid || rng.range(99) >= gap_percent)) begin
           vif.coef_tvalid = 1;
           vif.coef_tdata = job.tile(job.coef, beat);
           vif.coef_tid = job.coef_tid;
@@ -374,6 +401,7 @@ package dtq_tb_pkg;
     dtq_tb_scoreboard sb;
     dtq_tb_source src;
     mailbox #(dtq_tb_job) jobs = new();
+    dtq_tb_rng rng = new();
     int gap_percent = 0;
     bit flush_req = 0;
     int pending = 0;
@@ -440,7 +468,7 @@ package dtq_tb_pkg;
           job = null;
           flush_req = 0;
         end
-        if (job == null && $urandom_range(99) >= gap_percent) void'(jobs.try_get(job));
+        if (job == null && rng.range(99) >= gap_percent) void'(jobs.try_get(job));
         vif.desc_valid = (job != null);
         vif.desc = (job != null) ? job.desc : '0;
         #1;
@@ -636,6 +664,7 @@ package dtq_tb_pkg;
     virtual dtq_tb_if vif;
     int unsigned mem[longint];
     dtq_tb_ready_gen ar_ready = new();
+    dtq_tb_rng rng = new();
     int latency_min = 4;
     int latency_max = 12;
     int gap_percent = 0;
@@ -686,7 +715,7 @@ package dtq_tb_pkg;
           b.addr = longint'(vif.araddr);
           b.len  = int'(vif.arlen) + 1;
           b.id   = int'(vif.arid);
-          b.due  = longint'(vif.cycle) + 1 + $urandom_range(latency_max, latency_min);
+          b.due  = longint'(vif.cycle) + 1 + rng.range(latency_max, latency_min);
           pending.push_back(b);
           bursts++;
           if (pending.size() > max_outstanding) max_outstanding = pending.size();
@@ -734,8 +763,7 @@ package dtq_tb_pkg;
           pending = {};
           beat = 0;
         end
-        if (pending.size() > 0 && longint'(vif.cycle) >= pending[0].due &&
-            (vif.rvalid || $urandom_range(
+        if (pending.size() > 0 && longint'(vif.cycle) >= pending[0].due && (vif.rvalid || rng.range(
                 99
             ) >= gap_percent)) begin
           longint addr = pending[0].addr + 16 * beat;
@@ -924,6 +952,7 @@ package dtq_tb_pkg;
   // ===========================================================================
   class dtq_tb_scoreboard;
     dtq_tb_job jobs[$];
+    dtq_tb_job waiting[$];
     int ptr[3];
     dtq_tb_tables sets[16];
     int active_set = -1;
@@ -942,6 +971,7 @@ package dtq_tb_pkg;
     function void flush();
       foreach (jobs[i]) jobs[i].completed = 1;
       jobs = {};
+      waiting = {};
       ptr = '{0, 0, 0};
       active_set = -1;
     endfunction
@@ -957,12 +987,27 @@ package dtq_tb_pkg;
       return null;
     endfunction
 
-    // Descriptor transfer: bind to a set and ask the model
+    // Descriptor transfer: bind in order, unless an earlier one still waits
     function void accepted(dtq_tb_job job);
-      int set_id = int'(job.desc.table_set);
       last_activity = job.accept_cycle;
-      if (job.desc.slice_start && sets[set_id] != null) active_set = set_id;
       jobs.push_back(job);
+      waiting.push_back(job);
+      bind_waiting();
+    endfunction
+
+    // A slice start whose set is not loaded waits in the input register and
+    // binds only when a LOAD of the set succeeds, and later descriptors bind after it
+    function void bind_waiting();
+      while (waiting.size() > 0) begin
+        if (waiting[0].desc.slice_start && sets[int'(waiting[0].desc.table_set)] == null) return;
+        bind_job(waiting.pop_front());
+      end
+    endfunction
+
+    // Bind to a set and ask the model
+    function void bind_job(dtq_tb_job job);
+      int set_id = int'(job.desc.table_set);
+      if (job.desc.slice_start) active_set = set_id;
       if (!job.desc.slice_start && set_id != active_set) begin
         job.exp_status = StatusTableError;
         job.model_run  = 1;
@@ -1005,6 +1050,7 @@ package dtq_tb_pkg;
           dtq_tb_log::error($sformatf("metric beat without TLAST, %s", job.name()));
         job.got_metric = data;
         job.met_done   = 1;
+        if (cycle > job.last_cycle) job.last_cycle = cycle;
 
         // A job that reports an error or a cancel sends no tiles
         if (unpack_metric(data).status != StatusOk) begin
@@ -1031,6 +1077,7 @@ package dtq_tb_pkg;
       end
       if (tid != job.desc.tag)
         dtq_tb_log::error($sformatf("%s beat TID %0d, expected %s", kind.name(), tid, job.name()));
+      if (cycle > job.last_cycle) job.last_cycle = cycle;
       if (kind == StreamLevel) begin
         if (job.lvl_beats == job.tiles - 1) job.last_lvl_cycle = cycle;
         job.store_tile(job.got_level, job.lvl_beats, data);
@@ -1172,14 +1219,25 @@ package dtq_tb_pkg;
         if (got[i] != exp[i]) begin
           if (bad == 0)
             dtq_tb_log::error($sformatf(
-                              "%s mismatch at (%0d,%0d): %0d, model %0d, %s",
+                              "%s mismatch at (%0d,%0d): %0d, model %0d, coefficient %0d, %s",
                               what,
                               i % job.width,
                               i / job.width,
                               got[i],
                               exp[i],
+                              job.coef[i],
                               job.name()
                               ));
+          else if (bad < 4)
+            $display(
+                "NOTE: %s also differs at (%0d,%0d): %0d, model %0d, coefficient %0d",
+                what,
+                i % job.width,
+                i / job.width,
+                got[i],
+                exp[i],
+                job.coef[i]
+            );
           bad++;
         end
       end
@@ -1390,7 +1448,7 @@ package dtq_tb_pkg;
 
     // Write an image into memory and LOAD it; returns LOAD_RESULT
     task load(dtq_tb_tables t, int set_id, output int result, input int limit = 20000,
-              input longint base = -1);
+              input longint base = -1, input bit malformed = 0);
       logic [31:0] value;
       dtq_tb_tables previous;
       longint started = longint'(vif.cycle);
@@ -1401,8 +1459,11 @@ package dtq_tb_pkg;
       previous = sb.sets[set_id];
       t.set_id = set_id;
       sb.sets[set_id] = t;
-      if (dtq_tb_model::set_image(set_id, t.words) != 0)
-        dtq_tb_log::error($sformatf("model refused image of set %0d", set_id));
+      if ((dtq_tb_model::set_image(set_id, t.words) != 0) != malformed)
+        dtq_tb_log::error(
+            $sformatf(
+            "model %s image of set %0d", malformed ? "accepted the malformed" : "refused", set_id));
+      if (!malformed) sb.bind_waiting();
       apb.write(RegIrqStatus, 32'h1F);
       apb.write(RegLoadAddrLo, base[31:0]);
       apb.write(RegLoadAddrHi, {24'd0, base[39:32]});

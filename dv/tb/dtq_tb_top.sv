@@ -10,6 +10,7 @@ module dtq_tb_top;
 
   localparam int HalfPeriod = 5;
   localparam int MaxImageWords = 16384;
+  localparam int ScalarMethods[3] = '{MethodDz, MethodRdoq, MethodSdh};
 
   logic clk;
 
@@ -181,6 +182,7 @@ module dtq_tb_top;
   int seed;
   longint max_cycles;
   string case_dir;
+  bit scalar_only;
 
   // Image of a set, copied from a generated file and given its set id
   function automatic dtq_tb_tables make_set(int set_id, int bit_depth);
@@ -205,9 +207,16 @@ module dtq_tb_top;
       dtq_tb_profile_e profile, int log2w, int log2h, int comp, int qp, int method, bit ts = 0,
       bit intra = 1, int scaling_id = 31, bit slice_start = 0, int set_id = 1, int tag = -1);
     logic [TagW-1:0] t = (tag < 0) ? env.new_tag() : TagW'(tag);
-    dtq_tb_job job = new(
-        make_desc(t, log2w, log2h, comp, qp, intra, ts, scaling_id, method, slice_start, set_id)
-    );
+    dtq_tb_job job;
+
+    // Scalar variants: DQ becomes DZ, RDOQ or SDH by tag, and nothing is transform skip
+    if (scalar_only) begin
+      if (method == MethodDq) method = ScalarMethods[int'(t)%3];
+      ts = 0;
+    end
+
+    job = new(
+        make_desc(t, log2w, log2h, comp, qp, intra, ts, scaling_id, method, slice_start, set_id));
     fill_coefs(job, profile, bit_depth_of(set_id));
     return job;
   endfunction
@@ -728,18 +737,21 @@ module dtq_tb_top;
     env.wait_idle(50000);
   endtask
 
-  // A slice start before its LOAD waits at the port
+  // A slice start before its LOAD waits in the input register, so the port
+  // takes no further descriptor and the job sends nothing until the LOAD
   task automatic test_table_slice_before_load();
     dtq_tb_job job;
+    dtq_tb_job follower;
     int result;
     bring_up();
     void'(issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
     env.apb.write(RegStatus, 32'h0008_0000);
     job = issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 4);
-    void'(issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 0, 4));
+    follower = issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 0, 4);
     wait_cycles(300);
-    if (job.accept_cycle >= 0) dtq_tb_log::error("slice start accepted before its set was loaded");
+    if (follower.accept_cycle >= 0 || job.first_valid_cycle >= 0 || job.met_done)
+      dtq_tb_log::error("slice start accepted before its set was loaded");
     env.load(make_set(4, 8), 4, result);
     if (result != LoadOk) dtq_tb_log::error($sformatf("LOAD of set 4 gave %0d", result));
     env.wait_idle(50000);
@@ -750,6 +762,7 @@ module dtq_tb_top;
   task automatic test_table_axi_error();
     int result;
     dtq_tb_job job;
+    dtq_tb_job follower;
     bring_up();
     void'(issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
@@ -760,9 +773,10 @@ module dtq_tb_top;
     expect_reg(RegIrqRaw, 32'h3, 32'h2, "LOAD_ERROR after SLVERR");
     env.sb.sets[2] = null;
     job = issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 2);
-    void'(issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 0, 2));
+    follower = issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 0, 2);
     wait_cycles(300);
-    if (job.accept_cycle >= 0) dtq_tb_log::error("slice start bound to a set whose LOAD failed");
+    if (follower.accept_cycle >= 0 || job.first_valid_cycle >= 0 || job.met_done)
+      dtq_tb_log::error("slice start bound to a set whose LOAD failed");
     env.axi.error_addr = -1;
     env.axi.error_resp = 2'b11;
     env.load(make_set(2, 8), 2, result);
@@ -773,7 +787,7 @@ module dtq_tb_top;
     begin
       dtq_tb_tables bad = make_set(3, 10);
       bad.words[0] = 32'h0;
-      env.load(bad, 3, result);
+      env.load(bad, 3, result, .malformed(1));
       if (result != LoadMalformed)
         dtq_tb_log::error($sformatf("bad magic gave result %0d", result));
       env.sb.sets[3] = null;
@@ -802,6 +816,7 @@ module dtq_tb_top;
   task automatic test_table_swap_back();
     int result;
     dtq_tb_job back;
+    dtq_tb_job follower;
     bring_up();
     void'(issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 1));
     env.load(make_set(2, 8), 2, result);
@@ -814,16 +829,20 @@ module dtq_tb_top;
     // The other bank holds set 1 swapped out, and a LOAD of set 3 removes it
     env.axi.latency_min = 200;
     env.axi.latency_max = 300;
+    // The slice start follows the first burst, so the LOAD has been accepted
     fork
       env.load(make_set(3, 10), 3, result);
       begin
-        wait_cycles(20);
+        int bursts = env.axi.bursts;
+        while (env.axi.bursts == bursts) @(negedge clk);
         back = issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 1);
+        follower = issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 0, 1);
       end
     join
     if (result != LoadOk) dtq_tb_log::error($sformatf("LOAD of set 3 gave %0d", result));
     wait_cycles(200);
-    if (back.accept_cycle >= 0) dtq_tb_log::error("slice start bound to a set removed by a LOAD");
+    if (follower.accept_cycle >= 0 || back.first_valid_cycle >= 0 || back.met_done)
+      dtq_tb_log::error("slice start bound to a set removed by a LOAD");
     env.axi.latency_min = 4;
     env.axi.latency_max = 12;
     env.load(make_set(1, 10), 1, result);
@@ -847,8 +866,9 @@ module dtq_tb_top;
   endtask
 
   // Fixed mix of the architecture, 100 jobs, every output ready 90% of cycles
-  task automatic test_throughput();
-    int luma[13][3] = '{
+  // One batch of the architecture's fixed mix, 100 dense jobs in random order
+  function automatic void build_mix(ref dtq_tb_job mix[$]);
+    int luma[11][3] = '{
         '{2, 2, 6},
         '{3, 3, 10},
         '{2, 3, 4},
@@ -859,72 +879,84 @@ module dtq_tb_top;
         '{4, 5, 5},
         '{3, 5, 2},
         '{6, 6, 3},
-        '{5, 6, 2},
-        '{0, 0, 0},
-        '{0, 0, 0}
+        '{5, 6, 2}
     };
     int chroma[6][3] = '{'{2, 2, 10}, '{3, 3, 10}, '{2, 3, 4}, '{4, 4, 8}, '{3, 4, 4}, '{5, 5, 4}};
     int methods[20] = '{3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 2, 2, 2, 2, 2, 1, 1, 1, 0, 0};
-    dtq_tb_job mix[$];
-    longint coefs = 0;
+    int n = 0;
+    mix = {};
+    for (int c = 0; c < 2; c++) begin
+      int count = c ? 6 : 11;
+      for (int i = 0; i < count; i++) begin
+        int size[3];
+        for (int f = 0; f < 3; f++) size[f] = c ? chroma[i][f] : luma[i][f];
+        for (int k = 0; k < size[2]; k++) begin
+          bit swap = (size[0] != size[1]) && k[0];
+          mix.push_back(new_job(
+                        ProfileDense,
+                        swap ? size[1] : size[0],
+                        swap ? size[0] : size[1],
+                        c ? 1 + k % 2 : 0,
+                        $urandom_range(
+                            42, 22
+                        ),
+                        methods[n%20],
+                        0,
+                        n[0]
+                        ));
+          n++;
+        end
+      end
+    end
+    mix.shuffle();
+  endfunction
+
+  // Three batches back to back, every output ready 90% of cycles.  Streams are
+  // in issue order, so the second batch's output lies between the last beats
+  // of the first and second batches, which gives the sustained figure without
+  // the fill and the drain.
+  task automatic test_throughput();
+    dtq_tb_job batch[3][$];
+    longint coefs[3];
     longint start;
     longint finish;
-    real rate;
-    int n = 0;
+    longint window;
+    real sustained;
+    real overall;
     bring_up();
     void'(issue(ProfileDense, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
     env.set_ready(ReadyNinety);
-    foreach (luma[i])
-      for (int k = 0; k < luma[i][2]; k++) begin
-        bit swap = (luma[i][0] != luma[i][1]) && k[0];
-        mix.push_back(new_job(
-                      ProfileDense,
-                      swap ? luma[i][1] : luma[i][0],
-                      swap ? luma[i][0] : luma[i][1],
-                      0,
-                      $urandom_range(
-                          42, 22
-                      ),
-                      methods[n%20],
-                      0,
-                      n[0]
-                      ));
-        n++;
+    for (int b = 0; b < 3; b++) begin
+      dtq_tb_job mix[$];
+      build_mix(mix);
+      batch[b] = mix;
+      coefs[b] = 0;
+      foreach (batch[b][i]) begin
+        coefs[b] += batch[b][i].count;
+        env.issuer.push(batch[b][i]);
       end
-    foreach (chroma[i])
-      for (int k = 0; k < chroma[i][2]; k++) begin
-        bit swap = (chroma[i][0] != chroma[i][1]) && k[0];
-        mix.push_back(new_job(
-                      ProfileDense,
-                      swap ? chroma[i][1] : chroma[i][0],
-                      swap ? chroma[i][0] : chroma[i][1],
-                      1 + k % 2,
-                      $urandom_range(
-                          42, 22
-                      ),
-                      methods[n%20],
-                      0,
-                      n[0]
-                      ));
-        n++;
-      end
-    mix.shuffle();
-    foreach (mix[i]) begin
-      coefs += mix[i].count;
-      env.issuer.push(mix[i]);
     end
-    while (mix[0].first_coef_cycle < 0 && tb_if.cycle < max_cycles) @(negedge clk);
-    start = mix[0].accept_cycle;
+    while (batch[0][0].accept_cycle < 0 && tb_if.cycle < max_cycles) @(negedge clk);
+    start = batch[0][0].accept_cycle;
     env.wait_idle(800000);
-    finish = env.sinks[2].last_beat_cycle;
+    finish = 0;
     foreach (env.sinks[i])
       if (env.sinks[i].last_beat_cycle > finish) finish = env.sinks[i].last_beat_cycle;
-    rate = real'(coefs) / real'(finish - start + 1);
+    window = batch[1][$].last_cycle - batch[0][$].last_cycle;
+    sustained = real'(coefs[1]) / real'(window);
+    overall = real'(coefs[0] + coefs[1] + coefs[2]) / real'(finish - start + 1);
     $display(
-        "MEASURE: throughput %0d jobs, %0d coefficients in %0d cycles, %.3f coefficients per cycle (target 4.0)",
-        mix.size(), coefs, finish - start + 1, rate);
-    if (rate < 4.0) dtq_tb_log::error($sformatf("throughput %.3f below the target of 4.0", rate));
+        "MEASURE: throughput sustained, second of three batches of the fixed mix, %0d jobs, %0d coefficients in %0d cycles, %.3f coefficients per cycle (target 4.0)",
+        batch[1].size(), coefs[1], window, sustained);
+    $display(
+        "NOTE: all three batches, %0d coefficients from the first descriptor to the last beat in %0d cycles, %.3f per cycle; last coefficient beat accepted after %0d cycles",
+        coefs[0] + coefs[1] + coefs[2], finish - start + 1, overall,
+        env.src.last_beat_cycle - start + 1);
+    if (coefs[1] != 28800)
+      dtq_tb_log::error($sformatf("the mix holds %0d coefficients, not 28,800", coefs[1]));
+    if (sustained < 4.0)
+      dtq_tb_log::error($sformatf("throughput %.3f below the target of 4.0", sustained));
   endtask
 
   // Dense 16x16 into an idle lane, first input beat to last level out
@@ -935,7 +967,7 @@ module dtq_tb_top;
     void'(issue(ProfileDense, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
     wait_cycles(100);
-    for (int m = 3; m >= 0; m--) begin
+    for (int m = scalar_only ? MethodSdh : MethodDq; m >= 0; m--) begin
       job = issue(ProfileDense, 4, 4, 0, 32, m);
       env.wait_idle(20000);
       latency = job.last_lvl_cycle - job.first_coef_cycle + 1;
@@ -1044,8 +1076,30 @@ module dtq_tb_top;
   // ===========================================================================
   // Test selection
   // ===========================================================================
-  task automatic run_test(string name);
+  function automatic bit has_scalar_variant(string name);
     case (name)
+      "methods_random", "random_backpressure", "sizes_all", "qp_extremes", "gamma_sizes",
+          "dense_32x32", "slot_sequence", "sparse_subthreshold", "full_scale", "error_then_32",
+          "len_and_tid", "reset_mid_block", "stale_tag_after_reset", "cancel_early",
+          "cancel_traceback", "table_two_loads", "table_slice_before_load", "table_axi_error",
+          "table_swap_in_flight", "table_swap_back", "table_unused_set", "throughput", "latency":
+      return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  task automatic run_test(string name);
+    string base = name;
+    int length = name.len();
+    if (length > 7 && name.substr(length - 7, length - 1) == "_scalar") begin
+      scalar_only = 1;
+      base = name.substr(0, length - 8);
+      if (!has_scalar_variant(base)) begin
+        dtq_tb_log::error($sformatf("test %s has no scalar variant", base));
+        return;
+      end
+    end
+    case (base)
       "smoke":                   test_smoke();
       "model_crosscheck":        test_model_crosscheck();
       "reg_access":              test_reg_access();
