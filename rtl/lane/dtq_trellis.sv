@@ -174,7 +174,28 @@ module dtq_trellis
   // ---------------------------------------------------------------------------
   // Per-slot state
   // ---------------------------------------------------------------------------
-  logic                                                                  phase_q;
+  // Slot phase copies, one per group of per-slot arrays
+  localparam int unsigned PhaseCtrl = 0;
+  localparam int unsigned PhaseCost = 1;
+  localparam int unsigned PhaseClass = 2;
+  localparam int unsigned PhaseStart = 3;
+  localparam int unsigned PhaseMag = 4;
+  localparam int unsigned PhaseFront = 5;
+  localparam int unsigned NumPhaseCopies = PhaseFront + NumCodedStates;
+
+  // Stage 2 slot copies
+  localparam int unsigned WrCtrl = 0;
+  localparam int unsigned WrMag = 1;
+  localparam int unsigned WrFront = 2;
+  localparam int unsigned NumWrCopies = WrFront + NumCodedStates;
+
+  // One phase register would drive thousands of selects and miss the clock,
+  // so every group of arrays gets its own copy. Each phase copy toggles on its
+  // own output and each stage 2 copy loads from its own phase copy, so
+  // synthesis cannot merge them.
+  (* keep *)logic          [NumPhaseCopies-1:0]                                    phase_q;
+  (* keep *)logic          [   NumWrCopies-1:0]                                    wr_slot_q;
+
   dtq_lane_cfg_t [      NumSlots-1:0]                                    cfg_q;
   logic          [      NumSlots-1:0]                                    active_q;
   logic          [      NumSlots-1:0]                                    drop_q;
@@ -202,8 +223,8 @@ module dtq_trellis
 
   logic                                                                  s1_slot;
 
-  assign s1_slot = phase_q;
-  assign phase_o = phase_q;
+  assign s1_slot = phase_q[PhaseCtrl];
+  assign phase_o = phase_q[PhaseCtrl];
   assign busy_o  = active_q;
 
   // ---------------------------------------------------------------------------
@@ -237,18 +258,21 @@ module dtq_trellis
       logic       [1:0] ss;
       tpl_class_t       cls;
       logic       [1:0] csbf;
-      reach = reach_q[s1_slot][s] && !s1_first;
+      reach = reach_q[phase_q[PhaseClass]][s] && !s1_first;
       q = s1_dq && (s >= 2);
       ss = s1_dq ? ((s == 0) ? 2'd0 : 2'(s - 1)) : 2'd0;
-      cls = class_q[s1_slot][s];
-      csbf = csbf_class_q[s1_slot][s];
+      cls = class_q[phase_q[PhaseClass]][s];
+      csbf = csbf_class_q[phase_q[PhaseClass]][s];
       s1_edge_valid[3*s] = reach && pos_i.zero_ok;
-      s1_edge_cost[3*s] = add3(cost_q[s1_slot][s], pos_i.dist_zero,
-                               CostW'(pos_i.cost_sig[ss][csbf][cls.sig_class][0]));
+      s1_edge_cost[3*s] = add3(
+        cost_q[phase_q[PhaseCost]][s],
+        pos_i.dist_zero,
+        CostW'(pos_i.cost_sig[ss][csbf][cls.sig_class][0])
+      );
       for (int c = 0; c < 2; c++) begin
         s1_edge_valid[3*s+1+c] = reach && pos_i.lvl_valid[q][c];
         s1_edge_cost[3*s+1+c] = add3(
-          cost_q[s1_slot][s],
+          cost_q[phase_q[PhaseCost]][s],
           pos_i.cost_lvl[q][c][cls.rice][cls.gtx_class],
           CostW'(pos_i.cost_sig[ss][csbf][cls.sig_class][1])
         );
@@ -258,9 +282,12 @@ module dtq_trellis
     // Skip edges from the coded states at the CG start
     for (int t = 0; t < NumCodedStates; t++) begin
       s1_edge_valid[EdgeSkip0+t] = pos_i.cg_last && !pos_i.dc_cg && pos_i.skip_ok
-          && reach_start_q[s1_slot][t] && !s1_first;
-      s1_edge_cost[EdgeSkip0+t] =
-          add3(cost_start_q[s1_slot][t], pos_i.cost_skip[ctx_start_q[s1_slot][t]], '0);
+          && reach_start_q[phase_q[PhaseStart]][t] && !s1_first;
+      s1_edge_cost[EdgeSkip0+t] = add3(
+        cost_start_q[phase_q[PhaseStart]][t],
+        pos_i.cost_skip[ctx_start_q[phase_q[PhaseStart]][t]],
+        '0
+      );
     end
 
     // Edges that leave U at the last position
@@ -290,9 +317,9 @@ module dtq_trellis
         src = tap_src(s1_next_pos, t);
         val = '0;
         if (src[4] && !src[5]) begin
-          val = anc_u_q[s1_slot][s] ? '0 : halo[anc_q[s1_slot][s]][src[3:0]];
+          val = anc_u_q[phase_q[PhaseMag]][s] ? '0 : halo[anc_q[phase_q[PhaseMag]][s]][src[3:0]];
         end else if (!src[5]) begin
-          val = cg_mag_q[s1_slot][s][src[3:0]];
+          val = cg_mag_q[phase_q[PhaseMag]][s][src[3:0]];
         end
         s1_base[s] = sum_add(s1_base[s], tap_value(val));
       end
@@ -395,7 +422,8 @@ module dtq_trellis
 
   always_ff @(posedge clk_i) begin
     if (s1_take) begin
-      s1_q <= s1_d;
+      s1_q      <= s1_d;
+      wr_slot_q <= phase_q[NumWrCopies-1:0];
     end
   end
 
@@ -514,10 +542,10 @@ module dtq_trellis
       win_anc_u[t] = 1'b0;
       win_csbf[t]  = 2'd2;
       if (win_kind[t] == EdgeCoded) begin
-        win_mag[t]   = cg_mag_q[s1_q.slot][win_src[t]];
-        win_anc[t]   = anc_q[s1_q.slot][win_src[t]];
-        win_anc_u[t] = anc_u_q[s1_q.slot][win_src[t]];
-        win_csbf[t]  = csbf_class_q[s1_q.slot][win_src[t]];
+        win_mag[t]   = cg_mag_q[wr_slot_q[WrMag]][win_src[t]];
+        win_anc[t]   = anc_q[wr_slot_q[WrMag]][win_src[t]];
+        win_anc_u[t] = anc_u_q[wr_slot_q[WrMag]][win_src[t]];
+        win_csbf[t]  = csbf_class_q[wr_slot_q[WrMag]][win_src[t]];
       end else if (win_kind[t] == EdgeFirst) begin
         win_anc_u[t] = 1'b1;
       end
@@ -567,8 +595,8 @@ module dtq_trellis
     for (int t = 0; t < NumCodedStates; t++) begin
       end_coded[t] = (win_kind[t] == EdgeCoded) || (win_kind[t] == EdgeFirst);
       end_clear[t] = (win_kind[t] == EdgeFirst) || (win_kind[t] == EdgeNone)
-          || (win_kind[t] == EdgeCoded && anc_u_q[s1_q.slot][win_src[t]]);
-      end_anc[t] = (win_kind[t] == EdgeCoded) ? anc_q[s1_q.slot][win_src[t]] : 2'(t);
+          || (win_kind[t] == EdgeCoded && anc_u_q[wr_slot_q[WrMag]][win_src[t]]);
+      end_anc[t] = (win_kind[t] == EdgeCoded) ? anc_q[wr_slot_q[WrMag]][win_src[t]] : 2'(t);
 
       // Classes of scan index 15 and group-flag context of the next CG
       end_class[t] = classes('0);
@@ -591,7 +619,7 @@ module dtq_trellis
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q       <= 1'b0;
+      phase_q       <= '0;
       cfg_q         <= '0;
       active_q      <= '0;
       drop_q        <= '0;
@@ -609,7 +637,7 @@ module dtq_trellis
       fin_pending_q <= 1'b0;
       fin_slot_q    <= 1'b0;
     end else begin
-      phase_q       <= !phase_q;
+      phase_q       <= ~phase_q;
       fin_pending_q <= 1'b0;
 
       // Stage 2 of the slot in flight
@@ -663,10 +691,10 @@ module dtq_trellis
 
   // Datapath state: templates of the current CG
   always_ff @(posedge clk_i) begin
-    if (s1_valid_q && !drop_q[s1_q.slot]) begin
-      cg_mag_q[s1_q.slot] <= win_mag;
+    if (s1_valid_q && !drop_q[wr_slot_q[WrCtrl]]) begin
+      cg_mag_q[wr_slot_q[WrMag]] <= win_mag;
       if (s1_q.pos.cg_last) begin
-        cg_mag_q[s1_q.slot] <= '0;
+        cg_mag_q[wr_slot_q[WrMag]] <= '0;
       end
     end
   end
@@ -674,7 +702,7 @@ module dtq_trellis
   dtq_trellis_front u_front (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .rd_slot_i      (s1_slot),
+      .rd_slot_i      (phase_q[PhaseFront+:NumCodedStates]),
       .next_x_i       (nxt_x),
       .next_y_i       (nxt_y),
       .adj_r_i        (s1_adj_r),
@@ -682,15 +710,15 @@ module dtq_trellis
       .halo_o         (halo),
       .front_halo_o   (s1_front_halo),
       .front_ctx_o    (s1_front_ctx),
-      .rd_mag_i       (cg_mag_q[s1_slot]),
-      .rd_anc_i       (anc_q[s1_slot]),
-      .rd_anc_u_i     (anc_u_q[s1_slot]),
+      .rd_mag_i       (cg_mag_q[phase_q[PhaseMag]]),
+      .rd_anc_i       (anc_q[phase_q[PhaseMag]]),
+      .rd_anc_u_i     (anc_u_q[phase_q[PhaseMag]]),
       .class15_o      (s1_class15),
       .skip_class15_o (s1_skip_class15),
       .ctx15_o        (s1_ctx15),
       .clear_all_i    (s1_valid_q && !drop_q[s1_q.slot] && s1_q.first),
       .cg_end_i       (s1_valid_q && !drop_q[s1_q.slot] && s1_q.pos.cg_last),
-      .wr_slot_i      (s1_q.slot),
+      .wr_slot_i      (wr_slot_q[WrFront+:NumCodedStates]),
       .cg_x_i         (s1_q.pos.cg_x),
       .cg_y_i         (s1_q.pos.cg_y),
       .wr_adj_r_i     (s1_q.adj_r),
@@ -805,6 +833,8 @@ module dtq_trellis
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  `DTQ_ASSERT(PhaseCopiesAgree, phase_q == {NumPhaseCopies{phase_q[PhaseCtrl]}})
+  `DTQ_ASSERT(WrSlotCopiesAgree, !s1_valid_q || wr_slot_q == {NumWrCopies{s1_q.slot}})
   `DTQ_ASSERT(PosOnSlotPhase, pos_valid_i |-> (pos_i.slot == s1_slot))
   `DTQ_ASSERT(FirstPosIsCgFirst,
               pos_valid_i && !active_q[s1_slot] && !drop_q[s1_slot] |-> pos_i.cg_first)

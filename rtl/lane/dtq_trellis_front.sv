@@ -12,7 +12,7 @@ module dtq_trellis_front
     input logic rst_ni,
 
     // Reads for the slot in stage 1
-    input  logic                                 rd_slot_i,
+    input  logic [NumCodedStates-1:0]            rd_slot_i,
     input  logic [        CgPosW-1:0]            next_x_i,
     input  logic [        CgPosW-1:0]            next_y_i,
     input  logic                                 adj_r_i,
@@ -32,7 +32,7 @@ module dtq_trellis_front
     // Writes from stage 2
     input logic                                     clear_all_i,
     input logic                                     cg_end_i,
-    input logic                                     wr_slot_i,
+    input logic [NumCodedStates-1:0]                wr_slot_i,
     input logic [        CgPosW-1:0]                cg_x_i,
     input logic [        CgPosW-1:0]                cg_y_i,
     input logic                                     wr_adj_r_i,
@@ -53,17 +53,18 @@ module dtq_trellis_front
   logic [NumSlots-1:0][NumCodedStates-1:0][CgRegions-1:0]             col_coded_q;
   mag_t [NumSlots-1:0][NumCodedStates-1:0][    HaloW-1:0]             halo_q;
 
-  assign halo_o = halo_q[rd_slot_i];
-
-  // Halo and neighbour flags of the next CG in each frontier
+  // Halo and neighbour flags of the next CG in each frontier. Every state
+  // reads and writes through its own copy of the slot select to bound the
+  // select's fan-out.
   always_comb begin
     for (int a = 0; a < NumCodedStates; a++) begin
+      halo_o[a] = halo_q[rd_slot_i[a]][a];
       for (int i = 0; i < FrontW; i++) begin
-        front_halo_o[a][i]        = col_left_q[rd_slot_i][a][next_y_i][i];
-        front_halo_o[a][FrontW+i] = row_top_q[rd_slot_i][a][next_x_i][i];
+        front_halo_o[a][i]        = col_left_q[rd_slot_i[a]][a][next_y_i][i];
+        front_halo_o[a][FrontW+i] = row_top_q[rd_slot_i[a]][a][next_x_i][i];
       end
-      front_ctx_o[a] = (row_coded_q[rd_slot_i][a][next_y_i] && !adj_r_i)
-          || (col_coded_q[rd_slot_i][a][next_x_i] && !adj_b_i);
+      front_ctx_o[a] = (row_coded_q[rd_slot_i[a]][a][next_y_i] && !adj_r_i)
+          || (col_coded_q[rd_slot_i[a]][a][next_x_i] && !adj_b_i);
     end
   end
 
@@ -121,10 +122,10 @@ module dtq_trellis_front
 
   always_comb begin
     for (int t = 0; t < NumCodedStates; t++) begin
-      end_col_left[t]  = clear_i[t] ? '0 : col_left_q[wr_slot_i][anc_i[t]];
-      end_row_top[t]   = clear_i[t] ? '0 : row_top_q[wr_slot_i][anc_i[t]];
-      end_row_coded[t] = clear_i[t] ? '0 : row_coded_q[wr_slot_i][anc_i[t]];
-      end_col_coded[t] = clear_i[t] ? '0 : col_coded_q[wr_slot_i][anc_i[t]];
+      end_col_left[t]  = clear_i[t] ? '0 : col_left_q[wr_slot_i[t]][anc_i[t]];
+      end_row_top[t]   = clear_i[t] ? '0 : row_top_q[wr_slot_i[t]][anc_i[t]];
+      end_row_coded[t] = clear_i[t] ? '0 : row_coded_q[wr_slot_i[t]][anc_i[t]];
+      end_col_coded[t] = clear_i[t] ? '0 : col_coded_q[wr_slot_i[t]][anc_i[t]];
       end_halo[t]      = clear_i[t] ? '0 : wr_front_halo_i[anc_i[t]];
       for (int r = 0; r < 2; r++) begin
         for (int c = 0; c < 4; c++) begin
@@ -144,25 +145,29 @@ module dtq_trellis_front
   end
 
   always_ff @(posedge clk_i) begin
-    if (clear_all_i) begin
-      col_left_q[wr_slot_i]  <= '0;
-      row_top_q[wr_slot_i]   <= '0;
-      row_coded_q[wr_slot_i] <= '0;
-      col_coded_q[wr_slot_i] <= '0;
-      halo_q[wr_slot_i]      <= '0;
-    end
-    if (cg_end_i) begin
-      col_left_q[wr_slot_i]  <= end_col_left;
-      row_top_q[wr_slot_i]   <= end_row_top;
-      row_coded_q[wr_slot_i] <= end_row_coded;
-      col_coded_q[wr_slot_i] <= end_col_coded;
-      halo_q[wr_slot_i]      <= end_halo;
+    for (int t = 0; t < NumCodedStates; t++) begin
+      if (clear_all_i) begin
+        col_left_q[wr_slot_i[t]][t]  <= '0;
+        row_top_q[wr_slot_i[t]][t]   <= '0;
+        row_coded_q[wr_slot_i[t]][t] <= '0;
+        col_coded_q[wr_slot_i[t]][t] <= '0;
+        halo_q[wr_slot_i[t]][t]      <= '0;
+      end
+      if (cg_end_i) begin
+        col_left_q[wr_slot_i[t]][t]  <= end_col_left[t];
+        row_top_q[wr_slot_i[t]][t]   <= end_row_top[t];
+        row_coded_q[wr_slot_i[t]][t] <= end_row_coded[t];
+        col_coded_q[wr_slot_i[t]][t] <= end_col_coded[t];
+        halo_q[wr_slot_i[t]][t]      <= end_halo[t];
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  `DTQ_ASSERT(RdSlotCopiesAgree, rd_slot_i == '0 || rd_slot_i == '1)
+  `DTQ_ASSERT(WrSlotCopiesAgree, !(clear_all_i || cg_end_i) || wr_slot_i == '0 || wr_slot_i == '1)
   `DTQ_ASSERT(ClearNotAtCgEnd, !(clear_all_i && cg_end_i))
 
 endmodule
