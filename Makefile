@@ -17,7 +17,7 @@ RTL_FILES    := $(shell grep -v '^+' $(TOP_F))
         test-model synth pnr clean
 
 all: ci
-ci: lint test elab
+ci: lint test elab mutants
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -71,6 +71,7 @@ clean:
 # -----------------------------------------------------------------------------
 .PHONY: mutants
 mutants:
+	@mkdir -p $(BUILD)
 	BUILD=$(BUILD) JOBS=$(JOBS) dv/mutants/run.sh | tee $(BUILD)/mutants.log
 	@grep '^# equivalent ' dv/mutants/mutants.tsv | while read -r _ _ ident proof _; do \
 	  eqy -f -j $(JOBS) -d $(BUILD)/mutants/eqy_$$ident $$proof > $(BUILD)/mutants/eqy_$$ident.log 2>&1; \
