@@ -35,7 +35,10 @@ unit test directories under ``dv/unit``.
        return as the traceback reads them, tracebacks run in finish order,
        and an assertion forbids a write into a page still owed to a
        traceback.
-     - TBD
+     - Top-level tests ``dense_32x32`` and ``slot_sequence`` (and their
+       scalar variants) against the model; the lane unit testbench's directed
+       cases; the survivor-page assertions in ``dtq_survivor_mem`` in every
+       test.
    * - 2
      - An error job retires before its coefficient block arrives, 32 more
        descriptors wrap onto its ring entry, and the late block is written
@@ -46,7 +49,9 @@ unit test directories under ``dv/unit``.
        TUSER. A job retires only after its block has been consumed. A block
        whose TID differs from the oldest waiting job's tag is dropped and
        counted, and beats are discarded until the next first beat.
-     - TBD
+     - Top-level tests ``error_then_32``, ``reset_mid_block`` and
+       ``stale_tag_after_reset`` (and scalar variants); the coefficient-
+       buffer unit testbench (TID mismatch, reset in mid-block).
    * - 3
      - A second LOAD overwrites a bank that is loaded but not yet swapped
        in, so a slice runs on the next slice's tables, and firmware has no
@@ -56,7 +61,9 @@ unit test directories under ``dv/unit``.
        descriptor. A slice start naming another set waits for that set and
        then swaps. The swap is reported by a status bit and an interrupt.
        The refusal rule was later replaced (second review, case 2).
-     - TBD
+     - Top-level tests ``table_two_loads``, ``table_slice_before_load``,
+       ``table_axi_error`` and ``table_swap_in_flight``; the table unit
+       testbench.
    * - 4
      - A cancel arrives after a stream has raised TVALID for the job but
        before the transfer, and AXI4-Stream forbids withdrawing the beat.
@@ -64,7 +71,8 @@ unit test directories under ``dv/unit``.
      - A committed bit is set in the cycle a stream first raises TVALID for
        the job. Only uncommitted jobs can be cancelled, and a cancel in the
        same cycle as the first TVALID loses.
-     - TBD
+     - Top-level test ``cancel_first_valid``; the job-queue unit testbench
+       (cancel one cycle before, in and after the first TVALID).
    * - 5
      - A job's reader frees its pages at its last tile, a waiting job takes
        them, and a cancel during traceback frees them again, so two jobs
@@ -73,7 +81,10 @@ unit test directories under ``dv/unit``.
      - A holds-pages bit per job makes the reader's free and the cancel's
        free exclusive. Every record downstream carries the job id, so a
        cancelled job's results never reach another job.
-     - TBD
+     - Top-level tests ``cancel_traceback`` and ``cancel_traceback_scalar``;
+       the coefficient-buffer unit testbench (cancel free in the reader's
+       free cycle, cancel during another block); the assertion
+       ``FreeSourcesDisjoint``.
    * - 6
      - D leaves out the coefficients above the last possible position. An
        8x8 block with small coefficients above position 5 reports D over
@@ -82,7 +93,8 @@ unit test directories under ``dv/unit``.
      - Each tile's sum of squares is stored beside it at input. The reader
        totals the tiles above the last possible CG, and processing starts at
        the top of the last possible CG, so D covers the whole coded region.
-     - TBD
+     - Top-level test ``sparse_subthreshold``; the J invariant, which
+       recomputes D over the whole coded region in every test.
    * - 7
      - Transform-skip blocks are processed in reverse with right and below
        templates, where transform-skip residual coding runs forward with
@@ -92,7 +104,9 @@ unit test directories under ``dv/unit``.
      - Transform-skip jobs run forward from DC with a left and above
        template and the transform-skip rules, in the lane and in the
        accountant.
-     - TBD
+     - Not built yet: the transform-skip forward path is specified but the
+       lane still runs transform-skip jobs in reverse. Test ``ts_sizes``
+       fails and is listed as a known issue.
    * - 8
      - With 32 job entries and 2,048-coefficient result rings, the fixed mix
        reaches only 3.5 to 3.7 coefficients per cycle, because a dense 32x32
@@ -101,7 +115,8 @@ unit test directories under ``dv/unit``.
      - Result rings of 4,096 coefficients per lane. Traceback starts as the
        loop ends, the output streams tiles as they are written, and the
        accountant reads one tile per cycle. The 32-job limit stays.
-     - TBD
+     - Top-level test ``throughput``. Measured 3.853 coefficients per cycle
+       sustained against 4.0, listed as a known issue.
    * - 9
      - The 48-bit cost overflows at the ends of the QP range. At QP -12 and
        10 bits a 32x32 block of full-scale coefficients drives the uncoded
@@ -110,7 +125,8 @@ unit test directories under ``dv/unit``.
      - A per-job binary point chosen from max abs(c), the region size and
        lambda, applied as shifts outside the loop, with saturating
        distortions.
-     - TBD
+     - Top-level tests ``full_scale`` and ``qp_extremes``; the candidate-
+       generator unit testbench with binary points below 8.
    * - 10
      - Loop stage 1 holds the template class, the class select, a
        five-operand sum and a 48-bit add, about 2.7 ns. Stage 2 is close to
@@ -119,7 +135,8 @@ unit test directories under ``dv/unit``.
      - Template-independent sums are formed before the loop, stage 1 holds
        the class select and one add, stage 2 compares all pairs, and the
        next CG's set-up is prepared ahead.
-     - TBD
+     - ``make synth DESIGN_NAME=dtq_trellis``: worst setup slack +132.8 ps at
+       400 MHz, slow corner, after synthesis.
    * - 11
      - Cancelled jobs never return their survivor pages. After three
        cancelled 32x32 jobs in one lane with 12 pages the free list is
@@ -128,7 +145,9 @@ unit test directories under ``dv/unit``.
      - An abandoned block returns all its unread survivor pages after its
        last pending write. An assertion checks that every page is free when
        the lane is idle.
-     - TBD
+     - The trellis unit testbench (random abandons, every page free at the
+       end); top-level ``cancel_traceback``; the assertion that every page is
+       free when the lane is idle.
    * - 12
      - A set is loaded for a slice that is then dropped. The next slice
        start names a third set and waits, and its LOAD is refused because
@@ -136,7 +155,9 @@ unit test directories under ``dv/unit``.
      - high
      - A LOAD is refused only while another LOAD is in progress. An
        accepted LOAD replaces a ready set that was not swapped in.
-     - TBD
+     - Top-level test ``table_unused_set`` (fails on its transform-skip jobs,
+       listed as a known issue); the table unit testbench (LOAD while a set
+       is ready and not swapped in).
    * - 13
      - A cancelled job at the head of a full ring retires while its finished
        loop still waits for the lane's traceback. The next descriptor takes
@@ -145,7 +166,8 @@ unit test directories under ``dv/unit``.
      - A cancelled job retires only when no lane unit and no accountant
        holds a record of it, reported per job id by every lane and by the
        output unit.
-     - TBD
+     - The job-queue unit testbench (cancel while a lane holds the job,
+       retirement held by ``jobs_held``); top-level ``cancel_traceback``.
    * - 14
      - Set 2 is active and bank 0 still holds set 1 with jobs in flight. A
        LOAD of set 3 waits for bank 0 to drain, then a slice start names set
@@ -155,7 +177,7 @@ unit test directories under ``dv/unit``.
      - A swapped-out set stays ready until a LOAD is accepted. The accepted
        LOAD fixes its target bank and at once makes that bank's set
        unavailable to new slice starts, while jobs in flight keep using it.
-     - TBD
+     - Top-level test ``table_swap_back`` and its scalar variant.
    * - 15
      - The loop reads one rate row per cycle with both slots busy, which
        takes the rate RAM's only read port, so the accountant either stalls
@@ -163,7 +185,8 @@ unit test directories under ``dv/unit``.
      - high
      - Each accountant keeps its own copy of the rate rows, written by the
        same broadcast as the lane's rate RAM.
-     - TBD
+     - The accountant's own copy of the rate rows in ``dtq_rate_acct``; its
+       effect is part of the ``throughput`` measurement.
    * - 16
      - After 63 of 64 beats of a tag-0 block the block is reset. Mode
        decision reuses tag 0 for a 4x4 job, and the leftover beat, with TID
@@ -172,4 +195,5 @@ unit test directories under ``dv/unit``.
      - TUSER marks the first beat of every block. After a reset, and after
        any dropped block, the writer discards beats until one with TUSER
        high.
-     - TBD
+     - Top-level test ``stale_tag_after_reset`` and its scalar variant; the
+       coefficient-buffer unit testbench (stray beat without TUSER).
