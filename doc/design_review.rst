@@ -156,8 +156,8 @@ unit test directories under ``dv/unit``.
      - A LOAD is refused only while another LOAD is in progress. An
        accepted LOAD replaces a ready set that was not swapped in.
      - Top-level test ``table_unused_set`` (fails on its transform-skip jobs,
-       listed as a known issue); the table unit testbench (LOAD while a set
-       is ready and not swapped in).
+       listed as a known issue); the table unit testbench (successive
+       LOADs into the bank that is not active).
    * - 13
      - A cancelled job at the head of a full ring retires while its finished
        loop still waits for the lane's traceback. The next descriptor takes
