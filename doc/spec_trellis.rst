@@ -531,7 +531,11 @@ stops issuing coefficients, returns its pages, discards the reader's remaining
 tiles and accepts a new job once the pipeline has drained. A queued traceback
 is dropped and returns its pages. A running traceback returns its pages at
 once; if it has already sent the block's first beat, it completes the block
-with zero beats so that the group decision never holds a partial block. The
+with zero beats so that the group decision never holds a partial block. These
+beats carry zero levels, coefficients and weights. For a DQ job their states
+continue the transition table through the zeros from the state s of the last
+item sent, so the state chain of the block stays unbroken. Scan index n
+carries s, except that it carries 3 - s when s is 1 or 2 and n is even. The
 back end may therefore still deliver result tiles and a block summary of an
 abandoned job, which the output unit discards by job id. ``jobs_held_o`` keeps
 the job's bit set until nothing of it remains in the lane.

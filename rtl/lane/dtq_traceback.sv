@@ -107,6 +107,8 @@ module dtq_traceback
   logic                                rd_page_end_q;
   logic              [            1:0] rd_page_idx_q;
   logic                                kill_run;
+  logic              [            1:0] fill_state_q;
+  logic              [            1:0] fill_swap;
 
   // Output FIFO and credits
   dtq_decided_beat_t [   OutDepth-1:0] out_q;
@@ -241,6 +243,12 @@ module dtq_traceback
         ? (cg_end_choice.kind != EdgeSkip) : (rd_data_i[SurvRowStages-1].edge_kind != EdgeSkip));
   end
 
+  // Zero beats continue the DQ state chain from the last item sent. Zeros
+  // alternate states 1 and 2, so the state check across beats also holds
+  // for an abandoned block completed after a real beat.
+  assign fill_swap = (fill_state_q == 2'd1 || fill_state_q == 2'd2) ? 2'd3 - fill_state_q
+      : fill_state_q;
+
   // Beat assembled from the decode or as a zero beat
   always_comb begin
     out_beat          = '0;
@@ -253,6 +261,10 @@ module dtq_traceback
     out_beat.cg_coded = (quarter_q[1:0] == 2'd0) ? (rd_pend_q && dec_cg_coded) : cg_coded_q;
     if (rd_pend_q) begin
       out_beat.item = dec_item;
+    end else begin
+      for (int i = 0; i < SurvRowStages; i++) begin
+        out_beat.item[i].state = (i % 2 == 0) ? fill_swap : fill_state_q;
+      end
     end
   end
 
@@ -301,6 +313,7 @@ module dtq_traceback
       rd_pend_q     <= 1'b0;
       rd_page_end_q <= 1'b0;
       rd_page_idx_q <= '0;
+      fill_state_q  <= '0;
     end else begin
       // Queue
       if (push) begin
@@ -336,6 +349,7 @@ module dtq_traceback
         total_q <= QuarterW'(queue_q[head_q].job.cgs_w * queue_q[head_q].job.cgs_h) << 2;
         walk_x_q <= '0;
         walk_y_q <= '0;
+        fill_state_q <= '0;
       end
 
       // Reads
@@ -361,6 +375,7 @@ module dtq_traceback
           cg_coded_q <= out_beat.cg_coded;
         end
         first_beat_q <= 1'b0;
+        fill_state_q <= out_beat.item[SurvRowStages-1].state;
         quarter_q    <= quarter_q + 1'b1;
         if (quarter_q[1:0] == 2'd3) begin
           walk_x_q <= step_x;
@@ -486,6 +501,9 @@ module dtq_traceback
   `DTQ_ASSERT(
       DqPathHasEdge,
       rd_pend_q && node_coded_q && skip_q == '0 && cur_q.dq |-> cg_end_choice.kind != EdgeNone)
+  `DTQ_ASSERT(LastRowEndsInStateZero,
+              rd_pend_q && !kill_run && rows_left_q == '0 |-> dec_item[SurvRowStages-1].state == '0)
+  `DTQ_ASSERT(ScalarFillStateZero, run_q && !cur_q.dq |-> fill_state_q == '0)
   `DTQ_ASSERT_KNOWN(BeatValidKnown, beat_valid_o)
   `DTQ_ASSERT_KNOWN(FreeValidKnown, free_valid_o)
 
