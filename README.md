@@ -53,7 +53,9 @@ SystemVerilog for one 400 MHz clock on ASAP7.
 
 ## Build and test
 
-The test command is `make lint test elab`, which `.ci/run` calls. It needs
+The test command is `make -j4 --output-sync=target ci` (lint, test, elab and
+mutants), which
+`.ci/run` calls. It needs
 Verilator, Yosys with the slang front end, GCC, Python 3 and NumPy.
 
 | Target | What it does |
@@ -66,8 +68,47 @@ Verilator, Yosys with the slang front end, GCC, Python 3 and NumPy.
 
 ## Measured results
 
-RESULTS_PLACEHOLDER
+The figures below were measured in this repository by the make target named
+beside each. The targets are the requirements' figures.
+
+| Figure | Target | Measured | Measured by |
+| --- | --- | --- | --- |
+| Sustained throughput on the fixed mix, every output ready on 90% of cycles | at least 4.0 coefficients per cycle | 3.853 (scalar-only variant 3.744); missed | `make test`, tests `throughput` and `throughput_scalar` |
+| Latency of a dense 16x16 block into an idle lane, first input beat to last level | at most 720 cycles | 658 (DQ), 657 (DZ, RDOQ, SDH) | `make test`, tests `latency` and `latency_scalar` |
+| Double-precision J within 0.1% of a double-precision trellis on 99% of 10,000 blocks | 99% | not measured on the RTL | none yet |
+| Post-synthesis setup slack at 400 MHz, ASAP7 slow corner, ideal clock | at least 0 | `dtq_trellis` (the ACS loop) +132.8 ps; `dtq_job_queue`, `dtq_coef_buf`, `dtq_acct_tile` met (worst slack 0 or better) | `make synth DESIGN_NAME=<module>` |
+| Top-level tests against the reference model | all pass | TOP_RESULT | `make test` |
+| Unit testbenches | all pass | UNIT_RESULT | `make test` |
+| Mutants (30 deliberate one-line faults) | every one killed, at most two waived | MUT_RESULT | `make mutants` |
+
+The throughput test runs three shuffled batches of the fixed mix back to back
+and divides the second batch's 28,800 coefficients by the cycles between the
+last beats of the first and second batches. Synthesis was run unit by unit;
+the whole `dtq_top` has not been synthesized, and no layout (`make pnr`) has
+been run.
 
 ## Known issues
 
-KNOWN_PLACEHOLDER
+Each line gives a known issue and its reason. Tests marked `known` in
+`dv/tests.list` run in every CI pass and do not fail it.
+
+- Transform skip: the forward transform-skip path of the specification is not
+  built in the lane, so transform-skip jobs give wrong levels. Tests
+  `ts_sizes`, `methods_random`, `random_backpressure`, `qp_extremes`,
+  `reset_mid_block`, `stale_tag_after_reset` and `table_unused_set` fail on
+  their transform-skip jobs only.
+- Throughput: 3.853 coefficients per cycle against 4.0 (tests `throughput`,
+  `throughput_scalar`). A lane slot waits about 30 cycles for its loop to
+  drain before starting its next block, the dispatcher takes at least three
+  cycles per job, and the descriptor port takes one descriptor every two
+  cycles.
+- Quality target: the RTL has not been run on the 10,000 seeded blocks. Only
+  the reference model has been compared with the double-precision trellis.
+- Scaling-list weights: the weight port serves one CG every four cycles for
+  scaling-list jobs on small blocks, below six lanes' peak demand.
+- Not yet built: the coverage and formal targets, the full-size synthesis of
+  `dtq_top`, the layout run and the gate-level simulation from X.
+- The unit testbenches were written by the designers of their units, from the
+  specification. Only the top-level testbench and the reference model were
+  written without reading the RTL.
+- `dtq_group_dec.sv` and `dtq_trellis.sv` are longer than the 600-line guide.
