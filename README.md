@@ -54,9 +54,8 @@ SystemVerilog for one 400 MHz clock on ASAP7.
 ## Build and test
 
 The test command is `make -j4 --output-sync=target ci` (lint, test, elab and
-mutants), which
-`.ci/run` calls. It needs
-Verilator, Yosys with the slang front end, GCC, Python 3 and NumPy.
+mutants), which `.ci/run` calls. It needs Verilator, Yosys with the slang
+front end, GCC, Python 3 and NumPy.
 
 | Target | What it does |
 | --- | --- |
