@@ -13,11 +13,11 @@ module dtq_output_tb;
   localparam int MaxTestJobs = 512;
   localparam int MaxCoefs = 1024;
   localparam int ModelSet = 1;
-  localparam int ImageWords = 2460;
   localparam int RateBeat = 167;
   localparam int RowBeats = 7;
   localparam int RowWords = RateRowW / 32;
   localparam int HeldRows = 16;
+  localparam int ImageWords = 4 * (RateBeat + HeldRows * RowBeats);
   localparam int Timeout = 400000;
 
   // ===========================================================================
