@@ -375,13 +375,14 @@ def compare(args):
     rng = np.random.default_rng(args.seed)
     misses = 0
     total = 0
+    by_method = {1: [0, 0], 3: [0, 0]}
     same = 0
     nonzero = 0
     better = 0
     low_qp = -6 * (tables.bit_depth - 8)
     for batch in range(args.batches):
-        log2w = int(rng.integers(2, args.max_log2 + 1))
-        log2h = int(rng.integers(2, args.max_log2 + 1))
+        log2w = args.log2 or int(rng.integers(2, args.max_log2 + 1))
+        log2h = args.log2 or int(rng.integers(2, args.max_log2 + 1))
         comp = int(rng.integers(0, 3))
         qp = int(rng.integers(max(low_qp, 10), 52))
         method = int(rng.choice([1, 3]))
@@ -406,6 +407,8 @@ def compare(args):
         same += int(np.sum(np.all(fixed_levels == float_levels, axis=1)))
         nonzero += int(np.count_nonzero(fixed_levels))
         better += int(np.sum(rel < -1e-9))
+        by_method[method][0] += args.blocks
+        by_method[method][1] += int(np.sum(rel > 0.001))
         for b in np.nonzero(rel > 0.001)[0]:
             misses += 1
             if misses <= args.show:
@@ -415,9 +418,11 @@ def compare(args):
         total += args.blocks
     print(f"{same} blocks with equal levels, {better} where the fixed-point J is lower, "
           f"{nonzero} nonzero fixed-point levels")
+    for method, (blocks, missed) in by_method.items():
+        print(f"method {method}: {blocks - missed} of {blocks} blocks within 0.1%")
     print(f"{total - misses} of {total} blocks within 0.1%, {misses} misses "
           f"({100.0 * (total - misses) / max(total, 1):.2f}%)")
-    return 0
+    return 0 if total and (total - misses) >= 0.99 * total else 1
 
 
 # -----------------------------------------------------------------------------
@@ -469,6 +474,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--show", type=int, default=10)
     parser.add_argument("--max-log2", type=int, default=4, choices=(2, 3, 4, 5))
+    parser.add_argument("--log2", type=int, choices=(2, 3, 4, 5),
+                        help="log2 width and height of every block (default random)")
     args = parser.parse_args()
     if args.levels:
         return check_file(args)

@@ -134,6 +134,10 @@ int  dtq_quant_block(dtq_job_ctx_t *ctx, const int16_t *coef, int16_t *level);
 uint32_t dtq_rate_block(const dtq_job_ctx_t *ctx, const int16_t *level);
 uint64_t dtq_shl48(uint64_t value, int shift);
 int64_t  dtq_shl49s(int64_t value, int shift);
+uint64_t dtq_conv_entry(uint32_t entry, int fb);
+int64_t  dtq_conv_signed(int rate, int fb);
+uint64_t dtq_table_ra(int g, int m);
+uint64_t dtq_table_rw(int w);
 int  dtq_parse_image(dtq_set_t *set, int set_id, const uint32_t *words,
                      int num_words);
 

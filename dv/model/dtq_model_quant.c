@@ -31,6 +31,18 @@ int64_t dtq_shl49s(int64_t value, int shift) {
   return value * ((int64_t)1 << shift);
 }
 
+// Table entry into the cost domain, floor(e * 2^fb / 2^8)
+uint64_t dtq_conv_entry(uint32_t entry, int fb) {
+  return fb >= 8 ? (uint64_t)entry << (fb - 8) : (uint64_t)(entry >> (8 - fb));
+}
+
+// Signed rate change into the cost domain, rounding towards minus infinity
+int64_t dtq_conv_signed(int rate, int fb) {
+  if (fb >= 8) return (int64_t)rate * ((int64_t)1 << (fb - 8));
+  if (rate >= 0) return (int64_t)rate >> (8 - fb);
+  return -(int64_t)((-(int64_t)rate + ((int64_t)1 << (8 - fb)) - 1) >> (8 - fb));
+}
+
 static int floor_log2(uint64_t value) {
   int n = -1;
   while (value) {
@@ -77,13 +89,13 @@ static uint64_t table_rho(int g, int m) {
   return round_div((UINT64_C(1) << 14) * next * next, table_a2(g, m));
 }
 
-static uint64_t table_ra(int g, int m) {
-  return round_div(UINT64_C(1) << 24, (uint64_t)dtq_level_scale[g][m]);
+uint64_t dtq_table_ra(int g, int m) {
+  return (UINT64_C(1) << 24) / (uint64_t)dtq_level_scale[g][m];
 }
 
-static uint64_t table_rw(int w) {
+uint64_t dtq_table_rw(int w) {
   int sw = floor_log2((uint64_t)w);
-  return round_div(UINT64_C(1) << (19 + sw), (uint64_t)w);
+  return (UINT64_C(1) << (19 + sw)) / (uint64_t)w;
 }
 
 // -----------------------------------------------------------------------------
@@ -159,7 +171,7 @@ void dtq_block_info(dtq_job_ctx_t *ctx, const int16_t *coef) {
   lm = ctx->max_mag ? floor_log2((uint64_t)ctx->max_mag) + 1 : 0;
   lr = (ctx->desc.log2w > 5 ? 5 : ctx->desc.log2w) + (ctx->desc.log2h > 5 ? 5 : ctx->desc.log2h);
   fb = 29 - lr - 2 * lm - ctx->inv_lambda_exp;
-  ctx->fb = fb < 8 ? 8 : (fb > 24 ? 24 : fb);
+  ctx->fb = fb < 0 ? 0 : (fb > 24 ? 24 : fb);
 }
 
 // -----------------------------------------------------------------------------
@@ -189,7 +201,7 @@ void dtq_candidates(const dtq_job_ctx_t *ctx, int coef, int weight, dtq_cand_rec
   int      w         = weight ? weight : 1;
   int      sw        = floor_log2((uint64_t)w);
   uint64_t magnitude = (uint64_t)(coef < 0 ? -coef : coef);
-  uint64_t mult      = (table_rw(w) * table_ra(ctx->gamma, ctx->mq)) >> 14;
+  uint64_t mult      = (dtq_table_rw(w) * dtq_table_ra(ctx->gamma, ctx->mq)) >> 14;
   int      sv        = 17 + sw + ctx->pq - ctx->bdq;
   uint64_t v;
   int      wn        = w << (7 - sw);
@@ -215,24 +227,31 @@ void dtq_candidates(const dtq_job_ctx_t *ctx, int coef, int weight, dtq_cand_rec
   rec->qerr_zero = v > 32767 ? 32767 : (int)v;
   rec->zero_ok   = 1;
 
-  if (ctx->dq) {
-    int ka0 = (int)(v >> 13);
-    int ka1 = (int)((v + 4096) >> 13);
-    if (ka0 > 32766) ka0 = 32766;
-    if (ka1 > 32766) ka1 = 32766;
-    set_cand(rec, (int64_t)v, 0, ka0, 2 * ka0);
-    set_cand(rec, (int64_t)v, 0, ka0 + 1, 2 * (ka0 + 1));
-    set_cand(rec, (int64_t)v, 1, ka1, 2 * ka1 - 1);
-    set_cand(rec, (int64_t)v, 1, ka1 + 1, 2 * (ka1 + 1) - 1);
-  } else if (method == DTQ_METHOD_DZ) {
-    uint64_t level = (v + 8 * (uint64_t)ctx->dz_offset) >> 12;
-    if (level > 32767) level = 32767;
-    set_cand(rec, (int64_t)v, 0, (int)level, (int)level);
-    rec->zero_ok = level == 0;
-  } else {
-    uint64_t level = (v + 2048) >> 12;
-    if (level > 32767) level = 32767;
-    set_cand(rec, (int64_t)v, 0, (int)level, (int)level);
-    set_cand(rec, (int64_t)v, 0, (int)level - 1, (int)level - 1);
+  // Exact indices: x = X / (1024 W)
+  {
+    uint64_t big_w = (uint64_t)w * (uint64_t)dtq_level_scale[ctx->gamma][ctx->mq];
+    uint64_t big_x = magnitude << (ctx->bdq - ctx->pq + 10);
+    uint64_t ls    = (big_x + 512 * big_w) / (1024 * big_w);
+    uint64_t lz    = (big_x + 2 * (uint64_t)ctx->dz_offset * big_w) / (1024 * big_w);
+    uint64_t k0    = big_x / (2048 * big_w);
+    uint64_t k1    = (big_x + 1024 * big_w) / (2048 * big_w);
+
+    if (ls > 32767) ls = 32767;
+    if (lz > 32767) lz = 32767;
+    if (k0 > 32766) k0 = 32766;
+    if (k1 > 32766) k1 = 32766;
+
+    if (ctx->dq) {
+      set_cand(rec, (int64_t)v, 0, (int)k0, 2 * (int)k0);
+      set_cand(rec, (int64_t)v, 0, (int)k0 + 1, 2 * ((int)k0 + 1));
+      set_cand(rec, (int64_t)v, 1, (int)k1, 2 * (int)k1 - 1);
+      set_cand(rec, (int64_t)v, 1, (int)k1 + 1, 2 * ((int)k1 + 1) - 1);
+    } else if (method == DTQ_METHOD_DZ) {
+      set_cand(rec, (int64_t)v, 0, (int)lz, (int)lz);
+      rec->zero_ok = lz == 0;
+    } else {
+      set_cand(rec, (int64_t)v, 0, (int)ls, (int)ls);
+      set_cand(rec, (int64_t)v, 0, (int)ls - 1, (int)ls - 1);
+    }
   }
 }

@@ -30,6 +30,27 @@ uint32_t dtq_rate_entry(const dtq_set_t *set, int row, int entry) {
 }
 
 // -----------------------------------------------------------------------------
+// Rate sums
+// -----------------------------------------------------------------------------
+static void meter_entry(dtq_meter_t *meter, uint32_t entry) {
+  if (meter->fb < 0) {
+    meter->total += entry;
+    return;
+  }
+  meter->total += dtq_conv_entry(entry, meter->fb);
+  if (meter->total > DTQ_COST_MAX) meter->total = DTQ_COST_MAX;
+}
+
+static void meter_bypass(dtq_meter_t *meter, int bits) {
+  if (meter->fb < 0) {
+    meter->total += 256 * (uint64_t)bits;
+    return;
+  }
+  meter->total += (uint64_t)bits << meter->fb;
+  if (meter->total > DTQ_COST_MAX) meter->total = DTQ_COST_MAX;
+}
+
+// -----------------------------------------------------------------------------
 // Classes
 // -----------------------------------------------------------------------------
 int dtq_diag_class(int x, int y) {
@@ -99,39 +120,61 @@ int dtq_rem_len(int value, int rice) {
 // -----------------------------------------------------------------------------
 // Coefficient rate, U8.8 bits with 256 per bypass bit
 // -----------------------------------------------------------------------------
-uint32_t dtq_coef_rate(const dtq_job_ctx_t *ctx, const dtq_class_t *cls, int state_set,
-                       int magnitude, int with_sig) {
+static void coef_terms(const dtq_job_ctx_t *ctx, const dtq_class_t *cls, int state_set,
+                       int magnitude, int with_sig, dtq_meter_t *meter) {
   const dtq_set_t *set  = ctx->set;
   int              row  = (ctx->desc.comp == 0 ? ROW_COEF_LUMA : ROW_COEF_CHROMA) + cls->diag;
   int              base = 24 + 6 * cls->gtx;
-  uint32_t         rate = 0;
 
-  if (with_sig) rate += dtq_rate_entry(set, row, 8 * state_set + 2 * cls->sig + (magnitude > 0));
+  if (with_sig) meter_entry(meter, dtq_rate_entry(set, row, 8 * state_set + 2 * cls->sig + (magnitude > 0)));
   if (magnitude > 0) {
-    rate += dtq_rate_entry(set, row, base + (magnitude > 1));
-    rate += 256;
+    meter_entry(meter, dtq_rate_entry(set, row, base + (magnitude > 1)));
+    meter_bypass(meter, 1);
   }
   if (magnitude > 1) {
-    rate += dtq_rate_entry(set, row, base + 2 + (magnitude & 1));
-    rate += dtq_rate_entry(set, row, base + 4 + (magnitude > 3));
+    meter_entry(meter, dtq_rate_entry(set, row, base + 2 + (magnitude & 1)));
+    meter_entry(meter, dtq_rate_entry(set, row, base + 4 + (magnitude > 3)));
   }
-  if (magnitude > 3) rate += 256 * (uint32_t)dtq_rem_len((magnitude - 4) >> 1, cls->rice);
-  return rate;
+  if (magnitude > 3) meter_bypass(meter, dtq_rem_len((magnitude - 4) >> 1, cls->rice));
+}
+
+uint32_t dtq_coef_rate(const dtq_job_ctx_t *ctx, const dtq_class_t *cls, int state_set,
+                       int magnitude, int with_sig) {
+  dtq_meter_t meter = {-1, 0};
+  coef_terms(ctx, cls, state_set, magnitude, with_sig, &meter);
+  return (uint32_t)meter.total;
+}
+
+uint64_t dtq_coef_cost(const dtq_job_ctx_t *ctx, const dtq_class_t *cls, int state_set,
+                       int magnitude, int with_sig) {
+  dtq_meter_t meter = {ctx->fb, 0};
+  coef_terms(ctx, cls, state_set, magnitude, with_sig, &meter);
+  return meter.total;
 }
 
 // Last position prefixes and suffix bits
-uint32_t dtq_last_rate(const dtq_job_ctx_t *ctx, int x, int y) {
-  const dtq_set_t *set   = ctx->set;
-  int              luma  = ctx->desc.comp == 0;
-  int              gx    = group_idx[x];
-  int              gy    = group_idx[y];
-  uint32_t         rate  = 0;
+static void last_terms(const dtq_job_ctx_t *ctx, int x, int y, dtq_meter_t *meter) {
+  const dtq_set_t *set  = ctx->set;
+  int              luma = ctx->desc.comp == 0;
+  int              gx   = group_idx[x];
+  int              gy   = group_idx[y];
 
-  rate += dtq_rate_entry(set, luma ? ROW_LAST_X_LUMA : ROW_LAST_X_CHR, 10 * (ctx->desc.log2w - 2) + gx);
-  rate += dtq_rate_entry(set, luma ? ROW_LAST_Y_LUMA : ROW_LAST_Y_CHR, 10 * (ctx->desc.log2h - 2) + gy);
-  if (gx > 3) rate += 256 * (uint32_t)((gx >> 1) - 1);
-  if (gy > 3) rate += 256 * (uint32_t)((gy >> 1) - 1);
-  return rate;
+  meter_entry(meter, dtq_rate_entry(set, luma ? ROW_LAST_X_LUMA : ROW_LAST_X_CHR, 10 * (ctx->desc.log2w - 2) + gx));
+  meter_entry(meter, dtq_rate_entry(set, luma ? ROW_LAST_Y_LUMA : ROW_LAST_Y_CHR, 10 * (ctx->desc.log2h - 2) + gy));
+  if (gx > 3) meter_bypass(meter, (gx >> 1) - 1);
+  if (gy > 3) meter_bypass(meter, (gy >> 1) - 1);
+}
+
+uint32_t dtq_last_rate(const dtq_job_ctx_t *ctx, int x, int y) {
+  dtq_meter_t meter = {-1, 0};
+  last_terms(ctx, x, y, &meter);
+  return (uint32_t)meter.total;
+}
+
+uint64_t dtq_last_cost(const dtq_job_ctx_t *ctx, int x, int y) {
+  dtq_meter_t meter = {ctx->fb, 0};
+  last_terms(ctx, x, y, &meter);
+  return meter.total;
 }
 
 // Group flag of a regular CG
@@ -170,14 +213,14 @@ void dtq_ts_template(const dtq_job_ctx_t *ctx, const int16_t *path_level, int x,
   cls->sign = sign == 0 ? 0 : (sign > 0 ? 1 : 2);
 }
 
-uint32_t dtq_ts_coef_rate(const dtq_job_ctx_t *ctx, const dtq_ts_class_t *cls, int level) {
-  int      row       = ctx->desc.comp == 0 ? ROW_TS_LUMA : ROW_TS_CHROMA;
-  int      magnitude = magnitude_of(level);
-  int      coded;
-  uint32_t rate;
+static void ts_coef_terms(const dtq_job_ctx_t *ctx, const dtq_ts_class_t *cls, int level,
+                          dtq_meter_t *meter) {
+  int row       = ctx->desc.comp == 0 ? ROW_TS_LUMA : ROW_TS_CHROMA;
+  int magnitude = magnitude_of(level);
+  int coded;
 
-  rate = dtq_rate_entry(ctx->set, row, 2 * cls->nl + (magnitude > 0));
-  if (magnitude == 0) return rate;
+  meter_entry(meter, dtq_rate_entry(ctx->set, row, 2 * cls->nl + (magnitude > 0)));
+  if (magnitude == 0) return;
 
   if (magnitude == cls->pred)
     coded = 1;
@@ -186,14 +229,25 @@ uint32_t dtq_ts_coef_rate(const dtq_job_ctx_t *ctx, const dtq_ts_class_t *cls, i
   else
     coded = magnitude;
 
-  rate += dtq_rate_entry(ctx->set, row, 6 + 2 * cls->nl + (coded > 1));
+  meter_entry(meter, dtq_rate_entry(ctx->set, row, 6 + 2 * cls->nl + (coded > 1)));
   if (coded > 1) {
-    rate += dtq_rate_entry(ctx->set, row, 12 + (coded & 1));
-    rate += dtq_rate_entry(ctx->set, row, 14 + (coded > 3));
+    meter_entry(meter, dtq_rate_entry(ctx->set, row, 12 + (coded & 1)));
+    meter_entry(meter, dtq_rate_entry(ctx->set, row, 14 + (coded > 3)));
   }
-  if (coded > 3) rate += 256 * (uint32_t)dtq_rem_len((coded - 4) >> 1, 1);
-  rate += dtq_rate_entry(ctx->set, row, 16 + 2 * cls->sign + (level < 0));
-  return rate;
+  if (coded > 3) meter_bypass(meter, dtq_rem_len((coded - 4) >> 1, 1));
+  meter_entry(meter, dtq_rate_entry(ctx->set, row, 16 + 2 * cls->sign + (level < 0)));
+}
+
+uint32_t dtq_ts_coef_rate(const dtq_job_ctx_t *ctx, const dtq_ts_class_t *cls, int level) {
+  dtq_meter_t meter = {-1, 0};
+  ts_coef_terms(ctx, cls, level, &meter);
+  return (uint32_t)meter.total;
+}
+
+uint64_t dtq_ts_coef_cost(const dtq_job_ctx_t *ctx, const dtq_ts_class_t *cls, int level) {
+  dtq_meter_t meter = {ctx->fb, 0};
+  ts_coef_terms(ctx, cls, level, &meter);
+  return meter.total;
 }
 
 uint32_t dtq_ts_group_rate(const dtq_job_ctx_t *ctx, int context, int coded) {
@@ -213,17 +267,16 @@ int dtq_ts_group_ctx(const dtq_job_ctx_t *ctx, const uint8_t *coded, int cg) {
 // -----------------------------------------------------------------------------
 // Exact rate of final levels
 // -----------------------------------------------------------------------------
-static uint32_t rate_regular(const dtq_job_ctx_t *ctx, const int16_t *by_scan) {
+static void rate_regular(const dtq_job_ctx_t *ctx, const int16_t *by_scan, dtq_meter_t *meter) {
   uint8_t  coded[64];
   int      last = -1;
   int      last_cg;
   int      state = 0;
   int      hide  = ctx->scalar_method == DTQ_METHOD_SDH && !ctx->dq;
-  uint32_t rate;
 
   for (int k = ctx->count - 1; k >= 0 && last < 0; k--)
     if (by_scan[k] != 0) last = k;
-  if (last < 0) return 0;
+  if (last < 0) return;
   last_cg = last >> 4;
 
   memset(coded, 0, sizeof(coded));
@@ -232,7 +285,7 @@ static uint32_t rate_regular(const dtq_job_ctx_t *ctx, const int16_t *by_scan) {
 
   {
     int raster = ctx->scan_to_raster[last];
-    rate = dtq_last_rate(ctx, raster % ctx->width, raster / ctx->width);
+    last_terms(ctx, raster % ctx->width, raster / ctx->width, meter);
   }
 
   for (int cg = last_cg; cg >= 0; cg--) {
@@ -241,7 +294,7 @@ static uint32_t rate_regular(const dtq_job_ctx_t *ctx, const int16_t *by_scan) {
     int end   = -1;
 
     if (cg != last_cg && cg != 0) {
-      rate += dtq_group_rate(ctx, dtq_group_ctx(ctx, coded, cg), coded[cg]);
+      meter_entry(meter, dtq_group_rate(ctx, dtq_group_ctx(ctx, coded, cg), coded[cg]));
       if (!coded[cg]) continue;
     }
 
@@ -253,22 +306,20 @@ static uint32_t rate_regular(const dtq_job_ctx_t *ctx, const int16_t *by_scan) {
       dtq_class_t cls;
 
       dtq_template(ctx, by_scan, raster % ctx->width, raster / ctx->width, &cls);
-      rate += dtq_coef_rate(ctx, &cls, state_set, a, k != last);
+      coef_terms(ctx, &cls, state_set, a, k != last, meter);
       if (ctx->dq) state = dtq_state_next[state][a & 1];
       if (a != 0) {
         if (end < 0) end = pos;
         first = pos;
       }
     }
-    if (hide && first >= 0 && end - first > 3) rate -= 256;
+    if (hide && first >= 0 && end - first > 3) meter->total -= meter->fb < 0 ? 256 : UINT64_C(1) << meter->fb;
   }
-  return rate;
 }
 
-static uint32_t rate_ts(const dtq_job_ctx_t *ctx, const int16_t *by_scan) {
-  uint8_t  coded[64];
-  int      any_before = 0;
-  uint32_t rate       = 0;
+static void rate_ts(const dtq_job_ctx_t *ctx, const int16_t *by_scan, dtq_meter_t *meter) {
+  uint8_t coded[64];
+  int     any_before = 0;
 
   memset(coded, 0, sizeof(coded));
   for (int k = 0; k < ctx->count; k++)
@@ -277,7 +328,7 @@ static uint32_t rate_ts(const dtq_job_ctx_t *ctx, const int16_t *by_scan) {
   for (int cg = 0; cg < ctx->num_cgs; cg++) {
     int inferred = cg == ctx->num_cgs - 1 && !any_before;
     if (!inferred) {
-      rate += dtq_ts_group_rate(ctx, dtq_ts_group_ctx(ctx, coded, cg), coded[cg]);
+      meter_entry(meter, dtq_ts_group_rate(ctx, dtq_ts_group_ctx(ctx, coded, cg), coded[cg]));
       if (!coded[cg]) continue;
     }
     any_before |= coded[cg];
@@ -286,14 +337,27 @@ static uint32_t rate_ts(const dtq_job_ctx_t *ctx, const int16_t *by_scan) {
       int            raster = ctx->scan_to_raster[k];
       dtq_ts_class_t cls;
       dtq_ts_template(ctx, by_scan, raster % ctx->width, raster / ctx->width, &cls);
-      rate += dtq_ts_coef_rate(ctx, &cls, by_scan[k]);
+      ts_coef_terms(ctx, &cls, by_scan[k], meter);
     }
   }
-  return rate;
+}
+
+static uint64_t measure_block(const dtq_job_ctx_t *ctx, const int16_t *level, int fb) {
+  int16_t     by_scan[DTQ_REF_MAX_COEFS];
+  dtq_meter_t meter = {fb, 0};
+  for (int k = 0; k < ctx->count; k++) by_scan[k] = level[ctx->scan_to_raster[k]];
+  if (ctx->desc.ts)
+    rate_ts(ctx, by_scan, &meter);
+  else
+    rate_regular(ctx, by_scan, &meter);
+  return meter.total;
 }
 
 uint32_t dtq_rate_block(const dtq_job_ctx_t *ctx, const int16_t *level) {
-  int16_t by_scan[DTQ_REF_MAX_COEFS];
-  for (int k = 0; k < ctx->count; k++) by_scan[k] = level[ctx->scan_to_raster[k]];
-  return ctx->desc.ts ? rate_ts(ctx, by_scan) : rate_regular(ctx, by_scan);
+  return (uint32_t)measure_block(ctx, level, -1);
+}
+
+// Rate of final levels in the cost domain, every entry converted on its own
+uint64_t dtq_rate_block_cost(const dtq_job_ctx_t *ctx, const int16_t *level) {
+  return measure_block(ctx, level, ctx->fb);
 }

@@ -31,11 +31,22 @@ int      dtq_diag_class(int x, int y);
 int      dtq_rem_len(int value, int rice);
 int      dtq_cg_index(const dtq_job_ctx_t *ctx, int cx, int cy);
 
+// Sum of rate terms, raw U8.8 (fb < 0) or cost domain with fb fraction bits
+typedef struct {
+  int      fb;
+  uint64_t total;
+} dtq_meter_t;
+
 void     dtq_template(const dtq_job_ctx_t *ctx, const int16_t *path_level, int x, int y,
                       dtq_class_t *cls);
 uint32_t dtq_coef_rate(const dtq_job_ctx_t *ctx, const dtq_class_t *cls, int state_set,
                        int magnitude, int with_sig);
 uint32_t dtq_last_rate(const dtq_job_ctx_t *ctx, int x, int y);
+uint64_t dtq_coef_cost(const dtq_job_ctx_t *ctx, const dtq_class_t *cls, int state_set,
+                       int magnitude, int with_sig);
+uint64_t dtq_last_cost(const dtq_job_ctx_t *ctx, int x, int y);
+uint64_t dtq_rate_block_cost(const dtq_job_ctx_t *ctx, const int16_t *level);
+uint64_t dtq_ts_coef_cost(const dtq_job_ctx_t *ctx, const dtq_ts_class_t *cls, int level);
 uint32_t dtq_group_rate(const dtq_job_ctx_t *ctx, int context, int coded);
 int      dtq_group_ctx(const dtq_job_ctx_t *ctx, const uint8_t *coded, int cg);
 

@@ -11,7 +11,6 @@
 // -----------------------------------------------------------------------------
 #define NODE_U     4
 #define NUM_NODES  5
-#define NO_MOVE    32767
 
 typedef struct {
   int      reachable;
@@ -42,8 +41,9 @@ static uint64_t sat_add(uint64_t a, uint64_t b) {
   return sum > DTQ_COST_MAX ? DTQ_COST_MAX : sum;
 }
 
-static uint64_t conv(const dtq_job_ctx_t *ctx, uint32_t rate) {
-  return dtq_shl48(rate, ctx->fb - 8);
+// One table entry into the cost domain
+static uint64_t conv(const dtq_job_ctx_t *ctx, uint32_t entry) {
+  return dtq_conv_entry(entry, ctx->fb);
 }
 
 static int16_t clip_s16(int64_t value) {
@@ -197,7 +197,7 @@ static void trellis_regular(dtq_job_ctx_t *ctx, const int16_t *coef, int16_t *ou
         int      a    = list[i];
         int      dest = ctx->dq ? dtq_state_next[s][a & 1] : 0;
         uint64_t cost = sat_add(cur[s].cost, cand_dist(&rec, q, a));
-        cost = sat_add(cost, conv(ctx, dtq_coef_rate(ctx, &cls, state_set, a, 1)));
+        cost = sat_add(cost, dtq_coef_cost(ctx, &cls, state_set, a, 1));
         cost = sat_add(cost, g1);
         consider(&edge[dest], EDGE_CODED, cost, s, a);
       }
@@ -208,7 +208,7 @@ static void trellis_regular(dtq_job_ctx_t *ctx, const int16_t *coef, int16_t *ou
       int         list[3];
       int         count;
       dtq_class_t empty = {0, 0, 0, dtq_diag_class(x, y)};
-      uint32_t    last  = dtq_last_rate(ctx, x, y);
+      uint64_t    last  = dtq_last_cost(ctx, x, y);
 
       if (!(is_dz && forced != 0))
         consider(&edge[NODE_U], EDGE_UU, sat_add(cur[NODE_U].cost, rec.dist_zero), NODE_U, 0);
@@ -217,7 +217,7 @@ static void trellis_regular(dtq_job_ctx_t *ctx, const int16_t *coef, int16_t *ou
         int      a    = list[i];
         int      dest = ctx->dq ? dtq_state_next[0][a & 1] : 0;
         uint64_t cost = sat_add(cur[NODE_U].cost, cand_dist(&rec, 0, a));
-        cost = sat_add(cost, conv(ctx, last + dtq_coef_rate(ctx, &empty, 0, a, 0)));
+        cost = sat_add(cost, sat_add(last, dtq_coef_cost(ctx, &empty, 0, a, 0)));
         consider(&edge[dest], EDGE_UC, cost, NODE_U, a);
       }
     }
@@ -234,8 +234,8 @@ static void trellis_regular(dtq_job_ctx_t *ctx, const int16_t *coef, int16_t *ou
         for (int j = 16 * cg; j < 16 * cg + 16; j++) {
           n->level[j]     = 0;
           n->qerr[j]      = 0;
-          n->rate_up[j]   = NO_MOVE;
-          n->rate_down[j] = NO_MOVE;
+          n->rate_up[j]   = 0;
+          n->rate_down[j] = 0;
         }
         n->coded[cg] = 0;
       } else {
@@ -268,11 +268,11 @@ static void trellis_regular(dtq_job_ctx_t *ctx, const int16_t *coef, int16_t *ou
           n->qerr[k]      = (int16_t)cand_qerr(&rec, q, a);
           n->rate_up[k]   = clip_s16((int64_t)dtq_coef_rate(ctx, &cls, state_set, a + 1, with_sig) - here);
           n->rate_down[k] = a > 0 ? clip_s16((int64_t)dtq_coef_rate(ctx, &cls, state_set, a - 1, with_sig) - here)
-                                  : NO_MOVE;
+                                  : 0;
         } else if (moves) {
           n->qerr[k]      = 0;
-          n->rate_up[k]   = NO_MOVE;
-          n->rate_down[k] = NO_MOVE;
+          n->rate_up[k]   = 0;
+          n->rate_down[k] = 0;
         }
       }
       n->reachable = 1;
@@ -360,7 +360,7 @@ void dtq_sdh_fixup(const dtq_job_ctx_t *ctx, const int16_t *coef, const int16_t 
       dtq_candidates(ctx, coef[raster], ctx->weight[raster], &rec);
       if (allow_up) {
         int64_t cost = dtq_shl49s((int64_t)(4096 - 2 * qerr) * rec.sp, rec.shd) +
-                       (int64_t)rate_up[k] * ((int64_t)1 << (ctx->fb - 8));
+                       dtq_conv_signed(rate_up[k], ctx->fb);
         if (pick < 0 || cost < pick_cost) {
           pick      = n;
           up        = 1;
@@ -369,7 +369,7 @@ void dtq_sdh_fixup(const dtq_job_ctx_t *ctx, const int16_t *coef, const int16_t 
       }
       if (allow_down) {
         int64_t cost = dtq_shl49s((int64_t)(4096 + 2 * qerr) * rec.sp, rec.shd) +
-                       (int64_t)rate_down[k] * ((int64_t)1 << (ctx->fb - 8));
+                       dtq_conv_signed(rate_down[k], ctx->fb);
         if (pick < 0 || cost < pick_cost) {
           pick      = n;
           up        = 0;
@@ -450,7 +450,7 @@ static void trellis_ts(dtq_job_ctx_t *ctx, const int16_t *coef, int16_t *out) {
     for (int i = 0; i < count; i++) {
       int      a    = list[i];
       uint64_t cost = sat_add(cur[0].cost, cand_dist(&rec, 0, a));
-      cost = sat_add(cost, conv(ctx, dtq_ts_coef_rate(ctx, &cls, sign * a)));
+      cost = sat_add(cost, dtq_ts_coef_cost(ctx, &cls, sign * a));
       cost = sat_add(cost, g1);
       consider(&edge, EDGE_CODED, cost, 0, a);
     }

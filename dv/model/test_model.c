@@ -710,6 +710,252 @@ static void test_rate_hand(void) {
   CHECK_EQ("hand rate transform skip", rate, expect);
 }
 
+// -----------------------------------------------------------------------------
+// Constant tables, cost binary point and table-entry conversion
+// -----------------------------------------------------------------------------
+static void test_cost_point(void) {
+  image_spec_t   spec = default_spec(12, 10);
+  dtq_ref_desc_t desc = make_desc(5, 5, 0, -12, DTQ_METHOD_RDOQ);
+  dtq_ref_cand_t cand;
+
+  // Both reciprocal tables round down
+  CHECK_EQ("RA[0][5] floor of 2^24 / 72", dtq_table_ra(0, 5), 233016);
+  CHECK_EQ("RA[1][5] floor of 2^24 / 102", dtq_table_ra(1, 5), 164482);
+  CHECK_EQ("RW[13] floor of 2^22 / 13", dtq_table_rw(13), 322638);
+  CHECK_EQ("RW[16]", dtq_table_rw(16), 1 << 19);
+  CHECK_EQ("RW[255] floor of 2^26 / 255", dtq_table_rw(255), 263172);
+
+  // kappa 1.0, 32x32 at QP -12 and 10 bits: inv_lambda_exp = -14, so
+  // fb = 29 - 10 - 30 + 14 = 3 for full-scale coefficients
+  spec.kappa = UINT32_C(1) << 24;
+  dtq_ref_load_image(12, image, build_image(&spec, image));
+  dtq_ref_candidates(12, &desc, 32767, 100, 16, &cand);
+  CHECK_EQ("fb full scale 32x32 QP -12", cand.fb, 3);
+  dtq_ref_candidates(12, &desc, 16383, 100, 16, &cand);
+  CHECK_EQ("fb one bit less magnitude", cand.fb, 5);
+
+  // kappa 1/64 lifts inv_lambda_exp to -8: 29 - 10 - 30 + 8 = -3, clipped to 0
+  spec.kappa = UINT32_C(1) << 18;
+  dtq_ref_load_image(13, image, (spec.set_id = 13, build_image(&spec, image)));
+  dtq_ref_candidates(13, &desc, 32767, 100, 16, &cand);
+  CHECK_EQ("fb clipped to 0", cand.fb, 0);
+
+  // Upper clip: 4x4 at QP 51, magnitude 1
+  desc = make_desc(2, 2, 0, 51, DTQ_METHOD_RDOQ);
+  dtq_ref_candidates(12, &desc, 1, 1, 16, &cand);
+  CHECK_EQ("fb clipped to 24", cand.fb, 24);
+
+  // conv(e) = floor(e * 2^fb / 2^8)
+  CHECK_EQ("conv 511 fb 3", dtq_conv_entry(511, 3), 15);
+  CHECK_EQ("conv 31 fb 3", dtq_conv_entry(31, 3), 0);
+  CHECK_EQ("conv 511 fb 0", dtq_conv_entry(511, 0), 1);
+  CHECK_EQ("conv 511 fb 8", dtq_conv_entry(511, 8), 511);
+  CHECK_EQ("conv 511 fb 10", dtq_conv_entry(511, 10), 2044);
+  CHECK_EQ("conv signed -1 fb 3", dtq_conv_signed(-1, 3), -1);
+  CHECK_EQ("conv signed -32 fb 3", dtq_conv_signed(-32, 3), -1);
+  CHECK_EQ("conv signed -33 fb 3", dtq_conv_signed(-33, 3), -2);
+  CHECK_EQ("conv signed 33 fb 3", dtq_conv_signed(33, 3), 1);
+  CHECK_EQ("conv signed -255 fb 0", dtq_conv_signed(-255, 0), -1);
+  CHECK_EQ("conv signed -5 fb 12", dtq_conv_signed(-5, 12), -80);
+}
+
+// Below 8 fraction bits every entry is truncated on its own before the sum
+static void test_cost_point_rates(void) {
+  image_spec_t   spec = default_spec(12, 10);
+  dtq_ref_desc_t desc = make_desc(5, 5, 0, -12, DTQ_METHOD_RDOQ);
+  dtq_job_ctx_t  ctx;
+  dtq_class_t    cls  = {1, 2, 0, 1};
+  static int16_t coef[1024];
+  uint64_t       expect;
+  int            count;
+
+  spec.kappa = UINT32_C(1) << 24;
+  count      = build_image(&spec, image);
+  random_rate_rows(image, spec.rate_rows);
+  dtq_ref_load_image(12, image, count);
+  memset(coef, 0, sizeof(coef));
+  coef[5] = 32767;
+  dtq_job_setup(12, &desc, &ctx);
+  dtq_block_info(&ctx, coef);
+  CHECK_EQ("fb of the rate job", ctx.fb, 3);
+
+  // Magnitude 6: sig, gt1, parity, gt3 and 3 bypass bits (sign, remainder 2)
+  expect = row_entry(1, 3) / 32 + row_entry(1, 24 + 12 + 1) / 32 + row_entry(1, 24 + 12 + 2) / 32 +
+           row_entry(1, 24 + 12 + 4 + 1) / 32 + 3 * 8;
+  CHECK_EQ("coefficient cost fb 3", dtq_coef_cost(&ctx, &cls, 0, 6, 1), expect);
+
+  // Last (13, 2) in 32x32: x group 7 with 2 suffix bits, y group 2
+  expect = row_entry(10, 30 + 7) / 32 + row_entry(11, 30 + 2) / 32 + 2 * 8;
+  CHECK_EQ("last cost fb 3", dtq_last_cost(&ctx, 13, 2), expect);
+}
+
+// -----------------------------------------------------------------------------
+// Candidates exactly at half steps (worked examples of the specification)
+// -----------------------------------------------------------------------------
+static void test_half_step(void) {
+  image_spec_t   spec = default_spec(14, 8);
+  dtq_ref_desc_t desc;
+  dtq_ref_cand_t cand;
+
+  dtq_ref_load_image(14, image, build_image(&spec, image));
+
+  // 4x4 at 8 bits, QP 24: scalar step 16 * 40 * 2^(4 - 5) = 320
+  desc = make_desc(2, 2, 0, 24, DTQ_METHOD_RDOQ);
+  dtq_ref_candidates(14, &desc, 800, 800, 16, &cand);
+  CHECK_EQ("RDOQ x 2.5 odd entry", cand.level[1], 3);
+  CHECK_EQ("RDOQ x 2.5 even entry", cand.level[0], 2);
+  CHECK_EQ("RDOQ x 2.5 both valid", cand.valid[0] + cand.valid[1], 2);
+  dtq_ref_candidates(14, &desc, 800, -800, 16, &cand);
+  CHECK_EQ("RDOQ x -2.5 odd entry", cand.level[1], 3);
+  dtq_ref_candidates(14, &desc, 800, 799, 16, &cand);
+  CHECK_EQ("RDOQ x below 2.5 even entry", cand.level[0], 2);
+  CHECK_EQ("RDOQ x below 2.5 odd entry", cand.level[1], 1);
+  desc.method = DTQ_METHOD_SDH;
+  dtq_ref_candidates(14, &desc, 160, 160, 16, &cand);
+  CHECK_EQ("SDH x 0.5 level 1", cand.level[1], 1);
+  CHECK_EQ("SDH x 0.5 no level 0 entry", cand.valid[0], 0);
+
+  // Weight 24: step 480, x = 2.5 at 1200
+  desc.method = DTQ_METHOD_RDOQ;
+  dtq_ref_candidates(14, &desc, 1200, 1200, 24, &cand);
+  CHECK_EQ("RDOQ weight 24 x 2.5", cand.level[1], 3);
+
+  // DZ: floor(x + offset / 512)
+  desc = make_desc(2, 2, 0, 24, DTQ_METHOD_DZ);
+  dtq_ref_set_dz(256, 85);
+  dtq_ref_candidates(14, &desc, 480, 480, 16, &cand);
+  CHECK_EQ("DZ x 1.5 offset 256", cand.level[0], 2);
+  CHECK_EQ("DZ nonzero forbids zero", cand.zero_ok, 0);
+  dtq_ref_candidates(14, &desc, 480, 479, 16, &cand);
+  CHECK_EQ("DZ below 1.5 offset 256", cand.level[1], 1);
+  dtq_ref_set_dz(128, 85);
+  dtq_ref_candidates(14, &desc, 880, 880, 16, &cand);
+  CHECK_EQ("DZ x 2.75 offset 128", cand.level[1], 3);
+  dtq_ref_candidates(14, &desc, 880, 879, 16, &cand);
+  CHECK_EQ("DZ below 2.75 offset 128", cand.level[0], 2);
+  dtq_ref_set_dz(256, 85);
+  dtq_ref_candidates(14, &desc, 160, 159, 16, &cand);
+  CHECK_EQ("DZ zero allows zero", cand.zero_ok, 1);
+  CHECK_EQ("DZ zero no candidate", cand.valid[0] + cand.valid[1], 0);
+  dtq_ref_set_dz(171, 85);
+
+  // DQ, 4x4 at 8 bits, QP 24: qPq 25, step 16 * 45 * 2^(4 - 6) = 180
+  desc = make_desc(2, 2, 0, 24, DTQ_METHOD_DQ);
+  dtq_ref_candidates(14, &desc, 720, 720, 16, &cand);
+  CHECK_EQ("Q0 x 4 even entry", cand.level[0], 2);
+  CHECK_EQ("Q0 x 4 odd entry", cand.level[1], 3);
+  check(cand.qerr[0] <= 0 && cand.qerr[0] > -4095, "Q0 x 4 error of reconstruction 4", cand.qerr[0], 0);
+  dtq_ref_candidates(14, &desc, 720, 719, 16, &cand);
+  CHECK_EQ("Q0 below 4 even entry", cand.level[0], 2);
+  CHECK_EQ("Q0 below 4 odd entry", cand.level[1], 1);
+  dtq_ref_candidates(14, &desc, 540, 540, 16, &cand);
+  CHECK_EQ("Q1 x 3 even entry", cand.level[2], 2);
+  CHECK_EQ("Q1 x 3 odd entry", cand.level[3], 3);
+  check(cand.qerr[2] <= 0 && cand.qerr[2] > -4095, "Q1 x 3 error of reconstruction 3", cand.qerr[2], 0);
+  dtq_ref_candidates(14, &desc, 540, 539, 16, &cand);
+  CHECK_EQ("Q1 below 3 even entry", cand.level[2], 2);
+  CHECK_EQ("Q1 below 3 odd entry", cand.level[3], 1);
+  dtq_ref_candidates(14, &desc, 180, 180, 16, &cand);
+  CHECK_EQ("Q1 x 1 levels 1 and 2", cand.level[3] * 10 + cand.level[2], 12);
+  CHECK_EQ("Q0 x 1 level 1 only", cand.valid[0] * 10 + cand.level[1], 1);
+}
+
+// The approximation v stays within one step unit below x * 2^12
+static void test_v_bound(void) {
+  image_spec_t spec = default_spec(15, 10);
+  int          bad  = 0;
+  int          seen = 0;
+
+  dtq_ref_load_image(15, image, build_image(&spec, image));
+  for (int trial = 0; trial < 200000; trial++) {
+    dtq_ref_desc_t desc   = make_desc(2 + (int)(rng() % 5), 2 + (int)(rng() % 5), 0, -12 + (int)(rng() % 76),
+                                      (rng() & 1) ? DTQ_METHOD_DQ : DTQ_METHOD_RDOQ);
+    int            weight = 1 + (int)(rng() % 255);
+    int            coef   = (int)(rng() % 32769);
+    dtq_job_ctx_t  ctx;
+    uint64_t       big_w;
+    uint64_t       big_x;
+    uint64_t       mult;
+    int            sw = 0;
+    int            sv;
+    uint64_t       v;
+
+    desc.ts = (rng() % 4) == 0;
+    if (desc.ts && (desc.log2w > 5 || desc.log2h > 5)) desc.log2w = desc.log2h = 5;
+    if (dtq_job_setup(15, &desc, &ctx) != DTQ_STATUS_OK) continue;
+    while ((2 << sw) <= weight) sw++;
+    big_w = (uint64_t)weight * (uint64_t)dtq_level_scale[ctx.gamma][ctx.mq];
+    big_x = (uint64_t)coef << (ctx.bdq - ctx.pq + 10);
+    mult  = (dtq_table_rw(weight) * dtq_table_ra(ctx.gamma, ctx.mq)) >> 14;
+    sv    = 17 + sw + ctx.pq - ctx.bdq;
+    v     = (uint64_t)coef * mult >> sv;
+    if (v >= (UINT64_C(1) << 29) - 1) continue;
+    seen++;
+    // x * 2^12 = 4 X / W, so the bound is 4 X - 4095 W < v W <= 4 X
+    if (v * big_w > 4 * big_x || v * big_w + 4095 * big_w <= 4 * big_x) {
+      if (bad < 3) printf("v bound: coef %d w %d qP %d v %llu\n", coef, weight, ctx.qp_prime, (unsigned long long)v);
+      bad++;
+    }
+  }
+  CHECK_EQ("v within one unit below x * 2^12", bad, 0);
+  check(seen > 100000, "v bound samples", seen, 100000);
+}
+
+// Sign-hiding move costs with fewer than 8 fraction bits
+static void test_sdh_low_fb(void) {
+  image_spec_t  spec = default_spec(1, 8);
+  dtq_job_ctx_t ctx;
+  int16_t       by_scan[16];
+  int16_t       qerr[16];
+  int16_t       rate_up[16];
+  int16_t       rate_down[16];
+  int16_t       coef[16];
+  int16_t       out[16];
+  dtq_ref_desc_t desc = make_desc(2, 2, 0, 30, DTQ_METHOD_SDH);
+
+  dtq_ref_load_image(1, image, build_image(&spec, image));
+  memset(by_scan, 0, sizeof(by_scan));
+  for (int k = 0; k < 16; k++) {
+    coef[k]    = 50;
+    qerr[k]    = 0;
+    rate_up[k] = rate_down[k] = 255;
+  }
+  // First level negative with an even sum: one move is needed
+  by_scan[0] = -2;
+  by_scan[2] = 2;
+  by_scan[5] = 1;
+  by_scan[7] = 1;
+
+  // fb 3: down at 2 costs floor(-31 / 32) = -1, up at 5 floor(-32 / 32) = -1,
+  // so the tie goes to position 2. A truncating shift would pick position 5.
+  rate_down[2] = -31;
+  rate_up[5]   = -32;
+  dtq_job_setup(1, &desc, &ctx);
+  dtq_block_info(&ctx, coef);
+  ctx.fb = 3;
+  for (int k = 0; k < 16; k++) out[ctx.scan_to_raster[k]] = by_scan[k];
+  dtq_sdh_fixup(&ctx, coef, by_scan, qerr, rate_up, rate_down, out);
+  CHECK_EQ("sdh fb 3 floor of rate change", out[ctx.scan_to_raster[2]], 1);
+  CHECK_EQ("sdh fb 3 position 5 kept", out[ctx.scan_to_raster[5]], 1);
+
+  // fb 0: -1 and -255 both become -1, 255 becomes 0
+  rate_down[2] = -255;
+  rate_up[5]   = -1;
+  ctx.fb       = 0;
+  for (int k = 0; k < 16; k++) out[ctx.scan_to_raster[k]] = by_scan[k];
+  dtq_sdh_fixup(&ctx, coef, by_scan, qerr, rate_up, rate_down, out);
+  CHECK_EQ("sdh fb 0 floor of rate change", out[ctx.scan_to_raster[2]], 1);
+
+  // fb 3: -33 is -2 and beats -32
+  rate_down[2] = -32;
+  rate_up[5]   = -33;
+  ctx.fb       = 3;
+  for (int k = 0; k < 16; k++) out[ctx.scan_to_raster[k]] = by_scan[k];
+  dtq_sdh_fixup(&ctx, coef, by_scan, qerr, rate_up, rate_down, out);
+  CHECK_EQ("sdh fb 3 cheaper up move", out[ctx.scan_to_raster[5]], 2);
+  CHECK_EQ("sdh fb 3 down move not taken", out[ctx.scan_to_raster[2]], 2);
+}
+
 // Full-scale blocks at the ends of the QP range
 static void test_extremes(void) {
   image_spec_t     spec = default_spec(2, 10);
@@ -758,6 +1004,7 @@ static void test_random(int jobs) {
   int            bad_dz     = 0;
   int            bad_path   = 0;
   int            paths      = 0;
+  int            low_fb     = 0;
   int            nonzero    = 0;
 
   for (int set = 0; set < 2; set++) {
@@ -848,10 +1095,11 @@ static void test_random(int jobs) {
         cost += mag == 0 ? rec.dist_zero : rec.cand[ctx.dq ? state >> 1 : 0][mag & 1].cost;
         if (ctx.dq && k <= last) state = dtq_state_next[state][mag & 1];
       }
-      cost += (uint64_t)dtq_rate_block(&ctx, again) << (ctx.fb - 8);
+      cost += dtq_rate_block_cost(&ctx, again);
       // The accountant charges a coded CG of zeros as uncoded, by its own rule
       if (ctx.final_cost < DTQ_COST_MAX && !ctx.zero_coded_cg) {
         paths++;
+        low_fb += ctx.fb < 8;
         if (cost != ctx.final_cost) {
           if (bad_path < 3)
             printf("path cost job %d method %d ts %d cgs %d last_cg %d: trellis %llu, levels %llu\n", job,
@@ -909,6 +1157,7 @@ static void test_random(int jobs) {
   CHECK_EQ("random SDH parity", bad_parity, 0);
   CHECK_EQ("random survivor cost", bad_path, 0);
   check(paths > jobs / 4, "random survivor costs checked", paths, jobs / 4);
+  check(low_fb > 0, "random survivor costs checked below 8 fraction bits", low_fb, 1);
   CHECK_EQ("random DZ levels", bad_dz, 0);
   check(nonzero > jobs / 2, "random jobs with nonzero levels", nonzero, jobs / 2);
 }
@@ -950,6 +1199,11 @@ int main(int argc, char **argv) {
   test_sdh();
   test_extremes();
   test_rate_hand();
+  test_cost_point();
+  test_cost_point_rates();
+  test_half_step();
+  test_v_bound();
+  test_sdh_low_fb();
   test_small_lambda();
   test_random(3000);
   for (int i = 1; i < argc; i++) test_image_file(argv[i]);
