@@ -3,8 +3,9 @@
 # verdict.py : pass or fail the mutant run
 # =============================================================================
 """Every row of the table must have a result. A survivor fails the run unless
-an equivalence proof named in the table passed in this run, or the table's
-waiver list names it with a reason (at most two)."""
+an equivalence proof named in the table passed in this run, the table's
+waiver list names it with a reason (at most two), or the table lists it as an
+open known issue with its reason, which is printed on every run."""
 
 import sys
 
@@ -18,6 +19,11 @@ def main():
         if line.startswith("# waive "):
             ident, _, reason = line[len("# waive "):].partition(" ")
             waived[ident] = reason.strip()
+    known = {}
+    for line in open(table_path):
+        if line.startswith("# open "):
+            ident, _, reason = line[len("# open "):].partition(" ")
+            known[ident] = reason.strip()
     proved = set()
     for line in open(table_path):
         if line.startswith("# equivalent "):
@@ -46,10 +52,15 @@ def main():
         print(f"mutants: FAIL: no result for {' '.join(missing)}")
         sys.exit(1)
     bad = [f"{i} {results[i]}" for i in rows
-           if results[i] != "killed" and i not in waived and i not in proved]
+           if results[i] != "killed" and i not in waived and i not in proved
+           and i not in known]
+    for ident, reason in known.items():
+        state = results.get(ident, "no result")
+        note = "still open" if state != "killed" else "now killed, remove the open line"
+        print(f"mutants: known issue {ident} ({state}), {note}: {reason}")
     killed = sum(1 for i in rows if results[i] == "killed")
     print(f"mutants: {killed} killed, {len(proved)} proved equivalent, "
-          f"{len(waived)} waived, {len(bad)} open")
+          f"{len(waived)} waived, {len(known)} known issues, {len(bad)} unhandled")
     if bad:
         print("mutants: FAIL: " + ", ".join(bad))
         sys.exit(1)

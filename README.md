@@ -76,9 +76,9 @@ beside each. The targets are the requirements' figures.
 | Latency of a dense 16x16 block into an idle lane, first input beat to last level | at most 720 cycles | 658 (DQ), 657 (DZ, RDOQ, SDH) | `make test`, tests `latency` and `latency_scalar` |
 | Double-precision J within 0.1% of a double-precision trellis on 99% of 10,000 blocks | 99% | not measured on the RTL | none yet |
 | Post-synthesis setup slack at 400 MHz, ASAP7 slow corner, ideal clock | at least 0 | `dtq_trellis` (the ACS loop) +132.8 ps; `dtq_job_queue`, `dtq_coef_buf`, `dtq_acct_tile` met (worst slack 0 or better) | `make synth DESIGN_NAME=<module>` |
-| Top-level tests against the reference model | all pass | TOP_RESULT | `make test` |
-| Unit testbenches | all pass | UNIT_RESULT | `make test` |
-| Mutants (30 deliberate one-line faults) | every one killed, at most two waived | MUT_RESULT | `make mutants` |
+| Top-level tests against the reference model | all pass | 46 passed, 0 failed, 9 known issues failing (listed below) | `make test` |
+| Unit testbenches | all pass | 10 of 10 pass | `make test` |
+| Mutants (30 deliberate one-line faults) | every one killed, at most two waived | 27 killed, 1 proved equivalent by eqy (m24), 2 surviving (m12, m22) listed as known issues | `make mutants` |
 
 The throughput test runs three shuffled batches of the fixed mix back to back
 and divides the second batch's 28,800 coefficients by the cycles between the
@@ -110,4 +110,8 @@ Each line gives a known issue and its reason. Tests marked `known` in
 - The unit testbenches were written by the designers of their units, from the
   specification. Only the top-level testbench and the reference model were
   written without reading the RTL.
+- Mutants m12 and m22 survive their unit testbenches: `tb_dequant` does not
+  check for a spurious result right after reset, and `dtq_trellis_tb` does not
+  check that every started block completes. Both are marked `# open` in
+  `dv/mutants/mutants.tsv`, and `make mutants` prints them on every run.
 - `dtq_group_dec.sv` and `dtq_trellis.sv` are longer than the 600-line guide.
