@@ -110,8 +110,9 @@ Each line gives a known issue and its reason. Tests marked `known` in
 - The unit testbenches were written by the designers of their units, from the
   specification. Only the top-level testbench and the reference model were
   written without reading the RTL.
-- Mutants m12 and m22 survive their unit testbenches: `tb_dequant` does not
-  check for a spurious result right after reset, and `dtq_trellis_tb` does not
-  check that every started block completes. Both are marked `# open` in
+- Mutants m12 and m22 survive their unit testbenches. `tb_dequant` does not
+  check for a spurious result in the first cycle after reset. With m22 every
+  started block is dropped, and `dtq_trellis_tb` still passes with far fewer
+  checks; the cause is not yet analysed. Both are marked `# open` in
   `dv/mutants/mutants.tsv`, and `make mutants` prints them on every run.
 - `dtq_group_dec.sv` and `dtq_trellis.sv` are longer than the 600-line guide.
