@@ -239,9 +239,9 @@ one ``dtq_tile_t`` record per tile, in the order below.
 * Reverse scan (every job without transform skip). The reader walks the CG
   scan from N-1 down to 0. The tiles above ``last_cg`` are read only for their
   sums of squares, and the tiles from ``last_cg`` down to 0 are presented.
-* Forward scan (transform-skip jobs). The tiles above ``last_cg`` are read for
-  their sums of squares first, then the tiles from 0 up to ``last_cg`` are
-  presented.
+* Forward scan (transform-skip jobs). Every tile of the coded region is
+  presented, from 0 up to N-1, whatever ``last_cg`` is, and ``skipped_sumsq``
+  is zero.
 * Empty block (``any_sig`` low). Every tile is read for its sum of squares,
   and one record is presented with ``first`` and ``last`` high, ``cg_scan``,
   ``cg_x`` and ``cg_y`` zero, and every coefficient and weight zero. The lane
@@ -263,8 +263,8 @@ The record fields are set as listed below.
      - High on the first and on the last record of the job
    * - ``skipped_sumsq``
      - On the first record, the total of the sums of squares of every tile
-       above ``last_cg`` (every tile of an empty block). Zero on other
-       records.
+       above ``last_cg`` (every tile of an empty block, none of a
+       transform-skip block that is not empty). Zero on other records.
    * - ``coef``
      - The stored tile, in the input layout
    * - ``weight``

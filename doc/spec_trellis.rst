@@ -71,8 +71,9 @@ position (x, y) of CG (cx, cy) is (4cx + x, 4cy + y).
 
 Processing order is decoding order: from scan index 15 of the last possible CG
 down to global position 0. CGs above the last possible CG are not processed.
-Transform-skip jobs are processed forward, from global position 0 to the last
-position of the coded region.
+Transform-skip jobs are processed forward over the whole coded region, from
+global position 0 to global position 16N - 1, where N is the number of CGs of
+the region. The last possible CG plays no part in their processing.
 
 Nodes and Edges
 ---------------
@@ -433,11 +434,13 @@ of the signs (-1, 0, +1) of the two neighbours is 0, 1 when it is positive and
 
 The group flag of a transform-skip CG uses class nc, the number of coded CGs
 among the one left of it and the one above it. The skip edge is taken at the
-CG's last position in processing order (scan index 15). The flag of the CG
-with the highest scan index is inferred, and costs nothing and takes no skip
-edge, on a path where every earlier CG is uncoded. Every other flag, the first
-CG's included, is coded. The edge order of section `Tie-Breaks`_ applies with
-the single state.
+CG's last position in processing order (scan index 15). The flag of CG N - 1,
+the last CG of the coded region, is inferred, and costs nothing and takes no
+skip edge, on a path where every CG before it is uncoded. Every other flag,
+the first CG's included, is coded. The trellis applies this rule to each
+path, and the accountant applies the same rule to the final levels, so the
+estimate and the reported R agree on which flag is inferred. The edge order
+of section `Tie-Breaks`_ applies with the single state.
 
 Traceback Output
 ----------------
@@ -449,7 +452,8 @@ last processed CG, followed by zero beats for the CGs above the last possible
 CG up to the last CG of the coded region. ``blk_last`` marks the last beat of
 the block, and ``cg_coded`` is the group flag of the CG on the chosen path
 (1 in the CG holding the last position and in CG 0 when the path is coded
-there). The order is the same for transform-skip jobs. Their loop has a
+there). The order is the same for transform-skip jobs, whose processed CGs
+cover the whole region, so no zero beats follow them. Their loop has a
 single node, so the path inside a CG depends only on the edge taken at the
 CG's last position in processing order, and traceback reads the row holding
 that position before it reads the CG's rows in forward order.
