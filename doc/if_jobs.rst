@@ -80,6 +80,11 @@ ready are single-cycle pulses unless stated otherwise.
      - out, in, out
      - 1 each, ``dtq_dispatch_t``
      - Dispatch to lane slots, one shared payload
+   * - ``slot_left_i[NumLaneSlots]``
+     - in
+     - ``StageW``
+     - Positions the block running in each lane slot still has to issue into
+       the loop, 0 when the slot is idle (level)
    * - ``ring_free_i[NumLanes]``, ``ring_base_i[NumLanes]``
      - in
      - ``RingCountW``, ``RingAddrW``
@@ -228,10 +233,11 @@ counted by the coefficient buffer instead.
 Admission and Back-pressure
 ---------------------------
 
-The descriptor port has a one-entry input register. ``desc_ready_o`` is high
-exactly when this register is empty, so at most one descriptor is accepted
-every two cycles. The descriptor in the register is admitted when all of the
-following hold:
+The descriptor port has a one-entry input register and takes one descriptor
+per cycle. ``desc_ready_o`` is high when the register is empty and when the
+descriptor it holds is admitted in the same cycle. A descriptor taken in
+cycle c is admitted in cycle c+1 if all of the following hold in that cycle,
+and otherwise in the first later cycle in which they hold:
 
 * the ring has a free entry;
 * for a slice start, its table set is ready in one of the banks (section
@@ -240,7 +246,16 @@ following hold:
   job's page count.
 
 Error jobs never wait for credits. A descriptor that cannot be admitted waits
-in the register, so ``desc_ready_o`` stays low until it is admitted.
+in the register, so ``desc_ready_o`` stays low until it is admitted. A run
+of descriptors that can all be admitted is therefore taken one per cycle with
+``desc_ready_o`` high throughout.
+
+Back-to-back descriptors get exactly the outcome of one-at-a-time acceptance.
+Each is checked against the ring, the credits and the active bank as the
+descriptor admitted in the cycle before left them: that descriptor's tag
+counts for the duplicate-tag check, its pages are gone from the credits, and
+a slice start's swap has changed the bank that the next descriptor binds to
+and whose bit depth bounds its QP.
 
 Page credits start at ``NumPages`` after reset. Admission of a valid job
 subtracts its page count. The credits come back through
@@ -283,35 +298,73 @@ unit must send exactly one response per request.
 Dispatch
 --------
 
-The dispatcher takes jobs in issue order. It looks at the oldest job not yet
-dispatched or passed over. An error, length-error or cancelled job is passed
-over. A job with ``StatusOk`` is dispatched once its block has been consumed.
-It is offered to the first lane slot in the order below whose
-``disp_ready_i`` is high and whose lane reports ``ring_free_i`` of at least the
-job's region tiles (``cgs_w`` x ``cgs_h``).
+The dispatcher takes jobs in issue order and makes at most one choice per
+cycle. It looks at the oldest job not yet dispatched or passed over. An
+error, length-error or cancelled job is passed over, which takes one cycle.
+A job with ``StatusOk`` is chosen once its block has been consumed and a lane
+slot is eligible for it. Lane slot index s = 2 x lane + slot, and slot s is
+eligible when all of the following hold:
 
-The slot order is fixed. Lane slot index s = 2 x lane + slot.
+* ``disp_ready_i[s]`` is high;
+* slot s is not the slot offered in the same cycle;
+* the free space F of its lane is at least the job's region tiles
+  (``cgs_w`` x ``cgs_h``).
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
+F is ``ring_free_i`` of the lane less the region tiles of every job already
+chosen for that lane whose reservation does not show in ``ring_free_i`` yet,
+that is, whose ``ring_reserve_valid_o`` pulse comes in this cycle or later.
+Several jobs chosen for one lane in consecutive cycles therefore never
+reserve more than the ring holds.
 
-   * - Preference
-     - Lane slots (s)
-   * - first
-     - slot 0 of lanes 0, 1, 2, 3, 4, 5 (s = 0, 2, 4, 6, 8, 10)
-   * - then
-     - slot 1 of lanes 0, 1, 2, 3, 4, 5 (s = 1, 3, 5, 7, 9, 11)
+Among the eligible slots the job goes to the one that will free first:
+
+1. the smallest ``slot_left_i[s]``;
+2. among those, the largest F;
+3. among those, the lowest s.
+
+``slot_left_i[s]`` counts the positions that the block running in slot s
+still has to issue into the loop, and is 0 for an idle slot. A slot that
+raises ``disp_ready_i`` while it still holds a block reports that block's
+positions, from the cycle after its transfer.
 
 ``disp_valid_o[s]`` rises in the cycle after the choice and stays high until
 ``disp_ready_i[s]``. A lane slot that raises ``disp_ready_i`` must keep it high
-until it receives a job. ``disp_o`` carries the job id, the stored
-parameters, the block summary and ``ring_base_i`` of the chosen lane, sampled
-at the choice. In the cycle after the transfer the queue raises
-``ring_reserve_valid_o`` with the lane and the job's region tiles. The output
-unit must update ``ring_free_i`` and ``ring_base_i`` for that lane in the
-following cycle, and the next choice is made no earlier than then. A
-dispatch therefore takes at least three cycles.
+until it receives a job. The next choice can be made in the cycle in which
+the offer is taken, so loaded jobs and eligible slots give one transfer per
+cycle. While an offer waits, no other job is chosen. ``disp_o`` carries the
+job id, the stored parameters, the block summary and the ring base: the
+lane's ``ring_base_i`` plus the tiles counted out of F for that lane, modulo
+256, at the choice. In the cycle after the transfer the queue raises
+``ring_reserve_valid_o`` with the lane and the job's region tiles, and the
+output unit must update ``ring_free_i`` and ``ring_base_i`` for that lane in
+the following cycle.
+
+The table below follows two loaded jobs A and B of 16 tiles when only the
+two slots of lane 0 are ready and its ring shows 256 free tiles at base 0 in
+cycle c.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Cycle
+     - F of lane 0
+     - Events
+   * - c
+     - 256
+     - A is chosen for slot 0 with ring base 0
+   * - c+1
+     - 240
+     - A is offered and taken. B is chosen for slot 1 with ring base 16.
+   * - c+2
+     - 224
+     - ``ring_reserve_valid_o`` for A. B is offered and taken.
+   * - c+3
+     - 224
+     - ``ring_free_i`` shows 240 (A). ``ring_reserve_valid_o`` for B.
+   * - c+4
+     - 224
+     - ``ring_free_i`` shows 224 (A and B)
 
 ``job_info_o[job]`` shows ``dispatched``, ``lane`` and ``ring_base`` from the
 cycle after the transfer.
@@ -467,3 +520,11 @@ given below.
        later job.
    * - Page return and admission in one cycle
      - Both apply. The admission uses the credits of the cycle before.
+   * - Descriptor admitted in the cycle after a slice start that swapped
+     - It binds to the bank the slice start made active, and its table and
+       QP checks use that bank.
+   * - Two jobs chosen for one lane in consecutive cycles
+     - The second sees the first's tiles taken off F and gets the ring base
+       after them, although ``ring_free_i`` does not show the first yet.
+   * - Offer whose slot lowers ``disp_ready_i`` before the transfer
+     - The offer is held, and no other job is chosen until it is taken.

@@ -214,12 +214,21 @@ module dtq_top
 
   logic                                   cancel_drop;
   logic                                   job_error;
+  logic              [StageW-1:0]         slot_left     [NumLaneSlots];
   logic                                   tid_mismatch;
   logic                                   len_error;
 
   // ---------------------------------------------------------------------------
   // Job queue and dispatcher
   // ---------------------------------------------------------------------------
+  // A lane slot holds one block and is ready only when idle, so every
+  // eligible slot has no positions left
+  always_comb begin
+    for (int s = 0; s < NumLaneSlots; s++) begin
+      slot_left[s] = '0;
+    end
+  end
+
   dtq_job_queue u_job_queue (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
@@ -248,6 +257,7 @@ module dtq_top
       .cancel_free_job_o   (cancel_free_job),
       .disp_valid_o        (disp_valid),
       .disp_ready_i        (disp_ready),
+      .slot_left_i         (slot_left),
       .disp_o              (disp),
       .ring_free_i         (ring_free),
       .ring_base_i         (ring_base),

@@ -47,6 +47,7 @@ module dtq_job_queue
     output logic          [NumLaneSlots-1:0] disp_valid_o,
     input  logic          [NumLaneSlots-1:0] disp_ready_i,
     output dtq_dispatch_t                    disp_o,
+    input  logic          [      StageW-1:0] slot_left_i [NumLaneSlots],
 
     // Result-ring reservation
     input  logic [RingCountW-1:0] ring_free_i         [NumLanes],
@@ -95,10 +96,6 @@ module dtq_job_queue
   // ===========================================================================
   logic                             init_q;
 
-  // Descriptor input register
-  logic                             desc_full_q;
-  dtq_desc_t                        desc_q;
-
   // Ring pointers and shared counters
   logic          [      JobIdW-1:0] head_q;
   logic          [      JobIdW-1:0] tail_q;
@@ -136,12 +133,15 @@ module dtq_job_queue
 
   // Dispatch stage
   logic          [NumLaneSlots-1:0] disp_valid_q;
-  dtq_dispatch_t                    disp_q;
+  logic          [      JobIdW-1:0] disp_job_q;
+  dtq_blk_info_t                    disp_info_q;
+  logic          [   RingAddrW-1:0] disp_base_q;
   logic          [       LaneW-1:0] disp_lane_q;
   logic          [      TilesW-1:0] disp_tiles_q;
   logic                             reserve_valid_q;
   logic          [       LaneW-1:0] reserve_lane_q;
   logic          [      TilesW-1:0] reserve_tiles_q;
+  logic          [  RingCountW-1:0] pend_tiles_q        [  NumLanes];
 
   // Requests and events
   logic                             qp_req_valid_q;
@@ -158,6 +158,8 @@ module dtq_job_queue
   // ===========================================================================
   // Descriptor check and admission
   // ===========================================================================
+  logic                             desc_full;
+  dtq_desc_t                        desc_q;
   logic                             chk_wait;
   logic                             chk_bank;
   logic                             chk_swap;
@@ -171,13 +173,19 @@ module dtq_job_queue
   logic                             admit_ok;
   logic                             desc_fire;
 
+  // The tag search runs in the cycle a descriptor is taken, the other checks in
+  // the cycle it is admitted
   dtq_desc_check u_desc_check (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .desc_valid_i  (desc_full_q),
-      .desc_i        (desc_q),
+      .load_i        (desc_fire),
+      .desc_i        (desc_i),
+      .admit_i       (admit),
+      .valid_o       (desc_full),
+      .desc_o        (desc_q),
       .ring_valid_i  (valid_q),
       .ring_tag_i    (tag_q),
+      .ring_tail_i   (tail_q),
       .bank_state_i  (bank_state_i),
       .slice_params_i(slice_params_i),
       .active_bank_i (active_bank_q),
@@ -194,26 +202,19 @@ module dtq_job_queue
   assign ring_full = (count_q == RingCntW'(NumJobs));
 
   // Error jobs take no pages, so they never wait for credits
-  assign admit = desc_full_q && !ring_full && !chk_wait
+  assign admit = desc_full && !ring_full && !chk_wait
               && ((chk_status != StatusOk) || (credits_q >= chk_pages));
   assign admit_ok = admit && (chk_status == StatusOk);
 
-  assign desc_ready_o = init_q && !desc_full_q;
+  // The register takes a new descriptor in the cycle it empties
+  assign desc_ready_o = init_q && (!desc_full || admit);
   assign desc_fire = desc_valid_i && desc_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      init_q      <= 1'b0;
-      desc_full_q <= 1'b0;
-      desc_q      <= '0;
+      init_q <= 1'b0;
     end else begin
       init_q <= 1'b1;
-      if (desc_fire) begin
-        desc_full_q <= 1'b1;
-        desc_q      <= desc_i;
-      end else if (admit) begin
-        desc_full_q <= 1'b0;
-      end
     end
   end
 
@@ -272,55 +273,113 @@ module dtq_job_queue
   // ===========================================================================
   // Dispatch
   // ===========================================================================
+  localparam int unsigned KeyW = StageW + RingCountW;
+
   logic                    disp_busy;
   logic                    disp_fire;
+  logic                    disp_open;
   logic                    disp_pass;
   logic                    disp_cand;
-  logic [NumLaneSlots-1:0] slot_ok;
-  logic                    slot_found;
-  logic [NumLaneSlots-1:0] slot_sel;
-  logic [       LaneW-1:0] lane_sel;
-  logic [      JobIdW-1:0] disp_ptr_d;
   logic                    disp_choose;
+  logic [      TilesW-1:0] cand_tiles;
+  logic [  RingCountW-1:0] lane_free    [    NumLanes];
+  logic [   RingAddrW-1:0] lane_base    [    NumLanes];
+  logic [  RingCountW-1:0] pend_base    [    NumLanes];
+  logic [  RingCountW-1:0] pend_tiles_d [    NumLanes];
+  logic [        KeyW-1:0] slot_key     [NumLaneSlots];
+  logic [NumLaneSlots-1:0] slot_beaten  [NumLaneSlots];
+  logic [NumLaneSlots-1:0] slot_ok;
+  logic [NumLaneSlots-1:0] slot_sel;
+  logic                    slot_found;
+  logic [    NumLanes-1:0] lane_hot;
+  logic [       LaneW-1:0] lane_sel;
+  logic [   RingAddrW-1:0] base_sel;
+  logic [      JobIdW-1:0] params_raddr;
   logic [        JobW-1:0] params_rdata;
 
   assign disp_busy = |disp_valid_q;
   assign disp_fire = |(disp_valid_q & disp_ready_i);
+  assign disp_open = !disp_busy || disp_fire;
 
   // Error, length-error and cancelled jobs are passed over in order
   assign disp_pass = valid_q[disp_ptr_q] && !issued_q[disp_ptr_q]
-                  && (status_q[disp_ptr_q] != StatusOk) && !disp_busy;
+                  && (status_q[disp_ptr_q] != StatusOk);
 
-  // One idle cycle after each transfer lets the output unit post the reservation
+  // The next job is chosen in the cycle the offer register empties
   assign disp_cand = valid_q[disp_ptr_q] && !issued_q[disp_ptr_q] && (status_q[disp_ptr_q] == StatusOk)
-                  && blk_done_q[disp_ptr_q] && !disp_busy && !reserve_valid_q;
+                  && blk_done_q[disp_ptr_q] && disp_open;
+  assign cand_tiles = tiles_q[disp_ptr_q];
 
+  // Ring space
+  // A reservation shows in ring_free_i and ring_base_i only from the cycle after
+  // its pulse, so the tiles of jobs chosen but not yet shown are held per lane
+  // and taken off here.
   always_comb begin
-    for (int unsigned s = 0; s < NumLaneSlots; s++) begin
-      slot_ok[s] = disp_ready_i[s] && (ring_free_i[s/NumSlots] >= RingCountW'(tiles_q[disp_ptr_q]));
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      lane_free[l] = ring_free_i[l] - pend_tiles_q[l];
+      lane_base[l] = ring_base_i[l] + RingAddrW'(pend_tiles_q[l]);
     end
   end
 
-  // Slot order: slot 0 of lanes 0..5, then slot 1 of lanes 0..5
+  // Eligible slots, the slot taking the offer of this cycle excluded
   always_comb begin
-    slot_found = 1'b0;
-    slot_sel   = '0;
-    lane_sel   = '0;
-    for (int unsigned k = 0; k < NumLaneSlots; k++) begin
-      if (!slot_found && slot_ok[(k%NumLanes)*NumSlots+k/NumLanes]) begin
-        slot_found = 1'b1;
-        slot_sel[(k%NumLanes)*NumSlots+k/NumLanes] = 1'b1;
-        lane_sel = LaneW'(k % NumLanes);
+    for (int unsigned s = 0; s < NumLaneSlots; s++) begin
+      slot_ok[s]  = disp_ready_i[s] && !disp_valid_q[s]
+                 && (lane_free[s/NumSlots] >= RingCountW'(cand_tiles));
+      slot_key[s] = {slot_left_i[s], ~lane_free[s/NumSlots]};
+    end
+  end
+
+  // Slot choice
+  // Fewest positions left, then the most ring space, then the lower index. Every
+  // pair of slots is compared at once, so the path is one compare deep.
+  always_comb begin
+    logic lower_wins;
+    for (int unsigned a = 0; a < NumLaneSlots; a++) begin
+      slot_beaten[a] = '0;
+    end
+    for (int unsigned a = 0; a < NumLaneSlots; a++) begin
+      for (int unsigned b = a + 1; b < NumLaneSlots; b++) begin
+        lower_wins        = (slot_key[a] <= slot_key[b]);
+        slot_beaten[b][a] = slot_ok[a] && lower_wins;
+        slot_beaten[a][b] = slot_ok[b] && !lower_wins;
       end
+    end
+    for (int unsigned a = 0; a < NumLaneSlots; a++) begin
+      slot_sel[a] = slot_ok[a] && !(|slot_beaten[a]);
+    end
+  end
+
+  assign slot_found = |slot_ok;
+
+  always_comb begin
+    lane_sel = '0;
+    base_sel = '0;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      lane_hot[l] = |slot_sel[l*NumSlots+:NumSlots];
+      lane_sel    = lane_sel | (lane_hot[l] ? LaneW'(l) : '0);
+      base_sel    = base_sel | (lane_hot[l] ? lane_base[l] : '0);
     end
   end
 
   assign disp_choose = disp_cand && slot_found;
-  assign disp_ptr_d  = disp_ptr_q + JobIdW'(disp_fire || disp_pass);
 
-  // Parameter store, read one cycle ahead of the dispatch pointer. A job's block
-  // is reported at least two cycles after its response is written, so a job
-  // that is ready to dispatch never reads a stale word.
+  // Pending reservations: added at the choice, dropped in the cycle of the pulse
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      pend_base[l] = pend_tiles_q[l];
+      if (reserve_valid_q && (reserve_lane_q == LaneW'(l))) begin
+        pend_base[l] = pend_tiles_q[l] - RingCountW'(reserve_tiles_q);
+      end
+      pend_tiles_d[l] = (disp_choose && lane_hot[l]) ? pend_base[l] + RingCountW'(cand_tiles)
+                                                      : pend_base[l];
+    end
+  end
+
+  // Parameter store, read in the cycle of the choice. While an offer waits, the
+  // offered job is read again, so disp_o stays stable.
+  assign params_raddr = (disp_busy && !disp_fire) ? disp_job_q : disp_ptr_q;
+
   dtq_ram_1r1w #(
       .Depth(NumJobs),
       .Width(JobW)
@@ -331,7 +390,7 @@ module dtq_job_queue
       .waddr_i(qp_resp_job_i),
       .wdata_i(qp_resp_i),
       .re_i   (1'b1),
-      .raddr_i(disp_ptr_d),
+      .raddr_i(params_raddr),
       .rdata_o(params_rdata)
   );
 
@@ -339,33 +398,49 @@ module dtq_job_queue
     if (!rst_ni) begin
       disp_ptr_q      <= '0;
       disp_valid_q    <= '0;
-      disp_q          <= '0;
+      disp_job_q      <= '0;
+      disp_info_q     <= '0;
+      disp_base_q     <= '0;
       disp_lane_q     <= '0;
       disp_tiles_q    <= '0;
       reserve_valid_q <= 1'b0;
       reserve_lane_q  <= '0;
       reserve_tiles_q <= '0;
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        pend_tiles_q[l] <= '0;
+      end
     end else begin
-      disp_ptr_q      <= disp_ptr_d;
+      disp_ptr_q      <= disp_ptr_q + JobIdW'(disp_choose || disp_pass);
       reserve_valid_q <= disp_fire;
       if (disp_fire) begin
-        disp_valid_q    <= '0;
         reserve_lane_q  <= disp_lane_q;
         reserve_tiles_q <= disp_tiles_q;
-      end else if (disp_choose) begin
-        disp_valid_q     <= slot_sel;
-        disp_q.job       <= disp_ptr_q;
-        disp_q.params    <= params_rdata;
-        disp_q.info      <= info_q[disp_ptr_q];
-        disp_q.ring_base <= ring_base_i[lane_sel];
-        disp_lane_q      <= lane_sel;
-        disp_tiles_q     <= tiles_q[disp_ptr_q];
+      end
+      if (disp_choose) begin
+        disp_valid_q <= slot_sel;
+        disp_job_q   <= disp_ptr_q;
+        disp_info_q  <= info_q[disp_ptr_q];
+        disp_base_q  <= base_sel;
+        disp_lane_q  <= lane_sel;
+        disp_tiles_q <= cand_tiles;
+      end else if (disp_fire) begin
+        disp_valid_q <= '0;
+      end
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        pend_tiles_q[l] <= pend_tiles_d[l];
       end
     end
   end
 
+  always_comb begin
+    disp_o           = '0;
+    disp_o.job       = disp_job_q;
+    disp_o.params    = params_rdata;
+    disp_o.info      = disp_info_q;
+    disp_o.ring_base = disp_base_q;
+  end
+
   assign disp_valid_o         = disp_valid_q;
-  assign disp_o               = disp_q;
   assign ring_reserve_valid_o = reserve_valid_q;
   assign ring_reserve_lane_o  = reserve_lane_q;
   assign ring_reserve_tiles_o = RingCountW'(reserve_tiles_q);
@@ -378,7 +453,7 @@ module dtq_job_queue
 
   always_comb begin
     for (int unsigned j = 0; j < NumJobs; j++) begin
-      abandon_ready[j] = abandon_q[j] && !(disp_busy && (disp_q.job == JobIdW'(j)));
+      abandon_ready[j] = abandon_q[j] && !(disp_busy && (disp_job_q == JobIdW'(j)));
     end
   end
 
@@ -400,7 +475,7 @@ module dtq_job_queue
 
   assign retire = valid_q[head_q] && done_q[0][head_q] && done_q[1][head_q] && done_q[2][head_q]
                && blk_done_q[head_q] && !jobs_held_q[head_q] && !abandon_q[head_q]
-               && !(disp_busy && (disp_q.job == head_q));
+               && !(disp_busy && (disp_job_q == head_q));
 
   assign retire_valid_o = retire;
   assign retire_job_o = head_q;
@@ -554,13 +629,13 @@ module dtq_job_queue
           end
 
           // Dispatch transfer or pass
-          if ((disp_fire || disp_pass) && (disp_ptr_q == JobIdW'(j))) begin
+          if ((disp_choose || disp_pass) && (disp_ptr_q == JobIdW'(j))) begin
             issued_q[j] <= 1'b1;
           end
-          if (disp_fire && (disp_q.job == JobIdW'(j))) begin
+          if (disp_fire && (disp_job_q == JobIdW'(j))) begin
             dispatched_q[j] <= 1'b1;
             lane_q[j]       <= disp_lane_q;
-            ring_base_q[j]  <= disp_q.ring_base;
+            ring_base_q[j]  <= disp_base_q;
           end
 
           // Abandon pending until broadcast
@@ -645,15 +720,34 @@ module dtq_job_queue
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  logic [  JobIdW-1:0] ann_offset;
-  logic [  JobIdW-1:0] blk_offset;
-  logic [  JobIdW-1:0] disp_offset;
-  logic [RingCntW-1:0] bank_total;
+  logic [   JobIdW-1:0] ann_offset;
+  logic [   JobIdW-1:0] blk_offset;
+  logic [   JobIdW-1:0] disp_offset;
+  logic [   JobIdW-1:0] disp_prev;
+  logic [ RingCntW-1:0] bank_total;
+  logic [RingAddrW-1:0] reserve_base_q;
+  logic [ NumLanes-1:0] pend_nonzero;
 
   assign ann_offset  = ann_ptr_q - head_q;
   assign blk_offset  = blk_ptr_q - head_q;
   assign disp_offset = disp_ptr_q - head_q;
+  assign disp_prev   = disp_ptr_q - JobIdW'(1);
   assign bank_total  = bank_count_q[0] + bank_count_q[1];
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      pend_nonzero[l] = (pend_tiles_q[l] != '0);
+    end
+  end
+
+  // Base of the reservation raised in this cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserve_base_q <= '0;
+    end else if (disp_fire) begin
+      reserve_base_q <= disp_base_q;
+    end
+  end
 `endif
 
   // Handshakes
@@ -663,7 +757,7 @@ module dtq_job_queue
     `DTQ_ASSERT_HANDSHAKE(DispHandshake, disp_valid_o[s], disp_ready_i[s], disp_o)
   end
   `DTQ_ASSERT(DispOneSlot, $onehot0(disp_valid_o))
-  `DTQ_ASSERT(DispBlockConsumed, disp_busy |-> blk_done_q[disp_q.job])
+  `DTQ_ASSERT(DispBlockConsumed, disp_busy |-> blk_done_q[disp_job_q])
   `DTQ_ASSERT(ReadyLowAfterReset, !init_q |-> !desc_ready_o && !cancel_ready_o)
 
   // Ring pointers
@@ -675,8 +769,40 @@ module dtq_job_queue
   `DTQ_ASSERT(BlkPointerInRing, RingCntW'(blk_offset) <= count_q)
   `DTQ_ASSERT(DispPointerInRing, RingCntW'(disp_offset) <= count_q)
   `DTQ_ASSERT(AnnPointerInRing, RingCntW'(ann_offset) <= count_q)
-  `DTQ_ASSERT(DispFromPointer, disp_busy |-> disp_q.job == disp_ptr_q)
+  `DTQ_ASSERT(
+      DispFromPointer,
+      disp_busy |-> valid_q[disp_job_q] && issued_q[disp_job_q] && !dispatched_q[disp_job_q])
   `DTQ_ASSERT(RetireOnlyConsumed, retire |-> blk_done_q[head_q] && !jobs_held_q[head_q])
+
+  // Descriptor register
+  `DTQ_ASSERT(DescHeldWhileWaiting, desc_full && !admit |-> !desc_ready_o)
+
+  // Dispatch order and rate: the issued jobs are a prefix of the ring that ends
+  // at the dispatch pointer, and one job is chosen or passed over per cycle
+  `DTQ_ASSERT(DispChooseOrPass, !(disp_choose && disp_pass))
+  `DTQ_ASSERT(DispOnePerCycle, $onehot0(disp_valid_o & disp_ready_i))
+  `DTQ_ASSERT(DispChoiceOneSlot, disp_choose |-> $onehot(slot_sel) && ((slot_sel & ~slot_ok) == '0))
+  `DTQ_ASSERT(DispNotToOfferedSlot, disp_choose |-> ((slot_sel & disp_valid_q) == '0))
+  // With the ring full and every job issued the pointer has wrapped onto the head
+  `DTQ_ASSERT(DispPointerUnissued,
+              (disp_ptr_q != tail_q) |-> valid_q[disp_ptr_q] && !issued_q[disp_ptr_q])
+  `DTQ_ASSERT(DispBehindPointerIssued,
+              (disp_ptr_q != head_q) && valid_q[disp_prev] |-> issued_q[disp_prev])
+  for (genvar j = 0; j < NumJobs; j++) begin : g_issue_assert
+    `DTQ_ASSERT(IssuedPrefix,
+                valid_q[j] && issued_q[j] && (JobIdW'(j) != head_q) |-> issued_q[JobIdW'(j-1)])
+  end
+
+  // Result-ring reservations: one per job, at the ring's base, never beyond its
+  // free space even with several jobs chosen for one lane in a row
+  `DTQ_ASSERT(ReserveOnce, disp_fire |-> !dispatched_q[disp_job_q])
+  `DTQ_ASSERT(ReserveFits,
+              ring_reserve_valid_o |-> ring_reserve_tiles_o <= ring_free_i[ring_reserve_lane_o])
+  `DTQ_ASSERT(ReserveAtBase,
+              ring_reserve_valid_o |-> ring_base_i[ring_reserve_lane_o] == reserve_base_q)
+  for (genvar l = 0; l < NumLanes; l++) begin : g_ring_assert
+    `DTQ_ASSERT(PendingFits, pend_tiles_q[l] <= ring_free_i[l])
+  end
 
   // Block pairing
   `DTQ_ASSERT(
@@ -705,12 +831,16 @@ module dtq_job_queue
                                    retire_valid_o, swap_o, cancel_free_valid_o, bank_busy_o})
 
   // Cover points
-  `DTQ_COVER(CoverRingFull, ring_full && desc_full_q)
+  `DTQ_COVER(CoverRingFull, ring_full && desc_full)
   `DTQ_COVER(CoverSwap, swap_o)
-  `DTQ_COVER(CoverSliceWait, desc_full_q && chk_wait)
+  `DTQ_COVER(CoverSliceWait, desc_full && chk_wait)
   `DTQ_COVER(CoverCancelHit, cancel_hit)
   `DTQ_COVER(CoverCancelLost, cancel_fire && |(commit_i & valid_q & ~committed_q))
-  `DTQ_COVER(CoverAbandonDeferred, |abandon_q && disp_busy && abandon_q[disp_q.job])
-  `DTQ_COVER(CoverCreditStall, desc_full_q && !ring_full && !chk_wait && !admit)
+  `DTQ_COVER(CoverAbandonDeferred, |abandon_q && disp_busy && abandon_q[disp_job_q])
+  `DTQ_COVER(CoverCreditStall, desc_full && !ring_full && !chk_wait && !admit)
+  `DTQ_COVER(CoverDescBackToBack, desc_fire && admit)
+  `DTQ_COVER(CoverDispBackToBack, disp_fire && disp_choose)
+  `DTQ_COVER(CoverDispOfferHeld, disp_busy && !disp_fire)
+  `DTQ_COVER(CoverPendingSameLane, disp_choose && |(lane_hot & pend_nonzero))
 
 endmodule

@@ -11,6 +11,15 @@ module dtq_jobq_tb;
   localparam int QpLatency = 3;
   localparam int RetireTimeout = 20000;
 
+  // One transfer on the dispatch port
+  typedef struct {
+    int cycle;
+    int slot;
+    int job;
+    int tag;
+    int base;
+  } disp_rec_t;
+
   // ===========================================================================
   // Design under test
   // ===========================================================================
@@ -43,23 +52,24 @@ module dtq_jobq_tb;
   logic              [NumLaneSlots-1:0] disp_valid;
   logic              [NumLaneSlots-1:0] disp_ready;
   dtq_dispatch_t                        disp;
-  logic              [  RingCountW-1:0] ring_free          [NumLanes];
-  logic              [   RingAddrW-1:0] ring_base          [NumLanes];
+  logic              [      StageW-1:0] slot_left          [NumLaneSlots];
+  logic              [  RingCountW-1:0] ring_free          [    NumLanes];
+  logic              [   RingAddrW-1:0] ring_base          [    NumLanes];
   logic                                 ring_reserve_valid;
   logic              [       LaneW-1:0] ring_reserve_lane;
   logic              [  RingCountW-1:0] ring_reserve_tiles;
   logic                                 abandon_valid;
   logic              [      JobIdW-1:0] abandon_job;
   logic              [     NumJobs-1:0] jobs_held;
-  dtq_job_out_t                         job_info           [ NumJobs];
+  dtq_job_out_t                         job_info           [     NumJobs];
   logic              [      JobIdW-1:0] head;
   logic              [      JobIdW-1:0] tail;
   logic              [     NumJobs-1:0] commit;
-  logic              [     NumJobs-1:0] stream_done        [       3];
+  logic              [     NumJobs-1:0] stream_done        [           3];
   logic                                 retire_valid;
   logic              [      JobIdW-1:0] retire_job;
-  dtq_bank_state_t                      bank_state         [NumBanks];
-  dtq_slice_params_t                    slice_params       [NumBanks];
+  dtq_bank_state_t                      bank_state         [    NumBanks];
+  dtq_slice_params_t                    slice_params       [    NumBanks];
   logic                                 active_bank;
   logic                                 swap;
   logic              [    NumBanks-1:0] bank_busy;
@@ -95,6 +105,7 @@ module dtq_jobq_tb;
       .disp_valid_o        (disp_valid),
       .disp_ready_i        (disp_ready),
       .disp_o              (disp),
+      .slot_left_i         (slot_left),
       .ring_free_i         (ring_free),
       .ring_base_i         (ring_base),
       .ring_reserve_valid_o(ring_reserve_valid),
@@ -141,136 +152,157 @@ module dtq_jobq_tb;
   // ===========================================================================
   // Reference view of the ring, written from the interface document
   // ===========================================================================
-  bit                [        TagW-1:0] m_tag             [     NumJobs];
-  bit                                   m_valid           [     NumJobs];
-  dtq_status_e                          m_status          [     NumJobs];
-  bit                                   m_bank            [     NumJobs];
-  bit                                   m_bound           [     NumJobs];
-  int                                   m_pages           [     NumJobs];
-  int                                   m_tiles           [     NumJobs];
-  bit                                   m_ann             [     NumJobs];
-  bit                                   m_handed          [     NumJobs];
-  bit                                   m_blkdone         [     NumJobs];
-  bit                                   m_disp            [     NumJobs];
-  int                                   m_lane            [     NumJobs];
-  bit                                   m_committed       [     NumJobs];
-  bit                                   m_abandon_exp     [     NumJobs];
-  bit                                   m_abandon_got     [     NumJobs];
-  bit                                   m_done            [     NumJobs];
-  int                                   m_done_at         [     NumJobs] [3];
-  dtq_job_t                             m_params          [     NumJobs];
-  dtq_blk_info_t                        m_info            [     NumJobs];
-  dtq_desc_t                            m_desc            [     NumJobs];
-  int                                   m_head;
-  int                                   m_tail;
-  int                                   m_count;
-  bit                                   m_active;
-  int                                   m_credits;
-  int                                   m_bank_cnt        [    NumBanks];
+  bit                [   TagW-1:0] m_tag             [     NumJobs];
+  bit                              m_valid           [     NumJobs];
+  dtq_status_e                     m_status          [     NumJobs];
+  bit                              m_bank            [     NumJobs];
+  bit                              m_bound           [     NumJobs];
+  int                              m_pages           [     NumJobs];
+  int                              m_tiles           [     NumJobs];
+  bit                              m_ann             [     NumJobs];
+  bit                              m_handed          [     NumJobs];
+  bit                              m_blkdone         [     NumJobs];
+  bit                              m_disp            [     NumJobs];
+  int                              m_lane            [     NumJobs];
+  bit                              m_committed       [     NumJobs];
+  bit                              m_abandon_exp     [     NumJobs];
+  bit                              m_abandon_got     [     NumJobs];
+  bit                              m_done            [     NumJobs];
+  int                              m_done_at         [     NumJobs] [3];
+  dtq_job_t                        m_params          [     NumJobs];
+  dtq_blk_info_t                   m_info            [     NumJobs];
+  dtq_desc_t                       m_desc            [     NumJobs];
+  int                              m_head;
+  int                              m_tail;
+  int                              m_count;
+  bit                              m_active;
+  int                              m_credits;
+  int                              m_bank_cnt        [    NumBanks];
 
-  dtq_desc_t                            accepted_q        [           $];
-  int                                   issue_tags        [           $];
-  int                                   retire_tags       [           $];
-  int                                   want_src_q        [           $];
-  int                                   want_acc_q        [           $];
-  int                                   cancelled_seen;
-  int                                   drops_seen;
-  int                                   abandons_seen;
-  int                                   self_returns;
-  int                                   cfree_seen;
-  int                                   base_cancelled;
-  int                                   base_drops;
-  int                                   base_abandons;
-  int                                   errors_seen;
+  dtq_desc_t                       accepted_q        [           $];
+  int                              issue_tags        [           $];
+  int                              retire_tags       [           $];
+  int                              want_src_q        [           $];
+  int                              want_acc_q        [           $];
+  int                              cancelled_seen;
+  int                              drops_seen;
+  int                              abandons_seen;
+  int                              self_returns;
+  int                              cfree_seen;
+  int                              base_cancelled;
+  int                              base_drops;
+  int                              base_abandons;
+  int                              errors_seen;
 
   // Values of the cycle in progress (s_) and of the cycle before (p_)
-  bit                                   s_valid           [     NumJobs];
-  bit                [        TagW-1:0] s_tag             [     NumJobs];
-  bit                                   s_active;
-  dtq_bank_state_t                      s_bank_state      [    NumBanks];
-  dtq_slice_params_t                    s_slice           [    NumBanks];
-  int                                   s_tail;
-  bit                                   s_swap;
-  logic              [NumLaneSlots-1:0] s_disp_ready;
-  logic              [  RingCountW-1:0] s_ring_free       [    NumLanes];
-  logic              [   RingAddrW-1:0] s_ring_base       [    NumLanes];
-  logic              [NumLaneSlots-1:0] s_disp_valid;
-  logic              [     NumJobs-1:0] s_jobs_held;
-  logic              [NumLaneSlots-1:0] p_disp_ready;
-  logic              [  RingCountW-1:0] p_ring_free       [    NumLanes];
-  logic              [   RingAddrW-1:0] p_ring_base       [    NumLanes];
-  logic              [     NumJobs-1:0] p_jobs_held;
+  bit                              s_valid           [     NumJobs];
+  bit                [   TagW-1:0] s_tag             [     NumJobs];
+  bit                              s_active;
+  dtq_bank_state_t                 s_bank_state      [    NumBanks];
+  dtq_slice_params_t               s_slice           [    NumBanks];
+  int                              s_tail;
+  bit                              s_swap;
+  logic              [NumJobs-1:0] s_jobs_held;
+  logic              [NumJobs-1:0] p_jobs_held;
+
+  // Dispatcher model: pointer, offer on the port and reservations that do not
+  // show in ring_free yet
+  bit                              m_issued          [     NumJobs];
+  int                              m_dptr;
+  int                              m_offer_slot;
+  int                              m_offer_job;
+  int                              m_offer_base;
+  bit                              m_offer_new;
+  bit                              offer_new_now;
+  int                              m_pend            [    NumLanes];
+  bit                              pulse_valid;
+  int                              pulse_lane;
+  int                              pulse_tiles;
+
+  // Directed checks of the port rates
+  disp_rec_t                       disp_log          [           $];
+  int                              retire_cycle      [int];
+  int                              adm_due_q         [           $];
+  bit                              ready_script      [           $];
+  bit                              admit_script      [           $];
+  bit                              script_on;
+  int                              script_step;
+  int                              script_taken;
+  int                              script_base;
+  int                              accepts_total;
 
   // Registered pulses expected in the next cycle
-  bit                                   exp_cfree;
-  int                                   exp_cfree_job;
-  bit                                   exp_drop;
-  bit                                   exp_reserve;
-  int                                   exp_reserve_lane;
-  int                                   exp_reserve_tiles;
+  bit                              exp_cfree;
+  int                              exp_cfree_job;
+  bit                              exp_drop;
+  bit                              exp_reserve;
+  int                              exp_reserve_lane;
+  int                              exp_reserve_tiles;
 
   // ===========================================================================
   // Neighbour stand-ins
   // ===========================================================================
-  dtq_desc_t                            desc_src_q        [           $];
-  int                                   cancel_src_q      [           $];
-  bit                                   desc_enable;
-  bit                                   desc_taken;
+  dtq_desc_t                       desc_src_q        [           $];
+  int                              cancel_src_q      [           $];
+  bit                              desc_enable;
+  bit                              desc_taken;
 
   // QP unit with a fixed latency
-  int                                   qp_due            [           $];
-  int                                   qp_job_q          [           $];
-  dtq_job_t                             qp_data_q         [           $];
+  int                              qp_due            [           $];
+  int                              qp_job_q          [           $];
+  dtq_job_t                        qp_data_q         [           $];
 
   // Coefficient buffer, one block at a time in announcement order
-  int                                   ann_q             [           $];
-  bit                                   ann_drop          [     NumJobs];
-  int                                   owned             [     NumJobs];
-  bit                                   killed            [     NumJobs];
-  bit                                   blk_enable;
-  int                                   blk_active;
-  int                                   blk_count;
-  int                                   blk_extra;
-  bit                                   len_err_tag       [int];
-  int                                   ret_acc;
+  int                              ann_q             [           $];
+  bit                              ann_drop          [     NumJobs];
+  int                              owned             [     NumJobs];
+  bit                              killed            [     NumJobs];
+  bit                              blk_enable;
+  int                              blk_active;
+  int                              blk_count;
+  int                              blk_extra;
+  bit                              len_err_tag       [int];
+  int                              ret_acc;
 
   // Lane slots
-  bit                                   slot_busy         [NumLaneSlots];
-  int                                   slot_job          [NumLaneSlots];
-  int                                   slot_timer        [NumLaneSlots];
-  int                                   slot_read_at      [NumLaneSlots];
-  bit                                   slot_enable       [NumLaneSlots];
-  bit                                   slot_abandon      [NumLaneSlots];
-  int                                   ann_cancel_tag;
-  bit                                   lane_done         [     NumJobs];
-  int                                   lane_min_time;
-  int                                   lane_max_time;
+  bit                              slot_busy         [NumLaneSlots];
+  int                              slot_job          [NumLaneSlots];
+  int                              slot_timer        [NumLaneSlots];
+  int                              slot_read_at      [NumLaneSlots];
+  bit                              slot_enable       [NumLaneSlots];
+  bit                              slot_abandon      [NumLaneSlots];
+  int                              ann_cancel_tag;
+  bit                              lane_done         [     NumJobs];
+  int                              lane_min_time;
+  int                              lane_max_time;
 
   // Output unit
-  int                                   l_free            [    NumLanes];
-  int                                   l_base            [    NumLanes];
-  int                                   out_ptr;
-  int                                   out_hold          [     NumJobs];
-  bit                                   out_enable;
-  int                                   out_gap_max;
-  int                                   stream_delay_max;
-  int                                   late_cancel_at;
-  int                                   race_tag;
-  int                                   race_mode;
-  bit                                   race_armed;
-  bit                                   race_cancel;
-  int                                   blk_cancel_tag;
-  int                                   blk_cancel_delay;
-  int                                   blk_cancel_at;
-  int                                   deferred_seen;
+  int                              l_free            [    NumLanes];
+  int                              l_base            [    NumLanes];
+  int                              l_bias            [    NumLanes];
+  int                              left_val          [NumLaneSlots];
+  int                              out_ptr;
+  int                              out_hold          [     NumJobs];
+  bit                              out_enable;
+  int                              out_gap_max;
+  int                              stream_delay_max;
+  int                              late_cancel_at;
+  int                              race_tag;
+  int                              race_mode;
+  bit                              race_armed;
+  bit                              race_cancel;
+  int                              blk_cancel_tag;
+  int                              blk_cancel_delay;
+  int                              blk_cancel_at;
+  int                              deferred_seen;
 
   // Table loader
-  bit                                   load_req;
-  int                                   load_set;
-  int                                   load_depth;
-  int                                   load_target;
-  int                                   load_phase;
-  int                                   load_count;
+  bit                              load_req;
+  int                              load_set;
+  int                              load_depth;
+  int                              load_target;
+  int                              load_phase;
+  int                              load_count;
 
   // ===========================================================================
   // Helpers
@@ -337,10 +369,6 @@ module dtq_jobq_tb;
     return d;
   endfunction
 
-  function automatic int slot_order(input int k);
-    return (k % NumLanes) * NumSlots + k / NumLanes;
-  endfunction
-
   function automatic dtq_job_t make_params(input int job, input dtq_desc_t d, input bit bank);
     dtq_job_t p;
     p             = '0;
@@ -382,7 +410,17 @@ module dtq_jobq_tb;
       out_hold[j]      = 0;
       s_valid[j]       = 0;
       s_tag[j]         = 0;
+      m_issued[j]      = 0;
     end
+    m_dptr       = 0;
+    m_offer_slot = -1;
+    m_offer_job  = 0;
+    m_offer_base = 0;
+    m_offer_new  = 0;
+    pulse_valid  = 0;
+    for (int l = 0; l < NumLanes; l++) m_pend[l] = 0;
+    adm_due_q.delete();
+    script_on     = 0;
     m_head        = 0;
     m_tail        = 0;
     m_count       = 0;
@@ -416,19 +454,18 @@ module dtq_jobq_tb;
       l_free[l] = RingTiles;
       l_base[l] = 0;
     end
-    out_ptr      = 0;
-    race_armed   = 0;
-    race_cancel  = 0;
-    exp_cfree    = 0;
-    exp_drop     = 0;
-    exp_reserve  = 0;
-    s_disp_valid = '0;
-    s_jobs_held  = '0;
-    p_jobs_held  = '0;
-    desc_valid   = 1'b0;
-    desc_taken   = 0;
-    load_req     = 0;
-    load_phase   = 0;
+    out_ptr     = 0;
+    race_armed  = 0;
+    race_cancel = 0;
+    exp_cfree   = 0;
+    exp_drop    = 0;
+    exp_reserve = 0;
+    s_jobs_held = '0;
+    p_jobs_held = '0;
+    desc_valid  = 1'b0;
+    desc_taken  = 0;
+    load_req    = 0;
+    load_phase  = 0;
   endtask
 
   // ===========================================================================
@@ -521,9 +558,10 @@ module dtq_jobq_tb;
 
     // Result rings
     for (int l = 0; l < NumLanes; l++) begin
-      ring_free[l] = RingCountW'(l_free[l]);
+      ring_free[l] = RingCountW'((l_free[l] > l_bias[l]) ? l_free[l] - l_bias[l] : 0);
       ring_base[l] = RingAddrW'(l_base[l]);
     end
+    for (int s = 0; s < NumLaneSlots; s++) slot_left[s] = StageW'(left_val[s]);
 
     // Output walk: the next job in issue order commits once it is finished
     commit = '0;
@@ -584,9 +622,6 @@ module dtq_jobq_tb;
     int          bank;
     int          adm;
     int          j;
-    int          lane;
-    int          slot;
-    int          first_k;
     bit          found;
     dtq_desc_t   d;
     dtq_status_e st;
@@ -600,6 +635,18 @@ module dtq_jobq_tb;
       check(accepted_q.size() > 0, "admitted descriptor was accepted before");
       d  = accepted_q.pop_front();
       st = expect_status(d, bank);
+      if (adm_due_q.size() > 0) begin
+        int due;
+        due = adm_due_q.pop_front();
+        if (due >= 0) begin
+          check(cycle == due, $sformatf(
+                "tag %0d admitted in the cycle after it was taken (seen %0d, due %0d)",
+                d.tag,
+                cycle,
+                due
+                ));
+        end
+      end
       if (want_acc_q.size() > 0) begin
         int want;
         want = want_acc_q.pop_front();
@@ -635,6 +682,7 @@ module dtq_jobq_tb;
       m_abandon_exp[j] = 0;
       m_abandon_got[j] = 0;
       m_done[j]        = 0;
+      m_issued[j]      = 0;
       lane_done[j]     = 0;
       owned[j]         = 0;
       killed[j]        = 0;
@@ -665,10 +713,16 @@ module dtq_jobq_tb;
           && (!exp_reserve || (ring_reserve_lane == LaneW'(exp_reserve_lane)
                               && ring_reserve_tiles == RingCountW'(exp_reserve_tiles))),
         "ring reservation after a dispatch");
+    pulse_valid = exp_reserve;
+    pulse_lane  = exp_reserve_lane;
+    pulse_tiles = exp_reserve_tiles;
     if (ring_reserve_valid) begin
+      check(int'(ring_reserve_tiles) <= int'(ring_free[ring_reserve_lane]),
+            "reservation fits the free space shown by the ring");
       l_free[ring_reserve_lane] -= int'(ring_reserve_tiles);
       l_base[ring_reserve_lane] = (l_base[ring_reserve_lane] + int'(ring_reserve_tiles)) % RingTiles;
-      check(l_free[ring_reserve_lane] >= 0, "reservation fits the result ring");
+      check(l_free[ring_reserve_lane] >= l_bias[ring_reserve_lane],
+            "reservation fits the result ring");
     end
     if (cancel_free_valid) begin
       j = int'(cancel_free_job);
@@ -710,10 +764,7 @@ module dtq_jobq_tb;
           "bank in-flight flags");
 
     // ---- 4. Snapshot of the cycle in progress ------------------------------
-    p_disp_ready = s_disp_ready;
-    p_ring_free  = s_ring_free;
-    p_ring_base  = s_ring_base;
-    p_jobs_held  = s_jobs_held;
+    p_jobs_held = s_jobs_held;
     for (int k = 0; k < NumJobs; k++) begin
       s_valid[k] = m_valid[k];
       s_tag[k]   = m_tag[k];
@@ -723,10 +774,70 @@ module dtq_jobq_tb;
     s_slice      = slice_params;
     s_tail       = int'(tail);
     s_swap       = swap;
-    s_disp_ready = disp_ready;
-    s_ring_free  = ring_free;
-    s_ring_base  = ring_base;
     s_jobs_held  = jobs_held;
+
+    // ---- 4b. Dispatcher model ------------------------------------------------
+    // The offer made by the choice of the cycle before
+    if (m_offer_slot >= 0) begin
+      check(disp_valid == (NumLaneSlots'(1) << m_offer_slot), $sformatf(
+            "offer of job %0d to slot %0d (disp_valid %b)", m_offer_job, m_offer_slot, disp_valid));
+    end else begin
+      check(disp_valid == '0, $sformatf("no offer on the dispatch port (disp_valid %b)", disp_valid
+            ));
+    end
+    offer_new_now = (m_offer_slot >= 0) && m_offer_new;
+    if (offer_new_now) begin
+      check(int'(disp.job) == m_offer_job, $sformatf(
+            "offered job %0d, expected %0d", disp.job, m_offer_job));
+      check(int'(disp.ring_base) == m_offer_base, $sformatf(
+            "ring base %0d of job %0d, expected %0d", disp.ring_base, m_offer_job, m_offer_base));
+    end
+
+    // The choice of this cycle, or a pass over a job that is not dispatched
+    begin
+      bit fires;
+      int best;
+      int best_free;
+      int free;
+      int lane_of;
+      fires = (m_offer_slot >= 0) && disp_ready[m_offer_slot];
+      j = m_dptr;
+      best = -1;
+      if (m_valid[j] && !m_issued[j]) begin
+        if (m_status[j] != StatusOk) begin
+          m_issued[j] = 1;
+          m_dptr = (m_dptr + 1) % NumJobs;
+        end else if (m_blkdone[j] && (m_offer_slot < 0 || fires)) begin
+          best_free = 0;
+          for (int s = 0; s < NumLaneSlots; s++) begin
+            lane_of = s / NumSlots;
+            free = int'(ring_free[lane_of]) - m_pend[lane_of];
+            if (disp_ready[s] && s != m_offer_slot && free >= m_tiles[j]) begin
+              if (best < 0 || int'(slot_left[s]) < int'(slot_left[best])
+                  || (slot_left[s] == slot_left[best] && free > best_free)) begin
+                best = s;
+                best_free = free;
+              end
+            end
+          end
+        end
+      end
+      if (best >= 0) begin
+        lane_of = best / NumSlots;
+        m_issued[j] = 1;
+        m_dptr = (m_dptr + 1) % NumJobs;
+        m_offer_slot = best;
+        m_offer_job = j;
+        m_offer_base = (int'(ring_base[lane_of]) + m_pend[lane_of]) % RingTiles;
+        m_offer_new = 1;
+        m_pend[lane_of] += m_tiles[j];
+      end else begin
+        m_offer_new = 0;
+        if (fires) m_offer_slot = -1;
+      end
+      // The reservation raised in this cycle shows in ring_free from the next
+      if (pulse_valid) m_pend[pulse_lane] -= pulse_tiles;
+    end
 
     // ---- 5a. Announcement ---------------------------------------------------
     if (blk_job_valid) begin
@@ -819,7 +930,7 @@ module dtq_jobq_tb;
 
     // ---- 5f. Dispatch -------------------------------------------------------
     check($onehot0(disp_valid), "one dispatch slot at a time");
-    if (disp_valid != '0 && s_disp_valid == '0) begin
+    if (offer_new_now && disp_valid != '0) begin
       j = int'(disp.job);
       found = 0;
       for (int k = 0; k < m_count; k++) begin
@@ -830,21 +941,9 @@ module dtq_jobq_tb;
       check(!found, $sformatf("dispatch of job %0d in issue order", j));
       check(m_blkdone[j] && m_bound[j] && m_status[j] != StatusLenError,
             "dispatch of a loaded valid job");
-      first_k = -1;
-      for (int k = 0; k < NumLaneSlots; k++) begin
-        slot = slot_order(k);
-        if (first_k < 0 && p_disp_ready[slot] && int'(p_ring_free[slot/NumSlots]) >= m_tiles[j]) begin
-          first_k = k;
-        end
-      end
-      check(first_k >= 0 && disp_valid[slot_order(first_k)], "dispatch to the first eligible slot");
-      lane = 0;
-      for (int s = 0; s < NumLaneSlots; s++) if (disp_valid[s]) lane = s / NumSlots;
-      check(disp.ring_base == p_ring_base[lane], "dispatch ring base");
       check(disp.params == m_params[j], "dispatch parameters from the store");
       check(disp.info == m_info[j], "dispatch block summary");
     end
-    s_disp_valid = disp_valid;
     for (int s = 0; s < NumLaneSlots; s++) begin
       if (disp_valid[s] && disp_ready[s]) begin
         j = int'(disp.job);
@@ -859,7 +958,7 @@ module dtq_jobq_tb;
         exp_reserve       = 1;
         exp_reserve_lane  = s / NumSlots;
         exp_reserve_tiles = m_tiles[j];
-        s_disp_valid      = '0;
+        disp_log.push_back('{cycle, s, j, int'(m_tag[j]), int'(disp.ring_base)});
       end
     end
 
@@ -894,9 +993,10 @@ module dtq_jobq_tb;
       if (m_bound[j]) m_bank_cnt[m_bank[j]]--;
       if (m_disp[j]) l_free[m_lane[j]] += m_tiles[j];
       retire_tags.push_back(int'(m_tag[j]));
-      m_valid[j] = 0;
-      m_done[j]  = 0;
-      m_head     = (m_head + 1) % NumJobs;
+      retire_cycle[int'(m_tag[j])] = cycle;
+      m_valid[j]                   = 0;
+      m_done[j]                    = 0;
+      m_head                       = (m_head + 1) % NumJobs;
       m_count--;
     end
 
@@ -905,6 +1005,28 @@ module dtq_jobq_tb;
       accepted_q.push_back(desc);
       want_acc_q.push_back(want_src_q.pop_front());
       desc_taken = 1;
+      accepts_total++;
+      if (script_on && admit_script[script_step]) adm_due_q.push_back(cycle + 2);
+      else adm_due_q.push_back(-1);
+    end
+
+    // ---- 5k. Descriptor run with the ready expected in every cycle -----------
+    if (script_on && desc_valid) begin
+      check(desc_ready == ready_script[script_step], $sformatf(
+            "desc_ready %0d in cycle %0d of the descriptor run, expected %0d",
+            desc_ready,
+            script_step,
+            ready_script[script_step]
+            ));
+      if (ready_script[script_step]) script_taken++;
+      check(accepts_total - script_base == script_taken, $sformatf(
+            "descriptors taken after cycle %0d of the run: %0d, expected %0d",
+            script_step,
+            accepts_total - script_base,
+            script_taken
+            ));
+      script_step++;
+      if (script_step == ready_script.size()) script_on = 0;
     end
 
     // ---- 5j. Lanes and output holds ------------------------------------------
@@ -996,6 +1118,40 @@ module dtq_jobq_tb;
     wait_idle(5000, what);
   endtask
 
+  // Lets the queued descriptors go back to back and checks desc_ready in every
+  // cycle from the first one presented: taken for `taken` cycles, the first
+  // `admitted` of them admitted in the cycle after, then held for `held` cycles
+  task automatic desc_run(input int taken, input int admitted, input int held);
+    ready_script.delete();
+    admit_script.delete();
+    for (int k = 0; k < taken + held; k++) begin
+      ready_script.push_back(k < taken);
+      admit_script.push_back(k < admitted);
+    end
+    script_step  = 0;
+    script_taken = 0;
+    script_base  = accepts_total;
+    script_on    = 1;
+    desc_enable  = 1;
+    while (script_on) @(negedge clk);
+    check(script_taken == taken, $sformatf(
+          "descriptor run took %0d, expected %0d", script_taken, taken));
+  endtask
+
+  // Waits until n jobs are in the ring with their blocks consumed
+  task automatic wait_loaded(input int n, input string what);
+    int loaded;
+    int k;
+    k = 0;
+    do begin
+      @(negedge clk);
+      k++;
+      loaded = 0;
+      for (int j = 0; j < NumJobs; j++) if (m_valid[j] && m_blkdone[j]) loaded++;
+    end while (loaded < n && k < 3000);
+    check(loaded >= n, $sformatf("%0d jobs loaded (%s)", n, what));
+  endtask
+
   task automatic load_table(input int set_id, input int depth);
     load_set   = set_id;
     load_depth = depth;
@@ -1035,7 +1191,16 @@ module dtq_jobq_tb;
   // Scenario
   // ===========================================================================
   int tag_next;
+  int dup_tag;
+  int first_tag;
+  bit found_all;
   dtq_desc_t d0;
+
+  // Slot choice case: positions left per slot, free tiles per lane, and the
+  // slots the rule gives for ten jobs of 16 tiles
+  int choice_left[NumLaneSlots] = '{50, 60, 5, 5, 5, 5, 5, 0, 2, 2, 0, 1};
+  int choice_free[NumLanes] = '{256, 100, 200, 200, 40, 20};
+  int choice_slot[10] = '{10, 8, 9, 4, 6, 5, 2, 3, 0, 1};
 
   initial begin
     passed = 0;
@@ -1079,7 +1244,13 @@ module dtq_jobq_tb;
       bank_state[b]   = '0;
       slice_params[b] = '0;
     end
-    for (int s = 0; s < NumLaneSlots; s++) slot_enable[s] = 1;
+    for (int s = 0; s < NumLaneSlots; s++) begin
+      slot_enable[s] = 1;
+      left_val[s]    = 0;
+      slot_left[s]   = '0;
+    end
+    for (int l = 0; l < NumLanes; l++) l_bias[l] = 0;
+    accepts_total = 0;
     desc_enable   = 1;
     blk_enable    = 1;
     blk_extra     = 2;
@@ -1307,6 +1478,153 @@ module dtq_jobq_tb;
 
     check_credits_full("directed part");
 
+    // ---- Descriptor port at one descriptor per cycle -------------------------
+    // Each descriptor sees the tags, active bank and credits left by the one
+    // taken the cycle before. Set 7 (8 bits) is active in bank 0 and set 9
+    // (10 bits) is ready in bank 1.
+    blk_enable  = 0;
+    desc_enable = 0;
+    send(make_desc(tag_next, 2, 2, 0, 30, 7, 0), StatusOk);
+    send(make_desc(tag_next++, 2, 2, 0, 30, 7, 0), StatusDupTag);
+    dup_tag = tag_next;
+    send(make_desc(tag_next++, 3, 3, 0, 30, 9, 1), StatusOk);
+    send(make_desc(tag_next++, 3, 3, 0, -12, 9, 0), StatusOk);
+    send(make_desc(tag_next++, 3, 3, 0, 30, 7, 0), StatusTableError);
+    send(make_desc(tag_next++, 3, 3, 0, 30, 7, 1), StatusOk);
+    send(make_desc(tag_next++, 3, 3, 0, -1, 7, 0), StatusQpError);
+    send(make_desc(tag_next++, 3, 3, 0, 0, 7, 0), StatusOk);
+    send(make_desc(dup_tag, 3, 3, 0, 30, 7, 0), StatusDupTag);
+    send(make_desc(tag_next, 4, 4, 0, 30, 7, 0), StatusOk);
+    send(make_desc(tag_next++, 4, 4, 0, 30, 7, 0), StatusDupTag);
+    send(make_desc(tag_next++, 5, 5, 1, 30, 7, 0), StatusOk);
+    desc_run(12, 12, 0);
+    wait_cycles(4);
+    check(m_count == 12 && active_bank == 1'b0, $sformatf(
+          "back-to-back run admitted (count %0d, bank %0d)", m_count, active_bank));
+    blk_enable = 1;
+    wait_idle(3000, "descriptor run");
+
+    // Ring limit: 32 admitted one per cycle, the 33rd taken and held
+    blk_enable  = 0;
+    desc_enable = 0;
+    for (int k = 0; k < 34; k++) send(make_desc(tag_next++, 2, 2, 0, 30, 7, 0), StatusOk);
+    desc_run(33, 32, 8);
+    check(m_count == NumJobs && accepted_q.size() == 1 && !desc_ready, $sformatf(
+          "ring limit after a back-to-back run (count %0d)", m_count));
+    blk_enable = 1;
+    wait_idle(5000, "ring limit run");
+
+    // Credits: 16 four-page jobs admitted one per cycle, the 17th taken and held
+    blk_enable  = 0;
+    desc_enable = 0;
+    for (int k = 0; k < 18; k++) send(make_desc(tag_next++, 6, 6, 0, 30, 7, 0), StatusOk);
+    desc_run(17, 16, 8);
+    check(m_count == 16 && accepted_q.size() == 1 && !desc_ready, $sformatf(
+          "credit limit after a back-to-back run (count %0d)", m_count));
+    blk_enable = 1;
+    wait_idle(5000, "credit run");
+
+    // ---- Dispatcher: one job per cycle and the slot choice ---------------------
+    // Ten loaded jobs of 16 tiles meet slots of different positions left and
+    // lanes of different free ring space (slot 7 not ready). By the rule the
+    // order of slots is 10, 8, 9, 4, 6, 5, 2, 3, 0, 1: slot 11 has too little
+    // space, 9 still fits after 8 took 16 tiles of lane 4, 6 wins over 5
+    // because lane 2 has 16 tiles fewer after slot 4, and index breaks the rest.
+    lane_min_time = 300;
+    lane_max_time = 400;
+    for (int s = 0; s < NumLaneSlots; s++) slot_enable[s] = 0;
+    for (int k = 0; k < 10; k++) send(make_desc(tag_next++, 4, 4, 0, 30, 7, 0), StatusOk);
+    wait_loaded(10, "slot choice");
+    disp_log.delete();
+    for (int s = 0; s < NumLaneSlots; s++) left_val[s] = choice_left[s];
+    for (int l = 0; l < NumLanes; l++) l_bias[l] = RingTiles - choice_free[l];
+    for (int s = 0; s < NumLaneSlots; s++) slot_enable[s] = (s != 7);
+    wait_cycles(30);
+    check(disp_log.size() == 10, $sformatf("ten dispatches (%0d)", disp_log.size()));
+    for (int k = 0; k < 10 && k < disp_log.size(); k++) begin
+      check(disp_log[k].slot == choice_slot[k], $sformatf(
+            "dispatch %0d to slot %0d, expected %0d", k, disp_log[k].slot, choice_slot[k]));
+      if (k > 0) begin
+        check(disp_log[k].cycle == disp_log[k-1].cycle + 1, $sformatf(
+              "dispatch %0d in the cycle after the one before", k));
+      end
+    end
+    for (int s = 0; s < NumLaneSlots; s++) begin
+      left_val[s]    = 0;
+      slot_enable[s] = 1;
+    end
+    for (int l = 0; l < NumLanes; l++) l_bias[l] = 0;
+    lane_min_time = 4;
+    lane_max_time = 40;
+    wait_idle(3000, "slot choice");
+
+    // Two jobs for one lane whose ring holds only one of them: the second
+    // waits for the first one's space
+    for (int s = 0; s < NumLaneSlots; s++) slot_enable[s] = 0;
+    first_tag = tag_next;
+    send(make_desc(tag_next++, 4, 4, 0, 30, 7, 0), StatusOk);
+    send(make_desc(tag_next++, 4, 4, 0, 30, 7, 0), StatusOk);
+    wait_loaded(2, "one ring for two jobs");
+    disp_log.delete();
+    l_bias[0]      = RingTiles - 20;
+    slot_enable[0] = 1;
+    slot_enable[1] = 1;
+    wait_idle(3000, "one ring for two jobs");
+    check(disp_log.size() == 2 && disp_log[0].slot == 0 && disp_log[0].tag == first_tag,
+          "first job to slot 0");
+    if (disp_log.size() == 2 && retire_cycle.exists(first_tag)) begin
+      check(disp_log[1].cycle > retire_cycle[first_tag], $sformatf(
+            "second job dispatched after the first retired (%0d, %0d)",
+            disp_log[1].cycle,
+            retire_cycle[first_tag]
+            ));
+    end
+
+    // The same lane with room for both: back to back, the second at the next base
+    for (int s = 0; s < NumLaneSlots; s++) slot_enable[s] = 0;
+    send(make_desc(tag_next++, 4, 4, 0, 30, 7, 0), StatusOk);
+    send(make_desc(tag_next++, 4, 4, 0, 30, 7, 0), StatusOk);
+    wait_loaded(2, "one ring for two jobs, room for both");
+    disp_log.delete();
+    l_bias[0]      = RingTiles - 32;
+    slot_enable[0] = 1;
+    slot_enable[1] = 1;
+    wait_cycles(10);
+    check(disp_log.size() == 2, "both jobs dispatched");
+    if (disp_log.size() == 2) begin
+      check(
+          disp_log[0].slot == 0 && disp_log[1].slot == 1
+            && disp_log[1].cycle == disp_log[0].cycle + 1,
+          "both jobs to lane 0 back to back");
+      check(disp_log[1].base == (disp_log[0].base + 16) % RingTiles,
+            "second job placed after the first one's reservation");
+    end
+    l_bias[0] = 0;
+    for (int s = 0; s < NumLaneSlots; s++) slot_enable[s] = 1;
+    wait_idle(3000, "room for both");
+
+    // Ring full with every job issued: 12 jobs in the 12 slots and 20 error
+    // jobs passed over, none retiring while the output unit holds back
+    out_enable    = 0;
+    lane_min_time = 60;
+    lane_max_time = 80;
+    for (int k = 0; k < NumJobs; k++) begin
+      if (k % 8 < 3) send(make_desc(tag_next++, 2, 2, 0, 30, 7, 0), StatusOk);
+      else send(make_desc(tag_next++, 1, 3, 0, 30, 7, 0), StatusSizeError);
+    end
+    send(make_desc(tag_next++, 2, 2, 0, 30, 7, 0), StatusOk);
+    wait_cycles(200);
+    found_all = 1;
+    for (int j = 0; j < NumJobs; j++) if (!m_valid[j] || !m_issued[j]) found_all = 0;
+    check(m_count == NumJobs && found_all && !desc_ready, $sformatf(
+          "ring full with every job issued (count %0d)", m_count));
+    out_enable    = 1;
+    lane_min_time = 4;
+    lane_max_time = 40;
+    wait_idle(5000, "ring full and issued");
+
+    check_credits_full("rate tests");
+
     // ---- Random traffic with back-pressure ------------------------------------
     out_gap_max = 4;
     blk_extra   = 4;
@@ -1338,6 +1656,17 @@ module dtq_jobq_tb;
       else if (len_err_tag.exists(tag)) len_err_tag.delete(tag);
       send(d0, -1);
       if ($urandom_range(5, 0) == 0) cancel_src_q.push_back($urandom_range(255, 0));
+      if ($urandom_range(3, 0) == 0) begin
+        for (int s = 0; s < NumLaneSlots; s++) begin
+          case ($urandom_range(
+              2, 0
+          ))
+            0: left_val[s] = 0;
+            1: left_val[s] = $urandom_range(40, 0);
+            default: left_val[s] = $urandom_range(2047, 0);
+          endcase
+        end
+      end
       if ($urandom_range(3, 0) == 0) wait_cycles($urandom_range(20, 1));
       for (int s = 0; s < NumLaneSlots; s++)
       slot_enable[s] = ($urandom_range(7, 0) != 0) || slot_busy[s];
@@ -1360,6 +1689,7 @@ module dtq_jobq_tb;
         #1;
         accepted_q.push_back(desc);
         want_acc_q.push_back(StatusTableError);
+        adm_due_q.push_back(-1);
         desc_valid = 1'b0;
         run_models = 1;
         load_table(7, 10);
