@@ -114,9 +114,9 @@ static int forced_magnitude(const dtq_cand_rec_t *rec) {
   return 0;
 }
 
-// A CG whose flag is 1 on the path but whose levels are all zero
-static int find_zero_coded(const dtq_job_ctx_t *ctx, const node_t *node) {
-  for (int cg = 0; cg <= ctx->last_cg; cg++) {
+// A CG up to top_cg whose flag is 1 on the path but whose levels are all zero
+static int find_zero_coded(const node_t *node, int top_cg) {
+  for (int cg = 0; cg <= top_cg; cg++) {
     int any = 0;
     for (int n = 0; n < 16; n++) any |= node->level[16 * cg + n] != 0;
     if (node->coded[cg] && !any) return 1;
@@ -296,7 +296,7 @@ static void trellis_regular(dtq_job_ctx_t *ctx, const int16_t *coef, int16_t *ou
 
   memset(out, 0, sizeof(int16_t) * (size_t)ctx->count);
   ctx->final_cost    = best < 0 ? DTQ_COST_MAX : cur[best].cost;
-  ctx->zero_coded_cg = best >= 0 && best != NODE_U && find_zero_coded(ctx, &cur[best]);
+  ctx->zero_coded_cg = best >= 0 && best != NODE_U && find_zero_coded(&cur[best], ctx->last_cg);
   if (best < 0 || best == NODE_U) return;
   for (int k = 0; k <= top; k++) out[ctx->scan_to_raster[k]] = cur[best].level[k];
 
@@ -394,11 +394,14 @@ void dtq_sdh_fixup(const dtq_job_ctx_t *ctx, const int16_t *coef, const int16_t 
 // -----------------------------------------------------------------------------
 // Transform-skip (forward) trellis, one coded state
 // -----------------------------------------------------------------------------
+// The whole coded region is processed whatever last_cg is, and the flag of the
+// region's last CG is inferred on a path with no coded CG before it.
 static void trellis_ts(dtq_job_ctx_t *ctx, const int16_t *coef, int16_t *out) {
   node_t        *cur      = node_a;
   node_t        *nxt      = node_b;
   int            is_dz    = ctx->scalar_method == DTQ_METHOD_DZ;
-  int            top      = 16 * ctx->last_cg + 15;
+  int            last_cg  = ctx->num_cgs - 1;
+  int            top      = 16 * ctx->num_cgs - 1;
   uint64_t       zero_sum = 0;
   int            all_zero = 1;
   dtq_cand_rec_t rec;
@@ -434,7 +437,7 @@ static void trellis_ts(dtq_job_ctx_t *ctx, const int16_t *coef, int16_t *out) {
 
     // Group flag of this CG on the path
     for (int j = 0; j < cg; j++) any_coded |= node_start[0].coded[j];
-    inferred = cg == ctx->last_cg && !any_coded;
+    inferred = cg == last_cg && !any_coded;
 
     if (pos == 15 && !inferred && (!is_dz || all_zero)) {
       int context = dtq_ts_group_ctx(ctx, node_start[0].coded, cg);
@@ -476,7 +479,7 @@ static void trellis_ts(dtq_job_ctx_t *ctx, const int16_t *coef, int16_t *out) {
 
   memset(out, 0, sizeof(int16_t) * (size_t)ctx->count);
   ctx->final_cost    = cur[0].cost;
-  ctx->zero_coded_cg = find_zero_coded(ctx, &cur[0]);
+  ctx->zero_coded_cg = find_zero_coded(&cur[0], last_cg);
   for (int k = 0; k <= top; k++) out[ctx->scan_to_raster[k]] = cur[0].level[k];
 }
 

@@ -990,6 +990,177 @@ static void test_extremes(void) {
 }
 
 // -----------------------------------------------------------------------------
+// Survivor cost of given levels
+// -----------------------------------------------------------------------------
+// Levels costed again in the cost domain over the positions the trellis
+// processes: from the top of last_cg down for the reverse scan, the whole
+// region for transform skip, every table entry converted on its own
+static uint64_t path_cost_again(const dtq_job_ctx_t *ctx, const int16_t *coef, const int16_t *level) {
+  uint64_t cost  = 0;
+  int      state = 0;
+  int      top   = ctx->desc.ts ? 16 * ctx->num_cgs - 1 : 16 * ctx->last_cg + 15;
+  int      last  = -1;
+
+  for (int k = top; k >= 0 && last < 0 && !ctx->desc.ts; k--)
+    if (level[ctx->scan_to_raster[k]] != 0) last = k;
+  for (int k = top; k >= 0; k--) {
+    int            raster = ctx->scan_to_raster[k];
+    int            mag    = level[raster] < 0 ? -level[raster] : level[raster];
+    dtq_cand_rec_t rec;
+    dtq_candidates(ctx, coef[raster], ctx->weight[raster], &rec);
+    cost += mag == 0 ? rec.dist_zero : rec.cand[ctx->dq ? state >> 1 : 0][mag & 1].cost;
+    if (ctx->dq && k <= last) state = dtq_state_next[state][mag & 1];
+  }
+  return cost + dtq_rate_block_cost(ctx, level);
+}
+
+// -----------------------------------------------------------------------------
+// Transform skip over the whole coded region
+// -----------------------------------------------------------------------------
+// One coefficient of x = 6 steps at (x, y); every other coefficient below the
+// zero threshold. Returns the job's status and fills level and the context.
+static int ts_single(int set_id, int log2w, int log2h, int x, int y, int16_t *coef, int16_t *level,
+                     dtq_ref_result_t *result, dtq_job_ctx_t *ctx) {
+  dtq_ref_desc_t desc = make_desc(log2w, log2h, 0, 30, DTQ_METHOD_RDOQ);
+  int16_t        recon[1024];
+  int            count;
+  int            width;
+  int            height;
+
+  desc.ts = 1;
+  count   = dtq_ref_region(&desc, &width, &height);
+  dtq_job_setup(set_id, &desc, ctx);
+  for (int i = 0; i < count; i++) coef[i] = (int16_t)((i % 3) - 1);
+  coef[y * width + x] = (int16_t)(-6 * (16 * dtq_level_scale[0][ctx->mq] << ctx->pq) / (1 << ctx->bdq));
+  dtq_ref_job(set_id, &desc, coef, level, recon, result);
+  dtq_block_info(ctx, coef);
+  dtq_quant_block(ctx, coef, level);
+  return result->status;
+}
+
+// Flag entries of the transform-skip luma row: class nc, value v
+static uint32_t ts_flag(int nc, int v) { return row_entry(8, 22 + 2 * nc + v); }
+
+// Magnitude 6 with both neighbours zero, negative sign: sig, gt1, parity, gt3,
+// remainder (6 - 4) >> 1 = 1 with Rice parameter 1, sign class 0
+static uint32_t ts_six(void) {
+  return row_entry(8, 1) + row_entry(8, 7) + row_entry(8, 12) + row_entry(8, 15) +
+         256 * (uint32_t)dtq_rem_len(1, 1) + row_entry(8, 17);
+}
+
+static void test_ts_region(void) {
+  image_spec_t     spec = default_spec(4, 10);
+  dtq_ref_result_t result;
+  dtq_job_ctx_t    ctx;
+  static int16_t   coef[1024];
+  static int16_t   level[1024];
+  static int16_t   recon[1024];
+  uint32_t         expect;
+  int              others;
+  int              count;
+
+  spec.kappa = UINT32_C(1) << 17;
+  count      = build_image(&spec, image);
+  random_rate_rows(image, spec.rate_rows);
+  dtq_ref_load_image(4, image, count);
+
+  // 8x8: the only level at (7, 7), scan index 15 of CG 3, the last CG. CGs 0
+  // to 2 code a 0 flag in class 0, and the flag of CG 3 is inferred.
+  CHECK_EQ("ts last CG status", ts_single(4, 3, 3, 7, 7, coef, level, &result, &ctx), DTQ_STATUS_OK);
+  CHECK_EQ("ts last CG last_cg", ctx.last_cg, 3);
+  CHECK_EQ("ts last CG level", level[63], -6);
+  CHECK_EQ("ts last CG nonzero", result.nonzero, 1);
+  expect = 3 * ts_flag(0, 0) + 15 * row_entry(8, 0) + ts_six();
+  CHECK_EQ("ts last CG rate", result.rate, expect);
+  CHECK_EQ("ts last CG survivor cost", ctx.final_cost, path_cost_again(&ctx, coef, level));
+
+  // 16x16: the only level at (11, 3), scan index 15 of CG 5 at (2, 0). The
+  // CGs before it are all zero and the ten after it too, so the flag of CG 15
+  // is coded, not inferred. CG 5 codes 1 in class 0, CGs 8 at (2, 1) and 9 at
+  // (3, 0) code 0 in class 1, and the other 13 code 0 in class 0.
+  CHECK_EQ("ts middle CG status", ts_single(4, 4, 4, 11, 3, coef, level, &result, &ctx), DTQ_STATUS_OK);
+  CHECK_EQ("ts middle CG last_cg", ctx.last_cg, 5);
+  CHECK_EQ("ts middle CG level", level[3 * 16 + 11], -6);
+  CHECK_EQ("ts middle CG nonzero", result.nonzero, 1);
+  expect = ts_flag(0, 1) + 2 * ts_flag(1, 0) + 13 * ts_flag(0, 0) + 15 * row_entry(8, 0) + ts_six();
+  CHECK_EQ("ts middle CG rate", result.rate, expect);
+  CHECK_EQ("ts middle CG survivor cost", ctx.final_cost, path_cost_again(&ctx, coef, level));
+
+  // 32x32: the only level at DC, so last_cg is 0 and the other 63 CGs are
+  // still processed. CG 0 codes 1, CGs 1 at (0, 1) and 2 at (1, 0) code 0 in
+  // class 1, and the other 61 code 0 in class 0, the last CG's included.
+  // (0, 1) and (1, 0) see the level as a neighbour: sig class 1, sign class 2.
+  CHECK_EQ("ts first CG status", ts_single(4, 5, 5, 0, 0, coef, level, &result, &ctx), DTQ_STATUS_OK);
+  CHECK_EQ("ts first CG last_cg", ctx.last_cg, 0);
+  CHECK_EQ("ts first CG level", level[0], -6);
+  CHECK_EQ("ts first CG nonzero", result.nonzero, 1);
+  expect = ts_flag(0, 1) + 2 * ts_flag(1, 0) + 61 * ts_flag(0, 0) + 13 * row_entry(8, 0) +
+           2 * row_entry(8, 2) + ts_six();
+  CHECK_EQ("ts first CG rate", result.rate, expect);
+  CHECK_EQ("ts first CG survivor cost", ctx.final_cost, path_cost_again(&ctx, coef, level));
+
+  // Every transform-skip size: sparse blocks whose significant coefficients
+  // sit in the first CGs, and dense blocks
+  others = 0;
+  for (int log2w = 2; log2w <= 5; log2w++) {
+    for (int log2h = 2; log2h <= 5; log2h++) {
+      for (int trial = 0; trial < 8; trial++) {
+        dtq_ref_desc_t desc = make_desc(log2w, log2h, trial % 3, 20 + 5 * trial, trial & 3);
+        int            width;
+        int            height;
+        int            n      = dtq_ref_region(&desc, &width, &height);
+        int            reach  = trial < 4 ? 16 * (1 + trial % 2) : n;
+        int            bad    = 0;
+        int16_t        check_recon[1024];
+        uint32_t       rate;
+
+        desc.ts = 1;
+        dtq_job_setup(4, &desc, &ctx);
+        for (int i = 0; i < n; i++) coef[i] = 0;
+        for (int k = 0; k < n; k++) {
+          int raster = ctx.scan_to_raster[k];
+          int value  = (int)(rng() % 4001) - 2000;
+          coef[raster] = (int16_t)(k < reach ? value : value / 400);
+        }
+        CHECK_EQ("ts size status", dtq_ref_job(4, &desc, coef, level, recon, &result), DTQ_STATUS_OK);
+        dtq_block_info(&ctx, coef);
+        if (trial < 4 && n > 32) CHECK_EQ("ts size sparse last_cg", ctx.last_cg < ctx.num_cgs - 1, 1);
+        dtq_ref_dequant(4, &desc, level, check_recon);
+        bad += memcmp(check_recon, recon, sizeof(int16_t) * (size_t)n) != 0;
+        dtq_ref_rate(4, &desc, level, &rate);
+        bad += rate != result.rate;
+        if (desc.method != DTQ_METHOD_DZ) {
+          int16_t again[1024];
+          dtq_quant_block(&ctx, coef, again);
+          if (!ctx.zero_coded_cg) bad += ctx.final_cost != path_cost_again(&ctx, coef, again);
+          else others++;
+        }
+        if (bad) printf("ts size %dx%d trial %d: %d mismatches\n", 4 << (log2w - 2), 4 << (log2h - 2), trial, bad);
+        CHECK_EQ("ts size checks", bad, 0);
+      }
+    }
+  }
+  check(others < 16, "ts size survivor costs compared", others, 16);
+
+  // An empty block stays all zero, with D the sum of squares and R = 0
+  {
+    dtq_ref_desc_t desc = make_desc(5, 5, 0, 30, DTQ_METHOD_RDOQ);
+    uint64_t       sum  = 0;
+    int            any  = 0;
+    desc.ts = 1;
+    for (int i = 0; i < 1024; i++) {
+      coef[i] = (int16_t)((i % 3) - 1);
+      sum += (uint64_t)(coef[i] * coef[i]);
+    }
+    dtq_ref_job(4, &desc, coef, level, recon, &result);
+    for (int i = 0; i < 1024; i++) any |= level[i] != 0;
+    CHECK_EQ("ts empty levels", any, 0);
+    CHECK_EQ("ts empty D", result.distortion, sum);
+    CHECK_EQ("ts empty R", result.rate, 0);
+  }
+}
+
+// -----------------------------------------------------------------------------
 // Seeded random jobs against the block invariants
 // -----------------------------------------------------------------------------
 static void test_random(int jobs) {
@@ -1004,6 +1175,7 @@ static void test_random(int jobs) {
   int            bad_dz     = 0;
   int            bad_path   = 0;
   int            paths      = 0;
+  int            ts_paths   = 0;
   int            low_fb     = 0;
   int            nonzero    = 0;
 
@@ -1075,29 +1247,14 @@ static void test_random(int jobs) {
     if (rate != result.rate || result.cost != dtq_ref_cost(dist, rate, result.lambda)) bad_cost++;
 
     // The survivor's cost equals its levels costed again (no sign hiding)
-    // Transform-skip jobs only where the trellis and the accountant see the same CGs
-    if ((desc.method != DTQ_METHOD_SDH || desc.ts) && ctx.any_sig &&
-        (!desc.ts || ctx.last_cg == ctx.num_cgs - 1)) {
+    if ((desc.method != DTQ_METHOD_SDH || desc.ts) && ctx.any_sig) {
       int16_t  again[1024];
-      uint64_t cost  = 0;
-      int      state = 0;
-      int      top   = 16 * ctx.last_cg + 15;
-      int      last  = -1;
+      uint64_t cost;
       dtq_quant_block(&ctx, coef, again);
-      for (int k = top; k >= 0 && last < 0; k--)
-        if (again[ctx.scan_to_raster[k]] != 0) last = k;
-      if (desc.ts) last = -1;
-      for (int k = top; k >= 0; k--) {
-        int            raster = ctx.scan_to_raster[k];
-        int            mag    = again[raster] < 0 ? -again[raster] : again[raster];
-        dtq_cand_rec_t rec;
-        dtq_candidates(&ctx, coef[raster], ctx.weight[raster], &rec);
-        cost += mag == 0 ? rec.dist_zero : rec.cand[ctx.dq ? state >> 1 : 0][mag & 1].cost;
-        if (ctx.dq && k <= last) state = dtq_state_next[state][mag & 1];
-      }
-      cost += dtq_rate_block_cost(&ctx, again);
+      cost = path_cost_again(&ctx, coef, again);
       // The accountant charges a coded CG of zeros as uncoded, by its own rule
       if (ctx.final_cost < DTQ_COST_MAX && !ctx.zero_coded_cg) {
+        ts_paths += desc.ts;
         paths++;
         low_fb += ctx.fb < 8;
         if (cost != ctx.final_cost) {
@@ -1158,6 +1315,7 @@ static void test_random(int jobs) {
   CHECK_EQ("random survivor cost", bad_path, 0);
   check(paths > jobs / 4, "random survivor costs checked", paths, jobs / 4);
   check(low_fb > 0, "random survivor costs checked below 8 fraction bits", low_fb, 1);
+  check(ts_paths > jobs / 20, "random transform-skip survivor costs checked", ts_paths, jobs / 20);
   CHECK_EQ("random DZ levels", bad_dz, 0);
   check(nonzero > jobs / 2, "random jobs with nonzero levels", nonzero, jobs / 2);
 }
@@ -1205,6 +1363,7 @@ int main(int argc, char **argv) {
   test_v_bound();
   test_sdh_low_fb();
   test_small_lambda();
+  test_ts_region();
   test_random(3000);
   for (int i = 1; i < argc; i++) test_image_file(argv[i]);
   printf("%d passed, %d failed\n", passed, failed);

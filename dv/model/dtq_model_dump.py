@@ -1,0 +1,149 @@
+#!/usr/bin/env python3
+# =============================================================================
+# dtq_model_dump.py : dump of random blocks quantized by the C model
+# =============================================================================
+
+import argparse
+import ctypes
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import dtq_float_trellis as ft  # noqa: E402
+
+# Table sets of the dump: flat 10-bit, flat 8-bit, 10-bit scaling lists
+IMAGES = {
+    1: "dv/tests/cases/table_image_b10.hex",
+    3: "dv/tests/cases/table_image_b8.hex",
+    2: "dv/tests/cases/table_image_b10_lists.hex",
+}
+
+
+class Desc(ctypes.Structure):
+    _fields_ = [(name, ctypes.c_int) for name in
+                ("tag", "log2w", "log2h", "comp", "qp", "intra", "ts", "scaling_id", "method")]
+
+
+class Result(ctypes.Structure):
+    _fields_ = [("status", ctypes.c_int), ("tag", ctypes.c_int), ("nonzero", ctypes.c_int),
+                ("last_x", ctypes.c_int), ("last_y", ctypes.c_int), ("any_nonzero", ctypes.c_int),
+                ("distortion", ctypes.c_uint64), ("rate", ctypes.c_uint32),
+                ("cost", ctypes.c_uint64), ("lambda_", ctypes.c_uint64),
+                ("metric", ctypes.c_uint32 * 8)]
+
+
+def load_model(path, root):
+    lib = ctypes.CDLL(path)
+    lib.dtq_ref_reset()
+    tables = {}
+    for set_id, name in IMAGES.items():
+        words = ft.read_hex_image(os.path.join(root, name))
+        # The model's LOAD checks the header's set id, so it is rewritten to the dump's
+        words[1] = (words[1] & ~0xF00) | (set_id << 8)
+        image = (ctypes.c_uint32 * len(words))(*words)
+        if lib.dtq_ref_load_image(set_id, image, len(words)) != 0:
+            raise SystemExit(f"the model refused {name}")
+        tables[set_id] = ft.TableSet(words)
+    return lib, tables
+
+
+# -----------------------------------------------------------------------------
+# Random jobs and coefficients
+# -----------------------------------------------------------------------------
+def random_job(rng):
+    """Descriptor fields spread over every size, component, QP and method."""
+    ts = int(rng.random() < 0.125)
+    comp = int(rng.choice(3, p=[0.6, 0.2, 0.2]))
+    largest = 5 if (ts or comp) else 6
+    log2w = int(rng.integers(2, largest + 1))
+    log2h = int(rng.integers(2, largest + 1))
+    lists = not ts and rng.random() < 0.3
+    set_id = 2 if lists else int(rng.choice([1, 3]))
+    scaling_id = int(rng.integers(0, 28)) if lists else 31
+    low_qp = -12 if set_id != 3 else 0
+    qp = int(rng.integers(low_qp, 64))
+    return dict(set_id=set_id, log2w=log2w, log2h=log2h, comp=comp, qp=qp,
+                intra=int(rng.integers(0, 2)), ts=ts, scaling_id=scaling_id,
+                method=int(rng.integers(0, 4)))
+
+
+def corner_jobs():
+    """Jobs at the corners of the specification, ahead of the random ones."""
+    jobs = []
+    base = dict(set_id=1, comp=0, intra=1, ts=0, scaling_id=31)
+    for method in (1, 2, 3):
+        jobs.append((dict(base, log2w=6, log2h=6, qp=-12, method=method), True))
+        jobs.append((dict(base, log2w=2, log2h=2, qp=63, method=method), True))
+        jobs.append((dict(base, log2w=5, log2h=5, comp=1, qp=-12, method=method), False))
+        jobs.append((dict(base, log2w=5, log2h=4, comp=2, qp=63, intra=0, method=method), False))
+    for log2w, log2h in ((2, 4), (5, 3), (2, 3), (4, 3), (5, 6)):
+        jobs.append((dict(base, log2w=log2w, log2h=log2h, qp=32, method=3), False))
+    for log2w in range(2, 6):
+        for log2h in range(2, 6):
+            jobs.append((dict(base, log2w=log2w, log2h=log2h, qp=27, ts=1, method=1 + (log2w + log2h) % 3), False))
+    jobs.append((dict(base, set_id=2, log2w=6, log2h=6, qp=30, scaling_id=26, method=3), False))
+    jobs.append((dict(base, set_id=2, log2w=5, log2h=5, comp=1, qp=35, scaling_id=21, method=2), False))
+    jobs.append((dict(base, set_id=3, log2w=4, log2h=4, qp=0, method=1), False))
+    return jobs
+
+
+def random_block(rng, job, full_scale=False):
+    """Laplacian coefficients around a few steps, falling off with frequency."""
+    geo = job.geometry
+    ys, xs = np.divmod(np.arange(geo.count), geo.width)
+    step = float(np.median(job.step)) * (2.0 if job.dq else 1.0)
+    kind = rng.random()
+    if full_scale or kind < 0.03:
+        return np.where(rng.random(geo.count) < 0.5, 32767, -32768)
+    decay = rng.uniform(0.0, 4.0)
+    scale = step * 2.0 ** rng.uniform(-1.5, 4.0) * 2.0 ** (-decay * (xs + ys) / (geo.width + geo.height))
+    coef = rng.laplace(0.0, 1.0, geo.count) * scale
+    if kind < 0.15:
+        coef *= rng.random(geo.count) < rng.uniform(0.01, 0.1)
+    return np.clip(np.round(coef), -32768, 32767).astype(np.int64)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Dump of random blocks quantized by the C model")
+    parser.add_argument("--lib", required=True, help="shared library of the C model")
+    parser.add_argument("--blocks", type=int, default=400)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--root", default=".", help="repository root, where the images are")
+    parser.add_argument("-o", "--output", required=True)
+    args = parser.parse_args()
+
+    lib, tables = load_model(args.lib, args.root)
+    corners = corner_jobs()
+    with open(args.output, "w", encoding="ascii") as out:
+        out.write(f"# levels of the C reference model, seed {args.seed}, {args.blocks} blocks, "
+                  f"the first {min(len(corners), args.blocks)} at fixed corners\n")
+        for set_id, name in IMAGES.items():
+            out.write(f"image {set_id} {name}\n")
+        for index in range(args.blocks):
+            seed = args.seed * 1000003 + index
+            rng = np.random.default_rng(seed)
+            fields, full_scale = corners[index] if index < len(corners) else (random_job(rng), False)
+            job = ft.Job(tables[fields["set_id"]], fields["log2w"], fields["log2h"], fields["comp"],
+                         fields["qp"], fields["ts"], fields["scaling_id"], fields["method"])
+            coef = random_block(rng, job, full_scale)
+            count = job.geometry.count
+            desc = Desc(index & 0xFF, fields["log2w"], fields["log2h"], fields["comp"], fields["qp"],
+                        fields["intra"], fields["ts"], fields["scaling_id"], fields["method"])
+            levels = (ctypes.c_int16 * count)()
+            recon = (ctypes.c_int16 * count)()
+            result = Result()
+            lib.dtq_ref_job(fields["set_id"], ctypes.byref(desc), (ctypes.c_int16 * count)(*coef),
+                            levels, recon, ctypes.byref(result))
+            out.write(f"job {index & 0xFF} {fields['set_id']} {fields['log2w']} {fields['log2h']} "
+                      f"{fields['comp']} {fields['qp']} {fields['intra']} {fields['ts']} "
+                      f"{fields['scaling_id']} {fields['method']} {seed}\n")
+            out.write("coef " + " ".join(str(int(v)) for v in coef) + "\n")
+            out.write("level " + " ".join(str(v) for v in levels) + "\n")
+            out.write(f"metric {result.status} {result.distortion} {result.rate} {result.cost}\n")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,250 @@
+#!/usr/bin/env python3
+# =============================================================================
+# dtq_quality.py : quality target on a dump of quantized blocks
+# =============================================================================
+
+import argparse
+import os
+import sys
+from concurrent.futures import ProcessPoolExecutor
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import dtq_float_trellis as ft  # noqa: E402
+
+COMPONENTS = ("Y", "Cb", "Cr")
+METHODS = ("DZ", "RDOQ", "SDH", "DQ")
+TOLERANCE = 0.001
+BATCH = 64
+JOB_FIELDS = ("tag", "set_id", "log2w", "log2h", "comp", "qp", "intra", "ts", "scaling_id",
+              "method", "seed")
+
+
+class DumpError(Exception):
+    pass
+
+
+# -----------------------------------------------------------------------------
+# Dump parser
+# -----------------------------------------------------------------------------
+def integers(tokens, number):
+    try:
+        return [int(token) for token in tokens]
+    except ValueError as error:
+        raise DumpError(f"line {number}: not a decimal integer") from error
+
+
+def parse_dump(path):
+    """Image paths by set id and one record per job, in dump order."""
+    images = {}
+    records = []
+    record = None
+    with open(path, encoding="ascii", errors="replace") as handle:
+        for number, line in enumerate(handle, 1):
+            tokens = line.split()
+            if not tokens or tokens[0].startswith("#"):
+                continue
+            kind = tokens[0]
+            if kind == "image":
+                if len(tokens) != 3:
+                    raise DumpError(f"line {number}: image needs a set id and a path")
+                if records or record:
+                    raise DumpError(f"line {number}: image line after the first job")
+                set_id = integers(tokens[1:2], number)[0]
+                if set_id in images and images[set_id] != tokens[2]:
+                    raise DumpError(f"line {number}: set {set_id} named twice")
+                images[set_id] = tokens[2]
+            elif kind == "job":
+                if record is not None:
+                    raise DumpError(f"line {number}: job before the metric of the previous job")
+                if len(tokens) != 1 + len(JOB_FIELDS):
+                    raise DumpError(f"line {number}: job needs {len(JOB_FIELDS)} fields")
+                record = dict(zip(JOB_FIELDS, integers(tokens[1:], number)))
+                record["line"] = number
+            elif kind in ("coef", "level"):
+                if record is None or kind in record or (kind == "coef" and "level" in record):
+                    raise DumpError(f"line {number}: {kind} out of order")
+                record[kind] = integers(tokens[1:], number)
+            elif kind == "metric":
+                if record is None or len(tokens) != 5:
+                    raise DumpError(f"line {number}: metric out of order or not 4 fields")
+                record["status"], record["D"], record["R"], record["J"] = integers(tokens[1:], number)
+                records.append(record)
+                record = None
+            else:
+                raise DumpError(f"line {number}: unknown record '{kind}'")
+    if record is not None:
+        raise DumpError(f"job of line {record['line']} has no metric line")
+    return images, records
+
+
+def load_images(images, dump_path):
+    """TableSet by set id; a path is taken as given, else beside the dump."""
+    tables = {}
+    for set_id, name in images.items():
+        candidates = [name, os.path.join(os.path.dirname(os.path.abspath(dump_path)), name)]
+        found = next((path for path in candidates if os.path.isfile(path)), None)
+        if found is None:
+            raise DumpError(f"image of set {set_id} not found: {name}")
+        try:
+            tables[set_id] = ft.TableSet.from_file(found)
+        except ValueError as error:
+            raise DumpError(f"image of set {set_id} ({name}): {error}") from error
+    return tables
+
+
+def make_job(tables, record):
+    if record["set_id"] not in tables:
+        raise DumpError(f"line {record['line']}: set {record['set_id']} has no image line")
+    try:
+        job = ft.Job(tables[record["set_id"]], record["log2w"], record["log2h"], record["comp"],
+                     record["qp"], record["ts"], record["scaling_id"], record["method"])
+    except ValueError as error:
+        raise DumpError(f"line {record['line']}: job with status 0 is illegal ({error})") from error
+    count = job.geometry.count
+    for kind in ("coef", "level"):
+        values = record.get(kind)
+        if values is None or len(values) != count:
+            raise DumpError(f"line {record['line']}: {kind} needs {count} values")
+        if min(values) < -32768 or max(values) > 32767:
+            raise DumpError(f"line {record['line']}: {kind} outside 16 bits")
+    return job
+
+
+# -----------------------------------------------------------------------------
+# Worker: the double-precision trellis and both costs for a batch of blocks
+# -----------------------------------------------------------------------------
+WORKER_TABLES = {}
+
+
+def worker_init(tables):
+    WORKER_TABLES.update(tables)
+
+
+def measure(batch):
+    jobs = [make_job(WORKER_TABLES, record) for record in batch]
+    coefs = [np.array(record["coef"], dtype=np.int64) for record in batch]
+    levels = ft.float_levels(jobs, coefs)
+    results = []
+    for job, coef, record, float_level in zip(jobs, coefs, batch, levels):
+        dist, rate8, j_given = job.evaluate(coef, np.array(record["level"], dtype=np.int64))
+        _, _, j_float = job.evaluate(coef, float_level)
+        metric_ok = (dist, rate8, job.metric(dist, rate8)) == (record["D"], record["R"], record["J"])
+        results.append((j_given, j_float, metric_ok, (dist, rate8, job.metric(dist, rate8))))
+    return results
+
+
+def batches(tables, records):
+    """Blocks grouped by region shape and trellis kind, at most BATCH per batch."""
+    groups = {}
+    for record in records:
+        job = make_job(tables, record)
+        key = (job.geometry.width, job.geometry.height, job.ts, job.dq)
+        groups.setdefault(key, []).append(record)
+    for members in groups.values():
+        for first in range(0, len(members), BATCH):
+            yield members[first:first + BATCH]
+
+
+# -----------------------------------------------------------------------------
+# Report
+# -----------------------------------------------------------------------------
+def describe(record, bit_depth):
+    width = 4 << (record["log2w"] - 2)
+    height = 4 << (record["log2h"] - 2)
+    return (f"tag {record['tag']} seed {record['seed']} line {record['line']} {width}x{height} "
+            f"{COMPONENTS[record['comp']]} {METHODS[record['method']]} qp {record['qp']} "
+            f"bits {bit_depth} ts {record['ts']} list {record['scaling_id']}")
+
+
+def run(args):
+    images, records = parse_dump(args.dump)
+    if not records:
+        raise DumpError("the dump holds no job")
+    tables = load_images(images, args.dump)
+
+    skipped_status = [r for r in records if r["status"] != 0]
+    skipped_dz = [r for r in records if r["status"] == 0 and r["method"] == ft.METHOD_DZ]
+    checked = [r for r in records if r["status"] == 0 and r["method"] != ft.METHOD_DZ]
+    if not checked:
+        raise DumpError("the dump holds no block of the quality target")
+    for record in skipped_dz:
+        make_job(tables, record)
+
+    work = list(batches(tables, checked))
+    if args.jobs > 1:
+        with ProcessPoolExecutor(max_workers=args.jobs, initializer=worker_init,
+                                 initargs=(tables,)) as pool:
+            answers = list(pool.map(measure, work))
+    else:
+        worker_init(tables)
+        answers = [measure(batch) for batch in work]
+
+    label = f" ({args.label})" if args.label else ""
+    passed = 0
+    metric_bad = 0
+    by_method = {}
+    for batch, answer in zip(work, answers):
+        for record, (j_given, j_float, metric_ok, recomputed) in zip(batch, answer):
+            bits = tables[record["set_id"]].bit_depth
+            ok = j_given <= j_float * (1.0 + TOLERANCE)
+            passed += ok
+            kind = METHODS[record["method"]] + (" TS" if record["ts"] else "")
+            tally = by_method.setdefault(kind, [0, 0])
+            tally[0] += 1
+            tally[1] += ok
+            if not ok:
+                gap = (j_given - j_float) / j_float if j_float > 0 else float("inf")
+                print(f"miss {describe(record, bits)} J {j_given:.6g} J_float {j_float:.6g} "
+                      f"gap {100.0 * gap:+.4f}%")
+            if not metric_ok:
+                metric_bad += 1
+                if metric_bad <= args.show_metric:
+                    print(f"note metric {describe(record, bits)} reported D {record['D']} R {record['R']} "
+                          f"J {record['J']}, recomputed D {recomputed[0]} R {recomputed[1]} J {recomputed[2]}")
+
+    total = len(checked)
+    fraction = passed / total
+    for kind in sorted(by_method):
+        count, good = by_method[kind]
+        print(f"quality{label} {kind}: {good} of {count} blocks within {100 * TOLERANCE:g}%")
+    print(f"quality{label}: skipped {len(skipped_dz)} DZ blocks and {len(skipped_status)} jobs "
+          f"with a status other than 0")
+    print(f"quality{label}: metric D, R or J differs from the recomputation on {metric_bad} of {total} blocks")
+    verdict = "PASS" if fraction >= args.min_pass else "FAIL"
+    print(f"quality{label}: {passed} of {total} blocks within {100 * TOLERANCE:g}% of the "
+          f"double-precision J ({100.0 * fraction:.2f}%), minimum {100.0 * args.min_pass:.2f}%: {verdict}")
+    if verdict == "FAIL":
+        return 1
+    if args.require_metric and metric_bad:
+        print(f"quality{label}: FAIL, metric fields differ from the recomputation")
+        return 1
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Quality target on a dump of quantized blocks")
+    parser.add_argument("dump", help="dump file written by the testbench or the model driver")
+    parser.add_argument("--min-pass", type=float, default=0.99,
+                        help="smallest passing fraction of blocks (default 0.99)")
+    parser.add_argument("--jobs", type=int, default=1, help="worker processes (at most 4)")
+    parser.add_argument("--label", default="", help="name of the level source in the summary")
+    parser.add_argument("--show-metric", type=int, default=10,
+                        help="metric differences printed (all are counted)")
+    parser.add_argument("--require-metric", action="store_true",
+                        help="also fail when a reported D, R or J differs from the recomputation")
+    args = parser.parse_args()
+    if not 1 <= args.jobs <= 4:
+        parser.error("--jobs must be 1 to 4")
+    if not 0.0 < args.min_pass <= 1.0:
+        parser.error("--min-pass must be in (0, 1]")
+    try:
+        return run(args)
+    except (DumpError, OSError) as error:
+        print(f"quality: FAIL, the check cannot run: {error}")
+        return 2
+
+
+if __name__ == "__main__":
+    sys.exit(main())
