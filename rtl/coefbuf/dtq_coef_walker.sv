@@ -62,6 +62,7 @@ module dtq_coef_walker
   logic           [     CgPosW-1:0]            x_q;
   logic           [     CgPosW-1:0]            y_q;
   logic           [     CgIdxW-1:0]            scan_q;
+  logic           [     CgIdxW-1:0]            top_q;
   logic                                        forward_q;
   logic                                        first_q;
   logic           [      SkipW-1:0]            skipped_q;
@@ -131,6 +132,8 @@ module dtq_coef_walker
   logic               [   CgIdxW-1:0]              start_top;
   logic               [          1:0]              start_lw;
   logic               [          1:0]              start_lh;
+  logic                                            start_forward;
+  logic                                            start_sum;
   logic               [   CgIdxW-1:0]              raster;
   logic                                            credit;
   logic                                            sum_done;
@@ -151,7 +154,7 @@ module dtq_coef_walker
   assign raster    = CgIdxW'({3'b000, y_q} << lw_q) | CgIdxW'(x_q);
   assign credit    = inflight_q < InflightW'(ReaderDepth);
   assign sum_done  = info_q.any_sig ? (scan_q == info_q.last_cg + 1'b1) : (scan_q == '0);
-  assign tile_done = forward_q ? (scan_q == info_q.last_cg) : (scan_q == '0);
+  assign tile_done = forward_q ? (scan_q == top_q) : (scan_q == '0);
 
   assign rd_valid_o = (state_q == WalkSum) || (state_q == WalkRead);
   // The bank is offset by the page so that runs of one-tile blocks spread
@@ -159,6 +162,12 @@ module dtq_coef_walker
   assign rd_row_o   = {pages_q[raster[5:4]], raster[3:2]};
   assign wt_valid_o = (state_q == WalkWeight) && credit;
   assign push_empty = (state_q == WalkEmpty);
+
+  // Transform skip walks the whole region forward and reads no tile for its sum alone
+  always_comb begin
+    start_forward = req_i.hdr.ts && req_i.info.any_sig;
+    start_sum     = !req_i.info.any_sig || (!req_i.hdr.ts && (req_i.info.last_cg < start_top));
+  end
 
   always_comb begin
     wt_req_o            = '0;
@@ -189,6 +198,7 @@ module dtq_coef_walker
       scan_q    <= '0;
       forward_q <= 1'b0;
       first_q   <= 1'b0;
+      top_q     <= '0;
     end else begin
       unique case (state_q)
         WalkIdle: begin
@@ -200,21 +210,12 @@ module dtq_coef_walker
             lw_q      <= start_lw;
             lh_q      <= start_lh;
             first_q   <= 1'b1;
-            forward_q <= 1'b0;
-            x_q       <= CgPosW'((1 << start_lw) - 1);
-            y_q       <= CgPosW'((1 << start_lh) - 1);
-            scan_q    <= start_top;
-            if (!req_i.info.any_sig || (req_i.info.last_cg < start_top)) begin
-              state_q <= WalkSum;
-            end else if (req_i.hdr.ts) begin
-              forward_q <= 1'b1;
-              x_q       <= '0;
-              y_q       <= '0;
-              scan_q    <= '0;
-              state_q   <= WalkWeight;
-            end else begin
-              state_q <= WalkWeight;
-            end
+            top_q     <= start_top;
+            forward_q <= start_forward;
+            x_q       <= start_forward ? '0 : CgPosW'((1 << start_lw) - 1);
+            y_q       <= start_forward ? '0 : CgPosW'((1 << start_lh) - 1);
+            scan_q    <= start_forward ? '0 : start_top;
+            state_q   <= start_sum ? WalkSum : WalkWeight;
           end
         end
 
@@ -224,17 +225,7 @@ module dtq_coef_walker
             y_q    <= prev_y;
             scan_q <= scan_q - 1'b1;
             if (sum_done) begin
-              if (!info_q.any_sig) begin
-                state_q <= WalkEmpty;
-              end else if (hdr_q.ts) begin
-                forward_q <= 1'b1;
-                x_q       <= '0;
-                y_q       <= '0;
-                scan_q    <= '0;
-                state_q   <= WalkWeight;
-              end else begin
-                state_q <= WalkWeight;
-              end
+              state_q <= info_q.any_sig ? WalkWeight : WalkEmpty;
             end
           end
         end
@@ -351,10 +342,7 @@ module dtq_coef_walker
       .out_data_o (entry_head),
       // Occupancy is bounded by credits, so the count is left open
       /* verilator lint_off PINCONNECTEMPTY */
-      // Occupancy is bounded by credits, so the count is left open
-      /* verilator lint_off PINCONNECTEMPTY */
       .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
@@ -374,10 +362,7 @@ module dtq_coef_walker
       .out_data_o (weight_head),
       // Occupancy is bounded by credits, so the count is left open
       /* verilator lint_off PINCONNECTEMPTY */
-      // Occupancy is bounded by credits, so the count is left open
-      /* verilator lint_off PINCONNECTEMPTY */
       .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
@@ -414,6 +399,9 @@ module dtq_coef_walker
   `DTQ_ASSERT_HANDSHAKE(TileHandshake, tile_valid_o, tile_ready_i, tile_o)
   `DTQ_ASSERT_KNOWN(TileValidKnown, tile_valid_o)
   `DTQ_COVER(EmptyBlock, push_empty)
+  `DTQ_ASSERT(ForwardReadsNoSum, (state_q == WalkSum) |-> !forward_q)
+  `DTQ_ASSERT(ForwardFromFirstTile, start_i && start_forward |=> (scan_q == '0))
   `DTQ_COVER(ForwardWalk, (state_q == WalkRead) && forward_q && rd_grant_i)
+  `DTQ_COVER(ForwardSparse, start_i && start_forward && (req_i.info.last_cg < start_top))
 
 endmodule

@@ -122,6 +122,7 @@ module dtq_cand_gen
   // ---------------------------------------------------------------------------
   typedef struct packed {
     mode_e             mode;
+    logic              flat;
     logic [RaW-1:0]    recip_a;
     logic [ScaleW-1:0] scale_a;
     logic [4:0]        exact_shift;
@@ -137,6 +138,7 @@ module dtq_cand_gen
   logic                         setup_slot_q;
   logic        [    JobIdW-1:0] setup_job_q;
   mode_e                        setup_mode_q;
+  logic                         setup_flat_q;
   logic        [       RaW-1:0] setup_recip_q;
   logic        [    ScaleW-1:0] setup_scale_q;
   logic signed [           6:0] setup_exact_shift_q;
@@ -183,6 +185,7 @@ module dtq_cand_gen
       setup_job_q <= setup_i.job;
       setup_mode_q     <= (setup_i.params.hdr.method == MethodDz) ? ModeDz :
                           (setup_i.params.q.dq ? ModeDq : ModeScalar);
+      setup_flat_q <= setup_i.params.hdr.ts;
       setup_recip_q <= RaTable[32'(scale_index(
           setup_i.params.q.gamma, setup_i.params.q.rem_m
       ))*RaW+:RaW];
@@ -236,6 +239,7 @@ module dtq_cand_gen
     if (setup_valid_q) begin
       job_q[setup_slot_q]             <= setup_job_q;
       cfg_q[setup_slot_q].mode        <= setup_mode_q;
+      cfg_q[setup_slot_q].flat        <= setup_flat_q;
       cfg_q[setup_slot_q].recip_a     <= setup_recip_q;
       cfg_q[setup_slot_q].scale_a     <= setup_scale_q;
       cfg_q[setup_slot_q].exact_shift <= 5'(setup_exact_shift_q);
@@ -293,6 +297,7 @@ module dtq_cand_gen
   // Stage 2: reciprocal of the weight, square of the coefficient, exact step
   // ---------------------------------------------------------------------------
   logic [ MagInW-1:0] s1_mag;
+  logic [WeightW-1:0] s1_given;
   logic [WeightW-1:0] s1_weight;
   logic [        2:0] s1_log2w;
   logic [ MagInW-1:0] s2_mag_q;
@@ -303,8 +308,10 @@ module dtq_cand_gen
   logic [    WaW-1:0] s2_wa_q;
   logic [CShiftW-1:0] s2_cshift_q;
 
+  // Transform skip takes the flat weight whatever the weight port supplied
   assign s1_mag    = meta_q[0].coef[CoefW-1] ? MagInW'(-meta_q[0].coef) : MagInW'(meta_q[0].coef);
-  assign s1_weight = (meta_q[0].weight == '0) ? WeightW'(1) : meta_q[0].weight;
+  assign s1_given  = (meta_q[0].weight == '0) ? WeightW'(1) : meta_q[0].weight;
+  assign s1_weight = pcfg_q[0].flat ? WeightW'(16) : s1_given;
   assign s1_log2w  = log2_floor8(s1_weight);
 
   always_ff @(posedge clk_i) begin
@@ -682,6 +689,7 @@ module dtq_cand_gen
   // ---------------------------------------------------------------------------
   `DTQ_ASSERT_KNOWN(OutValidKnown, out_valid_o)
   `DTQ_ASSERT_KNOWN(InValidKnown, in_valid_i)
+  `DTQ_ASSERT(TransformSkipNeverDq, setup_valid_i && setup_i.params.hdr.ts |-> !setup_i.params.q.dq)
   `DTQ_ASSERT(SlotConfigured, accept |-> configured_q[in_i.slot])
   `DTQ_ASSERT(SetupBeforeCoefficients, accept |-> (setup_age_q[in_i.slot] == '0))
   `DTQ_ASSERT(CoefficientOfSlotJob, accept |-> (in_i.job == job_q[in_i.slot]))
@@ -691,6 +699,8 @@ module dtq_cand_gen
   `DTQ_COVER(VSaturated, valid_q[3] && (s4_v_wide >= (VFixW'(1) << VW)))
   `DTQ_COVER(CostSaturated, valid_q[9] && (s10_cost_q[0][0] == '1))
   `DTQ_COVER(ExactStepUp, valid_q[7] && s8_up_q[0])
+  `DTQ_COVER(FlatWeightForced, valid_q[0] && pcfg_q[0].flat && (meta_q[0].weight != 8'd16))
+  `DTQ_COVER(TransformSkipDz, valid_q[9] && pcfg_q[9].flat && (pcfg_q[9].mode == ModeDz))
   `DTQ_COVER(ExactStepUpQ1, valid_q[7] && (pcfg_q[7].mode == ModeDq) && s8_up_q[1])
 
 endmodule

@@ -81,6 +81,12 @@ module dtq_lane
   logic [NumSlots-1:0] tile_full_q;
   dtq_tile_t [NumSlots-1:0] tile_q;
   logic [NumSlots-1:0][3:0] pos_q;
+  logic [NumSlots-1:0] forward;
+  logic [NumSlots-1:0][CgIdxW:0] region_cgs;
+  logic [NumSlots-1:0][3:0] tile_start;
+  logic [NumSlots-1:0][3:0] tile_end;
+  logic [NumSlots-1:0][CgIdxW:0] run_cgs;
+  logic [NumSlots-1:0][StageW-1:0] stages;
   logic [NumSlots-1:0][1:0] wait_q;
   logic [NumSlots-1:0][DrainW-1:0] drain_q;
   logic [NumSlots-1:0] drain_tiles_q;
@@ -191,7 +197,19 @@ module dtq_lane
       cfg[s].cgs_w      = disp_q[s].params.hdr.cgs_w;
       cfg[s].cgs_h      = disp_q[s].params.hdr.cgs_h;
       cfg[s].rate_shift = cg_rate_shift[s];
-      alloc_count[s]    = BlkPagesW'((disp_q[s].info.last_cg >> 4) + 1'b1);
+    end
+  end
+
+  // Transform skip runs forward over the whole region, other jobs from their last possible CG
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      forward[s]     = disp_q[s].params.hdr.ts;
+      region_cgs[s]  = (CgIdxW + 1)'(disp_q[s].params.hdr.cgs_w * disp_q[s].params.hdr.cgs_h);
+      run_cgs[s]     = forward[s] ? region_cgs[s] : {1'b0, disp_q[s].info.last_cg} + 1'b1;
+      tile_start[s]  = forward[s] ? 4'd0 : 4'd15;
+      tile_end[s]    = forward[s] ? 4'd15 : 4'd0;
+      stages[s]      = StageW'({run_cgs[s], 4'd0});
+      alloc_count[s] = BlkPagesW'(((run_cgs[s] - 1'b1) >> 4) + 1'b1);
     end
   end
 
@@ -215,9 +233,9 @@ module dtq_lane
     cg_in.scan_pos = {tile_q[issue_slot].cg_scan, n};
     cg_in.pos_x    = {tile_q[issue_slot].cg_x, 2'(ScanX[n])};
     cg_in.pos_y    = {tile_q[issue_slot].cg_y, 2'(ScanY[n])};
-    cg_in.cg_first = (n == 4'd15);
-    cg_in.cg_last  = (n == 4'd0);
-    cg_in.blk_last = (n == 4'd0) && tile_q[issue_slot].last;
+    cg_in.cg_first = (n == tile_start[issue_slot]);
+    cg_in.cg_last  = (n == tile_end[issue_slot]);
+    cg_in.blk_last = (n == tile_end[issue_slot]) && tile_q[issue_slot].last;
     cg_in.coef     = tile_q[issue_slot].coef[raster];
     cg_in.weight   = tile_q[issue_slot].weight[raster];
   end
@@ -267,8 +285,9 @@ module dtq_lane
       push_hold_q      <= tb_job_valid && !tb_job_ready;
       push_hold_slot_q <= push_slot;
       if (issue) begin
-        pos_q[issue_slot] <= pos_q[issue_slot] - 1'b1;
-        if (pos_q[issue_slot] == 4'd0) begin
+        pos_q[issue_slot] <= forward[issue_slot] ? pos_q[issue_slot] + 1'b1
+                                                 : pos_q[issue_slot] - 1'b1;
+        if (pos_q[issue_slot] == tile_end[issue_slot]) begin
           tile_full_q[issue_slot] <= 1'b0;
         end
       end
@@ -294,7 +313,7 @@ module dtq_lane
           if (tile_i[s].last) begin
             last_taken_q[s] <= 1'b1;
           end
-          pos_q[s] <= 4'd15;
+          pos_q[s] <= tile_start[s];
           if (tile_i[s].first) begin
             skipped_q[s] <= tile_i[s].skipped_sumsq;
           end
@@ -414,7 +433,7 @@ module dtq_lane
     tb_job.final_coded   = coded_q[push_slot];
     tb_job.final_state   = final_state_q[push_slot];
     tb_job.dq            = cfg[push_slot].dq;
-    tb_job.stages        = StageW'({disp_q[push_slot].info.last_cg, 4'd0}) + StageW'(16);
+    tb_job.stages        = stages[push_slot];
     tb_job.num_pages     = tb_job.empty ? '0 : alloc_count[push_slot];
     tb_job.pages         = slot_pages[push_slot];
     tb_job.cgs_w         = disp_q[push_slot].params.hdr.cgs_w;
@@ -655,6 +674,9 @@ module dtq_lane
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  logic [CgIdxW-1:0] next_cg;
+  assign next_cg = tile_q[0].cg_scan + 1'b1;
+
   `DTQ_ASSERT_HANDSHAKE(RdReqHandshake, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `DTQ_ASSERT(NoReadyInReset, !out_of_reset_q |-> (disp_ready_o == '0) && (tile_ready_o == '0))
   `DTQ_ASSERT(BackNoOverflow, back_push |-> !back_valid_q[back_wr_q])
@@ -666,6 +688,10 @@ module dtq_lane
   `DTQ_ASSERT(TileJobMatches,
               tile_take[0] && state_q[0] == SlotRun |-> tile_i[0].job == disp_q[0].job)
   `DTQ_ASSERT(SlotStateKnown, !$isunknown(state_q))
+  `DTQ_ASSERT(IssueInRegion, issue |-> ({1'b0, cg_in.scan_pos} < {region_cgs[issue_slot], 4'd0}))
+  `DTQ_ASSERT(ForwardTilesInOrder,
+              tile_take[0] && forward[0] && !tile_i[0].first |-> tile_i[0].cg_scan == next_cg)
+  `DTQ_COVER(ForwardBlockEnd, issue && forward[issue_slot] && cg_in.blk_last)
   `DTQ_ASSERT(PagesFreeWhenIdle, lane_idle |-> sv_free_pages == '1)
 
 endmodule

@@ -148,7 +148,9 @@ module dtq_coef_buf_tb;
           end
         end
       end
+      // Mode 3 is mode 1 with the only coefficient at the threshold in CG 0
       target = $urandom_range(0, n - 1);
+      if (mode == 3) target = 0;
       for (int r = 0; r < n; r++) begin
         for (int i = 0; i < 16; i++) begin
           case (mode)
@@ -161,8 +163,8 @@ module dtq_coef_buf_tb;
                 default: coef[r][i] = 16'($urandom);
               endcase
             end
-            1: begin
-              if (scan_of[r] <= target && $urandom_range(0, 2) == 0) begin
+            1, 3: begin
+              if (mode == 1 && scan_of[r] <= target && $urandom_range(0, 2) == 0) begin
                 coef[r][i] = 16'($signed($urandom_range(0, 4000)) - 2000);
               end else begin
                 coef[r][i] = 16'($signed($urandom_range(0, 2 * thr - 2)) - (thr - 1));
@@ -173,7 +175,7 @@ module dtq_coef_buf_tb;
             end
           endcase
         end
-        if (mode == 1 && scan_of[r] == target) begin
+        if ((mode == 1 || mode == 3) && scan_of[r] == target) begin
           coef[r][$urandom_range(0, 15)] = $urandom_range(0, 1) ? 16'(thr) : -16'(thr);
         end
       end
@@ -286,11 +288,13 @@ module dtq_coef_buf_tb;
 
   wt_entry_t wt_queue[$];
   int wt_ready_pct = 70;
+  int wt_delay_min = 1;
+  int wt_delay_max = 6;
 
   always @(negedge clk) begin
     if (rst_n && wt_req_valid && wt_req_ready) begin
       wt_entry_t e;
-      e.due = cycle + longint'($urandom_range(1, 6));
+      e.due = cycle + longint'($urandom_range(wt_delay_min, wt_delay_max));
       if (wt_queue.size() > 0 && wt_queue[$].due > e.due) e.due = wt_queue[$].due;
       for (int i = 0; i < 16; i++) e.w[i] = weight_of(wt_req, i);
       wt_queue.push_back(e);
@@ -408,6 +412,10 @@ module dtq_coef_buf_tb;
 
   bit abort_reads = 1'b0;
   int reads_cut = 0;
+  int ready_pct = 70;
+  longint read_accept_cycle;
+  longint read_first_cycle;
+  longint read_last_cycle;
 
   // Reads a job on a lane slot and checks every tile record
   task automatic read_job(input job_c j, input int lane, input int slot, input string name);
@@ -418,13 +426,12 @@ module dtq_coef_buf_tb;
     longint skipped;
     ls = NumSlots * lane + slot;
     skipped = 0;
-    if (j.any_sig) begin
+    // Transform skip presents the whole region forward and skips no tile
+    if (j.any_sig && j.ts) begin
+      for (int s = 0; s < j.n; s++) seq.push_back(s);
+    end else if (j.any_sig) begin
       for (int s = j.n - 1; s > j.last_cg; s--) skipped += j.sumsq[j.raster_of[s]];
-      if (j.ts) begin
-        for (int s = 0; s <= j.last_cg; s++) seq.push_back(s);
-      end else begin
-        for (int s = j.last_cg; s >= 0; s--) seq.push_back(s);
-      end
+      for (int s = j.last_cg; s >= 0; s--) seq.push_back(s);
     end else begin
       for (int s = 0; s < j.n; s++) skipped += j.sumsq[s];
       seq.push_back(-1);
@@ -447,6 +454,7 @@ module dtq_coef_buf_tb;
       return;
     end
     check(guard < 2000, {name, ": read request accepted"});
+    read_accept_cycle = cycle;
     @(posedge clk);
     #1;
     rd_req_valid[lane] = 1'b0;
@@ -454,7 +462,7 @@ module dtq_coef_buf_tb;
     count = 0;
     guard = 0;
     while (count < seq.size() && guard < 5000 && !abort_reads) begin
-      tile_ready[ls] = ($urandom_range(0, 99) < 70);
+      tile_ready[ls] = ($urandom_range(0, 99) < ready_pct);
       @(negedge clk);
       if (tile_valid[ls] && tile_ready[ls]) begin
         dtq_tile_t t;
@@ -465,6 +473,8 @@ module dtq_coef_buf_tb;
         s = seq[count];
         ok = (t.job == JobIdW'(j.id)) && (t.first == (count == 0)) &&
             (t.last == (count == seq.size() - 1));
+        if (count == 0) read_first_cycle = cycle;
+        read_last_cycle = cycle;
         ok = ok && (t.skipped_sumsq == ((count == 0) ? (SumSqW + CgIdxW)'(skipped) : '0));
         if (s < 0) begin
           ok = ok && (t.cg_scan == '0) && (t.cg_x == '0) && (t.cg_y == '0) && (t.coef == '0) &&
@@ -572,6 +582,64 @@ module dtq_coef_buf_tb;
       j = new_job(k % 4, (k + 1) % 4, 1'b1, 1);
       run_job(j, k, 1, "transform skip");
     end
+  endtask
+
+  // Transform skip: every tile forward, none read for its sum alone, at the
+  // rate of a regular read
+  task automatic test_transform_skip();
+    longint regular_cycles;
+    longint ts_cycles;
+    longint dense_first;
+    for (int k = 0; k < 16; k++) begin
+      job_c j;
+      j = new_job(k % 4, (k / 4) % 4, 1'b1, (k % 3 == 0) ? 3 : 1);
+      run_job(j, k % NumLanes, k % 2, $sformatf(
+              "transform skip %0dx%0d", 4 << (k % 4), 4 << ((k / 4) % 4)));
+    end
+    begin
+      job_c j;
+      j = new_job(3, 3, 1'b1, 0);
+      run_job(j, 2, 1, "transform skip dense");
+    end
+
+    // Rates are compared with every ready high and a fixed weight latency
+    ready_pct    = 100;
+    wt_ready_pct = 100;
+    wt_delay_min = 2;
+    wt_delay_max = 2;
+    begin
+      job_c j;
+      j = new_job(3, 3, 1'b0, 0);
+      run_job(j, 4, 0, "regular rate");
+      regular_cycles = read_last_cycle - read_accept_cycle;
+    end
+    begin
+      job_c j;
+      j = new_job(3, 3, 1'b1, 0);
+      run_job(j, 4, 1, "transform skip rate");
+      ts_cycles   = read_last_cycle - read_accept_cycle;
+      dense_first = read_first_cycle - read_accept_cycle;
+    end
+    check(ts_cycles <= regular_cycles, $sformatf(
+          "transform skip reads 64 tiles in %0d cycles, a regular job in %0d",
+          ts_cycles,
+          regular_cycles
+          ));
+    begin
+      job_c j;
+      j = new_job(3, 3, 1'b1, 3);
+      run_job(j, 4, 0, "transform skip sparse rate");
+      check(j.last_cg == 0, "transform skip sparse: last possible CG is 0");
+      check(read_first_cycle - read_accept_cycle == dense_first, $sformatf(
+            "transform skip sparse: first tile after %0d cycles, dense after %0d",
+            read_first_cycle - read_accept_cycle,
+            dense_first
+            ));
+    end
+    ready_pct    = 70;
+    wt_ready_pct = 70;
+    wt_delay_min = 1;
+    wt_delay_max = 6;
   endtask
 
   task automatic test_skipped_sumsq();
@@ -1060,6 +1128,7 @@ module dtq_coef_buf_tb;
 
     test_scan_order();
     test_skipped_sumsq();
+    test_transform_skip();
     test_tid_mismatch();
     test_length_error();
     test_drop_and_cancel();

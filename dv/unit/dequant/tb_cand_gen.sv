@@ -75,6 +75,19 @@ module tb_cand_gen;
     return fb;
   endfunction
 
+  // Weight of a position: 16 for transform skip, a weight of 0 counts as 1
+  function automatic longint unsigned weight_ref(dtq_dispatch_t d, dtq_cand_in_t c);
+    if (d.params.hdr.ts) return 16;
+    return (c.weight == 0) ? 1 : longint'(c.weight);
+  endfunction
+
+  // Effective method: transform skip is never DQ, and its DQ and SDH jobs run as RDOQ
+  function automatic int mode_ref(dtq_dispatch_t d);
+    if (d.params.hdr.method == MethodDz) return 0;
+    if (d.params.hdr.ts) return 1;
+    return d.params.q.dq ? 2 : 1;
+  endfunction
+
   function automatic dtq_cand_rec_t reference(dtq_dispatch_t d, dtq_cand_in_t c);
     dtq_cand_rec_t r;
     longint unsigned mag, w, sw, m_recip, v, wn, sp, d2, dc, levels[2][2], recon[2][2];
@@ -97,13 +110,13 @@ module tb_cand_gen;
     g          = d.params.q.gamma;
     mq         = d.params.q.rem_m;
     mag        = (c.coef < 0) ? longint'(-int'(c.coef)) : longint'(c.coef);
-    w          = (c.weight == 0) ? 1 : longint'(c.weight);
+    w          = weight_ref(d, c);
     sw         = floor_log2(w);
     m_recip    = (((64'd1 << (19 + sw)) / w) * ((64'd1 << 24) / level_scale[g][mq])) >> 14;
     sv         = 17 + int'(sw) + int'(d.params.q.shift_p) - int'(d.params.q.bd_shift);
     v          = (mag * m_recip) >> sv;
     if (v > (64'd1 << 29) - 1) v = (64'd1 << 29) - 1;
-    mode = (d.params.hdr.method == MethodDz) ? 0 : (d.params.q.dq ? 2 : 1);
+    mode = mode_ref(d);
     // Exact x = num / den in steps, scaled by 2^10
     num  = mag << (10 + int'(d.params.q.bd_shift) - int'(d.params.q.shift_p));
     den  = w * longint'(level_scale[g][mq]);
@@ -183,7 +196,7 @@ module tb_cand_gen;
     longint unsigned v, mag, w, sw, m_recip;
     int sv;
     mag = (c.coef < 0) ? longint'(-int'(c.coef)) : longint'(c.coef);
-    w = (c.weight == 0) ? 1 : longint'(c.weight);
+    w = weight_ref(d, c);
     step = real'(w) * real'(level_scale[d.params.q.gamma][d.params.q.rem_m]) *
         $pow(2.0, real'(int'(d.params.q.shift_p) - int'(d.params.q.bd_shift)));
     ideal = real'(mag) / step;
@@ -200,14 +213,44 @@ module tb_cand_gen;
   // ---------------------------------------------------------------------------
   // Checker
   // ---------------------------------------------------------------------------
+  // Levels worked out by hand from the specification for the directed records
+  typedef struct {
+    bit active;
+    bit zero_ok;
+    int level[2][2];
+  } hand_t;
+
   dtq_cand_rec_t expected   [$];
   int            issue_cycle[$];
+  hand_t         hand       [$];
+  int            ts_records;
   int            cycle = 0;
   int            passed;
   int            failed;
   int            exact_ups;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // A hand level of 0 stands for an invalid entry
+  function automatic void check_hand(hand_t h);
+    bit ok;
+    if (!h.active) return;
+    ok = (out_rec.zero_ok == h.zero_ok);
+    for (int q = 0; q < 2; q++) begin
+      for (int p = 0; p < 2; p++) begin
+        ok = ok && (out_rec.cand[q][p].valid == (h.level[q][p] != 0)) &&
+            (int'(out_rec.cand[q][p].level) == h.level[q][p]);
+      end
+    end
+    if (ok) begin
+      passed++;
+    end else begin
+      $display("FAIL hand-worked levels, coef %0d: got %0d %0d / %0d %0d zero_ok %0d",
+               $signed(out_rec.coef), out_rec.cand[0][0].level, out_rec.cand[0][1].level,
+               out_rec.cand[1][0].level, out_rec.cand[1][1].level, out_rec.zero_ok);
+      failed++;
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n && out_valid) begin
@@ -219,6 +262,7 @@ module tb_cand_gen;
       end else begin
         e  = expected.pop_front();
         ic = issue_cycle.pop_front();
+        check_hand(hand.pop_front());
         if (out_rec !== e || (cycle - ic) != CandLatency) begin
           $display("FAIL coef %0d weight %0d latency %0d", $signed(e.coef), e.weight, cycle - ic);
           for (int q = 0; q < 2; q++) begin
@@ -254,8 +298,12 @@ module tb_cand_gen;
     d.params.hdr.log2w  = 3'(2 + $urandom % (d.params.hdr.ts ? 4 : 5));
     d.params.hdr.log2h  = 3'(2 + $urandom % (d.params.hdr.ts ? 4 : 5));
     d.params.hdr.method = dtq_method_e'($urandom % 4);
-    if (d.params.hdr.ts && d.params.hdr.method != MethodDz) d.params.hdr.method = MethodRdoq;
-    d.params.q.dq = (d.params.hdr.method == MethodDq);
+    // The QP unit writes RDOQ for a transform-skip DQ or SDH job; half of them keep the
+    // descriptor's method here, which must give the same candidates
+    if (d.params.hdr.ts && d.params.hdr.method != MethodDz && ($urandom % 2)) begin
+      d.params.hdr.method = MethodRdoq;
+    end
+    d.params.q.dq = (d.params.hdr.method == MethodDq) && !d.params.hdr.ts;
     bit_depth     = ($urandom % 2) ? 10 : 8;
     qp            = int'($urandom % (64 + 6 * (bit_depth - 8)));
     if (extreme == 1) qp = 0;
@@ -295,7 +343,6 @@ module tb_cand_gen;
     c.cg_last  = 1'($urandom);
     c.blk_last = 1'($urandom);
     c.weight   = ($urandom % 3 == 0) ? 8'd16 : 8'($urandom);
-    if (slot_job[slot].params.hdr.ts) c.weight = 8'd16;
     case (kind)
       0: value = int'($urandom % 129) - 64;
       1: value = int'($urandom % 4097) - 2048;
@@ -306,7 +353,7 @@ module tb_cand_gen;
         longint unsigned step2;
         int e1;
         e1 = int'(slot_job[slot].params.q.bd_shift) - int'(slot_job[slot].params.q.shift_p) + 1;
-        step2 = longint'((c.weight == 0) ? 1 : c.weight) *
+        step2 = longint'(weight_ref(slot_job[slot], c)) *
             longint'(level_scale[slot_job[slot].params.q.gamma][slot_job[slot].params.q.rem_m]);
         step2 = longint'($urandom % 64 + 1) * step2;
         step2 = (e1 >= 0) ? (step2 >> e1) : (step2 << (-e1));
@@ -330,15 +377,62 @@ module tb_cand_gen;
     @(negedge clk);
   endtask
 
-  task automatic push(dtq_cand_in_t c);
+  task automatic push(dtq_cand_in_t c, hand_t h = '{default: 0});
     @(negedge clk);
     in_valid = 1'b1;
     in_coef  = c;
     expected.push_back(reference(slot_job[c.slot], c));
     issue_cycle.push_back(cycle);
+    hand.push_back(h);
+    if (slot_job[c.slot].params.hdr.ts) ts_records++;
     if (!v_close(slot_job[c.slot], c)) begin
       $display("FAIL v off its definition, coef %0d weight %0d", $signed(c.coef), c.weight);
       failed++;
+    end
+  endtask
+
+  // Transform skip at qP 16: p = 2, m = 4, bd = 10, so the step is
+  // 16 * 64 * 2^(2 - 10) = 4 and x = |c| / 4 whatever weight the port gives
+  task automatic directed_ts();
+    dtq_dispatch_t d;
+    dtq_method_e methods[5] = '{MethodDz, MethodDz, MethodSdh, MethodDq, MethodRdoq};
+    int offsets[5] = '{171, 85, 171, 171, 85};
+    int coefs[5] = '{6, -7, 10, 1, 5};
+    // Levels by method row and coefficient column, {[0][0], [0][1], zero_ok}
+    int want[5][5][3] = '{
+        '{'{0, 1, 0}, '{2, 0, 0}, '{2, 0, 0}, '{0, 0, 1}, '{0, 1, 0}},
+        '{'{0, 1, 0}, '{0, 1, 0}, '{2, 0, 0}, '{0, 0, 1}, '{0, 1, 0}},
+        '{'{2, 1, 1}, '{2, 1, 1}, '{2, 3, 1}, '{0, 0, 1}, '{0, 1, 1}},
+        '{'{2, 1, 1}, '{2, 1, 1}, '{2, 3, 1}, '{0, 0, 1}, '{0, 1, 1}},
+        '{'{2, 1, 1}, '{2, 1, 1}, '{2, 3, 1}, '{0, 0, 1}, '{0, 1, 1}}
+    };
+    for (int m = 0; m < 5; m++) begin
+      d                    = random_job(0);
+      d.params.hdr.ts      = 1'b1;
+      d.params.hdr.log2w   = 3'd2;
+      d.params.hdr.log2h   = 3'd3;
+      d.params.hdr.method  = methods[m];
+      d.params.q.dq        = 1'b0;
+      d.params.q.gamma     = 1'b0;
+      d.params.q.shift_p   = 4'd2;
+      d.params.q.rem_m     = 3'd4;
+      d.params.q.bd_shift  = 4'd10;
+      d.params.q.dz_offset = 9'(offsets[m]);
+      do_setup(0, d);
+      do_setup(1, d);
+      for (int k = 0; k < 5; k++) begin
+        dtq_cand_in_t c;
+        hand_t        h;
+        c         = random_coef(k % 2, 0);
+        c.coef    = 16'(coefs[k]);
+        c.weight  = (k % 2) ? 8'd200 : 8'd16;
+        h.active  = 1'b1;
+        h.level   = '{'{want[m][k][0], want[m][k][1]}, '{0, 0}};
+        h.zero_ok = 1'(want[m][k][2]);
+        push(c, h);
+      end
+      @(negedge clk);
+      in_valid = 1'b0;
     end
   endtask
 
@@ -346,6 +440,7 @@ module tb_cand_gen;
     passed      = 0;
     failed      = 0;
     exact_ups   = 0;
+    ts_records  = 0;
     job_counter = 0;
     setup_valid = 1'b0;
     setup_slot  = 1'b0;
@@ -361,6 +456,8 @@ module tb_cand_gen;
       $display("FAIL ready in the first cycle after reset");
       failed++;
     end
+
+    directed_ts();
 
     for (int blk = 0; blk < 400; blk++) begin
       int extreme;
@@ -386,6 +483,7 @@ module tb_cand_gen;
           rst_n    = 1'b0;
           expected.delete();
           issue_cycle.delete();
+          hand.delete();
           repeat (3) @(negedge clk);
           rst_n = 1'b1;
           #0.1;
@@ -409,7 +507,12 @@ module tb_cand_gen;
       $display("FAIL too few levels set by the exact compare: %0d", exact_ups);
       failed++;
     end
+    if (ts_records < 1000) begin
+      $display("FAIL too few transform-skip records: %0d", ts_records);
+      failed++;
+    end
     $display("levels set by the exact compare %0d", exact_ups);
+    $display("transform-skip records %0d", ts_records);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

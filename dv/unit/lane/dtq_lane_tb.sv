@@ -1,5 +1,5 @@
 // =============================================================================
-// dtq_lane_tb.sv : unit testbench of one lane, scalar methods and DQ
+// dtq_lane_tb.sv : unit testbench of one lane, all methods
 // =============================================================================
 
 `timescale 1ns / 1ps
@@ -85,6 +85,173 @@ module dtq_lane_tb;
   endtask
 
   `include "dtq_trellis_ref.svh"
+
+  // ===========================================================================
+  // Reference transform-skip trellis, written from the trellis specification
+  // ===========================================================================
+  localparam longint CostMax = (64'd1 << 48) - 1;
+
+  typedef struct {
+    longint cost;
+    int     level[32][32];
+    bit     coded[8][8];
+  } ts_path_t;
+
+  function automatic longint sat_cost(longint value);
+    return (value > CostMax) ? CostMax : value;
+  endfunction
+
+  function automatic int lane_ts_level(const ref ts_path_t p, input int x, input int y);
+    if (x < 0 || y < 0) return 0;
+    return p.level[x][y];
+  endfunction
+
+  function automatic int lane_ts_coded(const ref ts_path_t p, input int cx, input int cy);
+    if (cx < 0 || cy < 0) return 0;
+    return int'(p.coded[cx][cy]);
+  endfunction
+
+  function automatic int abs_of(int value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  function automatic int sign_of(int value);
+    return (value > 0) ? 1 : (value < 0) ? -1 : 0;
+  endfunction
+
+  // Cost of the signed level of a transform-skip position on path p
+  function automatic longint lane_ts_rate(const ref ts_path_t p, input blk_c b, input int x,
+                                          input int y, input int level);
+    int     row      [RateEntries];
+    int     left;
+    int     above;
+    int     mag;
+    int     nl;
+    int     pred;
+    int     remap;
+    int     sign_sum;
+    int     sc;
+    longint cost;
+    row      = rate_tab[b.bank][8+(b.chroma?1 : 0)];
+    left     = lane_ts_level(p, x - 1, y);
+    above    = lane_ts_level(p, x, y - 1);
+    mag      = abs_of(level);
+    nl       = ((left != 0) ? 1 : 0) + ((above != 0) ? 1 : 0);
+    pred     = (abs_of(left) > abs_of(above)) ? abs_of(left) : abs_of(above);
+    remap    = (mag == 0) ? 0 : (mag == pred) ? 1 : (mag < pred) ? mag + 1 : mag;
+    sign_sum = sign_of(left) + sign_of(above);
+    sc       = (sign_sum == 0) ? 0 : (sign_sum > 0) ? 1 : 2;
+    cost     = conv(row[2*nl+((mag>0)?1 : 0)], b.rshift);
+    if (remap > 0) cost += conv(row[6+2*nl+((remap>1)?1 : 0)], b.rshift);
+    if (remap > 1)
+      cost += conv(row[12+(remap&1)], b.rshift) + conv(row[14+((remap>3)?1 : 0)], b.rshift);
+    if (remap > 3) cost += longint'(rem_len((remap - 4) >> 1, 1)) << (b.rshift + 8);
+    if (mag > 0) cost += conv(row[16+2*sc+((level<0)?1 : 0)], b.rshift);
+    return cost;
+  endfunction
+
+  task automatic lane_ts_model(blk_c b);
+    ts_path_t s;
+    ts_path_t start;
+    ts_path_t next;
+    longint   zero_sum;
+    bit       zero_all;
+    bit       any_coded;
+    s = '{default: 0};
+    for (int c = 0; c < b.num_cg; c++) begin
+      int cx;
+      int cy;
+      int nc;
+      bit inferred;
+      cx        = b.cg_x[c];
+      cy        = b.cg_y[c];
+      start     = s;
+      zero_sum  = 0;
+      zero_all  = 1'b1;
+      any_coded = 1'b0;
+      for (int j = 0; j < c; j++) any_coded |= s.coded[b.cg_x[j]][b.cg_y[j]];
+      inferred = (c == b.num_cg - 1) && !any_coded;
+      // The flags of the CGs left and above stay fixed inside the CG
+      nc = lane_ts_coded(start, cx - 1, cy) + lane_ts_coded(start, cx, cy - 1);
+      for (int n = 0; n < 16; n++) begin
+        int     gp;
+        int     x;
+        int     y;
+        int     sign;
+        int     cand      [3];
+        longint distortion[3];
+        int     count;
+        longint best_cost;
+        int     best;
+        longint g1;
+        gp = 16 * c + n;
+        x = 4 * cx + ScanX[n];
+        y = 4 * cy + ScanY[n];
+        sign = (b.coef[gp] < 0) ? -1 : 1;
+        zero_sum = sat_cost(zero_sum + b.dzero[gp]);
+        zero_all &= b.zero_ok[gp];
+
+        // Candidates by magnitude, smallest first
+        count = 0;
+        if (b.zero_ok[gp]) begin
+          cand[count] = 0;
+          distortion[count] = b.dzero[gp];
+          count++;
+        end
+        for (int p = 0; p < 2; p++) begin
+          if (b.cv[gp][p] && b.cl[gp][p] != 0) begin
+            cand[count] = b.cl[gp][p];
+            distortion[count] = b.cd[gp][p];
+            if (count > 0 && cand[count-1] > cand[count]) begin
+              cand[count] = cand[count-1];
+              distortion[count] = distortion[count-1];
+              cand[count-1] = b.cl[gp][p];
+              distortion[count-1] = b.cd[gp][p];
+            end
+            count++;
+          end
+        end
+
+        // Skip edge first, then the coded edges, strictly cheaper wins
+        best = -2;
+        best_cost = 0;
+        g1 = (n == 15 && !inferred) ?
+            conv(rate_tab[b.bank][8+(b.chroma?1 : 0)][22+2*nc+1], b.rshift) : 0;
+        if (n == 15 && !inferred && zero_all) begin
+          best = -1;
+          best_cost = sat_cost(start.cost + zero_sum +
+                               conv(rate_tab[b.bank][8+(b.chroma?1 : 0)][22+2*nc], b.rshift));
+        end
+        for (int i = 0; i < count; i++) begin
+          longint cost;
+          cost = sat_cost(s.cost + distortion[i] + lane_ts_rate(s, b, x, y, sign * cand[i]) + g1);
+          if (best == -2 || cost < best_cost) begin
+            best      = i;
+            best_cost = cost;
+          end
+        end
+        check(best != -2, $sformatf(
+              "job %0d pos %0d transform-skip reference has an edge", b.job, gp));
+        if (best == -1) begin
+          next = start;
+          for (int j = 0; j < 16; j++) next.level[4*cx+ScanX[j]][4*cy+ScanY[j]] = 0;
+          next.coded[cx][cy] = 1'b0;
+        end else begin
+          next = s;
+          next.level[x][y] = sign * cand[best];
+          if (n == 15) next.coded[cx][cy] = 1'b1;
+        end
+        next.cost = best_cost;
+        s = next;
+      end
+    end
+    for (int c = 0; c < b.num_cg; c++) begin
+      for (int n = 0; n < 16; n++) begin
+        b.exp_level[16*c+n] = s.level[4*b.cg_x[c]+ScanX[n]][4*b.cg_y[c]+ScanY[n]];
+      end
+    end
+  endtask
+
   // ===========================================================================
   // Blocks
   // ===========================================================================
@@ -105,12 +272,16 @@ module dtq_lane_tb;
   int            aband_count;
   int            aband_done;
   blk_c          live                 [      $];
+  // Next position each block must issue, by block serial
+  int            next_gp              [int];
+  int            ts_done;
 
   function automatic void make_block(int job, int force_cgs, output blk_c b,
-                                     output dtq_dispatch_t d);
+                                     output dtq_dispatch_t d, input bit force_ts = 1'b0);
     int sizes[4] = '{1, 2, 4, 8};
     int idx;
     int meth;
+    bit ts;
     b         = new();
     b.job     = job;
     b.serial  = serial_next++;
@@ -134,11 +305,16 @@ module dtq_lane_tb;
       b.chroma  = 1'b0;
       b.empty   = 1'b0;
     end
-    meth  = $urandom_range(0, 3);
+    meth = $urandom_range(0, 3);
+    ts   = force_ts || (force_cgs == 0 && $urandom_range(0, 4) == 0);
+    // A forced transform-skip block reports CG 0 as its last possible CG
+    if (force_ts) b.last_cg = 0;
     b.dz  = (meth == 0);
-    b.sdh = (meth == 2);
-    b.dq  = (meth == 3);
-    idx   = 0;
+    b.sdh = (meth == 2) && !ts;
+    b.dq  = (meth == 3) && !ts;
+    // The QP unit writes RDOQ for a transform-skip DQ or SDH job; half keep the descriptor's
+    if (ts && meth >= 2 && $urandom_range(0, 1)) meth = 1;
+    idx = 0;
     for (int dg = 0; dg <= b.cgs_w + b.cgs_h - 2; dg++) begin
       for (int cy = b.cgs_h - 1; cy >= 0; cy--) begin
         if (dg - cy >= 0 && dg - cy < b.cgs_w) begin
@@ -185,6 +361,13 @@ module dtq_lane_tb;
     d.info.max_mag             = b.empty ? '0 : MagW'(20000);
     d.info.any_sig             = !b.empty;
     d.info.last_cg             = CgIdxW'(b.empty ? 0 : b.last_cg);
+    if (ts) begin
+      d.params.hdr.ts     = 1'b1;
+      d.params.q.dq       = 1'b0;
+      d.params.q.bd_shift = 4'd10;
+    end
+    b.ts              = ts;
+    next_gp[b.serial] = ts ? 0 : 16 * b.last_cg + 15;
   endfunction
 
   // Capture the candidate records, which the reference needs
@@ -212,8 +395,37 @@ module dtq_lane_tb;
       b.rshift = int'($signed(u_lane.u_rate_est.cfg_q[r.slot].rate_shift));
       check(int'($signed(r.coef)) == b.coef[gp], $sformatf(
             "job %0d pos %0d coefficient order", r.job, gp));
+      check_issue_order(b, r);
     end
   end
+
+  // Transform skip issues forward over the whole region, other blocks from
+  // scan index 15 of their last possible CG down to position 0
+  task automatic check_issue_order(blk_c b, dtq_cand_rec_t r);
+    int gp;
+    int n;
+    bit ts;
+    bit ok;
+    gp = int'(r.scan_pos);
+    n = gp % 16;
+    ts = b.ts;
+    ok = (gp == next_gp[b.serial]) && (r.cg_first == (n == (ts ? 0 : 15))) &&
+        (r.cg_last == (n == (ts ? 15 : 0))) &&
+        (r.blk_last == (gp == (ts ? 16 * b.num_cg - 1 : 0)));
+    ok = ok && (int'(r.pos_x) == 4 * b.cg_x[gp/16] + ScanX[n]) &&
+        (int'(r.pos_y) == 4 * b.cg_y[gp/16] + ScanY[n]);
+    check(ok, $sformatf(
+          "job %0d pos %0d issue order (expected %0d, first %0d last %0d blk_last %0d, ts %0d)",
+          r.job,
+          gp,
+          next_gp[b.serial],
+          r.cg_first,
+          r.cg_last,
+          r.blk_last,
+          ts
+          ));
+    next_gp[b.serial] = ts ? gp + 1 : gp - 1;
+  endtask
 
   // Result tiles
   always @(posedge clk) begin
@@ -249,8 +461,14 @@ module dtq_lane_tb;
     if (b.abandoned) begin
       aband_done++;
     end else begin
-      if (!b.empty && b.dq) run_model_dq(b);
-      else if (!b.empty) run_model(b);
+      if (!b.empty) begin
+        check(next_gp[b.serial] == (b.ts ? 16 * b.num_cg : -1), $sformatf(
+              "job %0d every position issued, next %0d", job, next_gp[b.serial]));
+      end
+      if (b.ts) ts_done++;
+      if (!b.empty && b.ts) lane_ts_model(b);
+      else if (!b.empty && b.dq) run_model_dq(b);
+      else if (!b.empty && !b.ts) run_model(b);
       nz = 0;
       for (int p = 0; p < 16 * b.num_cg; p++) begin
         if (res_level[job][p] != 0) nz++;
@@ -299,16 +517,18 @@ module dtq_lane_tb;
   task automatic present_tile(int s);
     blk_c b;
     int   c;
+    bit   forward;
     b                     = by_job[rd_job[s]];
-    c                     = b.empty ? 0 : b.last_cg - rd_next[s];
+    forward               = b.ts && !b.empty;
+    c                     = b.empty ? 0 : forward ? rd_next[s] : b.last_cg - rd_next[s];
     tile[s]               = '0;
     tile[s].job           = JobIdW'(b.job);
     tile[s].cg_scan       = CgIdxW'(c);
     tile[s].cg_x          = 3'(b.cg_x[c]);
     tile[s].cg_y          = 3'(b.cg_y[c]);
     tile[s].first         = (rd_next[s] == 0);
-    tile[s].last          = b.empty || (c == 0);
-    tile[s].skipped_sumsq = (rd_next[s] == 0) ? 41'(12345 + b.job) : '0;
+    tile[s].last          = b.empty || (forward ? (c == b.num_cg - 1) : (c == 0));
+    tile[s].skipped_sumsq = (rd_next[s] == 0 && !forward) ? 41'(12345 + b.job) : '0;
     if (b.empty) begin
       tile[s].cg_scan = '0;
       tile[s].cg_x    = '0;
@@ -440,6 +660,7 @@ module dtq_lane_tb;
   initial begin
     bit disp_take[NumSlots];
     bit tile_take[NumSlots];
+    ts_done       = 0;
     rst_n         = 1'b0;
     disp_valid    = '0;
     disp          = '0;
@@ -477,11 +698,13 @@ module dtq_lane_tb;
     for (int i = 0; i < NumBlocks; i++) begin
       blk_c          b;
       dtq_dispatch_t d;
-      // Two dense 32x32 blocks in both slots, then 32x32, 4x4 and 8x8 in slot 0
-      make_block(i % NumJobs, (i < 4) ? 8 : (i == 4) ? 1 : (i == 5) ? 2 : 0, b, d);
+      // Two dense 32x32 blocks in both slots, then 32x32, 4x4 and 8x8 in slot 0,
+      // then two transform-skip 32x32 blocks in both slots
+      make_block(i % NumJobs, (i < 4 || i == 6 || i == 7) ? 8 : (i == 4) ? 1 : (i == 5) ? 2 : 0, b,
+                 d, i == 6 || i == 7);
       pending.push_back(b);
       pending_d.push_back(d);
-      pending_slot.push_back((i == 1) ? 1 : (i < 6) ? 0 : -1);
+      pending_slot.push_back((i == 1 || i == 7) ? 1 : (i < 7) ? 0 : -1);
     end
 
     run_traffic(NumBlocks, -1, 0);
@@ -533,7 +756,9 @@ module dtq_lane_tb;
     check(jobs_held == '0, "no job held at the end");
     check(u_lane.sv_free_pages == '1, "all survivor pages free at the end");
     $display("%0d nonzero levels in %0d blocks", total_nz, blocks_done);
-    if (first_done != NumBlocks || blocks_done != 40) begin
+    check(ts_done >= 10, $sformatf("%0d transform-skip blocks done", ts_done));
+    $display("%0d transform-skip blocks done", ts_done);
+    if (first_done != NumBlocks || blocks_done != 41) begin
       $display(
           "stuck: slots %0d %0d tb run %b rows %0d q %0d pend %0d beat_v %b beat_r %b gd_tile %b deq_in_r %b res_v %b done_v %b held %h",
           u_lane.state_q[0], u_lane.state_q[1], u_lane.u_traceback.run_q,
