@@ -29,6 +29,7 @@ rtl/lane/dtq_trellis.sv
 rtl/lane/dtq_trellis_front.sv
 rtl/lane/dtq_trellis_rec.sv
 rtl/output/dtq_acct_tile.sv
+rtl/output/dtq_out_done.sv
 rtl/output/dtq_out_metric.sv
 rtl/output/dtq_out_ring.sv
 rtl/output/dtq_out_tile_stream.sv

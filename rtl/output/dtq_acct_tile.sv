@@ -19,7 +19,7 @@ module dtq_acct_tile
     input logic [RateRowW-1:0]            coef_row_i[4],
     input logic [         3:0][RateW-1:0] csbf_i,
 
-    // Tile in, reverse scan order
+    // Tile in, decoding order
     input logic                            in_valid_i,
     input logic [TileCoefs-1:0][CoefW-1:0] in_level_i,
     input logic [   CgPosW-1:0]            in_cg_x_i,
@@ -198,7 +198,8 @@ module dtq_acct_tile
     for (int unsigned r = 0; r < TileCoefs; r++) begin
       cg_nonzero = cg_nonzero || (mag[r] != '0);
     end
-    // Transform skip infers only the last CG's flag, and only after uncoded CGs
+    // Transform skip infers the flag of CG N-1 only, and only when no earlier CG
+    // holds a level. The flag of CG 0 is coded.
     ts_inferred = in_last_i && !ts_any_coded_q;
     cg_coded    = ts_i ? (cg_nonzero || ts_inferred) : (cg_nonzero || in_first_i || in_last_i);
 

@@ -157,7 +157,6 @@ module dtq_out_metric
   // ---------------------------------------------------------------------------
   logic         [ JobIdW-1:0] job_q;
   logic         [CreditW-1:0] credit_q;
-  logic         [NumJobs-1:0] done_q;
   logic                       seek_valid;
   logic         [        3:0] seek_status;
   logic         [   TagW-1:0] seek_tag;
@@ -174,7 +173,7 @@ module dtq_out_metric
   assign seek_status = job_info_i[job_q].status;
   assign seek_tag    = job_info_i[job_q].tag;
   assign abandon_hit = abandoned_i[job_q] || (abandon_valid_i && (abandon_job_i == job_q));
-  assign seek_live   = seek_valid && !done_q[job_q] && (credit_q != CreditW'(Depth));
+  assign seek_live   = seek_valid && !done_o[job_q] && (credit_q != CreditW'(Depth));
   assign seek_zero   = (seek_status != StatusOk) || abandon_hit;
   assign issue       = seek_live && (seek_zero || result_ready_q[job_q]);
   assign table_read  = issue && !seek_zero;
@@ -405,28 +404,22 @@ module dtq_out_metric
   // Finished jobs
   // ---------------------------------------------------------------------------
   logic [NumJobs-1:0] done_set;
-  logic [NumJobs-1:0] done_clr;
 
   always_comb begin
     done_set = '0;
-    done_clr = '0;
     if (pop) begin
       done_set[head_side.job] = 1'b1;
     end
-    if (retire_valid_i) begin
-      done_clr[retire_job_i] = 1'b1;
-    end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_q <= '0;
-    end else begin
-      done_q <= (done_q & ~done_clr) | done_set;
-    end
-  end
-
-  assign done_o = done_q;
+  dtq_out_done u_done (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .set_i         (done_set),
+      .retire_valid_i(retire_valid_i),
+      .retire_job_i  (retire_job_i),
+      .done_o        (done_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -439,8 +432,6 @@ module dtq_out_metric
   `DTQ_ASSERT(GrantOneHot, $onehot0(grant))
   `DTQ_ASSERT(ResultOnce, (result_set & result_ready_q) == '0)
   `DTQ_ASSERT(ResultOfLiveJob, grant_any |-> job_info_i[grant_result.job].valid)
-  `DTQ_ASSERT(DoneSetOnce, (done_set & done_q) == '0)
-  `DTQ_ASSERT(RetireAfterDone, retire_valid_i |-> done_q[retire_job_i])
   `DTQ_ASSERT(OfferedNotCancelled, (tvalid_o && !tready_i) |=> $stable(head_cancel))
   `DTQ_COVER(LateCancel, pop && head_cancel && (beat_q[rd_ptr_q].status == StatusOk))
   `DTQ_COVER(ErrorBeat, pop && (head_beat.status != StatusOk) && !head_cancel)

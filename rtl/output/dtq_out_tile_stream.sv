@@ -62,7 +62,6 @@ module dtq_out_tile_stream
   logic         [   RingAddrW-1:0] addr_q;
   logic         [RegionTilesW-1:0] left_q;
   logic         [        TagW-1:0] tag_q;
-  logic         [     NumJobs-1:0] done_q;
   logic         [     CreditW-1:0] credit_q;
 
   dtq_job_out_t                    seek_info;
@@ -76,13 +75,12 @@ module dtq_out_tile_stream
   logic                            issue;
   logic                            issue_last;
   logic         [     NumJobs-1:0] done_set;
-  logic         [     NumJobs-1:0] done_clr;
   logic                            pop;
   logic                            pop_last;
 
   assign seek_info = job_info_i[job_q];
   assign abandon_hit = abandoned_i[job_q] || (abandon_valid_i && (abandon_job_i == job_q));
-  assign seek_live = (state_q == WalkSeek) && seek_info.valid && !done_q[job_q];
+  assign seek_live = (state_q == WalkSeek) && seek_info.valid && !done_o[job_q];
   assign seek_drop = seek_live && ((seek_info.status != StatusOk) || abandon_hit);
   assign seek_start = seek_live && !seek_drop && seek_info.dispatched;
   assign run_stop = (state_q == WalkRun) && (abandon_hit || (seek_info.status == StatusCancelled));
@@ -255,27 +253,22 @@ module dtq_out_tile_stream
   // ---------------------------------------------------------------------------
   always_comb begin
     done_set = '0;
-    done_clr = '0;
     if (seek_drop || run_stop) begin
       done_set[job_q] = 1'b1;
     end
     if (pop_last) begin
       done_set[head_side.job] = 1'b1;
     end
-    if (retire_valid_i) begin
-      done_clr[retire_job_i] = 1'b1;
-    end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_q <= '0;
-    end else begin
-      done_q <= (done_q & ~done_clr) | done_set;
-    end
-  end
-
-  assign done_o = done_q;
+  dtq_out_done u_done (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .set_i         (done_set),
+      .retire_valid_i(retire_valid_i),
+      .retire_job_i  (retire_job_i),
+      .done_o        (done_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -284,9 +277,6 @@ module dtq_out_tile_stream
   `DTQ_ASSERT_KNOWN(StreamValidKnown, tvalid_o)
   `DTQ_ASSERT(CreditInRange, 32'(credit_q) <= Depth)
   `DTQ_ASSERT(NoPushWhenFull, push |-> !full_q[wr_ptr_q])
-  `DTQ_ASSERT(DoneSetOnce, (done_set & done_q) == '0)
-  `DTQ_ASSERT(DoneNotSetAtRetire, (done_set & done_clr) == '0)
-  `DTQ_ASSERT(RetireAfterDone, retire_valid_i |-> done_q[retire_job_i])
   `DTQ_ASSERT(OfferedNotKilled, (tvalid_o && !tready_i) |=> !head_kill)
   `DTQ_ASSERT(GrantOnlyOnRequest, (rd_gnt_i & ~rd_req_o) == '0)
   `DTQ_COVER(StopMidJob, run_stop)

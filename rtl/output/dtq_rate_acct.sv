@@ -216,8 +216,9 @@ module dtq_rate_acct
   assign run_start = (state_q == AcctLoad) && (32'(load_idx_q) == LoadSteps - 1);
 
   // Next CG to read. Reverse diagonal scan goes down-left along the
-  // anti-diagonal, else to the lowest CG of the diagonal before. Transform
-  // skip runs forward: up-right, else to the lowest-row CG of the next one.
+  // anti-diagonal, else to the top CG of the diagonal before. Transform skip
+  // runs forward over the whole region, CG 0 to N-1: up-right, else to the
+  // bottom CG of the next diagonal.
   always_comb begin
     logic [CgPosW:0] diag;
     logic [CgPosW:0] width_m1;
@@ -468,6 +469,9 @@ module dtq_rate_acct
   `DTQ_ASSERT(
       LastInsideRegion,
       (pend_take && pend_q.any_nonzero) |-> ((32'(pend_q.last_x >> 2) < 32'(pend_q.hdr.cgs_w)) && (32'(pend_q.last_y >> 2) < 32'(pend_q.hdr.cgs_h))))
+  `DTQ_ASSERT(
+      ReadInsideRegion,
+      (state_q == AcctRun) |-> ((32'(cg_x_q) < 32'(act_q.hdr.cgs_w)) && (32'(cg_y_q) < 32'(act_q.hdr.cgs_h))))
   `DTQ_ASSERT(CopyRowExists, copy_re |-> (32'(copy_raddr[RowIdxW-1:0]) < RowGroupFlags + 1))
   `DTQ_COVER(AbandonWhileRunning, act_abandon && (state_q == AcctRun))
   `DTQ_COVER(ZeroBlock, pend_take && !pend_q.any_nonzero)

@@ -124,41 +124,119 @@ module dtq_qp_scale
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Stage 1: request, chroma table index
+  // Stage records
   // ---------------------------------------------------------------------------
-  logic                     s1_valid_q;
-  logic        [JobIdW-1:0] s1_job_q;
-  dtq_desc_t                s1_desc_q;
-  logic                     s1_bank_q;
-  logic        [       8:0] s1_dz_q;
-  logic signed [       7:0] s1_bd_offset;
-  logic signed [       7:0] s1_qp_clip;
-  logic                     s1_chroma;
+  localparam int unsigned NumStages = 7;
+
+  typedef struct packed {
+    logic [JobIdW-1:0] job;
+    dtq_desc_t         desc;
+    logic              bank;
+    logic [8:0]        dz;
+  } request_t;
+
+  typedef struct packed {
+    logic [3:0]        bit_depth;
+    logic [6:0]        qp;
+    logic              dq;
+    logic [3:0]        pq;
+    logic [2:0]        mq;
+    logic              gamma;
+    logic [3:0]        bdq;
+    logic signed [5:0] exp_e;
+  } quant_t;
+
+  typedef struct packed {
+    request_t          req;
+    dtq_slice_params_t slice;
+    logic signed [7:0] bd_offset;
+  } stage2_t;
+
+  typedef struct packed {
+    request_t   req;
+    logic [3:0] bit_depth;
+    logic [6:0] qp;
+  } stage3_t;
+
+  typedef struct packed {
+    request_t           req;
+    quant_t             quant;
+    logic [3:0]         scale_idx;
+    logic [3:0]         scale_q_idx;
+    logic [WeightW-1:0] wmin;
+  } stage4_t;
+
+  typedef struct packed {
+    request_t              req;
+    quant_t                quant;
+    logic [HalfW+A2W-1:0]  ka_lo;
+    logic [HalfW+A2W-1:0]  ka_hi;
+    logic [HalfW+Ia2W-1:0] il_lo;
+    logic [HalfW+Ia2W-1:0] il_hi;
+    logic [HalfW+RhoW-1:0] ds_lo;
+    logic [HalfW+RhoW-1:0] ds_hi;
+    logic [WeightW+6:0]    wa;
+  } stage5_t;
+
+  typedef struct packed {
+    request_t       req;
+    quant_t         quant;
+    logic [KaW-1:0] ka;
+    logic [IlW-1:0] il;
+    logic [DsW-1:0] ds;
+    logic [14:0]    r1;
+  } stage6_t;
+
+  typedef struct packed {
+    request_t           req;
+    quant_t             quant;
+    logic [IlW-1:0]     il;
+    logic [DsW-1:0]     ds;
+    logic [MsbW-1:0]    il_msb;
+    logic [MsbW-1:0]    ds_msb;
+    logic [LambdaW-1:0] lambda;
+    logic [CoefW-1:0]   zero_thr;
+  } stage7_t;
+
+  logic [NumStages:1] valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
+      valid_q <= '0;
     end else begin
-      s1_valid_q <= req_valid_i;
+      valid_q <= {valid_q[NumStages-1:1], req_valid_i};
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: request, chroma table index
+  // ---------------------------------------------------------------------------
+  request_t                s1_d;
+  request_t                s1_q;
+  dtq_slice_params_t       s1_slice;
+  logic signed       [7:0] s1_bd_offset;
+  logic signed       [7:0] s1_qp_clip;
+  logic                    s1_chroma;
+
+  always_comb begin
+    s1_d.job  = req_job_i;
+    s1_d.desc = req_desc_i;
+    s1_d.bank = req_bank_i;
+    s1_d.dz   = req_desc_i.intra ? dz_intra_i : dz_inter_i;
   end
 
   always_ff @(posedge clk_i) begin
     if (req_valid_i) begin
-      s1_job_q  <= req_job_i;
-      s1_desc_q <= req_desc_i;
-      s1_bank_q <= req_bank_i;
-      s1_dz_q   <= req_desc_i.intra ? dz_intra_i : dz_inter_i;
+      s1_q <= s1_d;
     end
   end
 
-  dtq_slice_params_t s1_slice;
-  assign s1_slice     = slice_params_i[s1_bank_q];
+  assign s1_slice     = slice_params_i[s1_q.bank];
   assign s1_bd_offset = 8'(signed'({1'b0, s1_slice.bit_depth}) - 5'sd8) * 8'sd6;
-  assign s1_chroma    = (s1_desc_q.comp == CompCb) || (s1_desc_q.comp == CompCr);
+  assign s1_chroma    = (s1_q.desc.comp == CompCb) || (s1_q.desc.comp == CompCr);
 
   always_comb begin
-    s1_qp_clip = 8'(s1_desc_q.qp);
+    s1_qp_clip = 8'(s1_q.desc.qp);
     if (s1_qp_clip < -s1_bd_offset) begin
       s1_qp_clip = -s1_bd_offset;
     end
@@ -167,61 +245,52 @@ module dtq_qp_scale
     end
   end
 
-  assign cqp_rd_en_o   = s1_valid_q && s1_chroma;
-  assign cqp_rd_bank_o = s1_bank_q;
-  assign cqp_rd_comp_o = (s1_desc_q.comp == CompCr);
+  assign cqp_rd_en_o   = valid_q[1] && s1_chroma;
+  assign cqp_rd_bank_o = s1_q.bank;
+  assign cqp_rd_comp_o = (s1_q.desc.comp == CompCr);
   assign cqp_rd_idx_o  = 7'(s1_qp_clip + s1_bd_offset);
 
   // ---------------------------------------------------------------------------
   // Stage 2: qP
   // ---------------------------------------------------------------------------
-  logic                           s2_valid_q;
-  logic              [JobIdW-1:0] s2_job_q;
-  dtq_desc_t                      s2_desc_q;
-  logic                           s2_bank_q;
-  logic              [       8:0] s2_dz_q;
-  dtq_slice_params_t              s2_slice_q;
-  logic signed       [       7:0] s2_bd_offset_q;
-  logic signed       [       8:0] s2_chroma_qp;
-  logic signed       [       8:0] s2_qp;
-  logic              [       6:0] s2_qp_prime;
+  stage2_t           s2_d;
+  stage2_t           s2_q;
+  logic signed [8:0] s2_chroma_qp;
+  logic signed [8:0] s2_qp;
+  logic        [6:0] s2_qp_prime;
+  logic signed [8:0] s2_ts_min_qp;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_valid_q <= 1'b0;
-    end else begin
-      s2_valid_q <= s1_valid_q;
-    end
+  always_comb begin
+    s2_d.req       = s1_q;
+    s2_d.slice     = s1_slice;
+    s2_d.bd_offset = s1_bd_offset;
   end
 
   always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
-      s2_job_q       <= s1_job_q;
-      s2_desc_q      <= s1_desc_q;
-      s2_bank_q      <= s1_bank_q;
-      s2_dz_q        <= s1_dz_q;
-      s2_slice_q     <= s1_slice;
-      s2_bd_offset_q <= s1_bd_offset;
+    if (valid_q[1]) begin
+      s2_q <= s2_d;
     end
   end
 
+  assign s2_ts_min_qp = 9'(signed'({2'b0, s2_q.slice.ts_min_qp}));
+
   always_comb begin
-    s2_chroma_qp = 9'(cqp_rd_data_i) + ((s2_desc_q.comp == CompCr) ?
-                                        9'(s2_slice_q.cr_qp_offset) :
-                                        9'(s2_slice_q.cb_qp_offset));
-    if (s2_chroma_qp < -9'(s2_bd_offset_q)) begin
-      s2_chroma_qp = -9'(s2_bd_offset_q);
+    s2_chroma_qp = 9'(cqp_rd_data_i) + ((s2_q.req.desc.comp == CompCr) ?
+                                        9'(s2_q.slice.cr_qp_offset) :
+                                        9'(s2_q.slice.cb_qp_offset));
+    if (s2_chroma_qp < -9'(s2_q.bd_offset)) begin
+      s2_chroma_qp = -9'(s2_q.bd_offset);
     end
     if (s2_chroma_qp > 9'sd63) begin
       s2_chroma_qp = 9'sd63;
     end
-    if ((s2_desc_q.comp == CompCb) || (s2_desc_q.comp == CompCr)) begin
-      s2_qp = s2_chroma_qp + 9'(s2_bd_offset_q);
+    if ((s2_q.req.desc.comp == CompCb) || (s2_q.req.desc.comp == CompCr)) begin
+      s2_qp = s2_chroma_qp + 9'(s2_q.bd_offset);
     end else begin
-      s2_qp = 9'(s2_desc_q.qp) + 9'(s2_bd_offset_q);
+      s2_qp = 9'(s2_q.req.desc.qp) + 9'(s2_q.bd_offset);
     end
-    if (s2_desc_q.ts && (s2_qp < 9'(signed'({2'b0, s2_slice_q.ts_min_qp})))) begin
-      s2_qp = 9'(signed'({2'b0, s2_slice_q.ts_min_qp}));
+    if (s2_q.req.desc.ts && (s2_qp < s2_ts_min_qp)) begin
+      s2_qp = s2_ts_min_qp;
     end
     s2_qp_prime = 7'(s2_qp);
   end
@@ -229,195 +298,131 @@ module dtq_qp_scale
   // ---------------------------------------------------------------------------
   // Stage 3: quantizer values, lambda read
   // ---------------------------------------------------------------------------
-  logic                    s3_valid_q;
-  logic      [ JobIdW-1:0] s3_job_q;
-  dtq_desc_t               s3_desc_q;
-  logic                    s3_bank_q;
-  logic      [        8:0] s3_dz_q;
-  logic      [        3:0] s3_bit_depth_q;
-  logic      [        6:0] s3_qp_q;
-  logic                    s3_dq;
-  logic      [        6:0] s3_qpq;
-  logic      [        3:0] s3_p;
-  logic      [        2:0] s3_m;
-  logic      [        3:0] s3_pq;
-  logic      [        2:0] s3_mq;
-  logic                    s3_gamma;
-  logic      [        3:0] s3_bd;
-  logic      [        3:0] s3_size_sum;
-  logic      [WeightW-1:0] s3_wmin;
-  logic                    s3_flat;
+  stage3_t               s3_d;
+  stage3_t               s3_q;
+  logic                  s3_ts;
+  logic                  s3_dq;
+  logic    [        6:0] s3_qpq;
+  logic    [        3:0] s3_p;
+  logic    [        2:0] s3_m;
+  logic    [        3:0] s3_pq;
+  logic    [        2:0] s3_mq;
+  logic                  s3_gamma;
+  logic    [        3:0] s3_bd;
+  logic    [        3:0] s3_size_sum;
+  logic    [WeightW-1:0] s3_wmin;
+  logic                  s3_flat;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s3_valid_q <= 1'b0;
-    end else begin
-      s3_valid_q <= s2_valid_q;
-    end
+  always_comb begin
+    s3_d.req       = s2_q.req;
+    s3_d.bit_depth = s2_q.slice.bit_depth;
+    s3_d.qp        = s2_qp_prime;
   end
 
   always_ff @(posedge clk_i) begin
-    if (s2_valid_q) begin
-      s3_job_q       <= s2_job_q;
-      s3_desc_q      <= s2_desc_q;
-      s3_bank_q      <= s2_bank_q;
-      s3_dz_q        <= s2_dz_q;
-      s3_bit_depth_q <= s2_slice_q.bit_depth;
-      s3_qp_q        <= s2_qp_prime;
+    if (valid_q[2]) begin
+      s3_q <= s3_d;
     end
   end
 
-  assign s3_dq = (s3_desc_q.method == MethodDq) && !s3_desc_q.ts;
-  assign s3_qpq = s3_qp_q + 7'(s3_dq);
-  assign s3_p = div6(s3_qp_q);
-  assign s3_m = 3'(s3_qp_q - 7'(s3_p) * 7'd6);
+  assign s3_ts = s3_q.req.desc.ts;
+  assign s3_dq = (s3_q.req.desc.method == MethodDq) && !s3_ts;
+  assign s3_qpq = s3_q.qp + 7'(s3_dq);
+  assign s3_p = div6(s3_q.qp);
+  assign s3_m = 3'(s3_q.qp - 7'(s3_p) * 7'd6);
   assign s3_pq = div6(s3_qpq);
   assign s3_mq = 3'(s3_qpq - 7'(s3_pq) * 7'd6);
-  assign s3_size_sum = 4'(s3_desc_q.log2w) + 4'(s3_desc_q.log2h);
-  assign s3_gamma = s3_size_sum[0] && !s3_desc_q.ts;
-  assign s3_bd       = s3_desc_q.ts ? 4'd10 :
-                       4'(s3_bit_depth_q + 4'(s3_gamma) + (s3_size_sum >> 1) - 4'd5);
-  assign s3_flat = s3_desc_q.ts || (s3_desc_q.scaling_id >= 5'(NumScalingLists));
-  assign s3_wmin = s3_flat ? WeightW'(16) : sl_min_i[s3_bank_q][s3_desc_q.scaling_id];
+  assign s3_size_sum = 4'(s3_q.req.desc.log2w) + 4'(s3_q.req.desc.log2h);
+  assign s3_gamma = s3_size_sum[0] && !s3_ts;
+  assign s3_bd = s3_ts ? 4'd10 : 4'(s3_q.bit_depth + 4'(s3_gamma) + (s3_size_sum >> 1) - 4'd5);
+  assign s3_flat = s3_ts || (s3_q.req.desc.scaling_id >= 5'(NumScalingLists));
+  assign s3_wmin = s3_flat ? WeightW'(16) : sl_min_i[s3_q.req.bank][s3_q.req.desc.scaling_id];
 
-  assign lam_rd_en_o = s3_valid_q;
-  assign lam_rd_bank_o = s3_bank_q;
-  assign lam_rd_idx_o = s3_qp_q;
+  assign lam_rd_en_o = valid_q[3];
+  assign lam_rd_bank_o = s3_q.req.bank;
+  assign lam_rd_idx_o = s3_q.qp;
 
   // ---------------------------------------------------------------------------
   // Stage 4: partial products
   // ---------------------------------------------------------------------------
-  logic                      s4_valid_q;
-  logic        [ JobIdW-1:0] s4_job_q;
-  dtq_desc_t                 s4_desc_q;
-  logic                      s4_bank_q;
-  logic        [        8:0] s4_dz_q;
-  logic        [        3:0] s4_bit_depth_q;
-  logic        [        6:0] s4_qp_q;
-  logic                      s4_dq_q;
-  logic        [        3:0] s4_pq_q;
-  logic        [        2:0] s4_mq_q;
-  logic                      s4_gamma_q;
-  logic        [        3:0] s4_bdq_q;
-  logic signed [        5:0] s4_exp_e_q;
-  logic        [        3:0] s4_scale_idx_q;
-  logic        [        3:0] s4_scale_q_idx_q;
-  logic        [WeightW-1:0] s4_wmin_q;
-  logic        [ KappaW-1:0] s4_kappa;
-  logic        [ KappaW-1:0] s4_ikappa;
-  logic        [    A2W-1:0] s4_a2;
-  logic        [   Ia2W-1:0] s4_ia2;
-  logic        [   RhoW-1:0] s4_rho;
-  logic        [        6:0] s4_scale_q;
+  stage4_t              s4_d;
+  stage4_t              s4_q;
+  logic    [KappaW-1:0] s4_kappa;
+  logic    [KappaW-1:0] s4_ikappa;
+  logic    [   A2W-1:0] s4_a2;
+  logic    [  Ia2W-1:0] s4_ia2;
+  logic    [  RhoW-1:0] s4_rho;
+  logic    [       6:0] s4_scale_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s4_valid_q <= 1'b0;
-    end else begin
-      s4_valid_q <= s3_valid_q;
-    end
+  always_comb begin
+    s4_d.req             = s3_q.req;
+    s4_d.quant.bit_depth = s3_q.bit_depth;
+    s4_d.quant.qp        = s3_q.qp;
+    s4_d.quant.dq        = s3_dq;
+    s4_d.quant.pq        = s3_pq;
+    s4_d.quant.mq        = s3_mq;
+    s4_d.quant.gamma     = s3_gamma;
+    s4_d.quant.bdq       = s3_bd + 4'(s3_dq);
+    s4_d.quant.exp_e     = 6'(signed'({2'b0, s3_p})) + 6'sd4 - 6'(signed'({2'b0, s3_bd}));
+    s4_d.scale_idx       = 4'(s3_gamma ? 4'd6 : 4'd0) + 4'(s3_m);
+    s4_d.scale_q_idx     = 4'(s3_gamma ? 4'd6 : 4'd0) + 4'(s3_mq);
+    s4_d.wmin            = s3_wmin;
   end
 
   always_ff @(posedge clk_i) begin
-    if (s3_valid_q) begin
-      s4_job_q         <= s3_job_q;
-      s4_desc_q        <= s3_desc_q;
-      s4_bank_q        <= s3_bank_q;
-      s4_dz_q          <= s3_dz_q;
-      s4_bit_depth_q   <= s3_bit_depth_q;
-      s4_qp_q          <= s3_qp_q;
-      s4_dq_q          <= s3_dq;
-      s4_pq_q          <= s3_pq;
-      s4_mq_q          <= s3_mq;
-      s4_gamma_q       <= s3_gamma;
-      s4_bdq_q         <= s3_bd + 4'(s3_dq);
-      s4_exp_e_q       <= 6'(signed'({2'b0, s3_p})) + 6'sd4 - 6'(signed'({2'b0, s3_bd}));
-      s4_scale_idx_q   <= 4'(s3_gamma ? 4'd6 : 4'd0) + 4'(s3_m);
-      s4_scale_q_idx_q <= 4'(s3_gamma ? 4'd6 : 4'd0) + 4'(s3_mq);
-      s4_wmin_q        <= s3_wmin;
+    if (valid_q[3]) begin
+      s4_q <= s4_d;
     end
   end
 
   assign s4_kappa   = lam_rd_data_i[63:32];
   assign s4_ikappa  = lam_rd_data_i[31:0];
-  assign s4_a2      = A2Table[s4_scale_idx_q*A2W+:A2W];
-  assign s4_ia2     = Ia2Table[s4_scale_idx_q*Ia2W+:Ia2W];
-  assign s4_rho     = s4_dq_q ? RhoTable[s4_scale_idx_q*RhoW+:RhoW] : RhoW'(1 << 14);
-  assign s4_scale_q = ScaleTable[s4_scale_q_idx_q*7+:7];
+  assign s4_a2      = A2Table[s4_q.scale_idx*A2W+:A2W];
+  assign s4_ia2     = Ia2Table[s4_q.scale_idx*Ia2W+:Ia2W];
+  assign s4_rho     = s4_q.quant.dq ? RhoTable[s4_q.scale_idx*RhoW+:RhoW] : RhoW'(1 << 14);
+  assign s4_scale_q = ScaleTable[s4_q.scale_q_idx*7+:7];
 
   // ---------------------------------------------------------------------------
   // Stage 5: product sums, smallest reconstruction
   // ---------------------------------------------------------------------------
-  logic                         s5_valid_q;
-  logic        [    JobIdW-1:0] s5_job_q;
-  dtq_desc_t                    s5_desc_q;
-  logic                         s5_bank_q;
-  logic        [           8:0] s5_dz_q;
-  logic        [           3:0] s5_bit_depth_q;
-  logic        [           6:0] s5_qp_q;
-  logic                         s5_dq_q;
-  logic        [           3:0] s5_pq_q;
-  logic        [           2:0] s5_mq_q;
-  logic                         s5_gamma_q;
-  logic        [           3:0] s5_bdq_q;
-  logic signed [           5:0] s5_exp_e_q;
-  logic        [ HalfW+A2W-1:0] s5_ka_lo_q;
-  logic        [ HalfW+A2W-1:0] s5_ka_hi_q;
-  logic        [HalfW+Ia2W-1:0] s5_il_lo_q;
-  logic        [HalfW+Ia2W-1:0] s5_il_hi_q;
-  logic        [HalfW+RhoW-1:0] s5_ds_lo_q;
-  logic        [HalfW+RhoW-1:0] s5_ds_hi_q;
-  logic        [   WeightW+6:0] s5_wa_q;
-  logic        [       KaW-1:0] s5_ka;
-  logic        [       IlW-1:0] s5_il;
-  logic        [       DsW-1:0] s5_ds;
-  logic signed [           4:0] s5_t_shift;
-  logic        [          22:0] s5_r1_wide;
-  logic        [          14:0] s5_r1;
+  stage5_t               s5_d;
+  stage5_t               s5_q;
+  logic        [KaW-1:0] s5_ka;
+  logic        [IlW-1:0] s5_il;
+  logic        [DsW-1:0] s5_ds;
+  logic signed [    4:0] s5_t_shift;
+  logic        [   22:0] s5_r1_wide;
+  logic        [   14:0] s5_r1;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s5_valid_q <= 1'b0;
-    end else begin
-      s5_valid_q <= s4_valid_q;
-    end
+  always_comb begin
+    s5_d.req   = s4_q.req;
+    s5_d.quant = s4_q.quant;
+    s5_d.ka_lo = s4_kappa[HalfW-1:0] * s4_a2;
+    s5_d.ka_hi = s4_kappa[KappaW-1:HalfW] * s4_a2;
+    s5_d.il_lo = s4_ikappa[HalfW-1:0] * s4_ia2;
+    s5_d.il_hi = s4_ikappa[KappaW-1:HalfW] * s4_ia2;
+    s5_d.ds_lo = s4_ikappa[HalfW-1:0] * s4_rho;
+    s5_d.ds_hi = s4_ikappa[KappaW-1:HalfW] * s4_rho;
+    s5_d.wa    = s4_q.wmin * s4_scale_q;
   end
 
   always_ff @(posedge clk_i) begin
-    if (s4_valid_q) begin
-      s5_job_q       <= s4_job_q;
-      s5_desc_q      <= s4_desc_q;
-      s5_bank_q      <= s4_bank_q;
-      s5_dz_q        <= s4_dz_q;
-      s5_bit_depth_q <= s4_bit_depth_q;
-      s5_qp_q        <= s4_qp_q;
-      s5_dq_q        <= s4_dq_q;
-      s5_pq_q        <= s4_pq_q;
-      s5_mq_q        <= s4_mq_q;
-      s5_gamma_q     <= s4_gamma_q;
-      s5_bdq_q       <= s4_bdq_q;
-      s5_exp_e_q     <= s4_exp_e_q;
-      s5_ka_lo_q     <= s4_kappa[HalfW-1:0] * s4_a2;
-      s5_ka_hi_q     <= s4_kappa[KappaW-1:HalfW] * s4_a2;
-      s5_il_lo_q     <= s4_ikappa[HalfW-1:0] * s4_ia2;
-      s5_il_hi_q     <= s4_ikappa[KappaW-1:HalfW] * s4_ia2;
-      s5_ds_lo_q     <= s4_ikappa[HalfW-1:0] * s4_rho;
-      s5_ds_hi_q     <= s4_ikappa[KappaW-1:HalfW] * s4_rho;
-      s5_wa_q        <= s4_wmin_q * s4_scale_q;
+    if (valid_q[4]) begin
+      s5_q <= s5_d;
     end
   end
 
-  assign s5_ka      = KaW'(s5_ka_lo_q) + (KaW'(s5_ka_hi_q) << HalfW);
-  assign s5_il      = IlW'(s5_il_lo_q) + (IlW'(s5_il_hi_q) << HalfW);
-  assign s5_ds      = DsW'(s5_ds_lo_q) + (DsW'(s5_ds_hi_q) << HalfW);
-  assign s5_t_shift = 5'(signed'({1'b0, s5_bdq_q})) - 5'(signed'({1'b0, s5_pq_q}));
+  assign s5_ka      = KaW'(s5_q.ka_lo) + (KaW'(s5_q.ka_hi) << HalfW);
+  assign s5_il      = IlW'(s5_q.il_lo) + (IlW'(s5_q.il_hi) << HalfW);
+  assign s5_ds      = DsW'(s5_q.ds_lo) + (DsW'(s5_q.ds_hi) << HalfW);
+  assign s5_t_shift = 5'(signed'({1'b0, s5_q.quant.bdq})) - 5'(signed'({1'b0, s5_q.quant.pq}));
 
   // R1 = (w * a << pq + 2^(bdq-1)) >> bdq, folded into one signed shift
   always_comb begin
     if (s5_t_shift > 5'sd0) begin
-      s5_r1_wide = (23'(s5_wa_q) + (23'd1 << (s5_t_shift - 5'sd1))) >> s5_t_shift;
+      s5_r1_wide = (23'(s5_q.wa) + (23'd1 << (s5_t_shift - 5'sd1))) >> s5_t_shift;
     end else begin
-      s5_r1_wide = 23'(s5_wa_q) << (-s5_t_shift);
+      s5_r1_wide = 23'(s5_q.wa) << (-s5_t_shift);
     end
     s5_r1 = (s5_r1_wide > 23'd32767) ? 15'd32767 : s5_r1_wide[14:0];
   end
@@ -425,64 +430,35 @@ module dtq_qp_scale
   // ---------------------------------------------------------------------------
   // Stage 6: lambda, leading ones
   // ---------------------------------------------------------------------------
-  logic                      s6_valid_q;
-  logic        [ JobIdW-1:0] s6_job_q;
-  dtq_desc_t                 s6_desc_q;
-  logic                      s6_bank_q;
-  logic        [        8:0] s6_dz_q;
-  logic        [        3:0] s6_bit_depth_q;
-  logic        [        6:0] s6_qp_q;
-  logic                      s6_dq_q;
-  logic        [        3:0] s6_pq_q;
-  logic        [        2:0] s6_mq_q;
-  logic                      s6_gamma_q;
-  logic        [        3:0] s6_bdq_q;
-  logic signed [        5:0] s6_exp_e_q;
-  logic        [    KaW-1:0] s6_ka_q;
-  logic        [    IlW-1:0] s6_il_q;
-  logic        [    DsW-1:0] s6_ds_q;
-  logic        [       14:0] s6_r1_q;
+  stage6_t                   s6_d;
+  stage6_t                   s6_q;
   logic signed [        6:0] s6_lam_shift;
   logic        [       63:0] s6_lam_wide;
   logic        [LambdaW-1:0] s6_lambda;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s6_valid_q <= 1'b0;
-    end else begin
-      s6_valid_q <= s5_valid_q;
-    end
+  always_comb begin
+    s6_d.req   = s5_q.req;
+    s6_d.quant = s5_q.quant;
+    s6_d.ka    = s5_ka;
+    s6_d.il    = s5_il;
+    s6_d.ds    = s5_ds;
+    s6_d.r1    = s5_r1;
   end
 
   always_ff @(posedge clk_i) begin
-    if (s5_valid_q) begin
-      s6_job_q       <= s5_job_q;
-      s6_desc_q      <= s5_desc_q;
-      s6_bank_q      <= s5_bank_q;
-      s6_dz_q        <= s5_dz_q;
-      s6_bit_depth_q <= s5_bit_depth_q;
-      s6_qp_q        <= s5_qp_q;
-      s6_dq_q        <= s5_dq_q;
-      s6_pq_q        <= s5_pq_q;
-      s6_mq_q        <= s5_mq_q;
-      s6_gamma_q     <= s5_gamma_q;
-      s6_bdq_q       <= s5_bdq_q;
-      s6_exp_e_q     <= s5_exp_e_q;
-      s6_ka_q        <= s5_ka;
-      s6_il_q        <= s5_il;
-      s6_ds_q        <= s5_ds;
-      s6_r1_q        <= s5_r1;
+    if (valid_q[5]) begin
+      s6_q <= s6_d;
     end
   end
 
   // lambda = shl48(kappa * a^2, 2e - 8)
-  assign s6_lam_shift = 7'(s6_exp_e_q) * 7'sd2 - 7'sd8;
+  assign s6_lam_shift = 7'(s6_q.quant.exp_e) * 7'sd2 - 7'sd8;
 
   always_comb begin
     if (s6_lam_shift >= 7'sd0) begin
-      s6_lam_wide = 64'(s6_ka_q) << s6_lam_shift;
+      s6_lam_wide = 64'(s6_q.ka) << s6_lam_shift;
     end else begin
-      s6_lam_wide = 64'(s6_ka_q) >> (-s6_lam_shift);
+      s6_lam_wide = 64'(s6_q.ka) >> (-s6_lam_shift);
     end
     s6_lambda = (s6_lam_wide[63:LambdaW] != '0) ? '1 : s6_lam_wide[LambdaW-1:0];
   end
@@ -490,134 +466,104 @@ module dtq_qp_scale
   // ---------------------------------------------------------------------------
   // Stage 7: mantissas and response
   // ---------------------------------------------------------------------------
-  logic                      s7_valid_q;
-  logic        [ JobIdW-1:0] s7_job_q;
+  stage7_t            s7_d;
   // The QP, slice start and table set of the descriptor are consumed upstream
   /* verilator lint_off UNUSEDSIGNAL */
-  dtq_desc_t                 s7_desc_q;
+  stage7_t            s7_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                      s7_bank_q;
-  logic        [        8:0] s7_dz_q;
-  logic        [        3:0] s7_bit_depth_q;
-  logic        [        6:0] s7_qp_q;
-  logic                      s7_dq_q;
-  logic        [        3:0] s7_pq_q;
-  logic        [        2:0] s7_mq_q;
-  logic                      s7_gamma_q;
-  logic        [        3:0] s7_bdq_q;
-  logic signed [        5:0] s7_exp_e_q;
-  logic        [    IlW-1:0] s7_il_q;
-  logic        [    DsW-1:0] s7_ds_q;
-  logic        [   MsbW-1:0] s7_il_msb_q;
-  logic        [   MsbW-1:0] s7_ds_msb_q;
-  logic        [LambdaW-1:0] s7_lambda_q;
-  logic        [  CoefW-1:0] s7_zero_thr_q;
-  logic        [       15:0] s7_il_mant;
-  logic        [       15:0] s7_ds_mant;
-  logic signed [        7:0] s7_il_exp;
-  logic signed [        7:0] s7_ds_exp;
+  quant_t             s7_quant;
+  logic        [15:0] s7_il_mant;
+  logic        [15:0] s7_ds_mant;
+  logic signed [ 7:0] s7_il_exp;
+  logic signed [ 7:0] s7_ds_exp;
+  logic        [ 2:0] s7_region_w;
+  logic        [ 2:0] s7_region_h;
+  dtq_method_e        s7_method;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s7_valid_q <= 1'b0;
-    end else begin
-      s7_valid_q <= s6_valid_q;
-    end
+  always_comb begin
+    s7_d.req      = s6_q.req;
+    s7_d.quant    = s6_q.quant;
+    s7_d.il       = s6_q.il;
+    s7_d.ds       = s6_q.ds;
+    s7_d.il_msb   = msb_index(s6_q.il);
+    s7_d.ds_msb   = msb_index(IlW'(s6_q.ds));
+    s7_d.lambda   = s6_lambda;
+    s7_d.zero_thr = CoefW'((16'(s6_q.r1) + 16'd1) >> 1);
   end
 
   always_ff @(posedge clk_i) begin
-    if (s6_valid_q) begin
-      s7_job_q       <= s6_job_q;
-      s7_desc_q      <= s6_desc_q;
-      s7_bank_q      <= s6_bank_q;
-      s7_dz_q        <= s6_dz_q;
-      s7_bit_depth_q <= s6_bit_depth_q;
-      s7_qp_q        <= s6_qp_q;
-      s7_dq_q        <= s6_dq_q;
-      s7_pq_q        <= s6_pq_q;
-      s7_mq_q        <= s6_mq_q;
-      s7_gamma_q     <= s6_gamma_q;
-      s7_bdq_q       <= s6_bdq_q;
-      s7_exp_e_q     <= s6_exp_e_q;
-      s7_il_q        <= s6_il_q;
-      s7_ds_q        <= s6_ds_q;
-      s7_il_msb_q    <= msb_index(s6_il_q);
-      s7_ds_msb_q    <= msb_index(IlW'(s6_ds_q));
-      s7_lambda_q    <= s6_lambda;
-      s7_zero_thr_q  <= CoefW'((16'(s6_r1_q) + 16'd1) >> 1);
+    if (valid_q[6]) begin
+      s7_q <= s7_d;
     end
   end
+  assign s7_quant = s7_q.quant;
 
   // norm16 of both products
   always_comb begin
-    if (s7_il_msb_q >= MsbW'(15)) begin
-      s7_il_mant = 16'(s7_il_q >> (s7_il_msb_q - MsbW'(15)));
+    if (s7_q.il_msb >= MsbW'(15)) begin
+      s7_il_mant = 16'(s7_q.il >> (s7_q.il_msb - MsbW'(15)));
     end else begin
-      s7_il_mant = 16'(s7_il_q << (MsbW'(15) - s7_il_msb_q));
+      s7_il_mant = 16'(s7_q.il << (MsbW'(15) - s7_q.il_msb));
     end
-    if (s7_ds_msb_q >= MsbW'(15)) begin
-      s7_ds_mant = 16'(s7_ds_q >> (s7_ds_msb_q - MsbW'(15)));
+    if (s7_q.ds_msb >= MsbW'(15)) begin
+      s7_ds_mant = 16'(s7_q.ds >> (s7_q.ds_msb - MsbW'(15)));
     end else begin
-      s7_ds_mant = 16'(s7_ds_q << (MsbW'(15) - s7_ds_msb_q));
+      s7_ds_mant = 16'(s7_q.ds << (MsbW'(15) - s7_q.ds_msb));
     end
-    if (s7_il_q == '0) begin
-      s7_il_exp = -8'sd54 - 8'(s7_exp_e_q) * 8'sd2;
+    if (s7_q.il == '0) begin
+      s7_il_exp = -8'sd54 - 8'(s7_quant.exp_e) * 8'sd2;
     end else begin
-      s7_il_exp = 8'(signed'({2'b0, s7_il_msb_q})) - 8'sd15 - 8'sd54 - 8'(s7_exp_e_q) * 8'sd2;
+      s7_il_exp = 8'(signed'({2'b0, s7_q.il_msb})) - 8'sd15 - 8'sd54 - 8'(s7_quant.exp_e) * 8'sd2;
     end
-    if (s7_ds_q == '0) begin
-      s7_ds_exp = -8'sd46 - 8'(s7_dq_q) * 8'sd2;
+    if (s7_q.ds == '0) begin
+      s7_ds_exp = -8'sd46 - 8'(s7_quant.dq) * 8'sd2;
     end else begin
-      s7_ds_exp = 8'(signed'({2'b0, s7_ds_msb_q})) - 8'sd15 - 8'sd46 - 8'(s7_dq_q) * 8'sd2;
+      s7_ds_exp = 8'(signed'({2'b0, s7_q.ds_msb})) - 8'sd15 - 8'sd46 - 8'(s7_quant.dq) * 8'sd2;
     end
   end
 
   // Job header and parameters
-  logic [2:0] s7_region_w;
-  logic [2:0] s7_region_h;
-  dtq_method_e s7_method;
-
-  assign s7_region_w = (s7_desc_q.log2w > 3'd5) ? 3'd5 : s7_desc_q.log2w;
-  assign s7_region_h = (s7_desc_q.log2h > 3'd5) ? 3'd5 : s7_desc_q.log2h;
+  assign s7_region_w = (s7_q.req.desc.log2w > 3'd5) ? 3'd5 : s7_q.req.desc.log2w;
+  assign s7_region_h = (s7_q.req.desc.log2h > 3'd5) ? 3'd5 : s7_q.req.desc.log2h;
 
   always_comb begin
-    s7_method = dtq_method_e'(s7_desc_q.method);
-    if (s7_desc_q.ts && ((s7_desc_q.method == MethodDq) || (s7_desc_q.method == MethodSdh))) begin
+    s7_method = dtq_method_e'(s7_q.req.desc.method);
+    if (s7_q.req.desc.ts && ((s7_method == MethodDq) || (s7_method == MethodSdh))) begin
       s7_method = MethodRdoq;
     end
   end
 
   always_comb begin
     resp_o                   = '0;
-    resp_o.hdr.tag           = s7_desc_q.tag;
+    resp_o.hdr.tag           = s7_q.req.desc.tag;
     resp_o.hdr.method        = s7_method;
-    resp_o.hdr.comp          = dtq_comp_e'(s7_desc_q.comp);
-    resp_o.hdr.ts            = s7_desc_q.ts;
-    resp_o.hdr.intra         = s7_desc_q.intra;
-    resp_o.hdr.log2w         = s7_desc_q.log2w;
-    resp_o.hdr.log2h         = s7_desc_q.log2h;
+    resp_o.hdr.comp          = dtq_comp_e'(s7_q.req.desc.comp);
+    resp_o.hdr.ts            = s7_q.req.desc.ts;
+    resp_o.hdr.intra         = s7_q.req.desc.intra;
+    resp_o.hdr.log2w         = s7_q.req.desc.log2w;
+    resp_o.hdr.log2h         = s7_q.req.desc.log2h;
     resp_o.hdr.cgs_w         = (CgPosW + 1)'(1) << (s7_region_w - 3'd2);
     resp_o.hdr.cgs_h         = (CgPosW + 1)'(1) << (s7_region_h - 3'd2);
-    resp_o.hdr.scaling_id    = s7_desc_q.scaling_id;
-    resp_o.hdr.bank          = s7_bank_q;
-    resp_o.q.bit_depth       = s7_bit_depth_q;
-    resp_o.q.qp_prime        = s7_qp_q;
-    resp_o.q.dq              = s7_dq_q;
-    resp_o.q.shift_p         = s7_pq_q;
-    resp_o.q.rem_m           = s7_mq_q;
-    resp_o.q.gamma           = s7_gamma_q;
-    resp_o.q.bd_shift        = s7_bdq_q;
-    resp_o.q.dz_offset       = s7_dz_q;
-    resp_o.q.zero_thr        = s7_zero_thr_q;
-    resp_o.q.lambda          = s7_lambda_q;
+    resp_o.hdr.scaling_id    = s7_q.req.desc.scaling_id;
+    resp_o.hdr.bank          = s7_q.req.bank;
+    resp_o.q.bit_depth       = s7_quant.bit_depth;
+    resp_o.q.qp_prime        = s7_quant.qp;
+    resp_o.q.dq              = s7_quant.dq;
+    resp_o.q.shift_p         = s7_quant.pq;
+    resp_o.q.rem_m           = s7_quant.mq;
+    resp_o.q.gamma           = s7_quant.gamma;
+    resp_o.q.bd_shift        = s7_quant.bdq;
+    resp_o.q.dz_offset       = s7_q.req.dz;
+    resp_o.q.zero_thr        = s7_q.zero_thr;
+    resp_o.q.lambda          = s7_q.lambda;
     resp_o.q.inv_lambda_mant = s7_il_mant;
     resp_o.q.inv_lambda_exp  = s7_il_exp;
     resp_o.q.dist_scale_mant = s7_ds_mant;
     resp_o.q.dist_scale_exp  = s7_ds_exp;
   end
 
-  assign resp_valid_o = s7_valid_q;
-  assign resp_job_o   = s7_job_q;
+  assign resp_valid_o = valid_q[NumStages];
+  assign resp_job_o   = s7_q.req.job;
 
   // ---------------------------------------------------------------------------
   // Weight port
@@ -643,9 +589,9 @@ module dtq_qp_scale
   // ---------------------------------------------------------------------------
   `DTQ_ASSERT_KNOWN(RespValidKnown, resp_valid_o)
   `DTQ_ASSERT_KNOWN(ReqValidKnown, req_valid_i)
-  `DTQ_ASSERT(QpPrimeInRange, s3_valid_q |-> (s3_qp_q <= 7'd75))
-  `DTQ_ASSERT(ShiftInRange, s5_valid_q |-> (s5_bdq_q >= 4'd5))
-  `DTQ_COVER(ChromaRequest, s1_valid_q && s1_chroma)
-  `DTQ_COVER(LambdaSaturated, s6_valid_q && (s6_lam_wide[63:LambdaW] != '0))
+  `DTQ_ASSERT(QpPrimeInRange, valid_q[3] |-> (s3_q.qp <= 7'd75))
+  `DTQ_ASSERT(ShiftInRange, valid_q[5] |-> (s5_q.quant.bdq >= 4'd5))
+  `DTQ_COVER(ChromaRequest, valid_q[1] && s1_chroma)
+  `DTQ_COVER(LambdaSaturated, valid_q[6] && (s6_lam_wide[63:LambdaW] != '0))
 
 endmodule

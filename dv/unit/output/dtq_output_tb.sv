@@ -10,7 +10,7 @@ module dtq_output_tb;
   `include "dtq_model_dpi.svh"
 
   localparam int HalfPeriod = 5;
-  localparam int MaxTestJobs = 512;
+  localparam int MaxTestJobs = 768;
   localparam int MaxCoefs = 1024;
   localparam int ModelSet = 1;
   localparam int RateBeat = 167;
@@ -19,6 +19,7 @@ module dtq_output_tb;
   localparam int HeldRows = 16;
   localparam int ImageWords = 4 * (RateBeat + HeldRows * RowBeats);
   localparam int Timeout = 400000;
+  localparam int TsPatterns = 9;
 
   // ===========================================================================
   // Design under test
@@ -150,7 +151,13 @@ module dtq_output_tb;
     int          last_x;
     int          last_y;
     bit          any;
+    int          ts_case;
   } job_rec_t;
+
+  // Group flag of CG N-1 of a transform-skip job, from the levels
+  localparam int TsNoFlag = 0;
+  localparam int TsLastInferred = 1;
+  localparam int TsLastCoded = 2;
 
   job_rec_t jobs  [MaxTestJobs];
   shortint  levels[MaxTestJobs]                                                     [MaxCoefs];
@@ -170,13 +177,8 @@ module dtq_output_tb;
 
   // Levels, last position and metric fields of one job
   task automatic make_job(input int seq, input int error_pct);
-    int              density;
-    int              count;
-    int              cgs_w;
-    int              cgs_h;
-    int              status;
-    shortint         region  [MaxCoefs];
-    logic    [127:0] product;
+    int density;
+    int count;
 
     jobs[seq].tag       = seq & 8'hff;
     jobs[seq].cancelled = 1'b0;
@@ -201,8 +203,6 @@ module dtq_output_tb;
     jobs[seq].status     = ($urandom_range(99) < error_pct) ? $urandom_range(7, 2) : 0;
 
     count                = jobs[seq].width * jobs[seq].height;
-    cgs_w                = jobs[seq].width / 4;
-    cgs_h                = jobs[seq].height / 4;
     density              = $urandom_range(3);
     for (int i = 0; i < count; i++) begin
       int keep;
@@ -216,6 +216,22 @@ module dtq_output_tb;
       if (keep && $urandom_range(1)) levels[seq][i] = -levels[seq][i];
       recons[seq][i] = shortint'($urandom);
     end
+
+    finish_job(seq);
+  endtask
+
+  // Last position, nonzero count and expected R and J of a job's levels
+  task automatic finish_job(input int seq);
+    int              count;
+    int              cgs_w;
+    int              cgs_h;
+    int              status;
+    shortint         region  [MaxCoefs];
+    logic    [127:0] product;
+
+    count             = jobs[seq].width * jobs[seq].height;
+    cgs_w             = jobs[seq].width / 4;
+    cgs_h             = jobs[seq].height / 4;
 
     // Last position in forward scan order
     jobs[seq].any     = 1'b0;
@@ -235,6 +251,21 @@ module dtq_output_tb;
               jobs[seq].last_y = y;
               jobs[seq].nonzero++;
             end
+          end
+        end
+      end
+    end
+
+    // Which rule decides the flag of CG N-1, for the coverage tally only
+    jobs[seq].ts_case = TsNoFlag;
+    if (jobs[seq].ts && jobs[seq].any) begin
+      int last_cx = cgs_w - 1;
+      int last_cy = cgs_h - 1;
+      jobs[seq].ts_case = TsLastInferred;
+      for (int y = 0; y < jobs[seq].height; y++) begin
+        for (int x = 0; x < jobs[seq].width; x++) begin
+          if (levels[seq][y*jobs[seq].width+x] != 0 && !(x / 4 == last_cx && y / 4 == last_cy)) begin
+            jobs[seq].ts_case = TsLastCoded;
           end
         end
       end
@@ -261,6 +292,95 @@ module dtq_output_tb;
     end
     product        = 128'(jobs[seq].lambda) * 128'(jobs[seq].rate);
     jobs[seq].cost = 64'(({16'd0, jobs[seq].distortion} << 8) + 64'(product >> 16));
+  endtask
+
+  // CG of forward scan index k
+  function automatic void cg_of_index(input int seq, input int k, output int cx, output int cy);
+    int cgs_w = jobs[seq].width / 4;
+    int cgs_h = jobs[seq].height / 4;
+    int rank = 0;
+    cx = 0;
+    cy = 0;
+    for (int d = 0; d <= cgs_w + cgs_h - 2; d++) begin
+      for (int row = cgs_h - 1; row >= 0; row--) begin
+        if (d - row >= 0 && d - row < cgs_w) begin
+          if (rank == k) begin
+            cx = d - row;
+            cy = row;
+          end
+          rank++;
+        end
+      end
+    end
+  endfunction
+
+  // Random levels in one CG, at least one of them nonzero
+  task automatic fill_cg(input int seq, input int k, input int percent, input int max_mag);
+    int cx;
+    int cy;
+    bit any;
+    cg_of_index(seq, k, cx, cy);
+    any = 1'b0;
+    for (int i = 0; i < 16; i++) begin
+      int index = (4 * cy + i / 4) * jobs[seq].width + 4 * cx + i % 4;
+      if ($urandom_range(99) < percent) begin
+        levels[seq][index] =
+            shortint'((max_mag > 0) ? $urandom_range(max_mag, 1) : random_magnitude());
+        if ($urandom_range(1)) levels[seq][index] = -levels[seq][index];
+        any = 1'b1;
+      end
+    end
+    if (!any) begin
+      levels[seq][(4*cy+$urandom_range(3))*jobs[seq].width+4*cx+$urandom_range(3)] = -16'sd1;
+    end
+  endtask
+
+  // Transform-skip job of one size with the levels of one pattern
+  task automatic make_ts_job(input int seq, input int log2w, input int log2h, input int pattern);
+    int num_cgs;
+    jobs[seq].tag        = seq & 8'hff;
+    jobs[seq].cancelled  = 1'b0;
+    jobs[seq].log2w      = log2w;
+    jobs[seq].log2h      = log2h;
+    jobs[seq].width      = 1 << log2w;
+    jobs[seq].height     = 1 << log2h;
+    jobs[seq].comp       = seq % 3;
+    jobs[seq].method     = (seq / 3) % 4;
+    jobs[seq].ts         = 1'b1;
+    jobs[seq].bank       = $urandom_range(1);
+    jobs[seq].lambda     = {$urandom, $urandom} >> $urandom_range(40, 16);
+    jobs[seq].distortion = {$urandom, $urandom} >> $urandom_range(40, 16);
+    jobs[seq].status     = 0;
+    for (int i = 0; i < MaxCoefs; i++) begin
+      levels[seq][i] = 16'sd0;
+      recons[seq][i] = shortint'($urandom);
+    end
+
+    num_cgs = (jobs[seq].width / 4) * (jobs[seq].height / 4);
+    unique case (pattern)
+      // All zero
+      0: ;
+      // CG N-1 alone, so its flag is inferred
+      1: fill_cg(seq, num_cgs - 1, 40, 6);
+      // CG 0 alone, so CG N-1 codes a zero flag
+      2: fill_cg(seq, 0, 40, 6);
+      // CG N-2 alone
+      3: fill_cg(seq, (num_cgs > 1) ? num_cgs - 2 : 0, 40, 6);
+      // CG 0 and CG N-1, zeros between
+      4: begin
+        fill_cg(seq, 0, 30, 6);
+        fill_cg(seq, num_cgs - 1, 30, 6);
+      end
+      // One level at the last position of the region
+      5: levels[seq][jobs[seq].width*jobs[seq].height-1] = shortint'(random_magnitude());
+      // Dense, with escape codes
+      6: for (int k = 0; k < num_cgs; k++) fill_cg(seq, k, 90, 0);
+      // Small magnitudes that meet their predictors
+      7: for (int k = 0; k < num_cgs; k++) fill_cg(seq, k, 50, 3);
+      // Every CG but N-1
+      default: for (int k = 0; k < num_cgs - 1; k++) fill_cg(seq, k, 20, 4);
+    endcase
+    finish_job(seq);
   endtask
 
   function automatic logic [AxisW-1:0] tile_of(input int seq, input int index, input bit recon);
@@ -307,6 +427,7 @@ module dtq_output_tb;
   int cancel_apply;
   int cancel_count;
   int nonzero_rate_count;
+  int ts_checked         [       3];
 
   // Lane models
   int lane_queue         [NumLanes] [           $];
@@ -436,6 +557,7 @@ module dtq_output_tb;
           check(beat.distortion == jobs[met_ptr].distortion, $sformatf("metric D job %0d", met_ptr
                 ));
           if (beat.rate != '0) nonzero_rate_count++;
+          if (jobs[met_ptr].ts) ts_checked[jobs[met_ptr].ts_case]++;
           check(beat.rate == jobs[met_ptr].rate, $sformatf(
                 "metric R job %0d: %0d expected %0d (ts %0d method %0d comp %0d %0dx%0d)",
                 met_ptr,
@@ -679,7 +801,6 @@ module dtq_output_tb;
   task automatic run_jobs(input string name, input int jobs_count, input int errors,
                           input int cancels, input int lvl_pct, input int rec_pct,
                           input int met_pct);
-    int cycles = 0;
     test_base        = next_seq;
     test_jobs        = jobs_count;
     error_pct        = errors;
@@ -694,6 +815,37 @@ module dtq_output_tb;
     rec_tile         = 0;
     retired          = 0;
     for (int s = next_seq; s < next_seq + jobs_count; s++) make_job(s, errors);
+    run_traffic(name, jobs_count);
+  endtask
+
+  // Transform-skip jobs of every size and level pattern
+  task automatic run_ts(input string name);
+    int jobs_count = 0;
+    test_base        = next_seq;
+    error_pct        = 0;
+    cancel_per_mille = 0;
+    ready_pct        = '{70, 80, 60};
+    lvl_ptr          = next_seq;
+    rec_ptr          = next_seq;
+    met_ptr          = next_seq;
+    lvl_tile         = 0;
+    rec_tile         = 0;
+    retired          = 0;
+    for (int log2w = 2; log2w <= 5; log2w++) begin
+      for (int log2h = 2; log2h <= 5; log2h++) begin
+        for (int pattern = 0; pattern < TsPatterns; pattern++) begin
+          make_ts_job(next_seq + jobs_count, log2w, log2h, pattern);
+          jobs_count++;
+        end
+      end
+    end
+    test_jobs = jobs_count;
+    run_traffic(name, jobs_count);
+  endtask
+
+  // Run the prepared jobs of the test through the unit
+  task automatic run_traffic(input string name, input int jobs_count);
+    int cycles = 0;
     traffic_on = 1'b1;
     while (retired < jobs_count && cycles < Timeout) begin
       @(negedge clk);
@@ -779,6 +931,7 @@ module dtq_output_tb;
     next_seq           = 0;
     cancel_count       = 0;
     nonzero_rate_count = 0;
+    ts_checked         = '{0, 0, 0};
     met_beats          = 0;
     rec_beats          = 0;
     rate_wr_valid      = 1'b0;
@@ -794,9 +947,14 @@ module dtq_output_tb;
     run_stall();
     run_reset();
     run_jobs("after_reset", 60, 10, 20, 80, 50, 90);
+    run_ts("ts_patterns");
 
     $display("cancels %0d, metric beats %0d, nonzero rates checked %0d", cancel_count, met_beats,
              nonzero_rate_count);
+    $display("transform-skip rates checked: %0d all zero, %0d with CG N-1 inferred, %0d coded",
+             ts_checked[TsNoFlag], ts_checked[TsLastInferred], ts_checked[TsLastCoded]);
+    check(ts_checked[TsLastInferred] >= 16 && ts_checked[TsLastCoded] >= 16,
+          "transform-skip jobs with the flag of CG N-1 inferred and coded");
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

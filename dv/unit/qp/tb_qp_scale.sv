@@ -149,14 +149,29 @@ module tb_qp_scale;
     sh   = n - 15;
   endfunction
 
+  // Values worked out by hand from the specification for directed jobs
+  typedef struct {
+    bit valid;
+    int qp_prime;
+    int shift_p;
+    int rem_m;
+    int bd_shift;
+    int zero_thr;
+    int method;
+  } literal_t;
+
   typedef struct {
     int       job;
     dtq_job_t exp;
+    literal_t literal;
   } expect_t;
 
-  expect_t pending[$];
+  expect_t pending             [$];
   int      passed;
   int      failed;
+  int      ts_checked = 0;
+  int      literal_issued = 0;
+  int      literal_checked = 0;
 
   function automatic dtq_job_t reference(dtq_desc_t d, int bank);
     dtq_job_t r;
@@ -265,6 +280,20 @@ module tb_qp_scale;
     return (inv > 0.99 && inv < 1.01);
   endfunction
 
+  // Transform-skip rules of the QP derivation, checked on every response
+  function automatic bit ts_rules_hold(dtq_job_t r);
+    if (!r.hdr.ts) return 1'b1;
+    return (r.q.gamma == 1'b0) && (r.q.dq == 1'b0) && (r.q.bd_shift == 4'd10) &&
+        (r.hdr.method inside {MethodDz, MethodRdoq}) &&
+        (r.q.qp_prime >= slice_params[r.hdr.bank].ts_min_qp);
+  endfunction
+
+  function automatic bit literal_match(dtq_job_t r, literal_t l);
+    return (int'(r.q.qp_prime) == l.qp_prime) && (int'(r.q.shift_p) == l.shift_p) &&
+        (int'(r.q.rem_m) == l.rem_m) && (int'(r.q.bd_shift) == l.bd_shift) &&
+        (int'(r.q.zero_thr) == l.zero_thr) && (int'(r.hdr.method) == l.method);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Clock, reset and response checker
   // ---------------------------------------------------------------------------
@@ -300,8 +329,20 @@ module tb_qp_scale;
           $display("FAIL lambda fixed point off its definition, qP %0d lambda %h", resp.q.qp_prime,
                    resp.q.lambda);
           failed++;
+        end else if (!ts_rules_hold(resp)) begin
+          $display("FAIL transform-skip rules, job %0d qP %0d", e.job, resp.q.qp_prime);
+          failed++;
+        end else if (e.literal.valid && !literal_match(resp, e.literal)) begin
+          $display("FAIL job %0d against the worked values: qP %0d/%0d p %0d/%0d m %0d/%0d", e.job,
+                   resp.q.qp_prime, e.literal.qp_prime, resp.q.shift_p, e.literal.shift_p,
+                   resp.q.rem_m, e.literal.rem_m);
+          $display("  bd %0d/%0d T %0d/%0d method %0d/%0d", resp.q.bd_shift, e.literal.bd_shift,
+                   resp.q.zero_thr, e.literal.zero_thr, resp.hdr.method, e.literal.method);
+          failed++;
         end else begin
           passed++;
+          if (resp.hdr.ts) ts_checked++;
+          if (e.literal.valid) literal_checked++;
         end
       end
     end
@@ -355,6 +396,12 @@ module tb_qp_scale;
   // Stimulus
   // ---------------------------------------------------------------------------
   task automatic issue(dtq_desc_t d, int bank, int job);
+    literal_t none;
+    none = '{default: 0};
+    issue_checked(d, bank, job, none);
+  endtask
+
+  task automatic issue_checked(dtq_desc_t d, int bank, int job, literal_t literal);
     expect_t e;
     @(negedge clk);
     req_valid = 1'b1;
@@ -363,8 +410,15 @@ module tb_qp_scale;
     req_job = 5'(job);
     e.job = job;
     e.exp = reference(d, bank);
+    e.literal = literal;
+    if (literal.valid) literal_issued++;
     pending.push_back(e);
     issue_cycle.push_back(cycle);
+  endtask
+
+  task automatic drain();
+    idle();
+    repeat (RespLatency + 2) @(posedge clk);
   endtask
 
   task automatic idle();
@@ -387,6 +441,108 @@ module tb_qp_scale;
     d.method     = 3'($urandom % 4);
     d.intra      = 1'($urandom);
     d.scaling_id = (($urandom % 4) == 0) ? 5'd31 : 5'($urandom % 28);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Transform skip at the QP limits of 10 bits
+  // ---------------------------------------------------------------------------
+
+  int ts_min_values[4] = '{0, 4, 16, 40};
+
+  function automatic dtq_desc_t ts_desc(int comp, int qp, int method);
+    dtq_desc_t d;
+    d            = '0;
+    d.tag        = 8'($urandom);
+    d.comp       = 2'(comp);
+    d.qp         = 7'(qp);
+    d.ts         = 1'b1;
+    d.log2w      = 3'd3;
+    d.log2h      = 3'd2;
+    d.method     = 3'(method);
+    d.intra      = 1'($urandom);
+    d.scaling_id = 5'($urandom % 28);
+    return d;
+  endfunction
+
+  // Worked values for bank 1 (10 bits, QpBdOffset 12): qP from the
+  // derivation, then p, m, bd = 10 and T from the flat weight 16.
+  function automatic literal_t ts_literal(int qp_prime, int method);
+    literal_t l;
+    int level_a, r1;
+    l.valid    = 1'b1;
+    l.qp_prime = qp_prime;
+    l.shift_p  = qp_prime / 6;
+    l.rem_m    = qp_prime % 6;
+    l.bd_shift = 10;
+    l.method   = (method == 2 || method == 3) ? 1 : method;
+    level_a    = level_scale[0][l.rem_m];
+    r1         = (16 * level_a * (1 << l.shift_p) + 512) >> 10;
+    l.zero_thr = (r1 + 1) >> 1;
+    return l;
+  endfunction
+
+  function automatic int at_least(int value, int floor_value);
+    return (value > floor_value) ? value : floor_value;
+  endfunction
+
+  task automatic issue_ts(int comp, int qp, int method, int qp_prime, inout int job);
+    issue_checked(ts_desc(comp, qp, method), 1, job, ts_literal(qp_prime, method));
+    job = (job + 1) % NumJobs;
+  endtask
+
+  task automatic run_ts_limits(inout int job);
+    dtq_slice_params_t saved;
+    int                saved_chroma[2][NumQpIdx];
+    saved        = slice_params[1];
+    saved_chroma = chroma_tab[1];
+    drain();
+
+    // Chroma table entries that the worked values rely on
+    chroma_tab[1][0][0]  = -12;
+    chroma_tab[1][1][0]  = -12;
+    chroma_tab[1][0][75] = 63;
+    chroma_tab[1][1][75] = 63;
+    chroma_tab[1][0][32] = 10;
+
+    for (int pass = 0; pass < 2; pass++) begin
+      // Without and then with the chroma offsets
+      slice_params[1].cb_qp_offset = (pass == 0) ? 5'sd0 : 5'sd12;
+      slice_params[1].cr_qp_offset = (pass == 0) ? 5'sd0 : -5'sd12;
+      foreach (ts_min_values[i]) begin
+        int min_qp;
+        min_qp = ts_min_values[i];
+        slice_params[1].ts_min_qp = 7'(min_qp);
+        drain();
+
+        for (int method = 0; method < 4; method++) begin
+          // Luma at -12, at the minimum, one either side, and at 63
+          issue_ts(0, -12, method, at_least(0, min_qp), job);
+          issue_ts(0, 63, method, at_least(75, min_qp), job);
+          for (int qp = min_qp - 13; qp <= min_qp - 11; qp++) begin
+            if (qp >= -12 && qp <= 63) issue_ts(0, qp, method, at_least(qp + 12, min_qp), job);
+          end
+
+          // Cb at -12: qPc -12, plus the offset, clipped, plus 12
+          issue_ts(1, -12, method, at_least((pass == 0) ? 0 : 12, min_qp), job);
+          // Cr at 63: qPc 63, less 12 with the offset
+          issue_ts(2, 63, method, at_least((pass == 0) ? 75 : 63, min_qp), job);
+          // Cb at 20: table entry 32 gives qPc 10
+          issue_ts(1, 20, method, at_least((pass == 0) ? 22 : 34, min_qp), job);
+        end
+
+        // Every QP of the range, each component, against the reference
+        for (int comp = 0; comp < 3; comp++) begin
+          for (int qp = -12; qp <= 63; qp++) begin
+            issue(ts_desc(comp, qp, int'($urandom % 4)), 1, job);
+            job = (job + 1) % NumJobs;
+          end
+        end
+        drain();
+      end
+    end
+
+    slice_params[1] = saved;
+    chroma_tab[1]   = saved_chroma;
   endtask
 
   initial begin
@@ -466,6 +622,9 @@ module tb_qp_scale;
     end
     idle();
     repeat (RespLatency + 2) @(posedge clk);
+
+    // Transform skip at its minimum QP and at the 10-bit limits
+    run_ts_limits(job);
 
     // Reset in mid-traffic: responses in flight are lost
     for (int n = 0; n < 5; n++) begin
@@ -555,6 +714,12 @@ module tb_qp_scale;
     repeat (10) @(posedge clk);
     if (pending.size() != 0 || wt_pending.size() != 0) begin
       $display("FAIL %0d job and %0d weight responses missing", pending.size(), wt_pending.size());
+      failed++;
+    end
+    $display("transform-skip responses %0d, worked-value checks %0d", ts_checked, literal_checked);
+    if (literal_checked == 0 || literal_checked != literal_issued) begin
+      $display("FAIL %0d worked-value checks passed of %0d issued", literal_checked,
+               literal_issued);
       failed++;
     end
     $display("%0d passed, %0d failed", passed, failed);
