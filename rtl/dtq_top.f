@@ -1,5 +1,6 @@
 +incdir+rtl/common
 rtl/dtq_pkg.sv
+rtl/lane/dtq_group_pkg.sv
 rtl/lane/dtq_tpl_pkg.sv
 rtl/common/dtq_fifo.sv
 rtl/common/dtq_ram_1r1w.sv
@@ -20,6 +21,8 @@ rtl/coefbuf/dtq_coef_walker.sv
 rtl/coefbuf/dtq_coef_writer.sv
 rtl/lane/dtq_cand_gen.sv
 rtl/lane/dtq_dequant.sv
+rtl/lane/dtq_group_cost.sv
+rtl/lane/dtq_group_tree.sv
 rtl/lane/dtq_group_dec.sv
 rtl/lane/dtq_lane.sv
 rtl/lane/dtq_rate_est.sv

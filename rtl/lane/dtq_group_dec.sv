@@ -6,6 +6,7 @@
 
 module dtq_group_dec
   import dtq_pkg::*;
+  import dtq_group_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -29,155 +30,15 @@ module dtq_group_dec
   // ---------------------------------------------------------------------------
   // Widths
   // ---------------------------------------------------------------------------
-  localparam int unsigned BeatItems = 4;
-  localparam int unsigned BeatMoves = 2 * BeatItems;
-  localparam int unsigned NumMoves = 2 * TileCoefs;
-  localparam int unsigned MoveIdxW = $clog2(NumMoves);
-  localparam int unsigned XW = QErrW + 2;
-  localparam int unsigned SpW = 16;
-  localparam int unsigned ProdW = XW + SpW;
-  localparam int unsigned MoveW = CostW + 2;
   localparam int unsigned Entries = 4;
   localparam int unsigned EntryW = $clog2(Entries);
   localparam int unsigned EntryCountW = $clog2(Entries + 1);
   localparam int unsigned HdrDepth = Entries + 1;
   localparam int unsigned HdrCountW = $clog2(HdrDepth + 1);
-  localparam int unsigned FbMax = 24;
-  localparam logic [MagW-1:0] LevelMaxL = MagW'(LevelMax);
-
-  typedef logic signed [MoveW-1:0] move_cost_t;
-
-  // Diagonal scan inside a CG: raster index 4 * y + x of each scan position
-  localparam logic [TileCoefs*4-1:0] ScanToRaster = {
-    4'd15,
-    4'd11,
-    4'd14,
-    4'd7,
-    4'd10,
-    4'd13,
-    4'd3,
-    4'd6,
-    4'd9,
-    4'd12,
-    4'd2,
-    4'd5,
-    4'd8,
-    4'd1,
-    4'd4,
-    4'd0
-  };
-
-  function automatic logic [3:0] raster_of(logic [3:0] scan);
-    return ScanToRaster[scan*4+:4];
-  endfunction
-
-  function automatic logic [1:0] next_dq_state(logic [1:0] state, logic parity);
-    unique case ({
-      state, parity
-    })
-      3'b000:  return 2'd0;
-      3'b001:  return 2'd2;
-      3'b010:  return 2'd2;
-      3'b011:  return 2'd0;
-      3'b100:  return 2'd1;
-      3'b101:  return 2'd3;
-      3'b110:  return 2'd3;
-      default: return 2'd1;
-    endcase
-  endfunction
-
-  function automatic logic [2:0] log2_floor8(logic [WeightW-1:0] value);
-    log2_floor8 = '0;
-    for (int unsigned i = 0; i < WeightW; i++) begin
-      if (value[i]) begin
-        log2_floor8 = 3'(i);
-      end
-    end
-  endfunction
-
-  function automatic logic [4:0] bit_length(logic [MagW-1:0] value);
-    bit_length = '0;
-    for (int unsigned i = 0; i < MagW; i++) begin
-      if (value[i]) begin
-        bit_length = 5'(i + 1);
-      end
-    end
-  endfunction
-
-  // Cost binary point, as in the candidate generator
-  function automatic logic [CostPointW-1:0] cost_point(logic [2:0] log2w, logic [2:0] log2h,
-                                                       logic [MagW-1:0] max_mag,
-                                                       logic signed [7:0] inv_lambda_exp);
-    logic        [2:0] region_w;
-    logic        [2:0] region_h;
-    logic signed [9:0] raw;
-    region_w = (log2w > 3'd5) ? 3'd5 : log2w;
-    region_h = (log2h > 3'd5) ? 3'd5 : log2h;
-    raw = 10'sd29 - 10'(signed'({7'b0, region_w})) - 10'(signed'({7'b0, region_h})) -
-          10'(signed'({5'b0, bit_length(max_mag)})) * 10'sd2 - 10'(inv_lambda_exp);
-    if (raw < 10'sd0) begin
-      return '0;
-    end else if (raw > 10'(FbMax)) begin
-      return CostPointW'(FbMax);
-    end
-    return CostPointW'(raw);
-  endfunction
-
-  // Signed saturating shift into the cost domain
-  function automatic move_cost_t shl49s(logic signed [ProdW-1:0] value, logic signed [9:0] shift);
-    logic signed [127:0] wide;
-    logic signed [127:0] limit;
-    limit = (128'sd1 <<< CostW) - 128'sd1;
-    if (shift >= 10'sd0) begin
-      if (shift >= 10'sd64) begin
-        return (value > 0) ? MoveW'(limit) : ((value < 0) ? -MoveW'(limit) : '0);
-      end
-      wide = 128'(value) <<< shift;
-    end else if (shift <= -10'sd64) begin
-      wide = (value < 0) ? -128'sd1 : 128'sd0;
-    end else begin
-      wide = 128'(value) >>> (-shift);
-    end
-    if (wide > limit) begin
-      return MoveW'(limit);
-    end else if (wide < -limit) begin
-      return -MoveW'(limit);
-    end
-    return MoveW'(wide);
-  endfunction
-
-  // Rate change into the cost domain: left shift, or a flooring right shift below 8 bits
-  function automatic move_cost_t rate_conv(logic signed [RateW-1:0] rate,
-                                           logic signed [CostPointW:0] shift);
-    if (shift < 0) begin
-      return MoveW'(rate) >>> (-shift);
-    end
-    return MoveW'(rate) <<< shift;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Intake
   // ---------------------------------------------------------------------------
-  typedef struct packed {
-    logic                       quarter_last;
-    logic                       sdh;
-    logic [15:0]                ds_mant;
-    logic signed [9:0]          dist_shift;
-    logic signed [CostPointW:0] rate_shift;
-  } job_meta_t;
-
-  typedef struct packed {
-    logic                       quarter_last;
-    logic signed [9:0]          dist_shift;
-    logic signed [CostPointW:0] rate_shift;
-  } shift_meta_t;
-
-  typedef struct packed {
-    logic signed [QErrW-1:0] qerr;
-    logic signed [RateW-1:0] rate_up;
-    logic signed [RateW-1:0] rate_down;
-  } beat_item_t;
-
   logic                           out_of_reset_q;
   logic         [            1:0] quarter_q;
   logic                           expect_first_q;
@@ -220,7 +81,7 @@ module dtq_group_dec
   always_comb begin
     in_meta = job_meta_q;
     if (expect_first_q) begin
-      in_meta.sdh = (hdr_i.disp.params.hdr.method == MethodSdh);
+      in_meta.sdh = (hdr_i.disp.params.hdr.method == MethodSdh) && !hdr_i.disp.params.hdr.ts;
       in_meta.ds_mant = hdr_i.disp.params.q.dist_scale_mant;
       in_meta.dist_shift = 10'(hdr_i.disp.params.q.dist_scale_exp) +
                            10'(signed'({5'b0, in_fb})) - 10'sd10;
@@ -272,6 +133,57 @@ module dtq_group_dec
   );
 
   // ---------------------------------------------------------------------------
+  // Move costs and the cheapest move of each CG
+  // ---------------------------------------------------------------------------
+  logic                                    cg_valid;
+  cg_moves_t                               cg_moves;
+  logic       [ NumMoves-1:0][  MoveW-1:0] cg_cost;
+  logic       [BeatItems-1:0][  CoefW-1:0] beat_level;
+  logic       [BeatItems-1:0][WeightW-1:0] beat_weight;
+  beat_item_t [BeatItems-1:0]              beat_item;
+  logic                                    apply_valid;
+  // The winner's cost is not needed past the tree
+  /* verilator lint_off UNUSEDSIGNAL */
+  move_t                                   winner;
+  /* verilator lint_on UNUSEDSIGNAL */
+  tree_meta_t                              apply_meta;
+
+  always_comb begin
+    for (int unsigned i = 0; i < BeatItems; i++) begin
+      beat_level[i]          = beat_i.item[i].level;
+      beat_weight[i]         = beat_i.item[i].weight;
+      beat_item[i].qerr      = beat_i.item[i].qerr;
+      beat_item[i].rate_up   = beat_i.item[i].rate_up;
+      beat_item[i].rate_down = beat_i.item[i].rate_down;
+    end
+  end
+
+  dtq_group_cost u_cost (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .beat_valid_i(beat_accept),
+      .quarter_i   (quarter_q),
+      .meta_i      (in_meta),
+      .level_i     (beat_level),
+      .weight_i    (beat_weight),
+      .item_i      (beat_item),
+      .cg_valid_o  (cg_valid),
+      .cg_moves_o  (cg_moves),
+      .cost_o      (cg_cost)
+  );
+
+  dtq_group_tree u_tree (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cg_valid_i (cg_valid),
+      .cg_moves_i (cg_moves),
+      .cost_i     (cg_cost),
+      .win_valid_o(apply_valid),
+      .winner_o   (winner),
+      .meta_o     (apply_meta)
+  );
+
+  // ---------------------------------------------------------------------------
   // Tile store: one entry per CG from its first beat until the dequantizer takes it
   // ---------------------------------------------------------------------------
   typedef struct packed {
@@ -293,7 +205,6 @@ module dtq_group_dec
   logic   [Entries-1:0] done_q;
   logic   [ EntryW-1:0] apply_entry_q;
   logic   [ EntryW-1:0] read_entry_q;
-  logic                 apply_valid;
   logic                 apply_fix;
   logic   [        3:0] apply_raster;
   logic   [  CoefW-1:0] apply_level;
@@ -337,442 +248,8 @@ module dtq_group_dec
   end
 
   // ---------------------------------------------------------------------------
-  // CG summary: flags of the levels, gathered at intake
-  // ---------------------------------------------------------------------------
-  logic [TileCoefs-1:0] sum_nz_q;
-  logic [TileCoefs-1:0] sum_neg_q;
-  logic [TileCoefs-1:0] sum_big_q;
-  logic [TileCoefs-1:0] sum_top_q;
-  logic [TileCoefs-1:0] sum_odd_q;
-
-  always_ff @(posedge clk_i) begin
-    logic signed [CoefW-1:0] level;
-    logic        [ MagW-1:0] mag;
-    if (beat_accept) begin
-      for (int unsigned q = 0; q < 4; q++) begin
-        if (quarter_q == 2'(q)) begin
-          for (int unsigned i = 0; i < BeatItems; i++) begin
-            level = beat_i.item[i].level;
-            mag   = (level < 0) ? MagW'(-level) : MagW'(level);
-            sum_nz_q[4*q+i]  <= (level != '0);
-            sum_neg_q[4*q+i] <= level[CoefW-1];
-            sum_big_q[4*q+i] <= (mag >= MagW'(2));
-            sum_top_q[4*q+i] <= (mag >= LevelMaxL);
-            sum_odd_q[4*q+i] <= level[0];
-          end
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Beat pipeline: move costs of four positions, and the CG's allowed moves
-  // ---------------------------------------------------------------------------
-  // Stage 1: intake register
-  logic                                    b1_valid_q;
-  job_meta_t                               b1_meta_q;
-  beat_item_t [BeatItems-1:0]              b1_item_q;
-  logic       [BeatItems-1:0][WeightW-1:0] b1_weight_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b1_valid_q <= 1'b0;
-    end else begin
-      b1_valid_q <= beat_accept;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (beat_accept) begin
-      b1_meta_q <= in_meta;
-      for (int unsigned i = 0; i < BeatItems; i++) begin
-        b1_item_q[i].qerr      <= beat_i.item[i].qerr;
-        b1_item_q[i].rate_up   <= beat_i.item[i].rate_up;
-        b1_item_q[i].rate_down <= beat_i.item[i].rate_down;
-        b1_weight_q[i]         <= beat_i.item[i].weight;
-      end
-    end
-  end
-
-  // Stage 2: normalized weight squared, first, second and last nonzero
-  typedef struct packed {
-    logic [3:0] first_pos;
-    logic [3:0] second_pos;
-    logic [3:0] last_pos;
-    logic       any_nz;
-    logic       has_second;
-    logic       parity;
-    logic       neg_first;
-    logic       neg_second;
-    logic [4:0] nonzero;
-  } cg_scan_t;
-
-  logic                             b2_valid_q;
-  job_meta_t                        b2_meta_q;
-  beat_item_t [BeatItems-1:0]       b2_item_q;
-  logic       [BeatItems-1:0][15:0] b2_wsq_q;
-  logic       [BeatItems-1:0][ 2:0] b2_log2w_q;
-  cg_scan_t                         b2_scan_q;
-  logic       [TileCoefs-1:0]       b2_nz_q;
-  logic       [TileCoefs-1:0]       b2_big_q;
-  logic       [TileCoefs-1:0]       b2_top_q;
-  cg_scan_t                         b1_scan;
-
-  // The summary is complete in the cycle after the CG's last beat
-  always_comb begin
-    b1_scan = '0;
-    b1_scan.parity = ^sum_odd_q;
-    for (int i = TileCoefs - 1; i >= 0; i--) begin
-      if (sum_nz_q[i]) begin
-        b1_scan.second_pos = b1_scan.first_pos;
-        b1_scan.has_second = b1_scan.any_nz;
-        b1_scan.first_pos  = 4'(i);
-        b1_scan.any_nz     = 1'b1;
-      end
-    end
-    for (int unsigned i = 0; i < TileCoefs; i++) begin
-      if (sum_nz_q[i]) begin
-        b1_scan.last_pos = 4'(i);
-        b1_scan.nonzero  = b1_scan.nonzero + 5'd1;
-      end
-    end
-    b1_scan.neg_first  = sum_neg_q[b1_scan.first_pos];
-    b1_scan.neg_second = sum_neg_q[b1_scan.second_pos];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b2_valid_q <= 1'b0;
-    end else begin
-      b2_valid_q <= b1_valid_q;
-    end
-  end
-
-  for (genvar i = 0; i < BeatItems; i++) begin : gen_b2
-    logic [WeightW-1:0] weight;
-    logic [WeightW-1:0] wnorm;
-    logic [        2:0] log2w;
-
-    assign weight = (b1_weight_q[i] == '0) ? WeightW'(1) : b1_weight_q[i];
-    assign log2w  = log2_floor8(weight);
-    assign wnorm  = weight << (3'd7 - log2w);
-
-    always_ff @(posedge clk_i) begin
-      if (b1_valid_q) begin
-        b2_wsq_q[i]   <= wnorm * wnorm;
-        b2_log2w_q[i] <= log2w;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (b1_valid_q) begin
-      b2_meta_q <= b1_meta_q;
-      b2_item_q <= b1_item_q;
-      if (b1_meta_q.quarter_last) begin
-        b2_scan_q <= b1_scan;
-        b2_nz_q   <= sum_nz_q;
-        b2_big_q  <= sum_big_q;
-        b2_top_q  <= sum_top_q;
-      end
-    end
-  end
-
-  // Stage 3: position scale and the CG's allowed moves
-  typedef struct packed {
-    logic [3:0]          last_pos;
-    logic                any_nz;
-    logic [4:0]          nonzero;
-    logic [NumMoves-1:0] allowed;
-  } cg_moves_t;
-
-  logic                                 b3_valid_q;
-  shift_meta_t                          b3_meta_q;
-  beat_item_t  [BeatItems-1:0]          b3_item_q;
-  logic        [BeatItems-1:0][SpW-1:0] b3_sp_q;
-  logic        [BeatItems-1:0][    2:0] b3_log2w_q;
-  cg_moves_t                            b3_moves_q;
-  cg_moves_t                            b2_moves;
-  logic                                 b2_need_fix;
-  logic                                 b2_case_b;
-
-  // The hidden sign is negative for an odd sum, so a mismatch is a sign that differs from parity
-  assign b2_need_fix = b2_meta_q.sdh && b2_scan_q.any_nz &&
-                       ((5'(b2_scan_q.last_pos) - 5'(b2_scan_q.first_pos)) > 5'd3) &&
-                       (b2_scan_q.parity != b2_scan_q.neg_first);
-  assign b2_case_b   = b2_scan_q.has_second &&
-                       ((5'(b2_scan_q.last_pos) - 5'(b2_scan_q.second_pos)) > 5'd3) &&
-                       (b2_scan_q.neg_second == !b2_scan_q.parity);
-
-  always_comb begin
-    logic between;
-    b2_moves          = '0;
-    b2_moves.last_pos = b2_scan_q.last_pos;
-    b2_moves.any_nz   = b2_scan_q.any_nz;
-    b2_moves.nonzero  = b2_scan_q.nonzero;
-    for (int unsigned i = 0; i < TileCoefs; i++) begin
-      between = (4'(i) > b2_scan_q.first_pos) && (4'(i) < b2_scan_q.last_pos);
-      b2_moves.allowed[2*i] = b2_need_fix && (b2_nz_q[i] ? !b2_top_q[i] : between);
-      b2_moves.allowed[2*i+1] = b2_need_fix && b2_nz_q[i] &&
-                                (b2_big_q[i] || ((4'(i) != b2_scan_q.last_pos) &&
-                                 ((4'(i) != b2_scan_q.first_pos) || b2_case_b)));
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b3_valid_q <= 1'b0;
-    end else begin
-      b3_valid_q <= b2_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (b2_valid_q) begin
-      b3_meta_q <= '{
-          quarter_last: b2_meta_q.quarter_last,
-          dist_shift: b2_meta_q.dist_shift,
-          rate_shift: b2_meta_q.rate_shift
-      };
-      b3_item_q <= b2_item_q;
-      b3_log2w_q <= b2_log2w_q;
-      if (b2_meta_q.quarter_last) begin
-        b3_moves_q <= b2_moves;
-      end
-      for (int unsigned i = 0; i < BeatItems; i++) begin
-        b3_sp_q[i] <= SpW'((32'(b2_wsq_q[i]) * 32'(b2_meta_q.ds_mant)) >> 16);
-      end
-    end
-  end
-
-  // Stage 4: distortion products
-  logic                                   b4_valid_q;
-  shift_meta_t                            b4_meta_q;
-  logic        [BeatItems-1:0][RateW-1:0] b4_rate_up_q;
-  logic        [BeatItems-1:0][RateW-1:0] b4_rate_down_q;
-  logic        [BeatItems-1:0][ProdW-1:0] b4_up_q;
-  logic        [BeatItems-1:0][ProdW-1:0] b4_down_q;
-  logic        [BeatItems-1:0][      2:0] b4_log2w_q;
-  cg_moves_t                              b4_moves_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b4_valid_q <= 1'b0;
-    end else begin
-      b4_valid_q <= b3_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    logic signed [XW-1:0] x_up;
-    logic signed [XW-1:0] x_down;
-    if (b3_valid_q) begin
-      b4_meta_q  <= b3_meta_q;
-      b4_log2w_q <= b3_log2w_q;
-      if (b3_meta_q.quarter_last) begin
-        b4_moves_q <= b3_moves_q;
-      end
-      for (int unsigned i = 0; i < BeatItems; i++) begin
-        x_up   = XW'(1 << 12) - (XW'(b3_item_q[i].qerr) <<< 1);
-        x_down = XW'(1 << 12) + (XW'(b3_item_q[i].qerr) <<< 1);
-        b4_up_q[i]        <= ProdW'(x_up * $signed({1'b0, b3_sp_q[i]}));
-        b4_down_q[i]      <= ProdW'(x_down * $signed({1'b0, b3_sp_q[i]}));
-        b4_rate_up_q[i]   <= b3_item_q[i].rate_up;
-        b4_rate_down_q[i] <= b3_item_q[i].rate_down;
-      end
-    end
-  end
-
-  // Stage 5: shifts into the cost domain
-  logic                                 b5_valid_q;
-  logic                                 b5_last_q;
-  logic      [          1:0]            b5_quarter_q;
-  logic      [BeatItems-1:0][MoveW-1:0] b5_dist_up_q;
-  logic      [BeatItems-1:0][MoveW-1:0] b5_dist_down_q;
-  logic      [BeatItems-1:0][MoveW-1:0] b5_rate_up_q;
-  logic      [BeatItems-1:0][MoveW-1:0] b5_rate_down_q;
-  cg_moves_t                            b5_moves_q;
-  logic      [          1:0]            b4_quarter_q;
-  logic      [          1:0]            b3_quarter_q;
-  logic      [          1:0]            b2_quarter_q;
-  logic      [          1:0]            b1_quarter_q;
-
-  // Quarter of each beat in flight, for the cost assembly
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b5_valid_q   <= 1'b0;
-      b1_quarter_q <= '0;
-      b2_quarter_q <= '0;
-      b3_quarter_q <= '0;
-      b4_quarter_q <= '0;
-      b5_quarter_q <= '0;
-    end else begin
-      b5_valid_q <= b4_valid_q;
-      if (beat_accept) begin
-        b1_quarter_q <= quarter_q;
-      end
-      b2_quarter_q <= b1_quarter_q;
-      b3_quarter_q <= b2_quarter_q;
-      b4_quarter_q <= b3_quarter_q;
-      b5_quarter_q <= b4_quarter_q;
-    end
-  end
-
-  for (genvar i = 0; i < BeatItems; i++) begin : gen_b5
-    logic signed [9:0] shift;
-
-    assign shift = b4_meta_q.dist_shift + 10'(signed'({6'b0, b4_log2w_q[i], 1'b0}));
-
-    always_ff @(posedge clk_i) begin
-      if (b4_valid_q) begin
-        b5_dist_up_q[i]   <= shl49s(b4_up_q[i], shift);
-        b5_dist_down_q[i] <= shl49s(b4_down_q[i], shift);
-        b5_rate_up_q[i]   <= rate_conv(b4_rate_up_q[i], b4_meta_q.rate_shift);
-        b5_rate_down_q[i] <= rate_conv(b4_rate_down_q[i], b4_meta_q.rate_shift);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (b4_valid_q) begin
-      b5_last_q <= b4_meta_q.quarter_last;
-      if (b4_meta_q.quarter_last) begin
-        b5_moves_q <= b4_moves_q;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // CG assembly of the move costs
-  // ---------------------------------------------------------------------------
-  logic                                   cg_valid_q;
-  cg_moves_t                              cg_moves_q;
-  logic      [  BeatMoves-1:0][MoveW-1:0] beat_cost;
-  logic      [3*BeatMoves-1:0][MoveW-1:0] asm_cost_q;
-  logic      [  BeatMoves-1:0][MoveW-1:0] cg_last_cost_q;
-
-  always_comb begin
-    for (int unsigned i = 0; i < BeatItems; i++) begin
-      beat_cost[2*i]   = b5_dist_up_q[i] + b5_rate_up_q[i];
-      beat_cost[2*i+1] = b5_dist_down_q[i] + b5_rate_down_q[i];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cg_valid_q <= 1'b0;
-    end else begin
-      cg_valid_q <= b5_valid_q && b5_last_q;
-    end
-  end
-
-  // The first three quarters are read by the tree one cycle after the last one, before the
-  // next CG's first quarter can overwrite them, because the pipeline never stalls.
-  always_ff @(posedge clk_i) begin
-    if (b5_valid_q) begin
-      for (int unsigned q = 0; q < 3; q++) begin
-        if (b5_quarter_q == 2'(q)) begin
-          asm_cost_q[q*BeatMoves+:BeatMoves] <= beat_cost;
-        end
-      end
-      if (b5_last_q) begin
-        cg_last_cost_q <= beat_cost;
-        cg_moves_q     <= b5_moves_q;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Cheapest move: compare tree, lower index wins ties
-  // ---------------------------------------------------------------------------
-  typedef struct packed {
-    logic                valid;
-    logic [MoveIdxW-1:0] index;
-    logic [MoveW-1:0]    cost;
-  } move_t;
-
-  // Per-CG fields needed when the move is applied
-  typedef struct packed {
-    logic [3:0] last_pos;
-    logic       any_nz;
-    logic [4:0] nonzero;
-  } tree_meta_t;
-
-  function automatic move_t better(move_t left, move_t right);
-    if (right.valid && (!left.valid || (move_cost_t'(right.cost) < move_cost_t'(left.cost)))) begin
-      return right;
-    end
-    return left;
-  endfunction
-
-  move_t      [NumMoves-1:0] leaf;
-  logic       [         4:0] tvalid_q;
-  tree_meta_t [         4:0] tmeta_q;
-  move_t      [        15:0] t1_q;
-  move_t      [         7:0] t2_q;
-  move_t      [         3:0] t3_q;
-  move_t      [         1:0] t4_q;
-  move_t                     t5_q;
-
-  always_comb begin
-    for (int unsigned m = 0; m < NumMoves; m++) begin
-      leaf[m].valid = cg_moves_q.allowed[m];
-      leaf[m].index = MoveIdxW'(m);
-      leaf[m].cost  = (m < 3 * BeatMoves) ? asm_cost_q[m] : cg_last_cost_q[m-3*BeatMoves];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tvalid_q <= '0;
-    end else begin
-      tvalid_q <= {tvalid_q[3:0], cg_valid_q};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cg_valid_q) begin
-      tmeta_q[0] <= '{
-          last_pos: cg_moves_q.last_pos,
-          any_nz: cg_moves_q.any_nz,
-          nonzero: cg_moves_q.nonzero
-      };
-      for (int unsigned j = 0; j < 16; j++) begin
-        t1_q[j] <= better(leaf[2*j], leaf[2*j+1]);
-      end
-    end
-    if (tvalid_q[0]) begin
-      tmeta_q[1] <= tmeta_q[0];
-      for (int unsigned j = 0; j < 8; j++) begin
-        t2_q[j] <= better(t1_q[2*j], t1_q[2*j+1]);
-      end
-    end
-    if (tvalid_q[1]) begin
-      tmeta_q[2] <= tmeta_q[1];
-      for (int unsigned j = 0; j < 4; j++) begin
-        t3_q[j] <= better(t2_q[2*j], t2_q[2*j+1]);
-      end
-    end
-    if (tvalid_q[2]) begin
-      tmeta_q[3] <= tmeta_q[2];
-      for (int unsigned j = 0; j < 2; j++) begin
-        t4_q[j] <= better(t3_q[2*j], t3_q[2*j+1]);
-      end
-    end
-    if (tvalid_q[3]) begin
-      tmeta_q[4] <= tmeta_q[3];
-      t5_q       <= better(t4_q[0], t4_q[1]);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Apply the move and count, in the tile store
   // ---------------------------------------------------------------------------
-  // The winner's cost is not needed past the tree
-  /* verilator lint_off UNUSEDSIGNAL */
-  move_t                    winner;
-  /* verilator lint_on UNUSEDSIGNAL */
-  tree_meta_t               apply_meta;
   logic signed [ CoefW-1:0] old_level;
   logic                     negative;
   logic        [       4:0] cg_nonzero;
@@ -781,9 +258,6 @@ module dtq_group_dec
   logic        [  PosW-1:0] blk_last_x_q;
   logic        [  PosW-1:0] blk_last_y_q;
 
-  assign winner = t5_q;
-  assign apply_valid = tvalid_q[4];
-  assign apply_meta = tmeta_q[4];
   assign apply_fix = winner.valid;
   assign apply_raster = raster_of(winner.index[MoveIdxW-1:1]);
   assign old_level = store_q[apply_entry_q].level[apply_raster];
@@ -909,14 +383,11 @@ module dtq_group_dec
   `DTQ_ASSERT(EntriesInRange, 32'(used_q) <= Entries)
   `DTQ_ASSERT(ApplyToFilledEntry, apply_valid |-> !done_q[apply_entry_q])
   `DTQ_ASSERT(FillAwayFromApply, beat_accept && apply_valid |-> (fill_entry_q != apply_entry_q))
-  `DTQ_ASSERT(CgCadence, cg_valid_q |=> !cg_valid_q)
   `DTQ_ASSERT(DqStateChain, beat_accept && in_dq |-> beat_chain_ok(beat_i.item))
   `DTQ_ASSERT(DqStateAcrossBeats,
               beat_accept && in_dq && !expect_first_q |-> (prev_state_q == next_dq_state(
               beat_i.item[0].state, beat_i.item[0].level[0])))
   `DTQ_ASSERT(UncodedCgIsZero, beat_accept && !beat_i.cg_coded |-> beat_all_zero(beat_i.item))
-  `DTQ_ASSERT(FixupMovesExist,
-              b2_valid_q && b2_meta_q.quarter_last && b2_need_fix |-> (b2_moves.allowed != '0))
   `DTQ_ASSERT(FixKeepsLast,
               apply_valid && apply_fix |-> ((apply_raster != last_raster) || (apply_level != '0)))
   `DTQ_COVER(FixupApplied, apply_valid && apply_fix)

@@ -47,6 +47,7 @@ module dtq_survivor_mem
   // Page ownership
   // ---------------------------------------------------------------------------
   logic [  SurvPages-1:0]                                 free_q;
+  logic [  SurvPages-1:0]                                 free_d;
   logic [   NumSlots-1:0][  SurvPages-1:0]                writing_q;
   logic [  SurvPages-1:0]                                 owed_q;
   logic [   NumSlots-1:0][MaxJobPages-1:0][SurvPageW-1:0] pages_q;
@@ -91,6 +92,22 @@ module dtq_survivor_mem
     end
   end
 
+  // Pages returned, by traceback or by an abandon in the loop, and pages taken
+  always_comb begin
+    free_d = free_q;
+    if (free_valid_i) begin
+      free_d = free_d | free_mask_i;
+    end
+    for (int s = 0; s < NumSlots; s++) begin
+      if (slot_abandon_i[s]) begin
+        free_d = free_d | writing_q[s];
+      end
+    end
+    if (gnt_valid) begin
+      free_d = free_d & ~pick_mask;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q    <= '1;
@@ -98,21 +115,12 @@ module dtq_survivor_mem
       owed_q    <= '0;
       pages_q   <= '0;
     end else begin
-      logic [SurvPages-1:0] free_d;
-      free_d = free_q;
-      if (free_valid_i) begin
-        free_d = free_d | free_mask_i;
-      end
       for (int s = 0; s < NumSlots; s++) begin
-        if (slot_abandon_i[s]) begin
-          free_d = free_d | writing_q[s];
-          writing_q[s] <= '0;
-        end else if (slot_release_i[s]) begin
+        if (slot_abandon_i[s] || slot_release_i[s]) begin
           writing_q[s] <= '0;
         end
       end
       if (gnt_valid) begin
-        free_d = free_d & ~pick_mask;
         writing_q[gnt_slot] <= pick_mask;
         pages_q[gnt_slot]   <= pick;
       end

@@ -84,57 +84,86 @@ module dtq_traceback
   typedef struct packed {
     logic [JobIdW-1:0]                     job;
     logic                                  dq;
+    logic                                  ts;
     logic [BlkPagesW-1:0]                  num_pages;
     logic [MaxJobPages-1:0][SurvPageW-1:0] pages;
     logic [CgPosW:0]                       cgs_w;
     logic [CgPosW:0]                       cgs_h;
   } cur_t;
 
-  cur_t                                cur_q;
-  logic                                first_beat_q;
-  logic              [    RowCountW:0] rows_left_q;
-  logic              [  RowCountW-1:0] row_q;
-  logic              [MaxJobPages-1:0] held_q;
-  logic                                node_coded_q;
-  logic              [            1:0] node_state_q;
-  logic              [            3:0] skip_q;
-  logic                                cg_coded_q;
-  logic              [   QuarterW-1:0] quarter_q;
-  logic              [   QuarterW-1:0] total_q;
-  logic              [     CgPosW-1:0] walk_x_q;
-  logic              [     CgPosW-1:0] walk_y_q;
-  logic                                rd_pend_q;
-  logic                                rd_page_end_q;
-  logic              [            1:0] rd_page_idx_q;
-  logic                                kill_run;
-  logic              [            1:0] fill_state_q;
-  logic              [            1:0] fill_swap;
+  cur_t                                  cur_q;
+  logic                                  first_beat_q;
+  logic              [      RowCountW:0] rows_left_q;
+  logic              [    RowCountW-1:0] row_q;
+  logic              [  MaxJobPages-1:0] held_q;
+  logic                                  node_coded_q;
+  logic              [              1:0] node_state_q;
+  logic              [              3:0] skip_q;
+  logic                                  cg_coded_q;
+  logic              [     QuarterW-1:0] quarter_q;
+  logic              [     QuarterW-1:0] total_q;
+  logic              [       CgPosW-1:0] walk_x_q;
+  logic              [       CgPosW-1:0] walk_y_q;
+  logic                                  rd_pend_q;
+  logic                                  rd_page_end_q;
+  logic              [              1:0] rd_page_idx_q;
+  logic                                  kill_run;
+  logic              [              1:0] fill_state_q;
+  logic              [              1:0] fill_swap;
+
+  // The row holding scan index 15 of a transform-skip CG is read first and
+  // kept, so that its beat can follow the CG's other three rows
+  logic                                  rd_head_q;
+  logic                                  kept_pend_q;
+  dtq_surv_rec_t     [SurvRowStages-1:0] kept_row_q;
+  logic                                  ts_skip_q;
 
   // Output FIFO and credits
-  dtq_decided_beat_t [   OutDepth-1:0] out_q;
-  dtq_blk_hdr_t                        out_hdr_q;
-  logic              [   OutDepth-1:0] out_first_q;
-  logic              [    OutPtrW-1:0] out_rd_q;
-  logic              [    OutPtrW-1:0] out_wr_q;
-  logic              [      OutPtrW:0] out_count_q;
-  logic                                out_push;
-  logic                                out_pop;
-  dtq_decided_beat_t                   out_beat;
-  logic                                space;
+  dtq_decided_beat_t [     OutDepth-1:0] out_q;
+  dtq_blk_hdr_t                          out_hdr_q;
+  logic              [     OutDepth-1:0] out_first_q;
+  logic              [      OutPtrW-1:0] out_rd_q;
+  logic              [      OutPtrW-1:0] out_wr_q;
+  logic              [        OutPtrW:0] out_count_q;
+  logic                                  out_push;
+  logic                                  out_pop;
+  dtq_decided_beat_t                     out_beat;
+  logic                                  space;
 
   assign space = (32'(out_count_q) + 32'(rd_pend_q)) < (OutDepth - 1);
   assign kill_run = run_q && abandon_valid_i && (abandon_job_i == cur_q.job);
 
-  logic issue_rd;
-  logic issue_zero;
+  logic                 issue_rd;
+  logic                 issue_fill;
+  logic                 rd_head;
+  logic                 rd_page_end;
+  logic [RowCountW-1:0] row_next;
 
   assign issue_rd = run_q && !kill_run && (rows_left_q != '0) && space;
-  assign issue_zero = run_q && !kill_run && (rows_left_q == '0) && !rd_pend_q && space
+  assign issue_fill = run_q && !kill_run && (rows_left_q == '0) && !rd_pend_q && space
       && (quarter_q != total_q);
 
   assign rd_valid_o = issue_rd;
   assign rd_page_o = cur_q.pages[row_q[7:6]];
   assign rd_row_o = row_q[5:0];
+
+  // Reverse jobs read their rows downwards. A transform-skip CG reads its row
+  // 3 first, then rows 0 to 2, so a page is done after row 2 of its last CG.
+  assign rd_head = cur_q.ts && (row_q[1:0] == 2'd3);
+
+  always_comb begin
+    if (!cur_q.ts) begin
+      row_next    = row_q - 1'b1;
+      rd_page_end = (row_q[5:0] == '0);
+    end else begin
+      unique case (row_q[1:0])
+        2'd3:    row_next = row_q - RowCountW'(3);
+        2'd2:    row_next = row_q + RowCountW'(5);
+        default: row_next = row_q + 1'b1;
+      endcase
+      rd_page_end = (row_q[1:0] == 2'd2) && ((row_q[5:2] == '1) || (rows_left_q == 1));
+    end
+  end
 
   // Head of the queue: start, or drop an abandoned entry
   // A new header waits until the previous block's first beat has left
@@ -243,6 +272,29 @@ module dtq_traceback
         ? (cg_end_choice.kind != EdgeSkip) : (rd_data_i[SurvRowStages-1].edge_kind != EdgeSkip));
   end
 
+  // ---------------------------------------------------------------------------
+  // Transform-skip decode: one node, so a CG is all zeros after a skip edge
+  // and otherwise holds the levels of its records
+  // ---------------------------------------------------------------------------
+  dtq_surv_rec_t [SurvRowStages-1:0] ts_row;
+  dtq_decided_t  [SurvRowStages-1:0] ts_item;
+
+  // A returning head row sends the previous CG's kept row
+  assign ts_row = (rd_pend_q && !rd_head_q) ? rd_data_i : kept_row_q;
+
+  always_comb begin
+    ts_item = '0;
+    for (int i = 0; i < SurvRowStages; i++) begin
+      ts_item[i].coef   = ts_row[i].coef;
+      ts_item[i].weight = ts_row[i].weight;
+      if (!ts_skip_q) begin
+        ts_item[i].level = ts_row[i].coef[CoefW-1] ? -$signed({1'b0, ts_row[i].level}) :
+            $signed({1'b0, ts_row[i].level});
+        ts_item[i].qerr = ts_row[i].qerr;
+      end
+    end
+  end
+
   // Zero beats continue the DQ state chain from the last item sent. Zeros
   // alternate states 1 and 2, so the state check across beats also holds
   // for an abandoned block completed after a real beat.
@@ -259,7 +311,10 @@ module dtq_traceback
     out_beat.quarter  = quarter_q[1:0];
     out_beat.blk_last = (quarter_q + 1'b1) == total_q;
     out_beat.cg_coded = (quarter_q[1:0] == 2'd0) ? (rd_pend_q && dec_cg_coded) : cg_coded_q;
-    if (rd_pend_q) begin
+    if (cur_q.ts && (rd_pend_q || kept_pend_q)) begin
+      out_beat.cg_coded = !ts_skip_q;
+      out_beat.item     = ts_item;
+    end else if (rd_pend_q) begin
       out_beat.item = dec_item;
     end else begin
       for (int i = 0; i < SurvRowStages; i++) begin
@@ -268,7 +323,8 @@ module dtq_traceback
     end
   end
 
-  assign out_push = (rd_pend_q && !kill_run) || issue_zero;
+  // The first head row of a transform-skip block has no beat to send
+  assign out_push = (rd_pend_q && !kill_run && !(rd_head_q && !kept_pend_q)) || issue_fill;
 
   // Next CG in forward diagonal order
   logic [CgPosW-1:0] step_x;
@@ -314,6 +370,9 @@ module dtq_traceback
       rd_page_end_q <= 1'b0;
       rd_page_idx_q <= '0;
       fill_state_q  <= '0;
+      rd_head_q     <= 1'b0;
+      kept_pend_q   <= 1'b0;
+      ts_skip_q     <= 1'b0;
     end else begin
       // Queue
       if (push) begin
@@ -350,14 +409,20 @@ module dtq_traceback
         walk_x_q <= '0;
         walk_y_q <= '0;
         fill_state_q <= '0;
+        kept_pend_q <= 1'b0;
+        ts_skip_q <= 1'b0;
+        if (queue_q[head_q].hdr.disp.params.hdr.ts) begin
+          row_q <= RowCountW'(3);
+        end
       end
 
       // Reads
       rd_pend_q <= issue_rd;
+      rd_head_q <= issue_rd && rd_head;
       if (issue_rd) begin
         rows_left_q   <= rows_left_q - 1'b1;
-        row_q         <= row_q - 1'b1;
-        rd_page_end_q <= (row_q[5:0] == '0);
+        row_q         <= row_next;
+        rd_page_end_q <= rd_page_end;
         rd_page_idx_q <= row_q[7:6];
       end
       if (rd_pend_q && rd_page_end_q) begin
@@ -369,6 +434,12 @@ module dtq_traceback
         node_coded_q <= dec_coded[SurvRowStages];
         node_state_q <= dec_state[SurvRowStages];
         skip_q       <= dec_skip[SurvRowStages];
+      end
+      if (rd_pend_q && rd_head_q) begin
+        kept_pend_q <= 1'b1;
+        ts_skip_q   <= (rd_data_i[SurvRowStages-1].edge_kind == EdgeSkip);
+      end else if (issue_fill) begin
+        kept_pend_q <= 1'b0;
       end
       if (out_push) begin
         if (quarter_q[1:0] == 2'd0) begin
@@ -389,6 +460,8 @@ module dtq_traceback
       // zero beats, so that the back end never holds a partial block
       if (kill_run) begin
         rd_pend_q   <= 1'b0;
+        rd_head_q   <= 1'b0;
+        kept_pend_q <= 1'b0;
         rows_left_q <= '0;
         held_q      <= '0;
         if (first_beat_q) begin
@@ -406,10 +479,14 @@ module dtq_traceback
     if (pop) begin
       cur_q.job       <= queue_q[head_q].job.job;
       cur_q.dq        <= queue_q[head_q].job.dq;
+      cur_q.ts        <= queue_q[head_q].hdr.disp.params.hdr.ts;
       cur_q.num_pages <= queue_q[head_q].job.num_pages;
       cur_q.pages     <= queue_q[head_q].job.pages;
       cur_q.cgs_w     <= queue_q[head_q].job.cgs_w;
       cur_q.cgs_h     <= queue_q[head_q].job.cgs_h;
+    end
+    if (rd_pend_q && rd_head_q) begin
+      kept_row_q <= rd_data_i;
     end
   end
 
@@ -489,6 +566,15 @@ module dtq_traceback
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  function automatic logic ts_row_coded(dtq_surv_rec_t [SurvRowStages-1:0] row, int unsigned count);
+    ts_row_coded = 1'b1;
+    for (int unsigned i = 0; i < SurvRowStages; i++) begin
+      if ((i < count) && (row[i].edge_kind != EdgeCoded)) begin
+        ts_row_coded = 1'b0;
+      end
+    end
+  endfunction
+
   `DTQ_ASSERT_HANDSHAKE(BeatHandshake, beat_valid_o, beat_ready_i, beat_o)
   `DTQ_ASSERT(OutNoOverflow, out_push |-> (32'(out_count_q) < OutDepth) || out_pop)
   `DTQ_ASSERT(StagesWhole, job_valid_i && !job_i.empty |-> job_i.stages[3:0] == '0)
@@ -496,13 +582,28 @@ module dtq_traceback
       PagesCoverStages,
       job_valid_i && !job_i.empty |-> (32'(job_i.num_pages) * SurvPageStages) >= 32'(job_i.stages))
   `DTQ_ASSERT(
+      TsStagesCoverRegion,
+      job_valid_i && !job_i.empty && hdr_i.disp.params.hdr.ts |-> 32'(job_i.stages) == 32'(job_i.cgs_w) * 32'(job_i.cgs_h) * 16)
+  `DTQ_ASSERT(
       CodedPathHasEdge,
-      rd_pend_q && node_coded_q && skip_q == '0 && !cur_q.dq |-> rd_data_i[SurvRowStages-1].edge_kind != EdgeNone)
+      rd_pend_q && node_coded_q && skip_q == '0 && !cur_q.dq && !cur_q.ts |-> rd_data_i[SurvRowStages-1].edge_kind != EdgeNone)
   `DTQ_ASSERT(
       DqPathHasEdge,
       rd_pend_q && node_coded_q && skip_q == '0 && cur_q.dq |-> cg_end_choice.kind != EdgeNone)
   `DTQ_ASSERT(LastRowEndsInStateZero,
               rd_pend_q && !kill_run && rows_left_q == '0 |-> dec_item[SurvRowStages-1].state == '0)
+  `DTQ_ASSERT(
+      TsHeadEdge,
+      rd_pend_q && rd_head_q |-> (rd_data_i[SurvRowStages-1].edge_kind == EdgeCoded) || (rd_data_i[SurvRowStages-1].edge_kind == EdgeSkip))
+  `DTQ_ASSERT(TsCodedCgEdges, rd_pend_q && cur_q.ts && !rd_head_q && !ts_skip_q |-> ts_row_coded(
+                              rd_data_i, SurvRowStages))
+  `DTQ_ASSERT(
+      TsHeadRowEdges,
+      rd_pend_q && rd_head_q && (rd_data_i[SurvRowStages-1].edge_kind != EdgeSkip) |-> ts_row_coded(
+      rd_data_i, SurvRowStages - 1))
+  `DTQ_ASSERT(KeptRowOnlyInTs, !cur_q.ts |-> !kept_pend_q && !rd_head_q)
+  `DTQ_COVER(TsSkippedCg, out_push && cur_q.ts && ts_skip_q && (rd_pend_q || kept_pend_q))
+  `DTQ_COVER(TsKeptRowFill, issue_fill && kept_pend_q)
   `DTQ_ASSERT(ScalarFillStateZero, run_q && !cur_q.dq |-> fill_state_q == '0)
   `DTQ_ASSERT_KNOWN(BeatValidKnown, beat_valid_o)
   `DTQ_ASSERT_KNOWN(FreeValidKnown, free_valid_o)

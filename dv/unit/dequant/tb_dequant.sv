@@ -111,6 +111,28 @@ module tb_dequant;
     end
   end
 
+  // Nothing may leave in the first cycles after a reset, nor before a tile
+  // has been taken since then
+  localparam int QuietCycles = 8;
+  int since_reset;
+  bit taken_since_reset;
+  int early_outputs;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_reset       <= 0;
+      taken_since_reset <= 1'b0;
+    end else begin
+      if (since_reset < QuietCycles) since_reset <= since_reset + 1;
+      if (in_valid && in_ready) taken_since_reset <= 1'b1;
+      if ((res_valid || done_valid) && (since_reset < QuietCycles || !taken_since_reset)) begin
+        $display("FAIL %s valid %0d cycles after reset, %0s tile taken",
+                 res_valid ? "result" : "summary", since_reset, taken_since_reset ? "a" : "no");
+        early_outputs++;
+      end
+    end
+  end
+
   always @(negedge clk) begin
     res_ready  = res_random ? ($urandom % 4 != 0) : 1'b1;
     done_ready = done_random ? ($urandom % 3 != 0) : 1'b1;
@@ -262,16 +284,77 @@ module tb_dequant;
     send(t);
   endtask
 
+  // Transform skip at qP 16: weight 16 whatever the tile holds, and each level
+  // reconstructs to four times itself, clipped
+  task automatic directed_ts();
+    dtq_job_t         p;
+    dtq_cg_tile_t     t;
+    dtq_result_tile_t r;
+    dtq_blk_done_t    d;
+    longint           total;
+    int               low    [8] = '{1, -1, 2, -3, 0, 100, -100, 8191};
+    int               high   [8] = '{-8192, 8192, -8193, 32767, -32767, 7, -7, 0};
+    int               level;
+    int               recon;
+    int               offset;
+    p            = '0;
+    p.hdr.ts     = 1'b1;
+    p.hdr.method = MethodRdoq;
+    p.hdr.log2w  = 3'd4;
+    p.hdr.log2h  = 3'd3;
+    p.q.gamma    = 1'b0;
+    p.q.rem_m    = 3'd4;
+    p.q.shift_p  = 4'd2;
+    p.q.bd_shift = 4'd10;
+    t            = '0;
+    t.job        = 5'd9;
+    t.params     = p;
+    t.blk_first  = 1'b1;
+    t.blk_last   = 1'b1;
+    t.nonzero    = 11'd14;
+    t.last_x     = 5'd3;
+    t.last_y     = 5'd2;
+    r            = '0;
+    r.job        = 5'd9;
+    r.lane       = 3'(LaneId);
+    total        = 0;
+    for (int i = 0; i < 16; i++) begin
+      level = (i < 8) ? low[i] : high[i-8];
+      recon = 4 * level;
+      if (recon > 32767) recon = 32767;
+      if (recon < -32768) recon = -32768;
+      t.level[i]  = 16'(level);
+      t.weight[i] = 8'(1 + 17 * i);
+      offset      = (recon >= 0) ? -(i % 5) : (i % 5);
+      t.coef[i]   = 16'(recon + offset);
+      r.level[i]  = t.level[i];
+      r.recon[i]  = 16'(recon);
+      total       = total + longint'(offset * offset);
+    end
+    exp_res.push_back(r);
+    d             = '0;
+    d.job         = 5'd9;
+    d.hdr         = p.hdr;
+    d.distortion  = 48'(total);
+    d.nonzero     = 11'd14;
+    d.any_nonzero = 1'b1;
+    d.last_x      = 5'd3;
+    d.last_y      = 5'd2;
+    exp_done.push_back(d);
+    send(t);
+  endtask
+
   initial begin
     dtq_job_t p;
     int       job;
-    passed      = 0;
-    failed      = 0;
-    in_valid    = 1'b0;
-    in_tile     = '0;
-    res_random  = 1'b0;
-    done_random = 1'b0;
-    rst_n       = 1'b0;
+    passed        = 0;
+    failed        = 0;
+    early_outputs = 0;
+    in_valid      = 1'b0;
+    in_tile       = '0;
+    res_random    = 1'b0;
+    done_random   = 1'b0;
+    rst_n         = 1'b0;
     repeat (3) @(posedge clk);
     if (in_ready !== 1'b0) begin
       $display("FAIL ready during reset");
@@ -286,6 +369,7 @@ module tb_dequant;
     end
 
     directed_dq();
+    directed_ts();
     repeat (20) @(posedge clk);
 
     // Random blocks, free-flowing outputs, then random backpressure
@@ -300,6 +384,18 @@ module tb_dequant;
       job = (job + 1) % NumJobs;
     end
     repeat (200) @(posedge clk);
+
+    // Reset while idle after a block: the last row of that block is still in
+    // the pipeline registers, and must not come out again
+    p = random_params(job);
+    send_block(job, p, 2, 50);
+    job = (job + 1) % NumJobs;
+    repeat (40) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2 * QuietCycles) @(posedge clk);
 
     // Reset in mid-block, then traffic again
     fork
@@ -326,6 +422,10 @@ module tb_dequant;
       job = (job + 1) % NumJobs;
     end
     repeat (300) @(posedge clk);
+    if (early_outputs != 0) begin
+      $display("FAIL %0d outputs in the first cycles after a reset", early_outputs);
+      failed++;
+    end
     if (exp_res.size() != 0 || exp_done.size() != 0) begin
       $display("FAIL %0d tiles and %0d summaries missing", exp_res.size(), exp_done.size());
       failed++;

@@ -98,6 +98,7 @@ module tb_group_dec;
   int first_to_zero;
   int zero_raised;
   int span3_left;
+  int ts_left_alone;
 
   // Applies the fix-up in place on one CG in scan order
   function automatic void sign_hide(dtq_dispatch_t d, ref dtq_decided_t it[16]);
@@ -119,8 +120,11 @@ module tb_group_dec;
         l = k;
       end
     end
-    if (d.params.hdr.method != MethodSdh || f < 0) return;
+    if (f < 0) return;
     need = (l - f > 3) && ((sum % 2 == 1) != (it[f].level < 0));
+    // A transform-skip job never hides a sign, whatever method it names
+    if (d.params.hdr.ts && d.params.hdr.method == MethodSdh && need) ts_left_alone++;
+    if (d.params.hdr.method != MethodSdh || d.params.hdr.ts) return;
     if ((l - f == 3) && ((sum % 2 == 1) != (it[f].level < 0))) span3_left++;
     if (!need) return;
     have = 1'b0;
@@ -260,7 +264,7 @@ module tb_group_dec;
     int           r;
     it        = '0;
     it.coef   = 16'($urandom);
-    it.weight = (style == 2) ? 8'd16 : 8'($urandom);
+    it.weight = (style == 2 || style == 5) ? 8'd16 : 8'($urandom);
     it.state  = 2'd0;
     r         = int'($urandom % 10);
     if (r < 4) it.level = 0;
@@ -275,6 +279,10 @@ module tb_group_dec;
       it.qerr      = 16'(int'($urandom % 12289) - 6144);
       it.rate_up   = 16'(int'($urandom % 2049) - 1024);
       it.rate_down = 16'(int'($urandom % 2049) - 1024);
+    end
+    if (style == 5) begin
+      it.rate_up   = '0;
+      it.rate_down = '0;
     end
     return it;
   endfunction
@@ -296,6 +304,11 @@ module tb_group_dec;
     if (style == 3) begin
       h.disp.params.hdr.method = MethodDq;
       h.disp.params.q.dq       = 1'b1;
+    end
+    // Transform skip, with the method as named in the descriptor
+    if (style == 5) begin
+      h.disp.params.hdr.ts     = 1'b1;
+      h.disp.params.hdr.method = ($urandom % 2) ? MethodSdh : dtq_method_e'($urandom % 3);
     end
     h.disp.params.hdr.log2w        = 3'(2 + $urandom % 5);
     h.disp.params.hdr.log2h        = 3'(2 + $urandom % 5);
@@ -391,6 +404,7 @@ module tb_group_dec;
     fixups         = 0;
     zero_raised    = 0;
     span3_left     = 0;
+    ts_left_alone  = 0;
     first_to_zero  = 0;
     low_fb_moves   = 0;
     stall_cycles   = 0;
@@ -414,8 +428,9 @@ module tb_group_dec;
     job = 0;
     for (int n = 0; n < 600; n++) begin
       if (n == 300) ready_random = 1'b1;
-      send_block(job, 1 + int'($urandom % 5),
-                 (n % 7 == 3) ? 2 : ((n % 7 == 5) ? 3 : ((n % 7 == 6) ? 4 : 0)));
+      send_block(
+          job, 1 + int'($urandom % 5),
+          (n % 7 == 3) ? 2 : ((n % 7 == 5) ? 3 : ((n % 7 == 6) ? 4 : ((n % 7 == 1) ? 5 : 0))));
       job = (job + 1) % NumJobs;
     end
 
@@ -477,12 +492,18 @@ module tb_group_dec;
       $display("FAIL no move costed with fb below 8");
       failed++;
     end
+    if (ts_left_alone < 20) begin
+      $display("FAIL too few transform-skip CGs that would need a fix-up under SDH: %0d",
+               ts_left_alone);
+      failed++;
+    end
     if (fixups < 100 || first_to_zero == 0 || zero_raised == 0 || span3_left == 0) begin
       $display("FAIL too few fix-ups exercised: %0d, first to zero %0d", fixups, first_to_zero);
       failed++;
     end
-    $display("fix-ups %0d, first nonzero to zero %0d, zero raised %0d, span 3 left alone %0d",
-             fixups, first_to_zero, zero_raised, span3_left);
+    $display(
+        "fix-ups %0d, first nonzero to zero %0d, zero raised %0d, span 3 left alone %0d, ts left alone %0d",
+        fixups, first_to_zero, zero_raised, span3_left, ts_left_alone);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -1,6 +1,7 @@
 +incdir+rtl/common
 +incdir+dv/unit/lane
 rtl/dtq_pkg.sv
+rtl/lane/dtq_group_pkg.sv
 rtl/lane/dtq_tpl_pkg.sv
 rtl/common/dtq_fifo.sv
 rtl/common/dtq_ram_1r1w.sv
@@ -11,6 +12,8 @@ rtl/lane/dtq_trellis_front.sv
 rtl/lane/dtq_trellis.sv
 rtl/lane/dtq_survivor_mem.sv
 rtl/lane/dtq_traceback.sv
+rtl/lane/dtq_group_cost.sv
+rtl/lane/dtq_group_tree.sv
 rtl/lane/dtq_group_dec.sv
 rtl/lane/dtq_dequant.sv
 rtl/lane/dtq_lane.sv

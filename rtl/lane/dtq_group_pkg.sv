@@ -1,0 +1,204 @@
+// =============================================================================
+// dtq_group_pkg.sv : group decision types and move arithmetic
+// =============================================================================
+
+package dtq_group_pkg;
+  import dtq_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+  localparam int unsigned BeatItems = 4;
+  localparam int unsigned BeatMoves = 2 * BeatItems;
+  localparam int unsigned NumMoves = 2 * TileCoefs;
+  localparam int unsigned MoveIdxW = $clog2(NumMoves);
+  localparam int unsigned XW = QErrW + 2;
+  localparam int unsigned SpW = 16;
+  localparam int unsigned ProdW = XW + SpW;
+  localparam int unsigned MoveW = CostW + 2;
+  localparam int unsigned FbMax = 24;
+  localparam int unsigned TreeLevels = $clog2(NumMoves);
+
+  typedef logic signed [MoveW-1:0] move_cost_t;
+
+  // ---------------------------------------------------------------------------
+  // Records passed between the stages
+  // ---------------------------------------------------------------------------
+  // Job fields that travel with every beat
+  typedef struct packed {
+    logic                       quarter_last;
+    logic                       sdh;
+    logic [15:0]                ds_mant;
+    logic signed [9:0]          dist_shift;
+    logic signed [CostPointW:0] rate_shift;
+  } job_meta_t;
+
+  typedef struct packed {
+    logic                       quarter_last;
+    logic signed [9:0]          dist_shift;
+    logic signed [CostPointW:0] rate_shift;
+  } shift_meta_t;
+
+  typedef struct packed {
+    logic signed [QErrW-1:0] qerr;
+    logic signed [RateW-1:0] rate_up;
+    logic signed [RateW-1:0] rate_down;
+  } beat_item_t;
+
+  // First, second and last nonzero of a CG, in scan order
+  typedef struct packed {
+    logic [3:0] first_pos;
+    logic [3:0] second_pos;
+    logic [3:0] last_pos;
+    logic       any_nz;
+    logic       has_second;
+    logic       parity;
+    logic       neg_first;
+    logic       neg_second;
+    logic [4:0] nonzero;
+  } cg_scan_t;
+
+  // Allowed moves of a CG, up at 2k and down at 2k + 1
+  typedef struct packed {
+    logic [3:0]          last_pos;
+    logic                any_nz;
+    logic [4:0]          nonzero;
+    logic [NumMoves-1:0] allowed;
+  } cg_moves_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [MoveIdxW-1:0] index;
+    logic [MoveW-1:0]    cost;
+  } move_t;
+
+  // Per-CG fields needed when the move is applied
+  typedef struct packed {
+    logic [3:0] last_pos;
+    logic       any_nz;
+    logic [4:0] nonzero;
+  } tree_meta_t;
+
+  // ---------------------------------------------------------------------------
+  // Scan and state helpers
+  // ---------------------------------------------------------------------------
+  // Diagonal scan inside a CG: raster index 4 * y + x of each scan position
+  localparam logic [TileCoefs*4-1:0] ScanToRaster = {
+    4'd15,
+    4'd11,
+    4'd14,
+    4'd7,
+    4'd10,
+    4'd13,
+    4'd3,
+    4'd6,
+    4'd9,
+    4'd12,
+    4'd2,
+    4'd5,
+    4'd8,
+    4'd1,
+    4'd4,
+    4'd0
+  };
+
+  function automatic logic [3:0] raster_of(logic [3:0] scan);
+    return ScanToRaster[scan*4+:4];
+  endfunction
+
+  function automatic logic [1:0] next_dq_state(logic [1:0] state, logic parity);
+    unique case ({
+      state, parity
+    })
+      3'b000:  return 2'd0;
+      3'b001:  return 2'd2;
+      3'b010:  return 2'd2;
+      3'b011:  return 2'd0;
+      3'b100:  return 2'd1;
+      3'b101:  return 2'd3;
+      3'b110:  return 2'd3;
+      default: return 2'd1;
+    endcase
+  endfunction
+
+  function automatic logic [2:0] log2_floor8(logic [WeightW-1:0] value);
+    log2_floor8 = '0;
+    for (int unsigned i = 0; i < WeightW; i++) begin
+      if (value[i]) begin
+        log2_floor8 = 3'(i);
+      end
+    end
+  endfunction
+
+  function automatic logic [4:0] bit_length(logic [MagW-1:0] value);
+    bit_length = '0;
+    for (int unsigned i = 0; i < MagW; i++) begin
+      if (value[i]) begin
+        bit_length = 5'(i + 1);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cost-domain arithmetic
+  // ---------------------------------------------------------------------------
+  // Cost binary point, as in the candidate generator
+  function automatic logic [CostPointW-1:0] cost_point(logic [2:0] log2w, logic [2:0] log2h,
+                                                       logic [MagW-1:0] max_mag,
+                                                       logic signed [7:0] inv_lambda_exp);
+    logic        [2:0] region_w;
+    logic        [2:0] region_h;
+    logic signed [9:0] raw;
+    region_w = (log2w > 3'd5) ? 3'd5 : log2w;
+    region_h = (log2h > 3'd5) ? 3'd5 : log2h;
+    raw = 10'sd29 - 10'(signed'({7'b0, region_w})) - 10'(signed'({7'b0, region_h})) -
+          10'(signed'({5'b0, bit_length(max_mag)})) * 10'sd2 - 10'(inv_lambda_exp);
+    if (raw < 10'sd0) begin
+      return '0;
+    end else if (raw > 10'(FbMax)) begin
+      return CostPointW'(FbMax);
+    end
+    return CostPointW'(raw);
+  endfunction
+
+  // Signed saturating shift into the cost domain
+  function automatic move_cost_t shl49s(logic signed [ProdW-1:0] value, logic signed [9:0] shift);
+    logic signed [127:0] wide;
+    logic signed [127:0] limit;
+    limit = (128'sd1 <<< CostW) - 128'sd1;
+    if (shift >= 10'sd0) begin
+      if (shift >= 10'sd64) begin
+        return (value > 0) ? MoveW'(limit) : ((value < 0) ? -MoveW'(limit) : '0);
+      end
+      wide = 128'(value) <<< shift;
+    end else if (shift <= -10'sd64) begin
+      wide = (value < 0) ? -128'sd1 : 128'sd0;
+    end else begin
+      wide = 128'(value) >>> (-shift);
+    end
+    if (wide > limit) begin
+      return MoveW'(limit);
+    end else if (wide < -limit) begin
+      return -MoveW'(limit);
+    end
+    return MoveW'(wide);
+  endfunction
+
+  // Rate change into the cost domain: left shift, or a flooring right shift below 8 bits
+  function automatic move_cost_t rate_conv(logic signed [RateW-1:0] rate,
+                                           logic signed [CostPointW:0] shift);
+    if (shift < 0) begin
+      return MoveW'(rate) >>> (-shift);
+    end
+    return MoveW'(rate) <<< shift;
+  endfunction
+
+  // Cheaper of two moves, the left one on a tie
+  function automatic move_t better(move_t left, move_t right);
+    if (right.valid && (!left.valid || (move_cost_t'(right.cost) < move_cost_t'(left.cost)))) begin
+      return right;
+    end
+    return left;
+  endfunction
+
+endpackage
