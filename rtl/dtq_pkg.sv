@@ -563,6 +563,8 @@ package dtq_pkg;
   localparam int unsigned NumGtxClasses  = 5;
   localparam int unsigned NumRiceParams  = 4;
   localparam int unsigned NumCsbfClasses = 3;
+  localparam int unsigned NumTsClasses   = 3;
+  localparam int unsigned NumTsRemaps    = 3;
   localparam int unsigned NumLastGroups  = 10;
   localparam int unsigned NumGtxFlags    = 6;
   localparam int unsigned StageW         = 11;
@@ -634,20 +636,27 @@ package dtq_pkg;
     logic signed [RateShiftW-1:0] rate_shift;
   } dtq_lane_cfg_t;
 
-  // Position record from the rate estimator to the trellis
+  // Position header, carried through the rate estimator into the loop
   typedef struct packed {
-    logic                                                                      slot;
-    logic [JobIdW-1:0]                                                         job;
-    logic [CgPosW-1:0]                                                         cg_x;
-    logic [CgPosW-1:0]                                                         cg_y;
-    logic                                                                      dc_cg;
-    logic [3:0]                                                                cg_pos;
-    logic                                                                      cg_first;
-    logic                                                                      cg_last;
-    logic                                                                      blk_last;
-    logic signed [CoefW-1:0]                                                   coef;
-    logic [WeightW-1:0]                                                        weight;
-    logic                                                                      zero_ok;
+    logic                    slot;
+    logic [JobIdW-1:0]       job;
+    logic [CgPosW-1:0]       cg_x;
+    logic [CgPosW-1:0]       cg_y;
+    logic                    dc_cg;
+    logic [3:0]              cg_pos;
+    logic                    cg_first;
+    logic                    cg_last;
+    logic                    blk_last;
+    logic signed [CoefW-1:0] coef;
+    logic [WeightW-1:0]      weight;
+    logic                    zero_ok;
+  } dtq_pos_hdr_t;
+
+  // Position record from the rate estimator to the trellis. Transform-skip
+  // jobs hold cost_lvl[0][c][remap case][nl] and cost_sig[0][nl or sign
+  // class][group-flag class][v] in the same fields.
+  typedef struct packed {
+    dtq_pos_hdr_t                                                              hdr;
     logic                                                                      skip_ok;
     logic [1:0][1:0]                                                           lvl_valid;
     logic [1:0][1:0][MagW-1:0]                                                 lvl;
@@ -657,7 +666,7 @@ package dtq_pkg;
     logic [1:0][1:0][NumRiceParams-1:0][NumGtxClasses-1:0][CostW-1:0]          cost_lvl;
     logic [NumStateSets-1:0][NumCsbfClasses-1:0][NumSigClasses-1:0][1:0][RateSumW-1:0] cost_sig;
     logic [1:0][CostW-1:0]                                                     cost_first;
-    logic [1:0][CostW-1:0]                                                     cost_skip;
+    logic [NumCsbfClasses-1:0][CostW-1:0]                                      cost_skip;
     logic [NumSigClasses-1:0][1:0][RateW-1:0]                                  sig_entry;
     logic [NumGtxClasses-1:0][NumGtxFlags-1:0][RateW-1:0]                      gtx_entry;
   } dtq_pos_rec_t;

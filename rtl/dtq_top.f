@@ -29,8 +29,11 @@ rtl/lane/dtq_rate_est.sv
 rtl/lane/dtq_survivor_mem.sv
 rtl/lane/dtq_traceback.sv
 rtl/lane/dtq_trellis.sv
+rtl/lane/dtq_trellis_acs.sv
+rtl/lane/dtq_trellis_edge.sv
 rtl/lane/dtq_trellis_front.sv
 rtl/lane/dtq_trellis_rec.sv
+rtl/lane/dtq_trellis_ts.sv
 rtl/output/dtq_acct_tile.sv
 rtl/output/dtq_out_done.sv
 rtl/output/dtq_out_metric.sv

@@ -6,6 +6,7 @@
 
 module dtq_rate_est
   import dtq_pkg::*;
+  import dtq_tpl_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -171,6 +172,7 @@ module dtq_rate_est
   // ---------------------------------------------------------------------------
   logic                             bank_a;
   logic                             chroma_a;
+  logic                             ts_a;
   logic [3:0]                       row_a;
   logic                             dq_a;
   logic [1:0][      1:0]            lvl_valid_a;
@@ -179,14 +181,18 @@ module dtq_rate_est
   logic [1:0][      1:0][CostW-1:0] dist_a;
   logic                             swap_a;
 
-  assign bank_a = cfg_q[cand_i.slot].bank;
-  assign dq_a = cfg_q[cand_i.slot].dq;
+  assign bank_a   = cfg_q[cand_i.slot].bank;
+  assign dq_a     = cfg_q[cand_i.slot].dq;
   assign chroma_a = cfg_q[cand_i.slot].chroma;
-  assign row_a = chroma_a ? {2'b01, diag_class(
-      cand_i.pos_x, cand_i.pos_y
-  )} : {2'b00, diag_class(
-      cand_i.pos_x, cand_i.pos_y
-  )};
+  assign ts_a     = cfg_q[cand_i.slot].ts;
+
+  // Coefficient row by diagonal class, or the transform-skip row
+  always_comb begin
+    row_a = {1'b0, chroma_a, diag_class(cand_i.pos_x, cand_i.pos_y)};
+    if (ts_a) begin
+      row_a = RateRowTs + 4'(chroma_a);
+    end
+  end
 
   always_comb begin
     ram_re    = 1'b0;
@@ -236,18 +242,8 @@ module dtq_rate_est
   end
 
   typedef struct packed {
-    logic                                    slot;
-    logic [JobIdW-1:0]                       job;
-    logic [CgPosW-1:0]                       cg_x;
-    logic [CgPosW-1:0]                       cg_y;
-    logic                                    dc_cg;
-    logic [3:0]                              cg_pos;
-    logic                                    cg_first;
-    logic                                    cg_last;
-    logic                                    blk_last;
-    logic signed [CoefW-1:0]                 coef;
-    logic [WeightW-1:0]                      weight;
-    logic                                    zero_ok;
+    dtq_pos_hdr_t                            hdr;
+    logic                                    ts;
     logic [1:0][1:0]                         lvl_valid;
     logic [1:0][1:0][MagW-1:0]               lvl;
     logic [1:0][QErrW-1:0]                   qerr;
@@ -255,6 +251,7 @@ module dtq_rate_est
     logic [CostW-1:0]                        dist_zero;
     logic [1:0][1:0][CostW-1:0]              dist_lvl;
     logic [1:0][1:0][NumRiceParams-1:0][5:0] bypass;
+    logic [1:0][NumTsRemaps-1:0][5:0]        ts_rem;
     logic [3:0]                              group_x;
     logic [3:0]                              group_y;
     logic [3:0]                              suffix;
@@ -265,25 +262,26 @@ module dtq_rate_est
   logic     a_valid_q;
 
   always_comb begin
-    a_d           = '0;
-    a_d.slot      = cand_i.slot;
-    a_d.job       = cand_i.job;
-    a_d.cg_x      = cand_i.pos_x[PosW-1:2];
-    a_d.cg_y      = cand_i.pos_y[PosW-1:2];
-    a_d.dc_cg     = (cand_i.scan_pos[ScanPosW-1:4] == '0);
-    a_d.cg_pos    = cand_i.scan_pos[3:0];
-    a_d.cg_first  = cand_i.cg_first;
-    a_d.cg_last   = cand_i.cg_last;
-    a_d.blk_last  = cand_i.blk_last;
-    a_d.coef      = cand_i.coef;
-    a_d.weight    = cand_i.weight;
-    a_d.zero_ok   = cand_i.zero_ok;
-    a_d.lvl_valid = lvl_valid_a;
-    a_d.lvl       = lvl_a;
-    a_d.qerr      = qerr_a;
-    a_d.qerr_zero = cand_i.qerr_zero;
-    a_d.dist_zero = cand_i.dist_zero;
-    a_d.dist_lvl  = dist_a;
+    a_d              = '0;
+    a_d.hdr.slot     = cand_i.slot;
+    a_d.hdr.job      = cand_i.job;
+    a_d.hdr.cg_x     = cand_i.pos_x[PosW-1:2];
+    a_d.hdr.cg_y     = cand_i.pos_y[PosW-1:2];
+    a_d.hdr.dc_cg    = (cand_i.scan_pos[ScanPosW-1:4] == '0);
+    a_d.hdr.cg_pos   = cand_i.scan_pos[3:0];
+    a_d.hdr.cg_first = cand_i.cg_first;
+    a_d.hdr.cg_last  = cand_i.cg_last;
+    a_d.hdr.blk_last = cand_i.blk_last;
+    a_d.hdr.coef     = cand_i.coef;
+    a_d.hdr.weight   = cand_i.weight;
+    a_d.hdr.zero_ok  = cand_i.zero_ok;
+    a_d.ts           = ts_a;
+    a_d.lvl_valid    = lvl_valid_a;
+    a_d.lvl          = lvl_a;
+    a_d.qerr         = qerr_a;
+    a_d.qerr_zero    = cand_i.qerr_zero;
+    a_d.dist_zero    = cand_i.dist_zero;
+    a_d.dist_lvl     = dist_a;
     for (int q = 0; q < 2; q++) begin
       for (int c = 0; c < 2; c++) begin
         for (int k = 0; k < NumRiceParams; k++) begin
@@ -291,6 +289,20 @@ module dtq_rate_est
         end
       end
     end
+
+    // Transform-skip remainder bits of b = a and b = a + 1, Rice parameter 1
+    for (int c = 0; c < 2; c++) begin
+      logic [MagW:0] coded;
+      coded = {1'b0, lvl_a[0][c]};
+      if (coded > (MagW + 1)'(3)) begin
+        a_d.ts_rem[c][RemapAbove] = dtq_rem_len(MagW'((coded - (MagW + 1)'(4)) >> 1), 2'd1);
+      end
+      coded = coded + 1'b1;
+      if (coded > (MagW + 1)'(3)) begin
+        a_d.ts_rem[c][RemapBelow] = dtq_rem_len(MagW'((coded - (MagW + 1)'(4)) >> 1), 2'd1);
+      end
+    end
+
     a_d.group_x = dtq_last_group(cand_i.pos_x);
     a_d.group_y = dtq_last_group(cand_i.pos_y);
     a_d.suffix  = 4'(dtq_last_suffix(a_d.group_x)) + 4'(dtq_last_suffix(a_d.group_y));
@@ -320,14 +332,19 @@ module dtq_rate_est
   logic [NumStateSets-1:0][NumCsbfClasses-1:0][NumSigClasses-1:0][1:0][RateSumW-1:0] sig_sum_b;
   logic [CostW-1:0] last_cost_b;
   logic [NumCsbfClasses-1:0][RateSumW-1:0] csbf_one_b;
-  logic [1:0][RateSumW-1:0] csbf_zero_b;
+  logic [NumCsbfClasses-1:0][RateSumW-1:0] csbf_zero_b;
+  logic [1:0][NumTsRemaps-1:0][NumTsClasses-1:0][RateSumW-1:0] ts_flag_b;
+  logic [1:0][NumTsRemaps-1:0][CostW-1:0] ts_base_b;
+  logic [NumCsbfClasses-1:0][RateSumW-1:0] ts_skip_b;
+  logic [NumSigClasses-1:0][RateSumW-1:0] ts_one_b;
+  logic [NumTsClasses-1:0][NumSigClasses-1:0][1:0][RateSumW-1:0] ts_sig_b;
   logic [CostW-1:0] zero_acc_b;
   logic skip_ok_b;
   logic [NumSlots-1:0][CostW-1:0] zero_acc_q;
   logic [NumSlots-1:0] skip_ok_q;
 
   // Cost binary point of the slot, 0 to 24
-  assign fb_b = CostPointW'(cfg_q[a_q.slot].rate_shift + RateShiftW'(RateFracW));
+  assign fb_b = CostPointW'(cfg_q[a_q.hdr.slot].rate_shift + RateShiftW'(RateFracW));
 
   // U8.8 entry to the cost domain, floor(e * 2^fb / 2^8)
   function automatic conv_t conv(input entry_t e, input logic [CostPointW-1:0] fb);
@@ -363,9 +380,9 @@ module dtq_rate_est
     csbf_one_b  = '0;
     csbf_zero_b = '0;
     for (int c = 0; c < 2; c++) begin
-      csbf_zero_b[c] = RateSumW'(conv(csbf_q[a_q.slot][c][0], fb_b));
-      if (a_q.cg_last) begin
-        csbf_one_b[c] = RateSumW'(conv(csbf_q[a_q.slot][c][1], fb_b));
+      csbf_zero_b[c] = RateSumW'(conv(csbf_q[a_q.hdr.slot][c][0], fb_b));
+      if (a_q.hdr.cg_last) begin
+        csbf_one_b[c] = RateSumW'(conv(csbf_q[a_q.hdr.slot][c][1], fb_b));
       end
     end
 
@@ -379,11 +396,50 @@ module dtq_rate_est
       end
     end
 
-    last_cost_b = CostW'(conv(last_x_q[a_q.slot][a_q.group_x], fb_b)) +
-        CostW'(conv(last_y_q[a_q.slot][a_q.group_y], fb_b)) + (CostW'(a_q.suffix) << fb_b);
+    last_cost_b = CostW'(conv(last_x_q[a_q.hdr.slot][a_q.group_x], fb_b)) +
+        CostW'(conv(last_y_q[a_q.hdr.slot][a_q.group_y], fb_b)) + (CostW'(a_q.suffix) << fb_b);
 
-    zero_acc_b = sat_add(a_q.cg_first ? '0 : zero_acc_q[a_q.slot], a_q.dist_zero);
-    skip_ok_b = (a_q.cg_first || skip_ok_q[a_q.slot]) && a_q.zero_ok;
+    zero_acc_b = sat_add(a_q.hdr.cg_first ? '0 : zero_acc_q[a_q.hdr.slot], a_q.dist_zero);
+    skip_ok_b = (a_q.hdr.cg_first || skip_ok_q[a_q.hdr.slot]) && a_q.hdr.zero_ok;
+  end
+
+  // Transform skip: flags of the coded value b per remap case and class nl,
+  // then the sig flag of a zero and the sign of a nonzero level, each with the
+  // group flag of class nc or without a flag
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      for (int r = 0; r < NumTsRemaps; r++) begin
+        logic [MagW:0] coded;
+        coded = {1'b0, a_q.lvl[0][c]};
+        if (r == int'(RemapEqual)) begin
+          coded = (MagW + 1)'(1);
+        end else if (r == int'(RemapBelow)) begin
+          coded = coded + 1'b1;
+        end
+        for (int nl = 0; nl < NumTsClasses; nl++) begin
+          ts_flag_b[c][r][nl] = RateSumW'(conv_b[TsSigEntry+2*nl+1])
+              + RateSumW'(conv_b[TsGt1Entry+2*nl+((coded>(MagW+1)'(1))?1 : 0)]);
+          if (coded > (MagW + 1)'(1)) begin
+            ts_flag_b[c][r][nl] = ts_flag_b[c][r][nl] + RateSumW'(conv_b[TsParEntry+int'(coded[0])])
+                + RateSumW'(conv_b[TsGt3Entry+((coded > (MagW + 1)'(3)) ? 1 : 0)]);
+          end
+        end
+        ts_base_b[c][r] = sat_add(a_q.dist_lvl[0][c], CostW'(a_q.ts_rem[c][r]) << fb_b);
+      end
+    end
+
+    for (int b = 0; b < NumCsbfClasses; b++) begin
+      ts_skip_b[b] = RateSumW'(conv_b[TsCsbfEntry+2*b]);
+      ts_one_b[b]  = a_q.hdr.cg_last ? RateSumW'(conv_b[TsCsbfEntry+2*b+1]) : '0;
+    end
+    ts_one_b[NumSigClasses-1] = '0;
+    for (int i = 0; i < NumTsClasses; i++) begin
+      for (int g = 0; g < NumSigClasses; g++) begin
+        ts_sig_b[i][g][0] = RateSumW'(conv_b[TsSigEntry+2*i]) + ts_one_b[g];
+        ts_sig_b[i][g][1] = RateSumW'(conv_b[TsSignEntry+2*i+int'(a_q.hdr.coef[CoefW-1])])
+            + ts_one_b[g];
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -391,8 +447,8 @@ module dtq_rate_est
       zero_acc_q <= '0;
       skip_ok_q  <= '0;
     end else if (a_valid_q) begin
-      zero_acc_q[a_q.slot] <= zero_acc_b;
-      skip_ok_q[a_q.slot]  <= skip_ok_b;
+      zero_acc_q[a_q.hdr.slot] <= zero_acc_b;
+      skip_ok_q[a_q.hdr.slot]  <= skip_ok_b;
     end
   end
 
@@ -401,8 +457,10 @@ module dtq_rate_est
     logic [1:0][1:0][NumGtxClasses-1:0][RateSumW-1:0]                                  flag_sum;
     logic [1:0][1:0][NumRiceParams-1:0][CostW-1:0]                                     base;
     logic [NumStateSets-1:0][NumCsbfClasses-1:0][NumSigClasses-1:0][1:0][RateSumW-1:0] sig_sum;
+    logic [1:0][NumTsRemaps-1:0][NumTsClasses-1:0][RateSumW-1:0]                       ts_flag;
+    logic [1:0][NumTsRemaps-1:0][CostW-1:0]                                            ts_base;
     logic [CostW-1:0]                                                                  last_cost;
-    logic [1:0][RateSumW-1:0]                                                          csbf_zero;
+    logic [NumCsbfClasses-1:0][RateSumW-1:0]                                           csbf_zero;
     logic [CostW-1:0]                                                                  zero_acc;
     logic                                                                              skip_ok;
     logic [NumSigClasses-1:0][1:0][RateW-1:0]                                          sig_entry;
@@ -419,10 +477,18 @@ module dtq_rate_est
     b_d.flag_sum  = flag_sum_b;
     b_d.base      = base_b;
     b_d.sig_sum   = sig_sum_b;
+    b_d.ts_flag   = ts_flag_b;
+    b_d.ts_base   = ts_base_b;
     b_d.last_cost = last_cost_b;
     b_d.csbf_zero = csbf_zero_b;
     b_d.zero_acc  = zero_acc_b;
     b_d.skip_ok   = skip_ok_b;
+    if (a_q.ts) begin
+      b_d.csbf_zero = ts_skip_b;
+      for (int i = 0; i < NumTsClasses; i++) begin
+        b_d.sig_sum[0][i] = ts_sig_b[i];
+      end
+    end
     for (int cl = 0; cl < NumSigClasses; cl++) begin
       for (int v = 0; v < 2; v++) begin
         b_d.sig_entry[cl][v] = row_entry[2*cl+v];
@@ -458,18 +524,7 @@ module dtq_rate_est
 
   always_comb begin
     c_d           = '0;
-    c_d.slot      = b_q.a.slot;
-    c_d.job       = b_q.a.job;
-    c_d.cg_x      = b_q.a.cg_x;
-    c_d.cg_y      = b_q.a.cg_y;
-    c_d.dc_cg     = b_q.a.dc_cg;
-    c_d.cg_pos    = b_q.a.cg_pos;
-    c_d.cg_first  = b_q.a.cg_first;
-    c_d.cg_last   = b_q.a.cg_last;
-    c_d.blk_last  = b_q.a.blk_last;
-    c_d.coef      = b_q.a.coef;
-    c_d.weight    = b_q.a.weight;
-    c_d.zero_ok   = b_q.a.zero_ok;
+    c_d.hdr       = b_q.a.hdr;
     c_d.skip_ok   = b_q.skip_ok;
     c_d.lvl_valid = b_q.a.lvl_valid;
     c_d.lvl       = b_q.a.lvl;
@@ -488,10 +543,21 @@ module dtq_rate_est
         end
       end
     end
+    if (b_q.a.ts) begin
+      for (int c = 0; c < 2; c++) begin
+        for (int r = 0; r < NumTsRemaps; r++) begin
+          for (int nl = 0; nl < NumTsClasses; nl++) begin
+            c_d.cost_lvl[0][c][r][nl] = sat_add(b_q.ts_base[c][r], CostW'(b_q.ts_flag[c][r][nl]));
+          end
+        end
+      end
+    end
     for (int c = 0; c < 2; c++) begin
       c_d.cost_first[c] =
           sat_add(sat_add(b_q.base[0][c][0], CostW'(b_q.flag_sum[0][c][0])), b_q.last_cost);
-      c_d.cost_skip[c] = sat_add(b_q.zero_acc, CostW'(b_q.csbf_zero[c]));
+    end
+    for (int b = 0; b < NumCsbfClasses; b++) begin
+      c_d.cost_skip[b] = sat_add(b_q.zero_acc, CostW'(b_q.csbf_zero[b]));
     end
   end
 

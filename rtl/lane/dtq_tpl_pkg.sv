@@ -109,6 +109,129 @@ package dtq_tpl_pkg;
     return (level > MagW'(63)) ? mag_t'(63) : mag_t'(level);
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Transform-skip template
+  // ---------------------------------------------------------------------------
+  // Entries of the transform-skip row
+  localparam int unsigned TsSigEntry = 0;
+  localparam int unsigned TsGt1Entry = 6;
+  localparam int unsigned TsParEntry = 12;
+  localparam int unsigned TsGt3Entry = 14;
+  localparam int unsigned TsSignEntry = 16;
+  localparam int unsigned TsCsbfEntry = 22;
+
+  // Coded value b of a magnitude a against the predictor
+  typedef enum logic [1:0] {
+    RemapAbove = 2'd0,
+    RemapEqual = 2'd1,
+    RemapBelow = 2'd2
+  } ts_remap_e;
+
+  // Group-flag class of a position that charges no flag
+  localparam logic [1:0] TsFlagNone = 2'd3;
+
+  typedef struct packed {
+    logic            neg;
+    logic [MagW-1:0] mag;
+  } ts_level_t;
+
+  typedef struct packed {
+    logic [1:0]      nl;
+    logic [MagW-1:0] pred;
+    logic [1:0]      sc;
+  } ts_class_t;
+
+  // Sig and gt1 class, predictor and sign class from the left and above levels
+  function automatic ts_class_t ts_classes(input ts_level_t left, input ts_level_t above);
+    ts_class_t c;
+    logic [1:0] plus;
+    logic [1:0] minus;
+    plus   = 2'(left.mag != '0 && !left.neg) + 2'(above.mag != '0 && !above.neg);
+    minus  = 2'(left.mag != '0 && left.neg) + 2'(above.mag != '0 && above.neg);
+    c.nl   = plus + minus;
+    c.pred = (left.mag > above.mag) ? left.mag : above.mag;
+    c.sc   = (plus == minus) ? 2'd0 : (plus > minus) ? 2'd1 : 2'd2;
+    return c;
+  endfunction
+
+  // Left neighbour of scan index n: {halo, index}, index into the CG or halo
+  function automatic logic [4:0] ts_left_src(input logic [3:0] n);
+    if (ScanX[n] == 0) begin
+      return {1'b1, 4'(ScanY[n])};
+    end
+    return {1'b0, 4'(4 * ScanY[n] + ScanX[n] - 1)};
+  endfunction
+
+  // Above neighbour of scan index n
+  function automatic logic [4:0] ts_above_src(input logic [3:0] n);
+    if (ScanY[n] == 0) begin
+      return {1'b1, 4'(4 + ScanX[n])};
+    end
+    return {1'b0, 4'(4 * (ScanY[n] - 1) + ScanX[n])};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Loop edges
+  // ---------------------------------------------------------------------------
+  // Coded edge of source s and candidate c (zero, first, second) is 3s + c,
+  // the skip edge into t is 12 + t and the edge from U with candidate c is
+  // 16 + c. Slots list the edges into one destination in tie-break rank.
+  localparam int unsigned NumEdgeSrc = 19;
+  localparam int unsigned EdgeSkip0 = 12;
+  localparam int unsigned EdgeFirst0 = 16;
+  localparam int unsigned EdgeAbsent = 18;
+  localparam int unsigned NumSlotEdges = 6;
+
+  localparam int unsigned MapScalar[NumSlotEdges] = '{12, 0, 1, 2, 16, 17};
+  localparam int unsigned MapDq[NumCodedStates][NumSlotEdges] = '{
+      '{12, 0, 1, 5, 16, 18},
+      '{13, 6, 7, 11, 18, 18},
+      '{2, 3, 4, 14, 17, 18},
+      '{8, 15, 9, 10, 18, 18}
+  };
+
+  function automatic int unsigned slot_edge(input logic dq, input logic [1:0] t,
+                                            input logic [2:0] i);
+    if (dq) begin
+      return MapDq[t][i];
+    end
+    return (t == 0) ? MapScalar[i] : EdgeAbsent;
+  endfunction
+
+  // Fields of a position record that stage 2 and the survivor record read
+  typedef struct packed {
+    dtq_pos_hdr_t                                         hdr;
+    logic [1:0][1:0]                                      lvl_valid;
+    logic [1:0][1:0][MagW-1:0]                            lvl;
+    logic [1:0][QErrW-1:0]                                qerr;
+    logic [QErrW-1:0]                                     qerr_zero;
+    logic [NumSigClasses-1:0][1:0][RateW-1:0]             sig_entry;
+    logic [NumGtxClasses-1:0][NumGtxFlags-1:0][RateW-1:0] gtx_entry;
+  } stage2_pos_t;
+
+  // Stage 1 result of one position
+  typedef struct packed {
+    logic                                                   slot;
+    logic                                                   first;
+    logic                                                   dq;
+    logic                                                   ts;
+    dtq_pos_rec_t                                           pos;
+    logic [CgPosW-1:0]                                      next_x;
+    logic [CgPosW-1:0]                                      next_y;
+    logic                                                   adj_r;
+    logic                                                   adj_b;
+    mag_t [NumCodedStates-1:0][HaloW-1:0]                   front_halo;
+    logic [NumCodedStates-1:0]                              front_ctx;
+    tpl_class_t [NumCodedStates-1:0]                        class15;
+    logic [NumCodedStates-1:0]                              ctx15;
+    tpl_class_t [NumCodedStates-1:0]                        skip_class15;
+    logic [NumCodedStates-1:0][NumSlotEdges-1:0]            slot_valid;
+    logic [NumCodedStates-1:0][NumSlotEdges-1:0][CostW-1:0] slot_cost;
+    logic                                                   uu_valid;
+    logic [CostW-1:0]                                       uu_cost;
+    tpl_sum_t [NumCodedStates-1:0]                          base;
+  } stage1_t;
+
   // One loop stage on its way to the survivor memory
   typedef struct packed {
     logic                                                 slot;

@@ -35,46 +35,7 @@ module dtq_trellis
     output logic [1:0] fin_state_o
 );
 
-  // ---------------------------------------------------------------------------
-  // Constants
-  // ---------------------------------------------------------------------------
-  localparam int unsigned CostSumW = CostW + 2;
-
   typedef logic [CostW-1:0] cost_t;
-
-  function automatic cost_t add3(input cost_t a, input cost_t b, input cost_t c);
-    logic [CostSumW-1:0] sum;
-    sum = CostSumW'(a) + CostSumW'(b) + CostSumW'(c);
-    return (sum[CostSumW-1:CostW] != '0) ? '1 : sum[CostW-1:0];
-  endfunction
-
-  // ---------------------------------------------------------------------------
-  // Edge sources and their slots per destination state
-  // ---------------------------------------------------------------------------
-  // Coded edge of source s and candidate c (zero, first, second) is 3s + c,
-  // the skip edge into t is 12 + t and the edge from U with candidate c is
-  // 16 + c. Slots list the edges into one destination in tie-break rank.
-  localparam int unsigned NumEdgeSrc = 19;
-  localparam int unsigned EdgeSkip0 = 12;
-  localparam int unsigned EdgeFirst0 = 16;
-  localparam int unsigned EdgeAbsent = 18;
-  localparam int unsigned NumSlotEdges = 6;
-
-  localparam int unsigned MapScalar[NumSlotEdges] = '{12, 0, 1, 2, 16, 17};
-  localparam int unsigned MapDq[NumCodedStates][NumSlotEdges] = '{
-      '{12, 0, 1, 5, 16, 18},
-      '{13, 6, 7, 11, 18, 18},
-      '{2, 3, 4, 14, 17, 18},
-      '{8, 15, 9, 10, 18, 18}
-  };
-
-  function automatic int unsigned slot_edge(input logic dq, input logic [1:0] t,
-                                            input logic [2:0] i);
-    if (dq) begin
-      return MapDq[t][i];
-    end
-    return (t == 0) ? MapScalar[i] : EdgeAbsent;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Per-slot state
@@ -85,13 +46,15 @@ module dtq_trellis
   localparam int unsigned PhaseClass = 2;
   localparam int unsigned PhaseStart = 3;
   localparam int unsigned PhaseMag = 4;
-  localparam int unsigned PhaseFront = 5;
+  localparam int unsigned PhaseTs = 5;
+  localparam int unsigned PhaseFront = 6;
   localparam int unsigned NumPhaseCopies = PhaseFront + NumCodedStates;
 
   // Stage 2 slot copies
   localparam int unsigned WrCtrl = 0;
   localparam int unsigned WrMag = 1;
-  localparam int unsigned WrFront = 2;
+  localparam int unsigned WrTs = 2;
+  localparam int unsigned WrFront = 3;
   localparam int unsigned NumWrCopies = WrFront + NumCodedStates;
 
   // One phase register would drive thousands of selects and miss the clock,
@@ -135,85 +98,54 @@ module dtq_trellis
   // ---------------------------------------------------------------------------
   // Stage 1: edge costs and template base
   // ---------------------------------------------------------------------------
-  logic                                            s1_first;
-  logic                                            s1_dq;
-  logic                                            s1_reach_u;
-  cost_t                                           s1_cost_u;
-  logic     [    NumEdgeSrc-1:0]                   s1_edge_valid;
-  cost_t    [    NumEdgeSrc-1:0]                   s1_edge_cost;
-  logic                                            s1_uu_valid;
-  cost_t                                           s1_uu_cost;
-  tpl_sum_t [NumCodedStates-1:0]                   s1_base;
-  logic     [               3:0]                   s1_next_pos;
-  logic     [NumCodedStates-1:0][NumSlotEdges-1:0] s1_slot_valid;
-  cost_t    [NumCodedStates-1:0][NumSlotEdges-1:0] s1_slot_cost;
+  logic                                             s1_first;
+  logic                                             s1_dq;
+  logic                                             s1_ts;
+  logic                                             s1_take;
+  logic      [NumCodedStates-1:0][NumSlotEdges-1:0] s1_slot_valid;
+  cost_t     [NumCodedStates-1:0][NumSlotEdges-1:0] s1_slot_cost;
+  logic                                             s1_uu_valid;
+  cost_t                                            s1_uu_cost;
+  tpl_sum_t  [NumCodedStates-1:0]                   s1_base;
+  logic      [               3:0]                   s1_next_pos;
+  ts_class_t                                        s1_ts_class;
+  logic      [               1:0]                   s1_ts_nc;
+  logic                                             s1_ts_any_coded;
 
+  assign s1_first = !active_q[s1_slot];
+  assign s1_dq    = cfg_q[s1_slot].dq;
+  assign s1_ts    = cfg_q[s1_slot].ts;
+  assign s1_take  = pos_valid_i && !drop_q[s1_slot];
+
+  dtq_trellis_edge u_edge (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .pos_valid_i   (s1_take),
+      .pos_i         (pos_i),
+      .first_i       (s1_first),
+      .dq_i          (s1_dq),
+      .ts_i          (s1_ts),
+      .reach_i       (reach_q[phase_q[PhaseClass]]),
+      .cost_i        (cost_q[phase_q[PhaseCost]]),
+      .class_i       (class_q[phase_q[PhaseClass]]),
+      .csbf_i        (csbf_class_q[phase_q[PhaseClass]]),
+      .reach_u_i     (reach_u_q[s1_slot]),
+      .cost_u_i      (cost_u_q[s1_slot]),
+      .reach_start_i (reach_start_q[phase_q[PhaseStart]]),
+      .cost_start_i  (cost_start_q[phase_q[PhaseStart]]),
+      .ctx_start_i   (ctx_start_q[phase_q[PhaseStart]]),
+      .ts_class_i    (s1_ts_class),
+      .ts_nc_i       (s1_ts_nc),
+      .ts_any_coded_i(s1_ts_any_coded),
+      .slot_valid_o  (s1_slot_valid),
+      .slot_cost_o   (s1_slot_cost),
+      .uu_valid_o    (s1_uu_valid),
+      .uu_cost_o     (s1_uu_cost)
+  );
+
+  // Template of the next position from this CG and the halo, per source
   always_comb begin
-    s1_first      = !active_q[s1_slot];
-    s1_dq         = cfg_q[s1_slot].dq;
-    s1_reach_u    = reach_u_q[s1_slot] || s1_first;
-    s1_cost_u     = s1_first ? '0 : cost_u_q[s1_slot];
-    s1_edge_valid = '0;
-    s1_edge_cost  = '0;
-
-    // Coded edges, zero and the two candidates of the source's quantizer
-    for (int s = 0; s < NumCodedStates; s++) begin
-      logic             reach;
-      logic             q;
-      logic       [1:0] ss;
-      tpl_class_t       cls;
-      logic       [1:0] csbf;
-      reach = reach_q[phase_q[PhaseClass]][s] && !s1_first;
-      q = s1_dq && (s >= 2);
-      ss = s1_dq ? ((s == 0) ? 2'd0 : 2'(s - 1)) : 2'd0;
-      cls = class_q[phase_q[PhaseClass]][s];
-      csbf = csbf_class_q[phase_q[PhaseClass]][s];
-      s1_edge_valid[3*s] = reach && pos_i.zero_ok;
-      s1_edge_cost[3*s] = add3(
-        cost_q[phase_q[PhaseCost]][s],
-        pos_i.dist_zero,
-        CostW'(pos_i.cost_sig[ss][csbf][cls.sig_class][0])
-      );
-      for (int c = 0; c < 2; c++) begin
-        s1_edge_valid[3*s+1+c] = reach && pos_i.lvl_valid[q][c];
-        s1_edge_cost[3*s+1+c] = add3(
-          cost_q[phase_q[PhaseCost]][s],
-          pos_i.cost_lvl[q][c][cls.rice][cls.gtx_class],
-          CostW'(pos_i.cost_sig[ss][csbf][cls.sig_class][1])
-        );
-      end
-    end
-
-    // Skip edges from the coded states at the CG start
-    for (int t = 0; t < NumCodedStates; t++) begin
-      s1_edge_valid[EdgeSkip0+t] = pos_i.cg_last && !pos_i.dc_cg && pos_i.skip_ok
-          && reach_start_q[phase_q[PhaseStart]][t] && !s1_first;
-      s1_edge_cost[EdgeSkip0+t] = add3(
-        cost_start_q[phase_q[PhaseStart]][t],
-        pos_i.cost_skip[ctx_start_q[phase_q[PhaseStart]][t]],
-        '0
-      );
-    end
-
-    // Edges that leave U at the last position
-    for (int c = 0; c < 2; c++) begin
-      s1_edge_valid[EdgeFirst0+c] = s1_reach_u && pos_i.lvl_valid[0][c];
-      s1_edge_cost[EdgeFirst0+c]  = add3(s1_cost_u, pos_i.cost_first[c], '0);
-    end
-
-    s1_uu_valid = s1_reach_u && pos_i.zero_ok;
-    s1_uu_cost  = add3(s1_cost_u, pos_i.dist_zero, '0);
-
-    // Edges into each destination in rank order
-    for (int unsigned t = 0; t < NumCodedStates; t++) begin
-      for (int unsigned i = 0; i < NumSlotEdges; i++) begin
-        s1_slot_valid[t][i] = s1_edge_valid[slot_edge(s1_dq, 2'(t), 3'(i))];
-        s1_slot_cost[t][i]  = s1_edge_cost[slot_edge(s1_dq, 2'(t), 3'(i))];
-      end
-    end
-
-    // Template of the next position from this CG and the halo, per source
-    s1_next_pos = pos_i.cg_pos - 4'd1;
+    s1_next_pos = pos_i.hdr.cg_pos - 4'd1;
     for (int s = 0; s < NumCodedStates; s++) begin
       s1_base[s] = '0;
       for (int unsigned t = 0; t < TplTaps; t++) begin
@@ -231,9 +163,9 @@ module dtq_trellis
     end
   end
 
-  // Next CG set-up, used at the CG's last position. The classes of scan
-  // index 15 of the next CG do not depend on the level decided at scan index
-  // 0 of this CG, so they are formed here for every source.
+  // Next CG in reverse order, set up at the CG's last position. The classes
+  // of scan index 15 of the next CG do not depend on the level decided at
+  // scan index 0 of this CG, so they are formed here for every source.
   logic       [        CgPosW-1:0]            nxt_x;
   logic       [        CgPosW-1:0]            nxt_y;
   logic                                       s1_adj_r;
@@ -249,8 +181,8 @@ module dtq_trellis
     logic [  CgPosW:0] cy;
     logic [CgPosW+1:0] diag;
     logic [CgPosW+1:0] low;
-    cx   = {1'b0, pos_i.cg_x};
-    cy   = {1'b0, pos_i.cg_y};
+    cx   = {1'b0, pos_i.hdr.cg_x};
+    cy   = {1'b0, pos_i.hdr.cg_y};
     diag = {1'b0, cx} + {1'b0, cy} - 1'b1;
     low  = '0;
     if (cx != '0 && (cy + 1'b1) < cfg_q[s1_slot].cgs_h) begin
@@ -264,57 +196,40 @@ module dtq_trellis
     end
 
     // The finished CG is the right or the lower neighbour of the next one
-    s1_adj_r = (pos_i.cg_y == nxt_y);
-    s1_adj_b = (pos_i.cg_x == nxt_x);
+    s1_adj_r = (pos_i.hdr.cg_y == nxt_y);
+    s1_adj_b = (pos_i.hdr.cg_x == nxt_x);
   end
-
-  typedef struct packed {
-    logic                                         slot;
-    logic                                         first;
-    logic                                         dq;
-    dtq_pos_rec_t                                 pos;
-    logic [CgPosW-1:0]                            next_x;
-    logic [CgPosW-1:0]                            next_y;
-    logic                                         adj_r;
-    logic                                         adj_b;
-    mag_t [NumCodedStates-1:0][HaloW-1:0]         front_halo;
-    logic [NumCodedStates-1:0]                    front_ctx;
-    tpl_class_t [NumCodedStates-1:0]              class15;
-    logic [NumCodedStates-1:0]                    ctx15;
-    tpl_class_t [NumCodedStates-1:0]              skip_class15;
-    logic [NumCodedStates-1:0][NumSlotEdges-1:0]  slot_valid;
-    cost_t [NumCodedStates-1:0][NumSlotEdges-1:0] slot_cost;
-    logic                                         uu_valid;
-    cost_t                                        uu_cost;
-    tpl_sum_t [NumCodedStates-1:0]                base;
-  } stage1_t;
 
   stage1_t s1_d;
   stage1_t s1_q;
   logic    s1_valid_q;
-  logic    s1_take;
-
-  assign s1_take = pos_valid_i && !drop_q[s1_slot];
 
   always_comb begin
-    s1_d.slot         = s1_slot;
-    s1_d.first        = s1_first;
-    s1_d.dq           = s1_dq;
-    s1_d.pos          = pos_i;
-    s1_d.slot_valid   = s1_slot_valid;
-    s1_d.slot_cost    = s1_slot_cost;
-    s1_d.uu_valid     = s1_uu_valid;
-    s1_d.uu_cost      = s1_uu_cost;
-    s1_d.base         = s1_base;
-    s1_d.next_x       = nxt_x;
-    s1_d.next_y       = nxt_y;
-    s1_d.adj_r        = s1_adj_r;
-    s1_d.adj_b        = s1_adj_b;
-    s1_d.front_halo   = s1_front_halo;
-    s1_d.front_ctx    = s1_front_ctx;
-    s1_d.class15      = s1_class15;
-    s1_d.ctx15        = s1_ctx15;
-    s1_d.skip_class15 = s1_skip_class15;
+    s1_d.slot          = s1_slot;
+    s1_d.first         = s1_first;
+    s1_d.dq            = s1_dq;
+    s1_d.ts            = s1_ts;
+    s1_d.pos.hdr       = pos_i.hdr;
+    s1_d.pos.lvl_valid = pos_i.lvl_valid;
+    s1_d.pos.lvl       = pos_i.lvl;
+    s1_d.pos.qerr      = pos_i.qerr;
+    s1_d.pos.qerr_zero = pos_i.qerr_zero;
+    s1_d.pos.sig_entry = pos_i.sig_entry;
+    s1_d.pos.gtx_entry = pos_i.gtx_entry;
+    s1_d.slot_valid    = s1_slot_valid;
+    s1_d.slot_cost     = s1_slot_cost;
+    s1_d.uu_valid      = s1_uu_valid;
+    s1_d.uu_cost       = s1_uu_cost;
+    s1_d.base          = s1_base;
+    s1_d.next_x        = nxt_x;
+    s1_d.next_y        = nxt_y;
+    s1_d.adj_r         = s1_adj_r;
+    s1_d.adj_b         = s1_adj_b;
+    s1_d.front_halo    = s1_front_halo;
+    s1_d.front_ctx     = s1_front_ctx;
+    s1_d.class15       = s1_class15;
+    s1_d.ctx15         = s1_ctx15;
+    s1_d.skip_class15  = s1_skip_class15;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -337,184 +252,83 @@ module dtq_trellis
   // ---------------------------------------------------------------------------
   // Source state registers of the slot are read here directly, because the
   // slot's next stage 1 comes only after this stage has written them.
-  logic           [NumCodedStates-1:0][NumSlotEdges-1:0] win;
-  logic           [    NumEdgeSrc-1:0][        MagW-1:0] edge_level;
-  tpl_class_t     [    NumEdgeSrc-1:0]                   edge_class;
-  logic           [NumCodedStates-1:0]                   new_reach;
-  cost_t          [NumCodedStates-1:0]                   new_cost;
-  dtq_edge_e      [NumCodedStates-1:0]                   win_kind;
-  logic           [NumCodedStates-1:0][             1:0] win_src;
-  logic           [NumCodedStates-1:0][             1:0] win_cand;
-  logic           [NumCodedStates-1:0][        MagW-1:0] win_level;
-  tpl_class_t     [NumCodedStates-1:0]                   win_class;
-  mag_t           [NumCodedStates-1:0][   TileCoefs-1:0] win_mag;
-  logic           [NumCodedStates-1:0][             1:0] win_anc;
-  logic           [NumCodedStates-1:0]                   win_anc_u;
-  logic           [NumCodedStates-1:0][             1:0] win_csbf;
-  logic           [         QErrW-1:0]                   win_qerr;
-  logic           [               3:0]                   cur_raster;
-  logic                                                  cur_is_tap;
-  dtq_dq_choice_t [NumCodedStates-1:0]                   dq_choice;
-  logic           [               1:0][        MagW-1:0] dq_base;
+  logic                                               s2_take;
+  logic           [NumCodedStates-1:0]                new_reach;
+  cost_t          [NumCodedStates-1:0]                new_cost;
+  dtq_edge_e                                          win_kind;
+  logic           [               1:0]                win_cand;
+  logic           [          MagW-1:0]                win_level;
+  tpl_class_t     [NumCodedStates-1:0]                win_class;
+  mag_t           [NumCodedStates-1:0][TileCoefs-1:0] win_mag;
+  logic           [NumCodedStates-1:0][          1:0] win_anc;
+  logic           [NumCodedStates-1:0]                win_anc_u;
+  logic           [NumCodedStates-1:0][          1:0] win_csbf;
+  logic           [         QErrW-1:0]                win_qerr;
+  dtq_dq_choice_t [NumCodedStates-1:0]                dq_choice;
+  logic           [               1:0][     MagW-1:0] dq_base;
+  logic           [NumCodedStates-1:0]                end_coded;
+  logic           [NumCodedStates-1:0]                end_clear;
+  logic           [NumCodedStates-1:0][          1:0] end_anc;
+  tpl_class_t     [NumCodedStates-1:0]                end_class;
+  logic           [NumCodedStates-1:0]                end_ctx;
 
-  // Lowest cost per destination, ties to the lower slot
-  always_comb begin
-    for (int t = 0; t < NumCodedStates; t++) begin
-      for (int i = 0; i < NumSlotEdges; i++) begin
-        win[t][i] = s1_q.slot_valid[t][i];
-        for (int j = 0; j < NumSlotEdges; j++) begin
-          if (j < i && s1_q.slot_valid[t][j]
-              && !(s1_q.slot_cost[t][i] < s1_q.slot_cost[t][j])) begin
-            win[t][i] = 1'b0;
-          end
-          if (j > i && s1_q.slot_valid[t][j] && (s1_q.slot_cost[t][j] < s1_q.slot_cost[t][i])) begin
-            win[t][i] = 1'b0;
-          end
-        end
-      end
-    end
-  end
+  assign s2_take = s1_valid_q && !drop_q[s1_q.slot];
 
-  // Level and next-position classes of every edge
-  always_comb begin
-    cur_raster = raster_of(s1_q.pos.cg_pos);
-    cur_is_tap = 1'b0;
-    for (int unsigned n = 0; n < 15; n++) begin
-      if (s1_q.pos.cg_pos == 4'(n + 1)) begin
-        cur_is_tap = prev_is_tap(n);
-      end
-    end
-    edge_level = '0;
-    edge_class = '0;
-    for (int s = 0; s < NumCodedStates; s++) begin
-      logic q;
-      q = s1_q.dq && (s >= 2);
-      for (int c = 0; c < 3; c++) begin
-        tpl_sum_t sum;
-        edge_level[3*s+c] = (c == 0) ? '0 : s1_q.pos.lvl[q][c-1];
-        sum = s1_q.base[s];
-        if (cur_is_tap) begin
-          sum = sum_add(sum, tap_value(clip_mag(edge_level[3*s+c])));
-        end
-        edge_class[3*s+c] = classes(sum);
-      end
-    end
-    for (int c = 0; c < 2; c++) begin
-      tpl_sum_t sum;
-      edge_level[EdgeFirst0+c] = s1_q.pos.lvl[0][c];
-      sum = '0;
-      if (cur_is_tap) begin
-        sum = tap_value(clip_mag(edge_level[EdgeFirst0+c]));
-      end
-      edge_class[EdgeFirst0+c] = classes(sum);
-    end
-  end
+  dtq_trellis_acs u_acs (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (s1_valid_q),
+      .s1_i       (s1_q),
+      .mag_i      (cg_mag_q[wr_slot_q[WrMag]]),
+      .anc_i      (anc_q[wr_slot_q[WrMag]]),
+      .anc_u_i    (anc_u_q[wr_slot_q[WrMag]]),
+      .csbf_i     (csbf_class_q[wr_slot_q[WrMag]]),
+      .reach_o    (new_reach),
+      .cost_o     (new_cost),
+      .class_o    (win_class),
+      .kind0_o    (win_kind),
+      .cand0_o    (win_cand),
+      .level0_o   (win_level),
+      .qerr0_o    (win_qerr),
+      .mag_o      (win_mag),
+      .anc_o      (win_anc),
+      .anc_u_o    (win_anc_u),
+      .csbf_o     (win_csbf),
+      .dq_choice_o(dq_choice),
+      .dq_base_o  (dq_base),
+      .end_coded_o(end_coded),
+      .end_clear_o(end_clear),
+      .end_anc_o  (end_anc),
+      .end_class_o(end_class),
+      .end_ctx_o  (end_ctx)
+  );
 
-  // Winner of each destination
-  always_comb begin
-    for (int unsigned t = 0; t < NumCodedStates; t++) begin
-      new_reach[t] = (s1_q.slot_valid[t] != '0);
-      new_cost[t]  = '0;
-      win_kind[t]  = EdgeNone;
-      win_src[t]   = '0;
-      win_cand[t]  = '0;
-      win_level[t] = '0;
-      win_class[t] = '0;
-      for (int unsigned i = 0; i < NumSlotEdges; i++) begin
-        int unsigned e;
-        e = slot_edge(s1_q.dq, 2'(t), 3'(i));
-        if (win[t][i]) begin
-          new_cost[t]  = s1_q.slot_cost[t][i];
-          win_level[t] = edge_level[e];
-          win_class[t] = edge_class[e];
-          if (e >= EdgeFirst0) begin
-            win_kind[t] = EdgeFirst;
-            win_cand[t] = 2'(e - EdgeFirst0 + 1);
-          end else if (e >= EdgeSkip0) begin
-            win_kind[t] = EdgeSkip;
-            win_src[t]  = 2'(t);
-          end else begin
-            win_kind[t] = EdgeCoded;
-            win_src[t]  = 2'(e / 3);
-            win_cand[t] = 2'(e % 3);
-          end
-        end
-      end
-
-      // Template, ancestor and group-flag class inherited from the source
-      win_mag[t]   = '0;
-      win_anc[t]   = 2'(t);
-      win_anc_u[t] = 1'b0;
-      win_csbf[t]  = 2'd2;
-      if (win_kind[t] == EdgeCoded) begin
-        win_mag[t]   = cg_mag_q[wr_slot_q[WrMag]][win_src[t]];
-        win_anc[t]   = anc_q[wr_slot_q[WrMag]][win_src[t]];
-        win_anc_u[t] = anc_u_q[wr_slot_q[WrMag]][win_src[t]];
-        win_csbf[t]  = csbf_class_q[wr_slot_q[WrMag]][win_src[t]];
-      end else if (win_kind[t] == EdgeFirst) begin
-        win_anc_u[t] = 1'b1;
-      end
-      if (win_kind[t] == EdgeCoded || win_kind[t] == EdgeFirst) begin
-        win_mag[t][cur_raster] = clip_mag(win_level[t]);
-      end
-
-      dq_choice[t].kind = win_kind[t];
-      dq_choice[t].src  = win_src[t][0];
-      dq_choice[t].nz   = (win_cand[t] != '0);
-    end
-
-    // Quantization error of the scalar state
-    win_qerr = s1_q.pos.qerr_zero;
-    if (win_cand[0] == 2'd1) begin
-      win_qerr = s1_q.pos.qerr[0];
-    end else if (win_cand[0] == 2'd2) begin
-      win_qerr = s1_q.pos.qerr[1];
-    end
-
-    // Smaller candidate level of each quantizer, one below a lone candidate
-    for (int q = 0; q < 2; q++) begin
-      if (s1_q.pos.lvl_valid[q] == 2'b11) begin
-        dq_base[q] = (s1_q.pos.lvl[q][0] < s1_q.pos.lvl[q][1]) ? s1_q.pos.lvl[q][0]
-                                                               : s1_q.pos.lvl[q][1];
-      end else if (s1_q.pos.lvl_valid[q][0]) begin
-        dq_base[q] = s1_q.pos.lvl[q][0] - 1'b1;
-      end else if (s1_q.pos.lvl_valid[q][1]) begin
-        dq_base[q] = s1_q.pos.lvl[q][1] - 1'b1;
-      end else begin
-        dq_base[q] = '0;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // CG end: frontiers of the finished CG, halos and classes of the next
-  // ---------------------------------------------------------------------------
-  logic       [NumCodedStates-1:0]      end_coded;
-  logic       [NumCodedStates-1:0]      end_clear;
-  logic       [NumCodedStates-1:0][1:0] end_anc;
-  tpl_class_t [NumCodedStates-1:0]      end_class;
-  logic       [NumCodedStates-1:0]      end_ctx;
-
-  // Frontier source of each state: its ancestor's, or empty after U
-  always_comb begin
-    for (int t = 0; t < NumCodedStates; t++) begin
-      end_coded[t] = (win_kind[t] == EdgeCoded) || (win_kind[t] == EdgeFirst);
-      end_clear[t] = (win_kind[t] == EdgeFirst) || (win_kind[t] == EdgeNone)
-          || (win_kind[t] == EdgeCoded && anc_u_q[wr_slot_q[WrMag]][win_src[t]]);
-      end_anc[t] = (win_kind[t] == EdgeCoded) ? anc_q[wr_slot_q[WrMag]][win_src[t]] : 2'(t);
-
-      // Classes of scan index 15 and group-flag context of the next CG
-      end_class[t] = classes('0);
-      end_ctx[t] = s1_q.adj_r || s1_q.adj_b;
-      if (win_kind[t] == EdgeCoded) begin
-        end_class[t] = s1_q.class15[win_src[t]];
-        end_ctx[t]   = s1_q.ctx15[win_src[t]] || s1_q.adj_r || s1_q.adj_b;
-      end else if (win_kind[t] == EdgeSkip) begin
-        end_class[t] = s1_q.skip_class15[t];
-        end_ctx[t]   = s1_q.front_ctx[t];
-      end
-    end
-  end
+  // Transform-skip template of the single coded state
+  dtq_trellis_ts u_ts (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (start_i),
+      .rd_slot_i   (phase_q[PhaseTs]),
+      .rd_take_i   (s1_take),
+      .rd_cg_x_i   (pos_i.hdr.cg_x),
+      .rd_cg_y_i   (pos_i.hdr.cg_y),
+      .rd_cgs_w_i  (cfg_q[s1_slot].cgs_w),
+      .rd_cgs_h_i  (cfg_q[s1_slot].cgs_h),
+      .class_o     (s1_ts_class),
+      .nc_o        (s1_ts_nc),
+      .any_coded_o (s1_ts_any_coded),
+      .wr_valid_i  (s2_take && s1_q.ts),
+      .wr_slot_i   (wr_slot_q[WrTs]),
+      .wr_cg_pos_i (s1_q.pos.hdr.cg_pos),
+      .wr_cg_x_i   (s1_q.pos.hdr.cg_x),
+      .wr_cg_y_i   (s1_q.pos.hdr.cg_y),
+      .wr_cg_last_i(s1_q.pos.hdr.cg_last),
+      .wr_neg_i    (s1_q.pos.hdr.coef[CoefW-1]),
+      .wr_lvl_i    (s1_q.pos.lvl[0]),
+      .wr_kind_i   (win_kind),
+      .wr_cand_i   (win_cand),
+      .wr_level_i  (win_level)
+  );
 
   // ---------------------------------------------------------------------------
   // State registers
@@ -546,8 +360,8 @@ module dtq_trellis
       fin_pending_q <= 1'b0;
 
       // Stage 2 of the slot in flight
-      if (s1_valid_q && !drop_q[s1_q.slot]) begin
-        active_q[s1_q.slot]     <= !s1_q.pos.blk_last;
+      if (s2_take) begin
+        active_q[s1_q.slot]     <= !s1_q.pos.hdr.blk_last;
         reach_q[s1_q.slot]      <= new_reach;
         cost_q[s1_q.slot]       <= new_cost;
         reach_u_q[s1_q.slot]    <= s1_q.uu_valid;
@@ -556,12 +370,15 @@ module dtq_trellis
         csbf_class_q[s1_q.slot] <= win_csbf;
         anc_q[s1_q.slot]        <= win_anc;
         anc_u_q[s1_q.slot]      <= win_anc_u;
+
+        // A transform-skip job starts its first CG from state 0 at cost zero
         if (s1_q.first) begin
-          reach_start_q[s1_q.slot] <= '0;
+          reach_start_q[s1_q.slot] <= {{(NumCodedStates - 1) {1'b0}}, s1_q.ts};
+          cost_start_q[s1_q.slot]  <= '0;
         end
 
         // Last position of a CG: node costs at the start of the next CG
-        if (s1_q.pos.cg_last) begin
+        if (s1_q.pos.hdr.cg_last) begin
           reach_start_q[s1_q.slot] <= new_reach;
           cost_start_q[s1_q.slot]  <= new_cost;
           class_q[s1_q.slot]       <= end_class;
@@ -573,7 +390,7 @@ module dtq_trellis
                 ? 2'd2 : {1'b0, end_ctx[t]};
           end
         end
-        if (s1_q.pos.blk_last) begin
+        if (s1_q.pos.hdr.blk_last) begin
           fin_pending_q <= 1'b1;
           fin_slot_q    <= s1_q.slot;
         end
@@ -598,7 +415,7 @@ module dtq_trellis
   always_ff @(posedge clk_i) begin
     if (s1_valid_q && !drop_q[wr_slot_q[WrCtrl]]) begin
       cg_mag_q[wr_slot_q[WrMag]] <= win_mag;
-      if (s1_q.pos.cg_last) begin
+      if (s1_q.pos.hdr.cg_last) begin
         cg_mag_q[wr_slot_q[WrMag]] <= '0;
       end
     end
@@ -621,11 +438,11 @@ module dtq_trellis
       .class15_o      (s1_class15),
       .skip_class15_o (s1_skip_class15),
       .ctx15_o        (s1_ctx15),
-      .clear_all_i    (s1_valid_q && !drop_q[s1_q.slot] && s1_q.first),
-      .cg_end_i       (s1_valid_q && !drop_q[s1_q.slot] && s1_q.pos.cg_last),
+      .clear_all_i    (s2_take && s1_q.first),
+      .cg_end_i       (s2_take && s1_q.pos.hdr.cg_last),
       .wr_slot_i      (wr_slot_q[WrFront+:NumCodedStates]),
-      .cg_x_i         (s1_q.pos.cg_x),
-      .cg_y_i         (s1_q.pos.cg_y),
+      .cg_x_i         (s1_q.pos.hdr.cg_x),
+      .cg_y_i         (s1_q.pos.hdr.cg_y),
       .wr_adj_r_i     (s1_q.adj_r),
       .wr_adj_b_i     (s1_q.adj_b),
       .wr_front_halo_i(s1_q.front_halo),
@@ -700,22 +517,22 @@ module dtq_trellis
     dtq_surv_dq_t dq_rec;
     post_d               = '0;
     post_d.slot          = s1_q.slot;
-    post_d.last          = s1_q.pos.blk_last;
+    post_d.last          = s1_q.pos.hdr.blk_last;
     post_d.sdh           = cfg_q[s1_q.slot].sdh;
     post_d.dq            = s1_q.dq;
-    post_d.rec.coef      = s1_q.pos.coef;
-    post_d.rec.weight    = s1_q.pos.weight;
-    post_d.rec.edge_kind = win_kind[0];
-    post_d.rec.level     = win_level[0];
+    post_d.rec.coef      = s1_q.pos.hdr.coef;
+    post_d.rec.weight    = s1_q.pos.hdr.weight;
+    post_d.rec.edge_kind = win_kind;
+    post_d.rec.level     = win_level;
     post_d.rec.qerr      = win_qerr;
-    post_d.src_class     = (win_kind[0] == EdgeFirst) ? '0 : class_q[s1_q.slot][0];
+    post_d.src_class     = (win_kind == EdgeFirst) ? '0 : class_q[s1_q.slot][0];
     post_d.sig_entry     = s1_q.pos.sig_entry;
     post_d.gtx_entry     = s1_q.pos.gtx_entry;
 
     // DQ stage: choices of all four states over the candidate bases
     dq_rec               = '0;
-    dq_rec.coef          = s1_q.pos.coef;
-    dq_rec.weight        = s1_q.pos.weight;
+    dq_rec.coef          = s1_q.pos.hdr.coef;
+    dq_rec.weight        = s1_q.pos.hdr.weight;
     dq_rec.base          = dq_base;
     dq_rec.choice        = dq_choice;
     if (s1_q.dq) begin
@@ -726,7 +543,7 @@ module dtq_trellis
   dtq_trellis_rec u_rec (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .stage_valid_i(s1_valid_q && !drop_q[s1_q.slot] && !kill_i[s1_q.slot]),
+      .stage_valid_i(s2_take && !kill_i[s1_q.slot]),
       .stage_i      (post_d),
       .kill_i       (kill_i),
       .surv_valid_o (surv_valid_o),
@@ -740,22 +557,18 @@ module dtq_trellis
   // ---------------------------------------------------------------------------
   `DTQ_ASSERT(PhaseCopiesAgree, phase_q == {NumPhaseCopies{phase_q[PhaseCtrl]}})
   `DTQ_ASSERT(WrSlotCopiesAgree, !s1_valid_q || wr_slot_q == {NumWrCopies{s1_q.slot}})
-  `DTQ_ASSERT(PosOnSlotPhase, pos_valid_i |-> (pos_i.slot == s1_slot))
+  `DTQ_ASSERT(PosOnSlotPhase, pos_valid_i |-> (pos_i.hdr.slot == s1_slot))
   `DTQ_ASSERT(FirstPosIsCgFirst,
-              pos_valid_i && !active_q[s1_slot] && !drop_q[s1_slot] |-> pos_i.cg_first)
+              pos_valid_i && !active_q[s1_slot] && !drop_q[s1_slot] |-> pos_i.hdr.cg_first)
   `DTQ_ASSERT(StartWhileIdle, start_i[s1_slot] |-> !active_q[s1_slot] || drop_q[s1_slot])
-  `DTQ_ASSERT(SomePathAlive,
-              s1_valid_q && !drop_q[s1_q.slot] |-> (new_reach != '0) || s1_q.uu_valid)
+  `DTQ_ASSERT(SomePathAlive, s2_take |-> (new_reach != '0) || s1_q.uu_valid)
   `DTQ_ASSERT(ScalarOneState, s1_valid_q && !s1_q.dq |-> new_reach[NumCodedStates-1:1] == '0)
-  `DTQ_ASSERT(
-      DqCandidatesAdjacent,
-      s1_valid_q && s1_q.dq && s1_q.pos.lvl_valid[0] == 2'b11 |-> (s1_q.pos.lvl[0][0] + 1'b1 == s1_q.pos.lvl[0][1]) || (s1_q.pos.lvl[0][1] + 1'b1 == s1_q.pos.lvl[0][0]))
-  `DTQ_ASSERT(
-      DqCandidatesAdjacentQ1,
-      s1_valid_q && s1_q.dq && s1_q.pos.lvl_valid[1] == 2'b11 |-> (s1_q.pos.lvl[1][0] + 1'b1 == s1_q.pos.lvl[1][1]) || (s1_q.pos.lvl[1][1] + 1'b1 == s1_q.pos.lvl[1][0]))
+  `DTQ_ASSERT(TsNoUncodedState, s1_valid_q && s1_q.ts |-> !s1_q.uu_valid && (win_kind != EdgeFirst))
+  `DTQ_ASSERT(TsStateReachable, s2_take && s1_q.ts |-> new_reach[0])
   `DTQ_ASSERT_KNOWN(FinValidKnown, fin_valid_o)
-  `DTQ_COVER(SkipTaken, s1_valid_q && (win_kind[0] == EdgeSkip))
-  `DTQ_COVER(FirstTaken, s1_valid_q && (win_kind[0] == EdgeFirst))
-  `DTQ_COVER(DqSkipTaken, s1_valid_q && s1_q.dq && (win_kind[3] == EdgeSkip))
+  `DTQ_COVER(SkipTaken, s1_valid_q && (win_kind == EdgeSkip))
+  `DTQ_COVER(FirstTaken, s1_valid_q && (win_kind == EdgeFirst))
+  `DTQ_COVER(DqSkipTaken, s1_valid_q && s1_q.dq && (dq_choice[3].kind == EdgeSkip))
+  `DTQ_COVER(TsSkipTaken, s1_valid_q && s1_q.ts && (win_kind == EdgeSkip))
 
 endmodule

@@ -15,6 +15,13 @@ const int ScanY[16] = '{0, 1, 0, 2, 1, 0, 3, 2, 1, 0, 3, 2, 1, 3, 2, 3};
 class blk_c;
   bit abandoned;
   bit finished;
+  // Abandon planned at creation: 0 none, 1 in its slot, 2 after the push
+  int plan;
+  int plan_delay;
+  int age;
+  bit started;
+  bit checked;
+  bit recs_checked;
   int job;
   int serial;
   int cgs_w;
@@ -30,6 +37,7 @@ class blk_c;
   bit dq;
   bit bank;
   bit empty;
+  bit ts;
   int cg_x[64];
   int cg_y[64];
   // Inputs by global scan position
@@ -53,6 +61,11 @@ class blk_c;
   int exp_down[MaxPos];
   int exp_state[MaxPos];
   bit exp_coded[64];
+  // Expected survivor records of transform-skip blocks, forward order
+  int exp_kind[MaxPos];
+  int exp_rec_level[MaxPos];
+  int exp_rec_qerr[MaxPos];
+  longint exp_cost[MaxPos];
 endclass
 
 // One path of the reference trellis
@@ -684,4 +697,182 @@ task automatic run_model_dq(blk_c b);
   for (int c = 0; c < b.num_cg; c++) begin
     b.exp_coded[c] = (best_t >= 0 && c <= b.last_cg) ? s[best_t].cgc[c] : 1'b0;
   end
+endtask
+
+// ===========================================================================
+// Reference transform-skip trellis: one coded state, forward from global
+// position 0, left and above template, level remapping against the
+// predictor, sign classes and transform-skip group flags
+// ===========================================================================
+localparam int KindCoded = 1;
+localparam int KindSkip = 3;
+
+// Rate of signed level v of the transform-skip row in the cost domain
+function automatic longint ts_coef_cost(int row[RateEntries], int v, int nl, int pred, int sc,
+                                        int rs);
+  longint r;
+  int a;
+  int b;
+  a = (v < 0) ? -v : v;
+  r = conv(row[2*nl+((a>0)?1 : 0)], rs);
+  if (a == 0) return r;
+  b = (a == pred) ? 1 : (a < pred) ? a + 1 : a;
+  r += conv(row[6+2*nl+((b>1)?1 : 0)], rs);
+  if (b > 1) r += conv(row[12+(b&1)], rs) + conv(row[14+((b>3)?1 : 0)], rs);
+  if (b > 3) r += longint'(rem_len((b - 4) >> 1, 1)) << (rs + 8);
+  r += conv(row[16+2*sc+((v<0)?1 : 0)], rs);
+  return r;
+endfunction
+
+task automatic run_model_ts(blk_c b);
+  int     lev[MaxPos];
+  int     qe[MaxPos];
+  bit     cgc[64];
+  int     at[32][32];
+  int     cg_of[8][8];
+  longint cost;
+  longint start_cost;
+  longint zsum;
+  bit     zall;
+  bit     any_before;
+  int     row[RateEntries];
+  for (int c = 0; c < b.num_cg; c++) begin
+    cg_of[b.cg_x[c]][b.cg_y[c]] = c;
+    for (int n = 0; n < 16; n++) at[4*b.cg_x[c]+ScanX[n]][4*b.cg_y[c]+ScanY[n]] = 16 * c + n;
+  end
+  row  = rate_tab[b.bank][8+(b.chroma?1 : 0)];
+  cost = 0;
+  for (int c = 0; c < b.num_cg; c++) begin
+    int cx;
+    int cy;
+    int nc;
+    bit inferred;
+    cx = b.cg_x[c];
+    cy = b.cg_y[c];
+    start_cost = cost;
+    zsum = 0;
+    zall = 1'b1;
+    any_before = 1'b0;
+    for (int j = 0; j < c; j++) any_before |= cgc[j];
+    inferred = (c == b.num_cg - 1) && !any_before;
+    nc = 0;
+    if (cx > 0) nc += cgc[cg_of[cx-1][cy]];
+    if (cy > 0) nc += cgc[cg_of[cx][cy-1]];
+    for (int n = 0; n < 16; n++) begin
+      int     gp;
+      int     x;
+      int     y;
+      int     left;
+      int     above;
+      int     nl;
+      int     pred;
+      int     sgn;
+      int     sc;
+      bit     neg;
+      longint g1;
+      longint best_cost;
+      int     best;
+      int     best_mag;
+      int     best_qerr;
+      int     mags[3];
+      longint dists[3];
+      int     qerrs[3];
+      int     count;
+      gp = 16 * c + n;
+      x  = 4 * cx + ScanX[n];
+      y  = 4 * cy + ScanY[n];
+      zsum += b.dzero[gp];
+      zall &= b.zero_ok[gp];
+      left  = (x > 0) ? lev[at[x-1][y]] : 0;
+      above = (y > 0) ? lev[at[x][y-1]] : 0;
+      nl    = ((left != 0) ? 1 : 0) + ((above != 0) ? 1 : 0);
+      pred  = ((left < 0) ? -left : left) > ((above < 0) ? -above : above) ?
+          ((left < 0) ? -left : left) : ((above < 0) ? -above : above);
+      sgn   = ((left > 0) ? 1 : 0) - ((left < 0) ? 1 : 0) + ((above > 0) ? 1 : 0)
+          - ((above < 0) ? 1 : 0);
+      sc    = (sgn == 0) ? 0 : (sgn > 0) ? 1 : 2;
+      neg   = (b.coef[gp] < 0);
+      g1    = (n == 15 && !inferred) ? conv(row[22+2*nc+1], b.rshift) : 0;
+
+      // Candidates by magnitude: zero, then the nonzero ones smallest first
+      count = 0;
+      if (b.zero_ok[gp]) begin
+        mags[count]  = 0;
+        dists[count]  = b.dzero[gp];
+        qerrs[count] = b.qzero[gp];
+        count++;
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (b.cv[gp][p] && b.cl[gp][p] != 0) begin
+          mags[count]  = b.cl[gp][p];
+          dists[count]  = b.cd[gp][p];
+          qerrs[count] = b.cq[gp][p];
+          count++;
+        end
+      end
+      for (int i = 0; i < count; i++) begin
+        for (int j = i + 1; j < count; j++) begin
+          if (mags[j] < mags[i]) begin
+            int     ti;
+            longint tl;
+            ti = mags[i];
+            mags[i] = mags[j];
+            mags[j] = ti;
+            tl = dists[i];
+            dists[i] = dists[j];
+            dists[j] = tl;
+            ti = qerrs[i];
+            qerrs[i] = qerrs[j];
+            qerrs[j] = ti;
+          end
+        end
+      end
+
+      // Skip edge first in rank, then the coded edges; ties to the earlier
+      best = -1;
+      best_cost = 0;
+      best_mag = 0;
+      best_qerr = 0;
+      if (n == 15 && !inferred && zall) begin
+        best = 0;
+        best_cost = start_cost + zsum + conv(row[22+2*nc], b.rshift);
+      end
+      for (int i = 0; i < count; i++) begin
+        longint ec;
+        ec = cost + dists[i] + g1 +
+            ts_coef_cost(row, neg ? -mags[i] : mags[i], nl, pred, sc, b.rshift);
+        if (best < 0 || ec < best_cost) begin
+          best = 1 + i;
+          best_cost = ec;
+          best_mag = mags[i];
+          best_qerr = qerrs[i];
+        end
+      end
+
+      cost = best_cost;
+      b.exp_cost[gp] = cost;
+      b.exp_kind[gp] = (best == 0) ? KindSkip : KindCoded;
+      b.exp_rec_level[gp] = best_mag;
+      b.exp_rec_qerr[gp] = best_qerr;
+      if (best == 0) begin
+        for (int j = 16 * c; j < 16 * c + 16; j++) begin
+          lev[j] = 0;
+          qe[j]  = 0;
+        end
+        cgc[c] = 1'b0;
+      end else begin
+        lev[gp] = neg ? -best_mag : best_mag;
+        qe[gp]  = best_qerr;
+        if (n == 15) cgc[c] = 1'b1;
+      end
+    end
+  end
+  for (int i = 0; i < 16 * b.num_cg; i++) begin
+    b.exp_level[i] = lev[i];
+    b.exp_qerr[i]  = qe[i];
+    b.exp_up[i]    = 0;
+    b.exp_down[i]  = 0;
+    b.exp_state[i] = 0;
+  end
+  for (int c = 0; c < b.num_cg; c++) b.exp_coded[c] = cgc[c];
 endtask

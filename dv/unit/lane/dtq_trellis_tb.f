@@ -6,6 +6,9 @@ rtl/common/dtq_ram_1r1w.sv
 rtl/lane/dtq_rate_est.sv
 rtl/lane/dtq_trellis_rec.sv
 rtl/lane/dtq_trellis_front.sv
+rtl/lane/dtq_trellis_edge.sv
+rtl/lane/dtq_trellis_acs.sv
+rtl/lane/dtq_trellis_ts.sv
 rtl/lane/dtq_trellis.sv
 rtl/lane/dtq_survivor_mem.sv
 rtl/lane/dtq_traceback.sv

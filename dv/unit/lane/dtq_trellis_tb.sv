@@ -8,9 +8,10 @@ module dtq_trellis_tb;
   import dtq_pkg::*;
 
   localparam int HalfPeriod = 5;
-  localparam int NumBlocks = 200;
+  localparam int NumBlocks = 300;
   localparam int Timeout = 400000;
   localparam int MaxPos = 1024;
+  localparam int StallLimit = 20000;
 
   // ===========================================================================
   // Design under test: rate estimator, loop, survivor memory, traceback
@@ -169,10 +170,10 @@ module dtq_trellis_tb;
       m = int'(u_trellis.s1_q.dq);
       for (int t = 0; t < 4; t++) begin
         for (int i = 0; i < 6; i++) begin
-          if (u_trellis.win[t][i]) win_count[m][t][i]++;
+          if (u_trellis.u_acs.win[t][i]) win_count[m][t][i]++;
           // Another edge at the winner's cost: a tie that the rank decides
           for (int j = 0; j < 6; j++) begin
-            if (u_trellis.win[t][i] && j != i && u_trellis.s1_q.slot_valid[t][j]
+            if (u_trellis.u_acs.win[t][i] && j != i && u_trellis.s1_q.slot_valid[t][j]
                 && u_trellis.s1_q.slot_cost[t][i] == u_trellis.s1_q.slot_cost[t][j])
               tie_count[m]++;
           end
@@ -182,10 +183,10 @@ module dtq_trellis_tb;
   end
 
   always @(posedge clk) begin
-    if (u_trellis.s1_valid_q && u_trellis.s1_q.pos.job == JobIdW'(dbg_job) && dbg_job >= 0) begin
-      $display("HW  pos %0d valid %b win %b", {u_trellis.s1_q.pos.cg_x, u_trellis.s1_q.pos.cg_y,
-                                               u_trellis.s1_q.pos.cg_pos},
-               u_trellis.s1_q.slot_valid, u_trellis.win);
+    if (u_trellis.s1_valid_q && u_trellis.s1_q.pos.hdr.job == JobIdW'(dbg_job) && dbg_job >= 0) begin
+      $display("HW  pos %0d valid %b win %b", {
+               u_trellis.s1_q.pos.hdr.cg_x, u_trellis.s1_q.pos.hdr.cg_y,
+               u_trellis.s1_q.pos.hdr.cg_pos}, u_trellis.s1_q.slot_valid, u_trellis.u_acs.win);
     end
   end
   int failed = 0;
@@ -208,25 +209,32 @@ module dtq_trellis_tb;
     int sizes[4] = '{1, 2, 4, 8};
     int d;
     int idx;
-    b         = new();
-    b.job     = job;
-    b.serial  = serial_next++;
-    b.cgs_w   = sizes[$urandom_range(0, 3)];
-    b.cgs_h   = sizes[$urandom_range(0, 3)];
-    b.log2w   = (b.cgs_w == 8) ? $urandom_range(5, 6) : $clog2(b.cgs_w) + 2;
-    b.log2h   = (b.cgs_h == 8) ? $urandom_range(5, 6) : $clog2(b.cgs_h) + 2;
-    b.num_cg  = b.cgs_w * b.cgs_h;
-    b.last_cg = $urandom_range(0, b.num_cg - 1);
-    b.rshift  = (mode == 1) ? 0 : $urandom_range(0, 24) - 8;
-    b.chroma  = $urandom_range(0, 1);
+    b        = new();
+    b.job    = job;
+    b.serial = serial_next++;
+    b.cgs_w  = sizes[$urandom_range(0, 3)];
+    b.cgs_h  = sizes[$urandom_range(0, 3)];
+    b.ts     = ($urandom_range(0, 3) == 0);
+    // A row of CGs is the only region where the finished CG is left of the next
+    if (b.ts && $urandom_range(0, 2) == 0) b.cgs_h = 1;
+    b.log2w      = (b.cgs_w == 8 && !b.ts) ? $urandom_range(5, 6) : $clog2(b.cgs_w) + 2;
+    b.log2h      = (b.cgs_h == 8 && !b.ts) ? $urandom_range(5, 6) : $clog2(b.cgs_h) + 2;
+    b.num_cg     = b.cgs_w * b.cgs_h;
+    // Transform skip runs over the whole region
+    b.last_cg    = b.ts ? b.num_cg - 1 : $urandom_range(0, b.num_cg - 1);
+    b.rshift     = (mode == 1) ? 0 : $urandom_range(0, 24) - 8;
+    b.chroma     = $urandom_range(0, 1);
     // Tie-prone blocks: bank 1 entries and distortions are multiples of one bit
-    b.bank    = (mode == 1) ? 1'b1 : 1'($urandom_range(0, 1));
-    b.dq      = ($urandom_range(0, 2) == 0);
-    b.dz      = !b.dq && ($urandom_range(0, 5) == 0);
-    b.sdh     = !b.dq && !b.dz && $urandom_range(0, 1);
-    b.empty   = ($urandom_range(0, 15) == 0);
+    b.bank       = (mode == 1) ? 1'b1 : 1'($urandom_range(0, 1));
+    b.dq         = !b.ts && ($urandom_range(0, 2) == 0);
+    b.dz         = !b.dq && ($urandom_range(0, 5) == 0);
+    b.sdh        = !b.ts && !b.dq && !b.dz && $urandom_range(0, 1);
+    b.empty      = ($urandom_range(0, 15) == 0);
+    // A few blocks are abandoned on purpose, in their slot or after the push
+    b.plan       = ($urandom_range(0, 5) == 0) ? $urandom_range(1, 2) : 0;
+    b.plan_delay = $urandom_range(0, 400);
     // CG scan order
-    idx       = 0;
+    idx          = 0;
     for (d = 0; d <= b.cgs_w + b.cgs_h - 2; d++) begin
       for (int cy = b.cgs_h - 1; cy >= 0; cy--) begin
         int cx;
@@ -320,6 +328,8 @@ module dtq_trellis_tb;
         b.exp_down[i]  = 0;
         b.exp_state[i] = 0;
       end
+    end else if (b.ts) begin
+      run_model_ts(b);
     end else if (b.dq) begin
       run_model_dq(b);
     end else begin
@@ -354,12 +364,24 @@ module dtq_trellis_tb;
   int slot_drain[2];
   int abandon_count;
 
+  // Block accounting: every started block is either checked or abandoned on
+  // purpose, never both and never neither
+  int started_count;
+  int checked_count;
+  int ts_count;
+  int ts_rec_count;
+  int slot_stall[2];
+
+  // Blocks whose survivor records are awaited, per slot, in start order
+  blk_c rec_q[2][$];
+  int rec_idx[2];
+
   function automatic void drive_cand(blk_c b, int slot, int k);
     int c;
     int n;
     int gp;
-    c              = b.last_cg - k / 16;
-    n              = 15 - (k % 16);
+    c              = b.ts ? k / 16 : b.last_cg - k / 16;
+    n              = b.ts ? k % 16 : 15 - (k % 16);
     gp             = 16 * c + n;
     cand           = '0;
     cand.slot      = 1'(slot);
@@ -367,9 +389,9 @@ module dtq_trellis_tb;
     cand.scan_pos  = ScanPosW'(gp);
     cand.pos_x     = PosW'(4 * b.cg_x[c] + ScanX[n]);
     cand.pos_y     = PosW'(4 * b.cg_y[c] + ScanY[n]);
-    cand.cg_first  = (n == 15);
-    cand.cg_last   = (n == 0);
-    cand.blk_last  = (gp == 0);
+    cand.cg_first  = b.ts ? (n == 0) : (n == 15);
+    cand.cg_last   = b.ts ? (n == 15) : (n == 0);
+    cand.blk_last  = b.ts ? (gp == 16 * b.num_cg - 1) : (gp == 0);
     cand.coef      = CoefW'(b.coef[gp]);
     cand.weight    = WeightW'(b.weight[gp]);
     cand.dist_zero = CostW'(b.dzero[gp]);
@@ -393,6 +415,7 @@ module dtq_trellis_tb;
     c.job        = JobIdW'(b.job);
     c.bank       = b.bank;
     c.chroma     = b.chroma;
+    c.ts         = b.ts;
     c.sdh        = b.sdh;
     c.dq         = b.dq;
     c.log2w      = 3'(b.log2w);
@@ -402,6 +425,100 @@ module dtq_trellis_tb;
     c.rate_shift = RateShiftW'(b.rshift);
     return c;
   endfunction
+
+  // Node cost of transform-skip blocks after every stage, and coverage of the
+  // template cases that only the transform-skip path has
+  blk_c cost_q[2][$];
+  int cost_idx[2];
+  int ts_cover_skip;
+  int ts_cover_inferred;
+  int ts_cover_adj_left;
+  int ts_cover_adj_above;
+  int ts_cover_remap[3];
+
+  always @(posedge clk) begin
+    if (rst_n && u_trellis.s2_take && u_trellis.s1_q.ts) begin
+      blk_c b;
+      int   s;
+      int   k;
+      s = int'(u_trellis.s1_q.slot);
+      if (cost_q[s].size() > 0) begin
+        b = cost_q[s][0];
+        k = cost_idx[s];
+        check(
+            longint'(u_trellis.new_cost[0]) == b.exp_cost[k], $sformatf(
+            "job %0d ts stage %0d cost %0d exp %0d", b.job, k, u_trellis.new_cost[0], b.exp_cost[k]
+            ));
+        cost_idx[s]++;
+        if (u_trellis.s1_q.pos.hdr.blk_last) begin
+          void'(cost_q[s].pop_front());
+          cost_idx[s] = 0;
+        end
+      end
+      if (u_trellis.win_kind == EdgeSkip) ts_cover_skip++;
+      if (u_trellis.s1_q.pos.hdr.cg_last && !u_trellis.s1_q.pos.hdr.blk_last
+          && u_trellis.win_kind == EdgeCoded) begin
+        if (u_trellis.u_ts.adj_left_q && u_trellis.u_ts.end_column[0].mag != 0) ts_cover_adj_left++;
+        if (u_trellis.u_ts.adj_above_q && u_trellis.u_ts.end_row[0].mag != 0) ts_cover_adj_above++;
+      end
+    end
+    if (rst_n && u_trellis.s1_take && u_trellis.s1_ts) begin
+      if (u_trellis.u_edge.ts_inferred && u_trellis.pos_i.hdr.cg_last) ts_cover_inferred++;
+      for (int c = 0; c < 2; c++) begin
+        if (u_trellis.pos_i.lvl_valid[0][c]) ts_cover_remap[int'(u_trellis.u_edge.ts_remap[c])]++;
+      end
+    end
+  end
+
+  // Survivor records of transform-skip blocks, one per stage in forward order
+  always @(posedge clk) begin
+    if (rst_n && surv_valid && rec_q[surv_slot].size() > 0) begin
+      blk_c b;
+      int   s;
+      int   k;
+      s = int'(surv_slot);
+      b = rec_q[s][0];
+      k = rec_idx[s];
+      if (b.ts && !b.abandoned) begin
+        check(
+            int'(surv_rec.edge_kind) == b.exp_kind[k] && int'(surv_rec.level) == b.exp_rec_level[k],
+            $sformatf(
+            "job %0d ts record %0d kind %0d level %0d exp %0d %0d",
+            b.job,
+            k,
+            surv_rec.edge_kind,
+            surv_rec.level,
+            b.exp_kind[k],
+            b.exp_rec_level[k]
+            ));
+        if (b.exp_kind[k] == KindCoded) begin
+          check($signed(surv_rec.qerr) == b.exp_rec_qerr[k], $sformatf(
+                "job %0d ts record %0d qerr %0d exp %0d",
+                b.job,
+                k,
+                $signed(
+                    surv_rec.qerr
+                ),
+                b.exp_rec_qerr[k]
+                ));
+        end
+        check(surv_rec.rate_up == '0 && surv_rec.rate_down == '0 && $signed(surv_rec.coef
+              ) == b.coef[k] && surv_rec.weight == WeightW'(b.weight[k]), $sformatf(
+              "job %0d ts record %0d coefficient or rates", b.job, k));
+        check(surv_last == (k == 16 * b.num_cg - 1), $sformatf(
+              "job %0d ts record %0d last flag", b.job, k));
+      end
+      rec_idx[s]++;
+      if (surv_last) begin
+        check(rec_idx[s] == 16 * (b.last_cg + 1), $sformatf(
+              "job %0d %0d records, exp %0d", b.job, rec_idx[s], 16 * (b.last_cg + 1)));
+        b.recs_checked = !b.abandoned;
+        if (b.ts && !b.abandoned) ts_rec_count++;
+        void'(rec_q[s].pop_front());
+        rec_idx[s] = 0;
+      end
+    end
+  end
 
   // Beat checker; beats of an abandoned block may still leave the output FIFO
   always @(posedge clk) begin
@@ -424,14 +541,14 @@ module dtq_trellis_tb;
         b  = done_q[0];
         gq = beat_idx;
         check(beat.job == JobIdW'(b.job), $sformatf("job %0d beat %0d id", b.job, gq));
+        check(beat.blk_last == (gq == 4 * b.num_cg - 1), $sformatf(
+              "job %0d beat %0d last", b.job, gq));
         check(beat.cg_scan == CgIdxW'(gq / 4) && beat.quarter == 2'(gq % 4), $sformatf(
               "job %0d beat %0d order", b.job, gq));
         check(beat.cg_x == 3'(b.cg_x[gq/4]) && beat.cg_y == 3'(b.cg_y[gq/4]), $sformatf(
               "job %0d beat %0d cg position", b.job, gq));
         check(beat.cg_coded == b.exp_coded[gq/4], $sformatf(
               "job %0d cg %0d coded %0d exp %0d", b.job, gq / 4, beat.cg_coded, b.exp_coded[gq/4]));
-        check(beat.blk_last == (gq == 4 * b.num_cg - 1), $sformatf(
-              "job %0d beat %0d last", b.job, gq));
         if (gq == 0) begin
           check(beat_hdr.disp.job == JobIdW'(b.job), $sformatf("job %0d header", b.job));
         end
@@ -440,8 +557,8 @@ module dtq_trellis_tb;
           p = 4 * gq + i;
           if (int'($signed(beat.item[i].level)) != b.exp_level[p] && dbg_count++ < 3) begin
             $display(
-                "DBG serial %0d job %0d empty %0d last_cg %0d cgs %0dx%0d dz %0d sdh %0d bank %0d rs %0d item %h",
-                b.serial, b.job, b.empty, b.last_cg, b.cgs_w, b.cgs_h, b.dz, b.sdh, b.bank,
+                "DBG serial %0d job %0d empty %0d ts %0d last_cg %0d cgs %0dx%0d dz %0d sdh %0d bank %0d rs %0d item %h",
+                b.serial, b.job, b.empty, b.ts, b.last_cg, b.cgs_w, b.cgs_h, b.dz, b.sdh, b.bank,
                 b.rshift, beat.item[i]);
           end
           check(int'($signed(beat.item[i].level)) == b.exp_level[p], $sformatf(
@@ -482,7 +599,11 @@ module dtq_trellis_tb;
         beat_idx++;
         if (beat.blk_last) begin
           void'(done_q.pop_front());
-          beat_idx = 0;
+          beat_idx  = 0;
+          // A transform-skip block counts once its records were checked too
+          b.checked = !b.ts || b.empty || b.recs_checked;
+          check(b.checked, $sformatf("job %0d ts block traced back before its records", b.job));
+          checked_count++;
           blocks_done++;
         end
       end
@@ -556,30 +677,51 @@ module dtq_trellis_tb;
       abandon_valid = 1'b0;
       beat_ready    = ($urandom_range(0, 3) != 0);
 
-      // Random abandon of a block in a slot or waiting for traceback
-      if ($urandom_range(0, 599) == 0) begin
-        int pick;
-        pick = $urandom_range(0, 3);
-        if (pick < 2 && slot_state[pick] inside {SlotAlloc, SlotCfg, SlotRun, SlotFin}) begin
-          slot_blk[pick].abandoned = 1'b1;
-          kill[pick]               = 1'b1;
-          slot_abandon[pick]       = 1'b1;
-          abandon_valid            = 1'b1;
-          abandon_job              = JobIdW'(slot_blk[pick].job);
-          slot_state[pick]         = SlotDrain;
-          slot_drain[pick]         = 12;
+      // Planned abandons: in the slot once the block has been there long
+      // enough, or after the push while it waits for or runs in traceback
+      for (int s = 0; s < 2; s++) begin
+        if (!abandon_valid && slot_state[s] inside {SlotAlloc, SlotCfg, SlotRun, SlotFin}
+            && slot_blk[s].plan == 1 && slot_blk[s].age >= slot_blk[s].plan_delay) begin
+          slot_blk[s].abandoned = 1'b1;
+          kill[s]               = 1'b1;
+          slot_abandon[s]       = 1'b1;
+          abandon_valid         = 1'b1;
+          abandon_job           = JobIdW'(slot_blk[s].job);
+          slot_state[s]         = SlotDrain;
+          slot_drain[s]         = 12;
+          if (rec_q[s].size() > 0 && rec_q[s][$] == slot_blk[s]) begin
+            void'(rec_q[s].pop_back());
+            rec_idx[s] = 0;
+          end
+          if (cost_q[s].size() > 0 && cost_q[s][$] == slot_blk[s]) begin
+            void'(cost_q[s].pop_back());
+            cost_idx[s] = 0;
+          end
           blocks_done++;
           abandon_count++;
-        end else if (pick >= 2 && done_q.size() > 0) begin
-          int e;
-          e = $urandom_range(0, done_q.size() - 1);
-          if (!done_q[e].abandoned) begin
-            done_q[e].abandoned = 1'b1;
-            abandon_valid = 1'b1;
-            abandon_job = JobIdW'(done_q[e].job);
-            blocks_done++;
-            abandon_count++;
-          end
+        end
+      end
+      foreach (done_q[e]) begin
+        if (!abandon_valid && !done_q[e].abandoned && done_q[e].plan == 2
+            && done_q[e].age >= done_q[e].plan_delay) begin
+          done_q[e].abandoned = 1'b1;
+          abandon_valid       = 1'b1;
+          abandon_job         = JobIdW'(done_q[e].job);
+          blocks_done++;
+          abandon_count++;
+        end
+      end
+      for (int s = 0; s < 2; s++) begin
+        if (slot_state[s] != SlotIdle && slot_state[s] != SlotDrain) slot_blk[s].age++;
+      end
+      foreach (done_q[e]) done_q[e].age++;
+
+      // A slot that waits for its loop this long has lost its block
+      for (int s = 0; s < 2; s++) begin
+        slot_stall[s] = (slot_state[s] inside {SlotCfg, SlotFin}) ? slot_stall[s] + 1 : 0;
+        if (slot_stall[s] == StallLimit) begin
+          check(1'b0, $sformatf(
+                "slot %0d stalled with job %0d in state %0d", s, slot_blk[s].job, slot_state[s]));
         end
       end
 
@@ -597,6 +739,10 @@ module dtq_trellis_tb;
                                         || next_blk % 2 == 1)) begin
               slot_blk[s] = blocks[next_blk];
               next_blk++;
+              slot_blk[s].started = 1'b1;
+              slot_blk[s].age = 0;
+              started_count++;
+              if (slot_blk[s].ts) ts_count++;
               slot_pos[s]   = 0;
               slot_fin[s]   = 1'b0;
               slot_state[s] = slot_blk[s].empty ? SlotPush : SlotAlloc;
@@ -620,7 +766,17 @@ module dtq_trellis_tb;
             end
           end
           SlotFin: begin
-            if (slot_fin[s]) slot_state[s] = SlotPush;
+            if (slot_fin[s]) begin
+              slot_state[s] = SlotPush;
+              if (slot_blk[s].ts) begin
+                check(slot_coded[s] && slot_final[s] == 0, $sformatf(
+                      "job %0d ts final node coded %0d state %0d",
+                      slot_blk[s].job,
+                      slot_coded[s],
+                      slot_final[s]
+                      ));
+              end
+            end
           end
           SlotDrain: begin
             slot_drain[s]--;
@@ -635,26 +791,27 @@ module dtq_trellis_tb;
       for (int s = 0; s < 2; s++) begin
         if (slot_state[s] == SlotPush && !job_valid) begin
           blk_c b;
-          b                  = slot_blk[s];
-          job_valid          = 1'b1;
-          tb_job             = '0;
-          tb_job.job         = JobIdW'(b.job);
-          tb_job.empty       = b.empty;
-          tb_job.final_coded = slot_coded[s];
-          tb_job.final_state = 2'(slot_final[s]);
-          tb_job.dq          = b.dq;
-          tb_job.stages      = StageW'(16 * (b.last_cg + 1));
-          tb_job.num_pages   = b.empty ? '0 : BlkPagesW'((16 * (b.last_cg + 1) + 255) / 256);
-          tb_job.pages       = slot_pages[s];
-          tb_job.cgs_w       = 4'(b.cgs_w);
-          tb_job.cgs_h       = 4'(b.cgs_h);
-          tb_hdr             = '0;
-          tb_hdr.disp.job    = JobIdW'(b.job);
+          b                         = slot_blk[s];
+          job_valid                 = 1'b1;
+          tb_job                    = '0;
+          tb_job.job                = JobIdW'(b.job);
+          tb_job.empty              = b.empty;
+          tb_job.final_coded        = slot_coded[s];
+          tb_job.final_state        = 2'(slot_final[s]);
+          tb_job.dq                 = b.dq;
+          tb_job.stages             = StageW'(16 * (b.last_cg + 1));
+          tb_job.num_pages          = b.empty ? '0 : BlkPagesW'((16 * (b.last_cg + 1) + 255) / 256);
+          tb_job.pages              = slot_pages[s];
+          tb_job.cgs_w              = 4'(b.cgs_w);
+          tb_job.cgs_h              = 4'(b.cgs_h);
+          tb_hdr                    = '0;
+          tb_hdr.disp.job           = JobIdW'(b.job);
+          tb_hdr.disp.params.hdr.ts = b.ts;
           #1;
           if (job_ready) begin
             slot_release[s] = !b.empty;
+            b.age = 0;
             done_q.push_back(b);
-            if (b.empty) blocks_done += 0;
             slot_state[s] = SlotIdle;
           end else begin
             job_valid = 1'b0;
@@ -670,6 +827,8 @@ module dtq_trellis_tb;
           cfg[s]        = make_cfg(slot_blk[s]);
           start[s]      = 1'b1;
           slot_state[s] = SlotCfg;
+          rec_q[s].push_back(slot_blk[s]);
+          if (slot_blk[s].ts) cost_q[s].push_back(slot_blk[s]);
         end
       end
     end
@@ -683,6 +842,27 @@ module dtq_trellis_tb;
     idle = 1'b1;
     check(blocks_done == NumBlocks, $sformatf(
           "%0d of %0d blocks traced back", blocks_done, NumBlocks));
+    check(started_count == NumBlocks, $sformatf(
+          "%0d of %0d blocks started", started_count, NumBlocks));
+    check(checked_count + abandon_count == started_count, $sformatf(
+          "%0d started blocks, %0d checked, %0d abandoned",
+          started_count,
+          checked_count,
+          abandon_count
+          ));
+    foreach (blocks[i]) begin
+      check(blocks[i].started && (blocks[i].checked != blocks[i].abandoned), $sformatf(
+            "block %0d of job %0d started %0d checked %0d abandoned %0d",
+            i,
+            blocks[i].job,
+            blocks[i].started,
+            blocks[i].checked,
+            blocks[i].abandoned
+            ));
+      check(!blocks[i].abandoned || blocks[i].plan != 0, $sformatf(
+            "block %0d of job %0d abandoned without a plan", i, blocks[i].job));
+    end
+
     check(free_pages == '1, "all survivor pages free at the end");
     foreach (done_q[e])
     check(done_q[e].abandoned, $sformatf("block of job %0d never traced back", done_q[e].job));
@@ -698,7 +878,14 @@ module dtq_trellis_tb;
                win_count[1][t][4]);
     end
     $display("DQ ties at the minimum %0d", tie_count[1]);
-    $display("abandoned blocks: %0d", abandon_count);
+    $display("blocks: %0d started, %0d checked, %0d abandoned on purpose", started_count,
+             checked_count, abandon_count);
+    $display("transform-skip blocks: %0d started, %0d with their survivor records checked",
+             ts_count, ts_rec_count);
+    $display(
+        "transform-skip cover: skips %0d, inferred flags %0d, coded left CG %0d, coded above CG %0d, remap above %0d equal %0d below %0d",
+        ts_cover_skip, ts_cover_inferred, ts_cover_adj_left, ts_cover_adj_above, ts_cover_remap[0],
+        ts_cover_remap[1], ts_cover_remap[2]);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
