@@ -44,6 +44,7 @@ elab:
 # Tests
 # -----------------------------------------------------------------------------
 test: test-model test-unit test-top
+	$(MAKE) -f dv/tb.mk TB_BUILD=$(BUILD)/tb QUALITY_BLOCKS=500 tb-quality
 
 test-model:
 	$(MAKE) -f dv/model/model.mk BUILD=$(BUILD)/model run
@@ -80,3 +81,10 @@ mutants:
 	  echo "mutants: $$ident equivalence proof $$(cat $(BUILD)/mutants/eqy_$$ident.status)"; \
 	done
 	python3 dv/mutants/verdict.py $(BUILD)/mutants/results.tsv dv/mutants/mutants.tsv $(BUILD)/mutants
+
+# -----------------------------------------------------------------------------
+# Quality target on the RTL, 10,000 blocks (outside CI)
+# -----------------------------------------------------------------------------
+.PHONY: quality
+quality:
+	$(MAKE) -f dv/tb.mk TB_BUILD=$(BUILD)/tb QUALITY_BLOCKS=10000 tb-quality

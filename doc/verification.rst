@@ -48,8 +48,13 @@ so the design sees stable inputs at every rising edge.
        burst, random ARREADY and RVALID gaps, and SLVERR or DECERR on a chosen
        address. It checks ARSIZE, ARBURST, ARID, alignment and 4 KB crossings.
    * - Scoreboard
-     - Keeps the accepted jobs in issue order, asks the model for the levels,
-       reconstruction and metric beat of each, and compares every beat.
+     - Keeps the accepted jobs in issue order, binds each to a table bank,
+       asks the model for the levels, reconstruction and metric beat of each,
+       and compares every beat. It writes the quality dump when asked
+       (section Quality Run).
+   * - Bank model
+     - Keeps the two table banks and the loader of the register interface
+       (section Table Banks in the Scoreboard).
    * - Invariant checkers
      - Run on the emitted results of every job with status OK (section
        Invariants).
@@ -80,7 +85,48 @@ the upper DQ states, the last-position prefix grows with its group index, and
 a CG beside a coded CG is cheaper to code. The 8-bit image scales every
 generated cost by 1.04 so that a rate read from the wrong bank changes the
 result. Row 15 is zero. The testbench patches the set id of an image before
-each LOAD.
+each LOAD, and for some tests also the chroma QP offsets and the
+transform-skip minimum QP of the slice parameters. A third image,
+``table_image_b10_lists.hex``, holds non-flat scaling lists at 10 bits and
+is used by the quality run when it is present.
+
+Table Banks in the Scoreboard
+-----------------------------
+
+The scoreboard follows the rules of the register interface for the two
+table banks, so that every job is compared with the model on the image of
+the bank it binds to. The rules it applies are listed below.
+
+.. list-table:: Bank rules of the scoreboard
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Effect in the scoreboard
+   * - Reset
+     - Both banks invalid, bank 0 active, no LOAD in progress
+   * - LOAD_CMD with START
+     - Refused while a LOAD is in progress. Otherwise the inactive bank is
+       loading with the new set id and no longer holds its previous set.
+   * - LOAD finished
+     - The bank is ready with the image on result OK and invalid on any
+       other result. A waiting slice start is retried only now.
+   * - Slice-start descriptor
+     - Binds to the active bank if it holds the set ready, else swaps to the
+       other bank if that holds it ready, else waits. Later descriptors wait
+       behind it.
+   * - Other descriptor
+     - Binds to the active bank if it holds the set ready, else its expected
+       status is TABLE_ERROR.
+
+The scoreboard learns that a LOAD has finished by reading IRQ_RAW every few
+cycles, and it binds descriptors at their transfer while the design binds
+them at admission, one or two cycles later. Tests therefore issue a LOAD
+only while the input register is empty or holds a slice start that waits
+for its set. A job whose metric beat arrives while the scoreboard still
+holds it waiting is an error. The model holds one image per set id, so the
+scoreboard registers the bound image again before a check whenever the
+model holds another image under that id.
 
 Build and Run
 =============
@@ -104,6 +150,10 @@ targets are listed below.
    * - ``make -f dv/tb.mk tb-test``
      - Runs every test of ``dv/tests.list`` and ends with the line
        ``N passed, N failed``
+   * - ``make -f dv/tb.mk tb-quality QUALITY_BLOCKS=N``
+     - Runs the test ``quality`` with N blocks (10,000 unless given) into
+       ``quality/quality_N.dump`` under the build folder, then the quality
+       script on the dump with ``--min-pass 0.99`` (section Quality Run)
 
 Each test prints ``PASS name`` or ``FAIL name``. A test counts as passed only
 when its log holds the PASS line and the simulator exits with status 0, so a
@@ -193,6 +243,14 @@ The testbench holds the concurrent assertions below on the ports of
        ARPROT and ARLEN as specified
    * - ``a_apb_ready_known``
      - PREADY and PSLVERR are known in every access phase
+   * - ``a_no_output_before_job``
+     - After a reset, no TVALID on the level, reconstruction or metric
+       stream until a descriptor has been accepted after the reset, because
+       a reset discards every beat and the streams restart with the first
+       job issued after it
+   * - ``a_no_read_before_load``
+     - After a reset, no ARVALID until a LOAD_CMD write with START has been
+       made after the reset, because the reset clears the loader
 
 Test List
 =========
@@ -230,6 +288,33 @@ The tests are listed below.
      - Every size from 4x4 to 64x64 in luma and to 32x32 in chroma
    * - ``ts_sizes``
      - Transform-skip jobs of every size up to 32x32 and every method
+   * - ``ts_sizes_all``
+     - Transform-skip jobs of every size from 4x4 to 32x32, in luma and
+       chroma, at 10 and 8 bits, in every method (256 jobs), in four slices
+       that alternate the two sets, with outputs ready on 55% of cycles and
+       gaps on both inputs
+   * - ``ts_qp``
+     - Transform-skip jobs at the lowest QP, at the QP whose qP before the
+       clamp is one below, at and one above the transform-skip minimum, and
+       at 62 and 63, for every component and method, on the 10-bit set, a
+       10-bit set with chroma QP offsets +5 and -7 and a minimum qP of 16,
+       and the 8-bit set
+   * - ``ts_last_cg``
+     - Transform-skip jobs of every size at both bit depths whose only
+       nonzero coefficient lies in the last CG (at a random position and at
+       the last position), whose leading CGs are zero (half of them, or all
+       but the last), with sub-threshold values before a coded last CG, with
+       only CG 0 coded, and all zero
+   * - ``ts_cancel``
+     - Four rounds of twelve 32x32 and 32x16 jobs, six transform skip and
+       six DQ, issued in two orders so that some lane holds one of each in
+       its two slots whichever slot order dispatch takes. A stalled job
+       ahead keeps them uncommitted. One transform-skip job is cancelled in
+       its loop and one near the end of its loop or in traceback, then the
+       outputs run with 60% ready.
+   * - ``ts_table_swap``
+     - A swap to the 8-bit set while the sinks hold back transform-skip jobs
+       of the 10-bit set, then the swap back
    * - ``qp_extremes``
      - QP -12 and 63 at 10 bits in every method, QP -13 rejected at 10 bits
        and QP -1 at 8 bits
@@ -260,6 +345,13 @@ The tests are listed below.
        and traffic
    * - ``stale_tag_after_reset``
      - As above, with the first job after reset using the stale block's tag
+   * - ``reset_outputs_quiet``
+     - Resets of four cycles while beats are offered on all three stalled
+       streams, while the loader holds ARVALID against a low ARREADY and
+       while bursts are outstanding, and a one-cycle reset in running
+       traffic with the source finishing its block. No TVALID or ARVALID
+       may appear in the 400 cycles after each reset. A reload and traffic
+       are then compared with the model.
    * - ``cancel_early``
      - Cancels before the block arrives, a cancel of an unknown tag, reuse of
        a cancelled tag
@@ -273,7 +365,9 @@ The tests are listed below.
      - Two LOADs before a slice start (the second refused), then jobs on the
        loaded set and a table error on the refused one
    * - ``table_slice_before_load``
-     - A slice start naming a set that is not loaded waits until its LOAD
+     - A slice start naming a set that is not loaded is taken into the input
+       register and waits there until its LOAD, with a follower held at the
+       port
    * - ``table_axi_error``
      - A LOAD with SLVERR (BUS_ERROR, slice start keeps waiting), a good
        LOAD, then a LOAD with a bad magic word (MALFORMED)
@@ -286,10 +380,22 @@ The tests are listed below.
        been accepted), then a LOAD of that set
    * - ``table_unused_set``
      - A set loaded and never used, then loaded over
+   * - ``table_load_fail_waiting``
+     - A slice start and five followers wait for set 5. Its LOAD of the
+       8-bit image meets SLVERR on a rate row, the bank is invalid and the
+       slice start keeps waiting. A LOAD of the 10-bit image under set 5
+       then succeeds, and the jobs must match the model on that image.
+   * - ``table_load_other_waiting``
+     - Set 1 is swapped out and then removed by a LOAD of set 3. A slice
+       start for set 1 waits while a LOAD of set 4 is accepted and succeeds,
+       and then binds to an 8-bit image reloaded under set 1.
    * - ``throughput``
      - The fixed mix (section Measurements)
    * - ``latency``
      - A dense 16x16 job of each method into an idle lane
+   * - ``quality``
+     - Seeded random blocks for the quality target (section Quality Run). It
+       is run by ``tb-quality`` with a block count, not from the test list.
 
 Scalar Variants
 ---------------
@@ -319,12 +425,13 @@ The tests with a scalar variant are listed below.
        ``sparse_subthreshold``, ``full_scale``
    * - Errors and resets
      - ``error_then_32``, ``len_and_tid``, ``reset_mid_block``,
-       ``stale_tag_after_reset``
+       ``stale_tag_after_reset``, ``reset_outputs_quiet``
    * - Cancels
      - ``cancel_early``, ``cancel_traceback``
    * - Tables
      - ``table_two_loads``, ``table_slice_before_load``, ``table_axi_error``,
-       ``table_swap_in_flight``, ``table_swap_back``, ``table_unused_set``
+       ``table_swap_in_flight``, ``table_swap_back``, ``table_unused_set``,
+       ``table_load_fail_waiting``, ``table_load_other_waiting``
    * - Measurements
      - ``throughput``, ``latency``
 
@@ -332,7 +439,9 @@ The tests that already use only scalar methods without transform skip
 (``smoke``, ``dz_offsets``, ``sdh_span``, ``error_status``,
 ``cancel_first_valid``) and the tests that need no job (``reg_access``,
 ``model_crosscheck``) have no variant. ``access_after_reset`` sends one RDOQ
-job. ``ts_sizes`` tests the transform-skip path and has none.
+job. The tests ``ts_sizes``, ``ts_sizes_all``, ``ts_qp``, ``ts_last_cg``,
+``ts_cancel`` and ``ts_table_swap`` test the transform-skip path and have
+none, and neither has ``quality``.
 
 Cover Points
 ============
@@ -355,7 +464,7 @@ that reaches it. A cover point is met when its test passes.
      - ``sizes_all``
    * - C3
      - Transform skip of every allowed size, DQ and SDH quantized as RDOQ
-     - ``ts_sizes``
+     - ``ts_sizes``, ``ts_sizes_all``
    * - C4
      - QP -12 and 63 at 10 bits
      - ``qp_extremes``
@@ -448,6 +557,36 @@ that reaches it. A cover point is met when its test passes.
    * - C33
      - Dead-zone offset registers, clamp at 256
      - ``dz_offsets``, ``reg_access``
+   * - C34
+     - Transform-skip QP at the minimum, at -12 and 63 at 10 bits, with and
+       without chroma QP offsets
+     - ``ts_qp``
+   * - C35
+     - Inferred group flag of the last transform-skip CG and zero-out of the
+       CGs before it
+     - ``ts_last_cg``
+   * - C36
+     - Transform-skip jobs cancelled in their loop and in traceback, with a
+       DQ job in the other slot of the lane
+     - ``ts_cancel``
+   * - C37
+     - Table swap while lanes hold transform-skip jobs of the old slice
+     - ``ts_table_swap``
+   * - C38
+     - A LOAD that fails while a slice start waits for its set
+     - ``table_load_fail_waiting``
+   * - C39
+     - A LOAD of another set accepted while a slice start waits
+     - ``table_load_other_waiting``
+   * - C40
+     - No TVALID or ARVALID after a reset before a job or a LOAD, with beats
+       offered, the loader mid-fetch and traffic running at the reset
+     - ``reset_outputs_quiet``, and the assertions in every test
+   * - C41
+     - J within 0.1% of the double-precision trellis on 99% of seeded
+       random blocks
+     - ``quality`` through ``make quality`` (10,000 blocks) and ``make test``
+       (500 blocks)
 
 Measurements
 ============
@@ -465,17 +604,24 @@ figure misses its target fails.
      - Method
    * - Throughput
      - at least 4.0 coefficients per cycle
-     - ``throughput``: three batches of the architecture's fixed mix of 100
+     - ``throughput``: six batches of the architecture's fixed mix of 100
        dense jobs (28,800 coefficients per batch, methods DQ 50, SDH 25,
        RDOQ 15, DZ 10, QP uniform on 22 to 42, half intra, bit depth 10)
-       issued back to back with every output ready on 90% of cycles. The
-       figure is the second batch's coefficient count divided by the cycles
-       from the last output beat of the first batch to the last output beat
-       of the second.
+       issued back to back with every output ready on 90% of cycles. Two
+       figures are printed, and both must reach the target: the coefficient
+       count of batches two to five divided by the cycles from the last
+       output beat of batch one to the last output beat of batch five, and
+       the lowest of the four single batches, each over the cycles from the
+       last beat of the batch before it to its own last beat.
    * - Latency
      - at most 720 cycles
      - ``latency``: a dense 16x16 job into an idle block, from its first
        input beat to its last level beat, for each method
+   * - Quality
+     - at least 99% of 10,000 blocks within 0.1%
+     - ``make quality``: the test ``quality`` with 10,000 blocks, then the
+       quality script (section Quality Run). ``make test`` runs 500 blocks
+       with the same threshold.
 
 The fixed mix of the throughput figure is the architecture's mix for 100
 jobs. Every job is dense, so its last possible position is the last position
@@ -505,23 +651,97 @@ between Cb and Cr. The sizes and counts are given in the table below.
 
 A 64x64, 32x64 or 64x32 job counts its 32x32 coded region, so the mix holds
 28,800 coefficients. Every stream delivers jobs in issue order, so the output
-between the last beats of the first and second batches is exactly the second
-batch, with the third batch queued behind it. The figure is therefore the
+between the last beats of batches one and five is exactly batches two to
+five, with the sixth queued behind them. The figure is therefore the
 sustained rate of the requirements, without the fill of the first batch and
-the drain of the last. The test also prints, on a ``NOTE`` line, the rate of
-all three batches from the first descriptor to the last beat and the cycle of
-the last coefficient beat accepted, which show the fill and drain. The scalar variant ``throughput_scalar`` runs the same
-sizes, QPs and order with the DQ jobs spread over DZ, RDOQ and SDH, and it is
-held to the same target. It is not the figure of the requirements.
+the drain of the last, and the lowest single batch shows how far one batch
+of 100 jobs strays from it. ``NOTE`` lines give the rate of each of batches
+two to five, the rate of all six from the first descriptor to the last beat
+with the cycle of the last coefficient beat accepted (the fill and drain),
+and the residence of the dense 32x32 jobs of batches two to five, from the
+transfer of the descriptor to the transfer of the metric beat (mean, least
+and most). The scalar variant ``throughput_scalar`` runs the same sizes, QPs
+and order with the DQ jobs spread over DZ, RDOQ and SDH, and it is held to
+the same target. It is not the figure of the requirements.
+
+Quality Run
+===========
+
+The test ``quality`` runs seeded random blocks through ``dtq_top`` (``+blocks``,
+10,000 unless given) with the full scoreboard, so every beat is still
+compared with the model. Each block draws its parameters and coefficients
+from its own seed, which is itself drawn from the test seed. The
+distribution is given below.
+
+.. list-table:: Blocks of the quality run
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Distribution
+   * - Table set
+     - Slices of 30 to 200 blocks that rotate over set 1 (10 bits, flat),
+       set 2 (8 bits, flat) and, when ``table_image_b10_lists.hex`` exists,
+       set 3 (10 bits, scaling lists), each LOADed when no bank holds it
+   * - Component
+     - Luma 60%, Cb 20%, Cr 20%
+   * - Transform skip
+     - 12%
+   * - Size
+     - log2 width and height each uniform on 2 to 6 for luma and 2 to 5 for
+       chroma and transform skip
+   * - QP
+     - The lowest QP of the bit depth 6%, 63 6%, else uniform on the range
+   * - Intra
+     - Half
+   * - Method
+     - DQ 40%, RDOQ 25%, SDH 28%, DZ 7%
+   * - Scaling list
+     - On the set with lists, a random list 0 to 27 on 70% of blocks, else
+       flat. On the flat sets, a random list id on 10%.
+   * - Coefficients
+     - Profiles dense 35%, random 30%, sparse 15%, large (4 to 60 steps)
+       10%, sub-threshold 6%, full scale 4%
+   * - Outputs
+     - Ready on 30%, 55%, 80% or 95% of cycles, drawn per slice. Gaps on 10%
+       of coefficient cycles and 5% of descriptor cycles.
+
+With ``+quality_out=FILE`` the test writes the file below, one decimal field
+per space. An ``image`` line per table set comes first, with the path of the
+image file that the set was loaded from (the set id in its header is patched
+at LOAD). Then every completed job gives four lines, in completion order:
+
+.. code-block:: text
+
+   image <set_id> <path>
+   job <tag> <set_id> <log2w> <log2h> <comp> <qp> <intra> <ts> <scaling_id> <method> <seed>
+   coef <c0> ... <cN-1>
+   level <l0> ... <lN-1>
+   metric <status> <D> <R> <J>
+
+The coefficients and levels cover the coded region in raster order, the
+levels are those emitted on the level stream, and the metric fields are those
+of the emitted metric beat. Component 0 is Y, 1 Cb and 2 Cr, method 0 DZ, 1
+RDOQ, 2 SDH and 3 DQ, and scaling id 31 is flat. ``dv/model/dtq_quality.py``
+reads the file, recomputes J in double precision for the emitted levels and
+for the levels of the double-precision trellis, and counts a block as within
+target when the first is at most 0.1% above the second. It skips DZ blocks
+and jobs with a status other than OK, and prints every miss.
+
+``make -f dv/tb.mk tb-quality`` runs both steps, whatever the outcome of the
+first, and fails if the testbench run fails (an error, no PASS line or a
+time-out of ``QUALITY_TIMEOUT``, 4 hours) or the script reports fewer than
+99% of blocks within target. ``make quality`` runs it with 10,000 blocks
+outside CI, and ``make test`` runs it with 500 blocks.
 
 Limitations
 ===========
 
 The points below are not covered or are covered in part.
 
-* The decoder-side checker reads flat weights only. The generated images hold
-  flat lists, so every job is checked, but a non-flat list would be skipped
-  and counted.
+* The decoder-side checker reads flat weights only. Jobs of the quality run
+  that use a non-flat list are skipped by it and counted on the
+  ``SCOREBOARD`` line. The model comparison still covers them.
 * The cost check takes R and lambda from the model, so a fault shared by the
   model's rate function and the design is not caught by it.
 * The model sizes a table image by its array, so every image passed to it has
@@ -533,8 +753,15 @@ The points below are not covered or are covered in part.
 * The fix-up cover point C7 is reached by construction of the input and
   compared with the model. The testbench does not count which move was
   taken.
-* Cancel timing against traceback (C9, C19) is set from the input timing of
-  the job, because the testbench sees only the ports. The test cancels at
-  several offsets near the end of the loop.
+* Cancel timing against traceback (C9, C19, C36) is set from the input timing
+  of the job, because the testbench sees only the ports. The tests cancel at
+  several offsets near the end of the loop. Dispatch may place a job behind
+  another in the same slot, so a cancel meant for the loop or the traceback
+  can land earlier. Every outcome is still checked.
+* The lane that a job runs in is not visible at the ports. ``ts_cancel``
+  issues its jobs in two orders so that some lane holds a transform-skip
+  and a DQ job under either slot order, but does not confirm it.
+* The scoreboard learns the end of a LOAD by polling IRQ_RAW, so it cannot
+  check the exact cycle in which a waiting slice start is admitted.
 * Coverage of the RTL's lines and branches, formal proofs and mutants are
   outside this plan.

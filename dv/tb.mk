@@ -7,7 +7,8 @@ TB_BIN      := $(TB_BUILD)/obj/dtq_tb
 TB_LIST     ?= dv/tests.list
 TB_TIMEOUT  ?= 300
 TB_JOBS     ?= $(shell nproc)
-TB_CASES    := dv/tests/cases/table_image_b10.hex dv/tests/cases/table_image_b8.hex
+TB_CASES    := dv/tests/cases/table_image_b10.hex dv/tests/cases/table_image_b8.hex \
+               dv/tests/cases/table_image_b10_lists.hex
 TB_SV       := dv/tb/dtq_tb_if.sv dv/tb/dtq_tb_pkg.sv dv/tb/dtq_tb_top.sv
 TB_MODEL_C  := $(filter-out dv/model/test_%.c,$(wildcard dv/model/*.c))
 TB_MODEL_O  := $(patsubst dv/model/%.c,$(TB_BUILD)/model/%.o,$(TB_MODEL_C))
@@ -16,10 +17,10 @@ TB_RTL      := $(shell grep -v '^+' rtl/dtq_top.f)
 
 TB_VFLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                --timescale 1ns/1ps --top-module dtq_tb_top -f rtl/dtq_top.f -Idv/tb -Idv/model \
-               +define+DTQ_TB_MODEL -j $(shell nproc) \
+               +define+DTQ_TB_MODEL -j $(TB_JOBS) \
                -CFLAGS -O1 --Mdir $(TB_BUILD)/obj -o dtq_tb
 
-.PHONY: tb-images tb-build tb-run tb-test
+.PHONY: tb-images tb-build tb-run tb-test tb-quality
 
 # Table images written by the generator
 dv/tests/cases/table_image_b10.hex: dv/gen_table_image.py
@@ -27,6 +28,9 @@ dv/tests/cases/table_image_b10.hex: dv/gen_table_image.py
 
 dv/tests/cases/table_image_b8.hex: dv/gen_table_image.py
 	python3 dv/gen_table_image.py -o $@ --bit-depth 8 --rate-variant 1
+
+dv/tests/cases/table_image_b10_lists.hex: dv/gen_table_image.py
+	python3 dv/gen_table_image.py -o $@ --bit-depth 10 --set-id 2 --scaling-lists
 
 tb-images: $(TB_CASES)
 
@@ -75,3 +79,29 @@ tb-test: tb-build
 	echo "known issues still failing: $$known"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
+
+# Quality target on the RTL: QUALITY_BLOCKS seeded random blocks through
+# dtq_top, dumped and compared with the double-precision trellis. Both steps
+# run, and the target fails if either fails.
+QUALITY_BLOCKS  ?= 10000
+QUALITY_SEED    ?= 1
+QUALITY_MIN     ?= 0.99
+QUALITY_JOBS    ?= 4
+QUALITY_TIMEOUT ?= 14400
+QUALITY_DIR     := $(TB_BUILD)/quality
+QUALITY_RUN     := $(QUALITY_DIR)/quality_$(QUALITY_BLOCKS)
+
+tb-quality: tb-build
+	@mkdir -p $(QUALITY_DIR); rm -f $(QUALITY_RUN).dump; sim=0; check=0; \
+	start=$$(date +%s); \
+	timeout $(QUALITY_TIMEOUT) $(TB_BIN) +test=quality +seed=$(QUALITY_SEED) \
+	  +blocks=$(QUALITY_BLOCKS) +quality_out=$(QUALITY_RUN).dump \
+	  > $(QUALITY_RUN).log 2>&1 || sim=$$?; \
+	grep -q "^PASS quality$$" $(QUALITY_RUN).log || [ $$sim -ne 0 ] || sim=1; \
+	grep -h "^SCOREBOARD\|^RESULT\|^NOTE: quality" $(QUALITY_RUN).log || true; \
+	echo "quality: testbench run of $(QUALITY_BLOCKS) blocks took $$(( $$(date +%s) - start )) s, exit $$sim, log $(QUALITY_RUN).log"; \
+	start=$$(date +%s); \
+	python3 dv/model/dtq_quality.py $(QUALITY_RUN).dump --min-pass $(QUALITY_MIN) \
+	  --jobs $(QUALITY_JOBS) --label rtl || check=$$?; \
+	echo "quality: comparison took $$(( $$(date +%s) - start )) s, exit $$check"; \
+	[ $$sim -eq 0 ] && [ $$check -eq 0 ]

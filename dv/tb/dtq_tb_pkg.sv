@@ -79,8 +79,15 @@ package dtq_tb_pkg;
     ProfileSparse,
     ProfileSubThreshold,
     ProfileFullScale,
-    ProfileZero
+    ProfileZero,
+    ProfileLarge
   } dtq_tb_profile_e;
+
+  typedef enum int {
+    BankInvalid,
+    BankLoading,
+    BankReady
+  } dtq_tb_bank_e;
 
   // ===========================================================================
   // Error log shared by every component
@@ -137,6 +144,7 @@ package dtq_tb_pkg;
     byte unsigned weights    [28] [64];
     byte unsigned dc_value   [28];
     bit           flat_lists;
+    string        path;
 
     function int unsigned word(int beat, int index);
       return words[beat*4+index];
@@ -193,6 +201,9 @@ package dtq_tb_pkg;
     bit                        cancel_sent;
     longint                    cancel_cycle;
     int                        force_status;
+    dtq_tb_tables              tables;
+    bit                        bound;
+    int unsigned               block_seed;
 
     // Observation
     dtq_tb_block_t             got_level;
@@ -207,6 +218,7 @@ package dtq_tb_pkg;
     longint                    first_coef_cycle;
     longint                    last_lvl_cycle;
     longint                    last_cycle;
+    longint                    met_cycle;
     longint                    first_valid_cycle;
     bit                        completed;
 
@@ -234,6 +246,7 @@ package dtq_tb_pkg;
       first_coef_cycle = -1;
       force_status = -1;
       cancel_cycle = -1;
+      met_cycle = -1;
     endfunction
 
     function logic [AxisW-1:0] tile(ref dtq_tb_block_t values, input int beat);
@@ -287,6 +300,11 @@ package dtq_tb_pkg;
 
     function new();
       state = $urandom() | 32'h1;
+    endfunction
+
+    function void seed(int unsigned value);
+      state = value | 32'h1;
+      void'(range(1));
     endfunction
 
     function int unsigned range(int unsigned high, int unsigned low = 0);
@@ -955,8 +973,8 @@ package dtq_tb_pkg;
     dtq_tb_job waiting[$];
     int ptr[3];
     dtq_tb_tables sets[16];
-    int active_set = -1;
     int completed = 0;
+    int accepted_jobs = 0;
     int compared = 0;
     int decoder_checked = 0;
     int decoder_skipped = 0;
@@ -964,16 +982,39 @@ package dtq_tb_pkg;
     int parity_checked = 0;
     int cancels_honoured = 0;
     int cancels_lost = 0;
+    int early_completions = 0;
+    int flushed = 0;
     longint coefs_done = 0;
     longint last_activity = 0;
     bit check_model = 1;
+    int dump_fd = 0;
+
+    // Table banks and the loader, as the register interface defines them
+    dtq_tb_bank_e bank_state[2] = '{BankInvalid, BankInvalid};
+    int bank_set[2] = '{0, 0};
+    dtq_tb_tables bank_tables[2];
+    int active_bank = 0;
+    int load_bank = -1;
+    dtq_tb_tables load_tables;
+    int swaps = 0;
+
+    // Image that the model holds under each set id
+    dtq_tb_tables model_image[16];
 
     function void flush();
-      foreach (jobs[i]) jobs[i].completed = 1;
+      foreach (jobs[i]) begin
+        if (!jobs[i].completed) flushed++;
+        jobs[i].completed = 1;
+      end
       jobs = {};
       waiting = {};
       ptr = '{0, 0, 0};
-      active_set = -1;
+      bank_state = '{BankInvalid, BankInvalid};
+      bank_tables[0] = null;
+      bank_tables[1] = null;
+      active_bank = 0;
+      load_bank = -1;
+      load_tables = null;
     endfunction
 
     function int outstanding();
@@ -987,34 +1028,95 @@ package dtq_tb_pkg;
       return null;
     endfunction
 
+    // Bank holding a set ready, the active bank first; -1 if none
+    function int ready_bank(int set_id);
+      if (bank_state[active_bank] == BankReady && bank_set[active_bank] == set_id)
+        return active_bank;
+      if (bank_state[1-active_bank] == BankReady && bank_set[1-active_bank] == set_id)
+        return 1 - active_bank;
+      return -1;
+    endfunction
+
+    // LOAD_CMD with START: refused while a LOAD is in progress, else the
+    // inactive bank starts loading and loses the set it held
+    function bit load_accept(int set_id, dtq_tb_tables t);
+      if (load_bank >= 0) return 0;
+      load_bank = 1 - active_bank;
+      bank_state[load_bank] = BankLoading;
+      bank_set[load_bank] = set_id;
+      bank_tables[load_bank] = null;
+      load_tables = t;
+      return 1;
+    endfunction
+
+    // LOAD finished: the bank is ready on OK and invalid on any error, and a
+    // waiting slice start binds only now
+    function void load_finish(int result);
+      if (load_bank < 0) return;
+      if (result == LoadOk) begin
+        bank_state[load_bank]  = BankReady;
+        bank_tables[load_bank] = load_tables;
+      end else begin
+        bank_state[load_bank]  = BankInvalid;
+        bank_tables[load_bank] = null;
+      end
+      load_bank   = -1;
+      load_tables = null;
+      bind_waiting();
+    endfunction
+
+    // Register an image with the model under its set id when the model holds another
+    function bit use_image(int set_id, dtq_tb_tables t);
+      if (t == null) return 0;
+      if (model_image[set_id] == t) return 1;
+      model_image[set_id] = null;
+      if (dtq_tb_model::set_image(set_id, t.words) != 0) begin
+        dtq_tb_log::error($sformatf("model refused the image of set %0d", set_id));
+        return 0;
+      end
+      model_image[set_id] = t;
+      return 1;
+    endfunction
+
     // Descriptor transfer: bind in order, unless an earlier one still waits
     function void accepted(dtq_tb_job job);
       last_activity = job.accept_cycle;
+      accepted_jobs++;
       jobs.push_back(job);
       waiting.push_back(job);
       bind_waiting();
     endfunction
 
-    // A slice start whose set is not loaded waits in the input register and
-    // binds only when a LOAD of the set succeeds, and later descriptors bind after it
+    // A slice start whose set no bank holds ready waits in the input register,
+    // and later descriptors bind after it
     function void bind_waiting();
       while (waiting.size() > 0) begin
-        if (waiting[0].desc.slice_start && sets[int'(waiting[0].desc.table_set)] == null) return;
-        bind_job(waiting.pop_front());
+        dtq_tb_job job = waiting[0];
+        if (job.desc.slice_start) begin
+          int bank = ready_bank(int'(job.desc.table_set));
+          if (bank < 0) return;
+          if (bank != active_bank) swaps++;
+          active_bank = bank;
+        end
+        void'(waiting.pop_front());
+        bind_job(job);
+        try_complete(job);
       end
     endfunction
 
-    // Bind to a set and ask the model
+    // Bind to the active bank and ask the model
     function void bind_job(dtq_tb_job job);
       int set_id = int'(job.desc.table_set);
-      if (job.desc.slice_start) active_set = set_id;
-      if (!job.desc.slice_start && set_id != active_set) begin
+      job.bound = 1;
+      if (bank_state[active_bank] != BankReady || bank_set[active_bank] != set_id ||
+          !use_image(set_id, bank_tables[active_bank])) begin
         job.exp_status = StatusTableError;
         job.model_run  = 1;
         for (int i = 0; i < MetricWords; i++) job.exp_metric[i] = 0;
         job.exp_metric[0] = {20'd0, 4'(StatusTableError), job.desc.tag};
         return;
       end
+      job.tables = bank_tables[active_bank];
       if (!dtq_tb_model::job(job, set_id)) job.exp_status = StatusOk;
       if (job.exp_status == StatusOk && job.force_status >= 0) begin
         job.exp_status = job.force_status;
@@ -1050,6 +1152,7 @@ package dtq_tb_pkg;
           dtq_tb_log::error($sformatf("metric beat without TLAST, %s", job.name()));
         job.got_metric = data;
         job.met_done   = 1;
+        job.met_cycle  = cycle;
         if (cycle > job.last_cycle) job.last_cycle = cycle;
 
         // A job that reports an error or a cancel sends no tiles
@@ -1100,13 +1203,48 @@ package dtq_tb_pkg;
             "%s TLAST %b on beat %0d of %0d, %s", kind.name(), last, beat, job.tiles, job.name()));
     endfunction
 
+    // A job is checked once it has every beat and has been bound, because a
+    // slice start still waiting for its set has no expectation yet
     function void try_complete(dtq_tb_job job);
       bit lvl_done = job.lvl_skipped || job.lvl_beats == job.tiles;
       bit rec_done = job.rec_skipped || job.rec_beats == job.tiles;
       if (job.completed || !job.met_done || !lvl_done || !rec_done) return;
+      if (!job.bound) begin
+        if (early_completions == 0)
+          dtq_tb_log::error($sformatf(
+                            "metric beat while the slice start should still wait for its set, %s",
+                            job.name()));
+        early_completions++;
+        return;
+      end
       job.completed = 1;
       completed++;
       check_job(job);
+      if (dump_fd != 0) dump(job);
+      prune();
+    endfunction
+
+    // Drop the completed jobs that every stream has passed
+    function void prune();
+      while (jobs.size() > 0 && jobs[0].completed && ptr[0] > 0 && ptr[1] > 0 && ptr[2] > 0) begin
+        void'(jobs.pop_front());
+        foreach (ptr[k]) ptr[k]--;
+      end
+    endfunction
+
+    // Quality record of a completed job: descriptor, input, emitted levels, metric
+    function void dump(dtq_tb_job job);
+      dtq_metric_t got = unpack_metric(job.got_metric);
+      $fwrite(dump_fd, "job %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", int'(job.desc.tag),
+              int'(job.desc.table_set), int'(job.desc.log2w), int'(job.desc.log2h),
+              int'(job.desc.comp), int'(job.desc.qp), int'(job.desc.intra), int'(job.desc.ts),
+              int'(job.desc.scaling_id), int'(job.desc.method), job.block_seed);
+      $fwrite(dump_fd, "coef");
+      for (int i = 0; i < job.count; i++) $fwrite(dump_fd, " %0d", job.coef[i]);
+      $fwrite(dump_fd, "\nlevel");
+      for (int i = 0; i < job.count; i++) $fwrite(dump_fd, " %0d", job.got_level[i]);
+      $fwrite(dump_fd, "\nmetric %0d %0d %0d %0d\n", got.status, got.distortion, got.rate,
+              got.cost);
     endfunction
 
     // Metric fields
@@ -1246,7 +1384,7 @@ package dtq_tb_pkg;
 
     // Invariant: an independent decoder reproduces the reconstruction
     function void check_decoder(dtq_tb_job job);
-      dtq_tb_tables  t = sets[job.desc.table_set];
+      dtq_tb_tables  t = job.tables;
       dtq_tb_block_t recon;
       if (t == null || !(t.flat_lists || job.desc.ts || job.desc.scaling_id == ScalingFlat)) begin
         decoder_skipped++;
@@ -1309,7 +1447,8 @@ package dtq_tb_pkg;
                           last / job.width,
                           job.name()
                           ));
-      if (!dtq_tb_model::rate(job, int'(job.desc.table_set), job.got_level, rate)) begin
+      if (!use_image(int'(job.desc.table_set), job.tables) ||
+          !dtq_tb_model::rate(job, int'(job.desc.table_set), job.got_level, rate)) begin
         dtq_tb_log::error($sformatf("cost check: model rate unavailable, %s", job.name()));
         return;
       end
@@ -1378,9 +1517,9 @@ package dtq_tb_pkg;
         end
       end
       $display(
-          "SCOREBOARD: %0d jobs, %0d completed, %0d compared, decoder %0d checked %0d skipped, cost %0d, parity CGs %0d, cancels %0d honoured %0d lost",
-          jobs.size(), completed, compared, decoder_checked, decoder_skipped, cost_checked,
-          parity_checked, cancels_honoured, cancels_lost);
+          "SCOREBOARD: %0d jobs, %0d completed, %0d dropped by resets, %0d compared, decoder %0d checked %0d skipped, cost %0d, parity CGs %0d, cancels %0d honoured %0d lost",
+          accepted_jobs, completed, flushed, compared, decoder_checked, decoder_skipped,
+          cost_checked, parity_checked, cancels_honoured, cancels_lost);
     endfunction
   endclass
 
@@ -1446,54 +1585,65 @@ package dtq_tb_pkg;
       return tag;
     endfunction
 
-    // Write an image into memory and LOAD it; returns LOAD_RESULT
-    task load(dtq_tb_tables t, int set_id, output int result, input int limit = 20000,
-              input longint base = -1, input bit malformed = 0);
-      logic [31:0] value;
-      dtq_tb_tables previous;
-      longint started = longint'(vif.cycle);
+    // Write an image into memory and issue its LOAD. The scoreboard decides
+    // from the register interface whether the LOAD is accepted or refused.
+    task load_start(dtq_tb_tables t, int set_id, output bit accepted, input longint base = -1);
       if (base < 0) base = image_base + longint'(set_id) * 64'h1_0000;
       axi.write_image(base, t.words);
-
-      // Register the set first, because a waiting slice start binds as soon as the bank is ready
-      previous = sb.sets[set_id];
       t.set_id = set_id;
       sb.sets[set_id] = t;
-      if ((dtq_tb_model::set_image(set_id, t.words) != 0) != malformed)
-        dtq_tb_log::error(
-            $sformatf(
-            "model %s image of set %0d", malformed ? "accepted the malformed" : "refused", set_id));
-      if (!malformed) sb.bind_waiting();
       apb.write(RegIrqStatus, 32'h1F);
       apb.write(RegLoadAddrLo, base[31:0]);
       apb.write(RegLoadAddrHi, {24'd0, base[39:32]});
       apb.write(RegLoadLength, 32'(t.words.size() * 4));
       apb.write(RegLoadCmd, 32'h8000_0000 | 32'(set_id));
+      accepted = sb.load_accept(set_id, t);
+    endtask
+
+    // Wait for LOAD_DONE or LOAD_ERROR and return LOAD_RESULT. A waiting slice
+    // start binds in the scoreboard only now, when the LOAD has succeeded.
+    task load_wait(output int result, input int limit = 20000);
+      logic [31:0] value;
+      longint started = longint'(vif.cycle);
+      dtq_tb_tables t = sb.load_tables;
+      int set_id = sb.load_bank >= 0 ? sb.bank_set[sb.load_bank] : -1;
+      result = -1;
       forever begin
         apb.read(RegIrqRaw, value);
         if (value[0] || value[1]) break;
-        repeat (20) @(negedge vif.clk);
+        repeat (2) @(negedge vif.clk);
         if (apb.timeouts > 0 || longint'(vif.cycle) - started > limit) begin
           dtq_tb_log::error($sformatf("LOAD of set %0d did not finish in %0d cycles", set_id, limit
                             ));
-          result = -1;
-          forget(set_id, previous);
+          sb.load_finish(result);
           return;
         end
       end
       apb.read(RegStatus, value);
       result = int'(value[22:20]);
-      if (result != LoadOk) forget(set_id, previous);
+      sb.load_finish(result);
+
+      // The model must agree on the image: OK registers it, MALFORMED must be refused
+      if (t != null && result == LoadOk) void'(sb.use_image(set_id, t));
+      if (t != null && result == LoadMalformed) begin
+        sb.model_image[set_id] = null;
+        if (dtq_tb_model::set_image(set_id, t.words) == 0)
+          dtq_tb_log::error($sformatf("model accepted the malformed image of set %0d", set_id));
+      end
     endtask
 
-    // Withdraw a set whose LOAD failed; a malformed image invalidates it in the model
-    function void forget(int set_id, dtq_tb_tables previous);
-      int unsigned words[] = new[ImageWords];
-      sb.sets[set_id] = null;
-      void'(dtq_tb_model::set_image(set_id, words));
-      if (previous != null)
-        dtq_tb_log::note($sformatf("set %0d withdrawn after a failed LOAD", set_id));
-    endfunction
+    task load(dtq_tb_tables t, int set_id, output int result, input int limit = 20000,
+              input longint base = -1);
+      bit accepted;
+      load_start(t, set_id, accepted, base);
+      if (!accepted) begin
+        dtq_tb_log::error($sformatf("LOAD of set %0d issued while another LOAD is in progress",
+                                    set_id));
+        result = -1;
+        return;
+      end
+      load_wait(result, limit);
+    endtask
 
     task wait_idle(int limit = 200000);
       int waited = 0;
@@ -1550,7 +1700,14 @@ package dtq_tb_pkg;
     return shortint'($rtoi(value));
   endfunction
 
-  function automatic void fill_coefs(dtq_tb_job job, dtq_tb_profile_e profile, int bit_depth);
+  // Draw from a block's own stream, or from the test's stream when it has none
+  function automatic int unsigned draw(dtq_tb_rng rng, int unsigned high);
+    if (rng == null) return $urandom_range(high);
+    return rng.range(high);
+  endfunction
+
+  function automatic void fill_coefs(dtq_tb_job job, dtq_tb_profile_e profile, int bit_depth,
+                                     dtq_tb_rng rng = null);
     real step = step_of(job.desc, bit_depth);
     int order[$];
     scan_order(job.width, job.height, order);
@@ -1558,15 +1715,18 @@ package dtq_tb_pkg;
       int  index = order[k];
       real decay = 1.0 - 0.8 * real'(k) / real'(job.count);
       real magnitude;
-      bit  negative = $urandom_range(1);
+      bit  negative = draw(rng, 1);
       case (profile)
-        ProfileDense: magnitude = step * (0.6 + real'($urandom_range(400)) / 100.0 * decay);
+        ProfileDense: magnitude = step * (0.6 + real'(draw(rng, 400)) / 100.0 * decay);
         ProfileRandom:
-        magnitude = ($urandom_range(99) < 40) ? 0.0 :
-            step * real'($urandom_range(300)) / 100.0 * decay * decay;
-        ProfileSparse: magnitude = ($urandom_range(99) < 85) ? 0.0 : step * 1.5;
-        ProfileSubThreshold: magnitude = step * real'($urandom_range(30)) / 100.0;
+        magnitude = (draw(rng, 99) < 40) ? 0.0 :
+            step * real'(draw(rng, 300)) / 100.0 * decay * decay;
+        ProfileSparse: magnitude = (draw(rng, 99) < 85) ? 0.0 : step * 1.5;
+        ProfileSubThreshold: magnitude = step * real'(draw(rng, 30)) / 100.0;
         ProfileFullScale: magnitude = 32767.0;
+        ProfileLarge:
+        magnitude = (draw(rng, 99) < 20) ? 0.0 :
+            step * (4.0 + real'(draw(rng, 5600)) / 100.0 * decay);
         default: magnitude = 0.0;
       endcase
       if (profile == ProfileFullScale) job.coef[index] = negative ? -16'sd32767 : 16'sd32767;

@@ -160,6 +160,31 @@ module dtq_tb_top;
   ))
   else dtq_tb_log::error("APB response unknown");
 
+  // Nothing is offered after a reset before a descriptor or a LOAD issued after it
+  bit job_since_reset;
+  bit load_since_reset;
+
+  always @(posedge clk or negedge tb_if.rst_n) begin
+    if (!tb_if.rst_n) begin
+      job_since_reset  <= 0;
+      load_since_reset <= 0;
+    end else begin
+      if (tb_if.desc_valid && tb_if.desc_ready) job_since_reset <= 1;
+      if (tb_if.psel && tb_if.penable && tb_if.pready && tb_if.pwrite &&
+          tb_if.paddr[ApbAddrW-1:2] == RegLoadCmd[ApbAddrW-1:2] && tb_if.pwdata[31])
+        load_since_reset <= 1;
+    end
+  end
+
+  a_no_output_before_job :
+  assert property (@(posedge clk) disable iff (!tb_if.rst_n)
+      !job_since_reset |-> !(tb_if.lvl_tvalid || tb_if.rec_tvalid || tb_if.met_tvalid))
+  else dtq_tb_log::error("output TVALID after a reset before any descriptor was accepted");
+
+  a_no_read_before_load :
+  assert property (@(posedge clk) disable iff (!tb_if.rst_n) !load_since_reset |-> !tb_if.arvalid)
+  else dtq_tb_log::error("ARVALID after a reset before any LOAD command");
+
   c_lvl_stall :
   cover property (@(posedge clk) disable iff (!tb_if.rst_n) tb_if.lvl_tvalid && !tb_if.lvl_tready);
   c_met_stall :
@@ -178,23 +203,53 @@ module dtq_tb_top;
   dtq_tb_env env;
   int unsigned image_b10[MaxImageWords];
   int unsigned image_b8[MaxImageWords];
+  int unsigned image_lists[MaxImageWords];
+  bit lists_present;
   string test_name;
   int seed;
   longint max_cycles;
+  bit max_cycles_given;
   string case_dir;
   bit scalar_only;
 
-  // Image of a set, copied from a generated file and given its set id
+  // Image of a set, copied from a generated file and given its set id. Bit
+  // depth 8 and 10 select the flat images, and 11 the 10-bit image with lists.
   function automatic dtq_tb_tables make_set(int set_id, int bit_depth);
     dtq_tb_tables t = new();
     int words;
-    if (bit_depth == 8) words = int'(image_b8[2]) / 4;
-    else words = int'(image_b10[2]) / 4;
+    case (bit_depth)
+      8: begin
+        words  = int'(image_b8[2]) / 4;
+        t.path = {case_dir, "/table_image_b8.hex"};
+      end
+      11: begin
+        words  = int'(image_lists[2]) / 4;
+        t.path = {case_dir, "/table_image_b10_lists.hex"};
+      end
+      default: begin
+        words  = int'(image_b10[2]) / 4;
+        t.path = {case_dir, "/table_image_b10.hex"};
+      end
+    endcase
     t.words = new[words];
-    for (int i = 0; i < words; i++) t.words[i] = (bit_depth == 8) ? image_b8[i] : image_b10[i];
+    for (int i = 0; i < words; i++)
+      t.words[i] = (bit_depth == 8) ? image_b8[i] :
+          (bit_depth == 11) ? image_lists[i] : image_b10[i];
     t.words[1] = (t.words[1] & ~32'hF00) | (32'(set_id) << 8);
     if (!t.parse()) dtq_tb_log::error("generated table image does not parse");
     t.set_id = set_id;
+    return t;
+  endfunction
+
+  // Image with other slice parameters (chroma QP offsets, transform-skip minimum QP)
+  function automatic dtq_tb_tables make_set_params(int set_id, int bit_depth, int cb_offset,
+                                                   int cr_offset, int ts_min_qp);
+    dtq_tb_tables t = make_set(set_id, bit_depth);
+    t.words[9]  = 32'(cb_offset) & 32'h1F;
+    t.words[10] = 32'(cr_offset) & 32'h1F;
+    t.words[11] = 32'(ts_min_qp) & 32'h7F;
+    t.path = "";
+    if (!t.parse()) dtq_tb_log::error("patched table image does not parse");
     return t;
   endfunction
 
@@ -271,6 +326,17 @@ module dtq_tb_top;
     env.load(make_set(set_id, bit_depth), set_id, result);
     if (result != LoadOk)
       dtq_tb_log::error($sformatf("LOAD of set %0d gave result %0d", set_id, result));
+  endtask
+
+  // Set 1 active in bank 1, then a second set loaded into bank 0
+  task automatic bring_up_pair(dtq_tb_tables second, int second_id);
+    int result;
+    bring_up();
+    void'(issue(ProfileRandom, 2, 2, 0, 30, MethodRdoq, 0, 1, 31, 1, 1));
+    env.wait_idle(20000);
+    env.load(second, second_id, result);
+    if (result != LoadOk)
+      dtq_tb_log::error($sformatf("LOAD of set %0d gave result %0d", second_id, result));
   endtask
 
   task automatic expect_reg(logic [ApbAddrW-1:0] addr, logic [31:0] mask, logic [31:0] value,
@@ -403,6 +469,220 @@ module dtq_tb_top;
       for (int h = 2; h <= 5; h++)
         void'(issue(ProfileRandom, w, h, (w * h) % 3, 30, (w + h) % 4, 1));
     env.wait_idle(400000);
+  endtask
+
+  // ===========================================================================
+  // Transform-skip tests
+  // ===========================================================================
+  // Every transform-skip size, luma and chroma, 8 and 10 bits, every method.
+  // The two sets alternate by slice, so each swap finds jobs of the other set
+  // still in the lanes.
+  task automatic test_ts_sizes_all();
+    bring_up_pair(make_set(2, 8), 2);
+    env.set_ready(ReadyRandom, 55);
+    env.src.gap_percent = 15;
+    env.issuer.gap_percent = 15;
+    for (int slice = 0; slice < 4; slice++) begin
+      int set_id = 1 + slice % 2;
+      int comp = (slice < 2) ? 0 : 1 + slice % 2;
+      bit first = 1;
+      for (int w = 2; w <= 5; w++)
+        for (int h = 2; h <= 5; h++)
+          for (int m = 0; m < 4; m++) begin
+            dtq_tb_profile_e profile = ((w + h + m) % 2 == 0) ? ProfileDense : ProfileRandom;
+            void'(issue(profile, w, h, (comp == 0) ? 0 : 1 + (w + m) % 2,
+                        $urandom_range(42, 22), m, 1, 1'((w + h) % 2), 31, first, set_id));
+            first = 0;
+          end
+    end
+    env.wait_idle(900000);
+  endtask
+
+  // Smallest QP of a component whose qP before the transform-skip clamp reaches
+  // a target, so that chroma jobs meet the minimum through the chroma table
+  function automatic int qp_reaching(dtq_tb_tables t, int comp, int target);
+    int low = -6 * (t.bit_depth - 8);
+    for (int qp = low; qp <= 63; qp++) begin
+      dtq_desc_t d = make_desc(0, 2, 2, comp, qp, 1, 0, 31, MethodRdoq, 0, 0);
+      if (dtq_tb_decoder::job_qp(t, d) >= target) return qp;
+    end
+    return 63;
+  endfunction
+
+  // Transform-skip QP at and around the minimum, at the range ends, with and
+  // without chroma QP offsets, at 10 and 8 bits
+  task automatic test_ts_qp();
+    int result;
+    int sizes[5][2] = '{'{2, 2}, '{3, 3}, '{2, 4}, '{4, 3}, '{5, 5}};
+    dtq_tb_tables tables[3];
+    int set_ids[3] = '{1, 3, 2};
+    int n = 0;
+    tables[1] = make_set_params(3, 10, 5, -7, 16);
+    tables[2] = make_set(2, 8);
+    bring_up_pair(tables[1], 3);
+    tables[0] = env.sb.sets[1];
+    env.set_ready(ReadyRandom, 65);
+    for (int s = 0; s < 3; s++) begin
+      dtq_tb_tables t = tables[s];
+      int low = -6 * (t.bit_depth - 8);
+
+      // The 8-bit set goes into the bank that set 1 leaves
+      if (s == 2) begin
+        env.wait_idle(300000);
+        env.load(t, set_ids[s], result);
+        if (result != LoadOk) dtq_tb_log::error($sformatf("LOAD of set 2 gave %0d", result));
+      end
+      for (int comp = 0; comp < 3; comp++) begin
+        int at_min = qp_reaching(t, comp, t.ts_min_qp);
+        int qps[6] = '{low, at_min - 1, at_min, at_min + 1, 62, 63};
+        foreach (qps[q]) begin
+          int qp = (qps[q] < low) ? low : (qps[q] > 63) ? 63 : qps[q];
+          for (int m = 0; m < 4; m++) begin
+            dtq_tb_profile_e profile = (qp == low && m == 1) ? ProfileLarge :
+                (m == 2) ? ProfileRandom : ProfileDense;
+            void'(issue(profile, sizes[n%5][0], sizes[n%5][1], comp, qp, m, 1, 1'(n % 2), 31,
+                        (comp == 0 && q == 0 && m == 0), set_ids[s]));
+            n++;
+          end
+        end
+      end
+      $display("NOTE: set %0d, %0d bits, offsets %0d and %0d, transform-skip minimum qP %0d",
+               set_ids[s], t.bit_depth, t.cb_offset, t.cr_offset, t.ts_min_qp);
+    end
+    env.wait_idle(400000);
+  endtask
+
+  // Transform-skip block with one nonzero coefficient in a chosen CG, or with
+  // a run of leading CGs at zero, so that the inferred group flag of the last
+  // CG and the zero-out of the others both run
+  function automatic dtq_tb_job ts_pattern_job(int log2w, int log2h, int comp, int method,
+                                               int pattern, int set_id, bit slice_start);
+    dtq_tb_job job = new_job(ProfileZero, log2w, log2h, comp, 30, method, 1, 1'(pattern % 2),
+                             31, slice_start, set_id);
+    int bit_depth = bit_depth_of(set_id);
+    real step = step_of(job.desc, bit_depth);
+    int order[$];
+    int cgs = job.tiles;
+    int zero_cgs;
+    scan_order(job.width, job.height, order);
+    case (pattern)
+      // Only nonzero coefficient in the last CG, at a random position
+      0: begin
+        real magnitude = 1.2 + real'($urandom_range(200)) / 100.0;
+        job.coef[order[16*(cgs-1)+$urandom_range(15)]] = clamp16(magnitude * step);
+      end
+      // Same, negative, in the last position of the region
+      1: job.coef[order[16*cgs-1]] = clamp16(-2.0 * step);
+      // Leading CGs all zero, the rest random
+      2, 3: begin
+        zero_cgs = (pattern == 2) ? (cgs + 1) / 2 : cgs - 1;
+        fill_coefs(job, ProfileRandom, bit_depth);
+        for (int k = 0; k < 16 * zero_cgs; k++) job.coef[order[k]] = 0;
+      end
+      // Sub-threshold values before the last CG, one coefficient in it
+      4: begin
+        for (int k = 0; k < 16 * (cgs - 1); k++)
+        job.coef[order[k]] = clamp16(real'($urandom_range(30)) / 100.0 * step);
+        job.coef[order[16*(cgs-1)+$urandom_range(15)]] = clamp16(1.6 * step);
+      end
+      // Only the first CG coded
+      5: begin
+        for (int k = 0; k < 16; k++)
+        job.coef[order[k]] = clamp16(real'($urandom_range(250)) / 100.0 * step);
+      end
+      // All zero
+      default: ;
+    endcase
+    return job;
+  endfunction
+
+  task automatic test_ts_last_cg();
+    int n = 0;
+    bring_up_pair(make_set(2, 8), 2);
+    env.set_ready(ReadyRandom, 50);
+    for (int set_id = 1; set_id <= 2; set_id++) begin
+      bit first = 1;
+      for (int w = 2; w <= 5; w++)
+        for (int h = 2; h <= 5; h++)
+          for (int pattern = 0; pattern < 7; pattern++) begin
+            env.issuer.push(ts_pattern_job(w, h, (n % 3 == 2) ? 1 + n % 2 : 0, n % 4, pattern,
+                                           set_id, first));
+            first = 0;
+            n++;
+          end
+    end
+    env.wait_idle(600000);
+  endtask
+
+  // Cancel a transform-skip job at a given cycle after its first input beat
+  task automatic cancel_at(dtq_tb_job job, int offset);
+    while (job.first_coef_cycle < 0) @(negedge clk);
+    while (longint'(tb_if.cycle) < job.first_coef_cycle + offset) @(negedge clk);
+    env.issuer.cancel(job.desc.tag, job, 0, 0);
+  endtask
+
+  // Transform-skip jobs cancelled in their loop and in traceback, with DQ jobs
+  // in the other slot of the same lane. A stalled job ahead keeps every later
+  // job uncommitted, so each cancel must be honoured.
+  task automatic test_ts_cancel();
+    dtq_tb_job jobs[$];
+    dtq_tb_job loop_victim;
+    dtq_tb_job traceback_victim;
+    bring_up();
+    void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDz, 0, 1, 31, 1, 1));
+    env.wait_idle(20000);
+    for (int round = 0; round < 4; round++) begin
+      env.set_ready(ReadyStall);
+      void'(issue(ProfileDense, 2, 2, 0, 30, MethodRdoq));
+
+      // Six transform-skip jobs then six DQ jobs, or the two alternating, so
+      // that some lane holds one of each whichever slot order dispatch uses
+      jobs = {};
+      for (int i = 0; i < 12; i++) begin
+        bit ts = round[0] ? (i % 2 == 0) : (i < 6);
+        jobs.push_back(issue(ProfileDense, 5, ts ? 5 - i % 2 : 5, i % 3 == 2, 28 + i % 5,
+                             ts ? i % 4 : MethodDq, ts));
+      end
+      // Block, dispatch, then two cycles per position in the loop and four
+      // positions per cycle in traceback
+      loop_victim = jobs[round[0] ? 2 : 1];
+      traceback_victim = jobs[round[0] ? 4 : 3];
+      fork
+        cancel_at(loop_victim, loop_victim.tiles + 25 + 2 * loop_victim.count * (round + 1) / 5);
+        cancel_at(traceback_victim, traceback_victim.tiles + 25 + 2 * traceback_victim.count +
+                  traceback_victim.count / 4 * (round + 1) / 5);
+      join
+      wait_cycles(400);
+      env.set_ready(ReadyRandom, 60);
+      env.wait_idle(300000);
+      if (!loop_victim.cancel_sent || !traceback_victim.cancel_sent)
+        dtq_tb_log::error("cancel of a transform-skip job not sent");
+    end
+  endtask
+
+  // Table swap while lanes hold transform-skip jobs of the old slice, both ways
+  task automatic test_ts_table_swap();
+    bring_up_pair(make_set(2, 8), 2);
+    for (int round = 0; round < 2; round++) begin
+      int old_set = round ? 2 : 1;
+      int new_set = round ? 1 : 2;
+      env.set_ready(ReadyStall);
+      env.apb.write(RegStatus, 32'h0008_0000);
+      void'(issue(ProfileDense, 4, 4, 0, 30, MethodRdoq, 1, 1, 31, 1, old_set));
+      for (int i = 0; i < 11; i++)
+        void'(issue(ProfileDense, 3 + i % 3, 5 - i % 2, i % 3, 26 + i, i % 4, i % 4 != 3,
+                    1'(i % 2), 31, 0, old_set));
+      wait_cycles(1500);
+      void'(issue(ProfileDense, 4, 3, 0, 30, MethodSdh, 1, 1, 31, 1, new_set));
+      for (int i = 0; i < 11; i++)
+        void'(issue(ProfileRandom, 5 - i % 3, 3 + i % 2, i % 3, 27 + i, i % 4, i % 3 != 0,
+                    1'(i % 2), 31, 0, new_set));
+      wait_cycles(2500);
+      env.set_ready(ReadyRandom, 60);
+      env.wait_idle(300000);
+      expect_reg(RegStatus, 32'h0009_0000, {12'd0, 1'b1, 2'd0, 1'(round == 1), 16'd0},
+                 "swap seen");
+    end
   endtask
 
   // QP -12 and 63 at 10 bits, -13 rejected; 8 bits rejects -1
@@ -633,6 +913,92 @@ module dtq_tb_top;
     env.wait_idle(300000);
   endtask
 
+  // Resets with beats offered on every output, with the loader's address
+  // held, with bursts outstanding and in running traffic. After each, no
+  // TVALID or ARVALID may appear before a descriptor or a LOAD is issued.
+  task automatic test_reset_outputs_quiet();
+    int result;
+    bit accepted;
+    for (int round = 0; round < 4; round++) begin
+      longint waited = 0;
+      int bursts;
+      int completed;
+      bring_up();
+      env.set_ready(ReadyAlways);
+      void'(issue(ProfileDense, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 1));
+      env.wait_idle(20000);
+      case (round)
+        0: begin
+          env.set_ready(ReadyStall);
+          for (int i = 0; i < 8; i++) void'(issue(ProfileDense, 3 + i % 2, 4, i % 3, 30, i % 4));
+          while (!(tb_if.lvl_tvalid && tb_if.rec_tvalid && tb_if.met_tvalid) &&
+                 waited < 20000) begin
+            @(negedge clk);
+            waited++;
+          end
+        end
+        1: begin
+          env.axi.ar_ready.mode = ReadyStall;
+          env.load_start(make_set(2, 8), 2, accepted);
+          while (!tb_if.arvalid && waited < 2000) begin
+            @(negedge clk);
+            waited++;
+          end
+        end
+        2: begin
+          env.set_ready(ReadyNinety);
+          for (int i = 0; i < 6; i++) void'(issue(ProfileDense, 4, 3 + i % 2, 0, 28, i % 4));
+          env.axi.latency_min = 100;
+          env.axi.latency_max = 150;
+          bursts = env.axi.bursts;
+          env.load_start(make_set(2, 8), 2, accepted);
+          while (env.axi.bursts < bursts + 3 && waited < 2000) begin
+            @(negedge clk);
+            waited++;
+          end
+        end
+        default: begin
+          env.set_ready(ReadyRandom, 50);
+          env.src.gap_percent = 70;
+          completed = env.sb.completed;
+          for (int i = 0; i < 30; i++)
+            void'(issue(ProfileRandom, 2 + i % 4, 2 + (i / 2) % 4, i % 3 == 1, 20 + i, i % 4));
+          while (!(env.sb.completed > completed && env.src.busy) && waited < 20000) begin
+            @(negedge clk);
+            waited++;
+          end
+        end
+      endcase
+      $display("NOTE: round %0d, reset at cycle %0d: TVALID %b%b%b ARVALID %b, %0d bursts",
+               round, tb_if.cycle, tb_if.lvl_tvalid, tb_if.rec_tvalid, tb_if.met_tvalid,
+               tb_if.arvalid, env.axi.bursts);
+      env.reset((round == 3) ? 1 : 4, round == 3);
+      env.src.gap_percent = 0;
+      env.axi.ar_ready.mode = ReadyAlways;
+      env.axi.latency_min = 4;
+      env.axi.latency_max = 12;
+
+      // Quiet until something is issued
+      for (int cycle = 0; cycle < 400; cycle++) begin
+        @(posedge clk);
+        if (tb_if.lvl_tvalid || tb_if.rec_tvalid || tb_if.met_tvalid || tb_if.arvalid) begin
+          dtq_tb_log::error($sformatf("output valid %0d cycles after reset with nothing issued",
+                                      cycle));
+          break;
+        end
+      end
+
+      // Traffic again, against the model
+      env.set_ready(ReadyRandom, 70);
+      env.load(make_set(1, 10), 1, result);
+      if (result != LoadOk) dtq_tb_log::error($sformatf("reload gave %0d", result));
+      void'(issue(ProfileDense, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 1));
+      for (int i = 0; i < 8; i++)
+        void'(issue(ProfileRandom, 2 + i % 3, 4 - i % 3, i % 3, 24 + 2 * i, i % 4, 0, 1'(i % 2)));
+      env.wait_idle(100000);
+    end
+  endtask
+
   // Cancels before the block, while queued, and of unknown tags
   task automatic test_cancel_early();
     dtq_tb_job jobs[$];
@@ -706,6 +1072,8 @@ module dtq_tb_top;
   // Two LOADs before a slice start: the second is refused
   task automatic test_table_two_loads();
     logic [31:0] value;
+    bit accepted;
+    int result;
     dtq_tb_tables set2 = make_set(2, 10);
     dtq_tb_tables set3 = make_set(3, 8);
     bring_up();
@@ -713,21 +1081,16 @@ module dtq_tb_top;
     env.wait_idle(20000);
     env.axi.latency_min = 40;
     env.axi.latency_max = 60;
-    env.axi.write_image(64'h40_0000, set2.words);
-    env.sb.sets[2] = set2;
-    void'(dtq_tb_model::set_image(2, set2.words));
+    env.load_start(set2, 2, accepted, 64'h40_0000);
+    if (!accepted) dtq_tb_log::error("first LOAD refused by the scoreboard");
     env.axi.write_image(64'h50_0000, set3.words);
-    env.apb.write(RegIrqStatus, 32'h1F);
-    env.apb.write(RegLoadAddrLo, 32'h40_0000);
-    env.apb.write(RegLoadLength, 32'(set2.words.size() * 4));
-    env.apb.write(RegLoadCmd, 32'h8000_0002);
     env.apb.write(RegLoadAddrLo, 32'h50_0000);
     env.apb.write(RegLoadCmd, 32'h8000_0003);
+    if (env.sb.load_accept(3, set3))
+      dtq_tb_log::error("scoreboard took a second LOAD during the first");
     expect_reg(RegIrqRaw, 32'h4, 32'h4, "LOAD_REFUSED after a second LOAD");
-    do begin
-      env.apb.read(RegIrqRaw, value);
-      wait_cycles(10);
-    end while (!value[0] && !value[1] && tb_if.cycle < max_cycles);
+    env.load_wait(result);
+    if (result != LoadOk) dtq_tb_log::error($sformatf("first LOAD gave result %0d", result));
     expect_reg(RegStatus, 32'h0071_F3F3,
                (32'd1 << 20) | (32'd1 << 16) | (32'd1 << 12) | (32'd1 << 8) | (32'd2 << 4) | 32'd1,
                "STATUS after the first LOAD");
@@ -735,6 +1098,15 @@ module dtq_tb_top;
     void'(issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 0, 2));
     void'(issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 0, 3));
     env.wait_idle(50000);
+  endtask
+
+  // The slice start has been taken into the one-entry input register, the
+  // port takes no further descriptor, and the job sends nothing
+  task automatic expect_waiting(dtq_tb_job job, dtq_tb_job follower, string what);
+    if (job.accept_cycle < 0)
+      dtq_tb_log::error($sformatf("%s: slice start not taken into the input register", what));
+    if (follower.accept_cycle >= 0 || job.first_valid_cycle >= 0 || job.met_done)
+      dtq_tb_log::error($sformatf("%s: slice start went ahead without its set", what));
   endtask
 
   // A slice start before its LOAD waits in the input register, so the port
@@ -750,8 +1122,7 @@ module dtq_tb_top;
     job = issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 4);
     follower = issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 0, 4);
     wait_cycles(300);
-    if (follower.accept_cycle >= 0 || job.first_valid_cycle >= 0 || job.met_done)
-      dtq_tb_log::error("slice start accepted before its set was loaded");
+    expect_waiting(job, follower, "set 4 not loaded");
     env.load(make_set(4, 8), 4, result);
     if (result != LoadOk) dtq_tb_log::error($sformatf("LOAD of set 4 gave %0d", result));
     env.wait_idle(50000);
@@ -771,12 +1142,10 @@ module dtq_tb_top;
     if (result != LoadBusError)
       dtq_tb_log::error($sformatf("LOAD with SLVERR gave result %0d", result));
     expect_reg(RegIrqRaw, 32'h3, 32'h2, "LOAD_ERROR after SLVERR");
-    env.sb.sets[2] = null;
     job = issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 2);
     follower = issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 0, 2);
     wait_cycles(300);
-    if (follower.accept_cycle >= 0 || job.first_valid_cycle >= 0 || job.met_done)
-      dtq_tb_log::error("slice start bound to a set whose LOAD failed");
+    expect_waiting(job, follower, "set 2 failed to load");
     env.axi.error_addr = -1;
     env.axi.error_resp = 2'b11;
     env.load(make_set(2, 8), 2, result);
@@ -787,11 +1156,104 @@ module dtq_tb_top;
     begin
       dtq_tb_tables bad = make_set(3, 10);
       bad.words[0] = 32'h0;
-      env.load(bad, 3, result, .malformed(1));
+      env.load(bad, 3, result);
       if (result != LoadMalformed)
         dtq_tb_log::error($sformatf("bad magic gave result %0d", result));
-      env.sb.sets[3] = null;
     end
+  endtask
+
+  // A slice start waits for a set whose LOAD then fails on an AXI error, and
+  // binds only to the image of the later LOAD that succeeds
+  task automatic test_table_load_fail_waiting();
+    int result;
+    dtq_tb_job job;
+    dtq_tb_job follower;
+    dtq_tb_job more[$];
+    bit accepted;
+    bring_up();
+    void'(issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 1));
+    env.wait_idle(20000);
+    env.set_ready(ReadyRandom, 60);
+
+    // Slice start for set 5 before any LOAD of it
+    job = issue(ProfileDense, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 5);
+    follower = issue(ProfileDense, 4, 3, 1, 30, MethodRdoq, 0, 0, 31, 0, 5);
+    for (int i = 0; i < 4; i++)
+      more.push_back(issue(ProfileRandom, 3, 2 + i % 2, 0, 30, i % 4, 0, 1, 31, 0, 5));
+    wait_cycles(200);
+    expect_waiting(job, follower, "before the LOAD");
+
+    // 8-bit image under set 5 with an error on a rate-row beat, after a long latency
+    env.axi.latency_min = 60;
+    env.axi.latency_max = 90;
+    env.axi.error_addr = env.image_base + 64'h5_0000 + 16 * 170;
+    env.load_start(make_set(5, 8), 5, accepted);
+    wait_cycles(40);
+    expect_waiting(job, follower, "during the failing LOAD");
+    env.load_wait(result);
+    if (result != LoadBusError)
+      dtq_tb_log::error($sformatf("LOAD with SLVERR gave result %0d", result));
+    expect_reg(RegStatus, 32'h0002_0303, 32'h0000_0100, "banks after the failed LOAD");
+    wait_cycles(300);
+    expect_waiting(job, follower, "after the failed LOAD");
+
+    // The 10-bit image under set 5 succeeds, so the jobs take its tables
+    env.axi.error_addr = -1;
+    env.axi.latency_min = 4;
+    env.axi.latency_max = 12;
+    env.load(make_set(5, 10), 5, result);
+    if (result != LoadOk) dtq_tb_log::error($sformatf("second LOAD of set 5 gave %0d", result));
+    env.wait_idle(50000);
+    if (job.tables == null || job.tables.bit_depth != 10)
+      dtq_tb_log::error("slice start was not bound to the image of the LOAD that succeeded");
+  endtask
+
+  // A slice start waits for a set that no bank holds any more, and a LOAD of
+  // another set is accepted and finishes while it waits
+  task automatic test_table_load_other_waiting();
+    int result;
+    dtq_tb_job job;
+    dtq_tb_job follower;
+    bit accepted;
+    bring_up();
+    env.set_ready(ReadyRandom, 70);
+    void'(issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 1));
+    env.load(make_set(2, 8), 2, result);
+    void'(issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 2));
+    env.wait_idle(50000);
+
+    // Set 1 sits swapped out in the other bank, and a LOAD of set 3 removes it
+    env.load(make_set(3, 10), 3, result);
+    if (result != LoadOk) dtq_tb_log::error($sformatf("LOAD of set 3 gave %0d", result));
+    job = issue(ProfileDense, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 1);
+    follower = issue(ProfileDense, 3, 4, 2, 30, MethodSdh, 0, 1, 31, 0, 1);
+    wait_cycles(200);
+    expect_waiting(job, follower, "set 1 removed by a LOAD");
+
+    // A LOAD of set 4 is accepted and succeeds while the slice start waits
+    env.axi.latency_min = 30;
+    env.axi.latency_max = 50;
+    env.load_start(make_set(4, 10), 4, accepted);
+    if (!accepted) dtq_tb_log::error("LOAD of set 4 expected to be accepted");
+    wait_cycles(30);
+    expect_waiting(job, follower, "during the LOAD of set 4");
+    env.load_wait(result);
+    if (result != LoadOk) dtq_tb_log::error($sformatf("LOAD of set 4 gave %0d", result));
+    wait_cycles(300);
+    expect_waiting(job, follower, "after the LOAD of set 4");
+    expect_reg(RegStatus, 32'h0001_F3F3,
+               (32'd4 << 12) | (32'd1 << 8) | (32'd2 << 4) | 32'd1,
+               "bank 1 ready with set 4, bank 0 active with set 2");
+
+    // Set 1 comes back as the 8-bit image, and the waiting jobs take it
+    env.axi.latency_min = 4;
+    env.axi.latency_max = 12;
+    env.load(make_set(1, 8), 1, result);
+    if (result != LoadOk) dtq_tb_log::error($sformatf("reload of set 1 gave %0d", result));
+    env.wait_idle(50000);
+    if (job.tables == null || job.tables.bit_depth != 8)
+      dtq_tb_log::error("slice start was not bound to the reloaded image of set 1");
+    expect_reg(RegStatus, 32'h0001_0000, 32'h0001_0000, "swap to bank 1");
   endtask
 
   // Swap while lanes still hold jobs of the old set
@@ -841,8 +1303,7 @@ module dtq_tb_top;
     join
     if (result != LoadOk) dtq_tb_log::error($sformatf("LOAD of set 3 gave %0d", result));
     wait_cycles(200);
-    if (follower.accept_cycle >= 0 || back.first_valid_cycle >= 0 || back.met_done)
-      dtq_tb_log::error("slice start bound to a set removed by a LOAD");
+    expect_waiting(back, follower, "set 1 removed by a LOAD");
     env.axi.latency_min = 4;
     env.axi.latency_max = 12;
     env.load(make_set(1, 10), 1, result);
@@ -859,7 +1320,6 @@ module dtq_tb_top;
     for (int i = 0; i < 10; i++) void'(random_job(1));
     env.load(make_set(8, 10), 8, result);
     if (result != LoadOk) dtq_tb_log::error($sformatf("LOAD over an unused set gave %0d", result));
-    env.sb.sets[7] = null;
     void'(issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 8));
     for (int i = 0; i < 5; i++) void'(random_job(8));
     env.wait_idle(200000);
@@ -911,23 +1371,33 @@ module dtq_tb_top;
     mix.shuffle();
   endfunction
 
-  // Three batches back to back, every output ready 90% of cycles.  Streams are
-  // in issue order, so the second batch's output lies between the last beats
-  // of the first and second batches, which gives the sustained figure without
-  // the fill and the drain.
+  // Six batches back to back, every output ready 90% of cycles. Streams are
+  // in issue order, so the output of batches two to five lies between the
+  // last beats of the first and fifth batches, with the sixth queued behind
+  // them. That gives the sustained figure without the fill and the drain.
   task automatic test_throughput();
-    dtq_tb_job batch[3][$];
-    longint coefs[3];
+    localparam int Batches = 6;
+    dtq_tb_job batch[Batches][$];
+    longint coefs[Batches];
+    longint last_beat[Batches];
     longint start;
     longint finish;
-    longint window;
+    longint measured;
+    longint total;
     real sustained;
+    real lowest;
     real overall;
+    int lowest_batch;
+    longint residence_sum;
+    longint residence_min;
+    longint residence_max;
+    int residence_count;
     bring_up();
     void'(issue(ProfileDense, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
     env.set_ready(ReadyNinety);
-    for (int b = 0; b < 3; b++) begin
+    total = 0;
+    for (int b = 0; b < Batches; b++) begin
       dtq_tb_job mix[$];
       build_mix(mix);
       batch[b] = mix;
@@ -936,27 +1406,72 @@ module dtq_tb_top;
         coefs[b] += batch[b][i].count;
         env.issuer.push(batch[b][i]);
       end
+      total += coefs[b];
     end
     while (batch[0][0].accept_cycle < 0 && tb_if.cycle < max_cycles) @(negedge clk);
     start = batch[0][0].accept_cycle;
-    env.wait_idle(800000);
+    env.wait_idle(1500000);
     finish = 0;
     foreach (env.sinks[i])
       if (env.sinks[i].last_beat_cycle > finish) finish = env.sinks[i].last_beat_cycle;
-    window = batch[1][$].last_cycle - batch[0][$].last_cycle;
-    sustained = real'(coefs[1]) / real'(window);
-    overall = real'(coefs[0] + coefs[1] + coefs[2]) / real'(finish - start + 1);
+    for (int b = 0; b < Batches; b++) last_beat[b] = batch[b][$].last_cycle;
+
+    // Batches two to five together, and each of them alone
+    measured = 0;
+    for (int b = 1; b <= 4; b++) measured += coefs[b];
+    sustained = real'(measured) / real'(last_beat[4] - last_beat[0]);
+    lowest = 1.0e9;
+    lowest_batch = 0;
+    for (int b = 1; b <= 4; b++) begin
+      real rate = real'(coefs[b]) / real'(last_beat[b] - last_beat[b-1]);
+      $display(
+          "NOTE: throughput of batch %0d alone, %0d coefficients in %0d cycles, %.3f per cycle",
+          b + 1, coefs[b], last_beat[b] - last_beat[b-1], rate);
+      if (rate < lowest) begin
+        lowest = rate;
+        lowest_batch = b + 1;
+      end
+    end
+    overall = real'(total) / real'(finish - start + 1);
     $display(
-        "MEASURE: throughput sustained, second of three batches of the fixed mix, %0d jobs, %0d coefficients in %0d cycles, %.3f coefficients per cycle (target 4.0)",
-        batch[1].size(), coefs[1], window, sustained);
+        "MEASURE: throughput sustained, batches two to five of six of the fixed mix, %0d coefficients in %0d cycles, %.3f coefficients per cycle (target 4.0)",
+        measured, last_beat[4] - last_beat[0], sustained);
     $display(
-        "NOTE: all three batches, %0d coefficients from the first descriptor to the last beat in %0d cycles, %.3f per cycle; last coefficient beat accepted after %0d cycles",
-        coefs[0] + coefs[1] + coefs[2], finish - start + 1, overall,
-        env.src.last_beat_cycle - start + 1);
-    if (coefs[1] != 28800)
-      dtq_tb_log::error($sformatf("the mix holds %0d coefficients, not 28,800", coefs[1]));
+        "MEASURE: throughput of the slowest single batch, batch %0d, %.3f coefficients per cycle (target 4.0)",
+        lowest_batch, lowest);
+    $display(
+        "NOTE: all six batches, %0d coefficients from the first descriptor to the last beat in %0d cycles, %.3f per cycle; last coefficient beat accepted after %0d cycles",
+        total, finish - start + 1, overall, env.src.last_beat_cycle - start + 1);
+
+    // Residence of the dense 32x32 jobs of batches two to five
+    residence_sum = 0;
+    residence_min = 0;
+    residence_max = 0;
+    residence_count = 0;
+    for (int b = 1; b <= 4; b++)
+      foreach (batch[b][i]) begin
+        dtq_tb_job job = batch[b][i];
+        longint residence = job.met_cycle - job.accept_cycle;
+        if (job.desc.log2w != 5 || job.desc.log2h != 5 || job.met_cycle < 0) continue;
+        if (residence_count == 0 || residence < residence_min) residence_min = residence;
+        if (residence > residence_max) residence_max = residence;
+        residence_sum += residence;
+        residence_count++;
+      end
+    if (residence_count > 0)
+      $display(
+          "NOTE: residence of a dense 32x32 job, descriptor acceptance to its metric beat, over %0d jobs of batches two to five: mean %0d, least %0d, most %0d cycles",
+          residence_count, residence_sum / residence_count, residence_min, residence_max);
+
+    foreach (coefs[b])
+      if (coefs[b] != 28800)
+        dtq_tb_log::error($sformatf("batch %0d holds %0d coefficients, not 28,800", b + 1,
+                                    coefs[b]));
     if (sustained < 4.0)
       dtq_tb_log::error($sformatf("throughput %.3f below the target of 4.0", sustained));
+    if (lowest < 4.0)
+      dtq_tb_log::error($sformatf("batch %0d at %.3f below the target of 4.0", lowest_batch,
+                                  lowest));
   endtask
 
   // Dense 16x16 into an idle lane, first input beat to last level out
@@ -979,6 +1494,114 @@ module dtq_tb_top;
     end
   endtask
 
+  // ===========================================================================
+  // Quality run
+  // ===========================================================================
+  // One block of the quality run, drawn from its own seed
+  function automatic dtq_tb_job quality_job(int set_id, int unsigned block_seed, bit slice_start);
+    dtq_tb_rng rng = new();
+    dtq_tb_tables t = env.sb.sets[set_id];
+    int low = -6 * (t.bit_depth - 8);
+    int comp;
+    int limit;
+    int log2w;
+    int log2h;
+    int qp;
+    int method;
+    int scaling_id;
+    int pick;
+    bit ts;
+    bit intra;
+    dtq_tb_profile_e profile;
+    dtq_tb_job job;
+    rng.seed(block_seed);
+    pick = int'(rng.range(99));
+    comp = (pick < 60) ? 0 : (pick < 80) ? 1 : 2;
+    ts = rng.range(99) < 12;
+    limit = (comp != 0 || ts) ? 5 : 6;
+    log2w = int'(rng.range(limit, 2));
+    log2h = int'(rng.range(limit, 2));
+    pick = int'(rng.range(99));
+    qp = (pick < 6) ? low : (pick < 12) ? 63 : low + int'(rng.range(63 - low));
+    intra = rng.range(1);
+    pick = int'(rng.range(99));
+    method = (pick < 40) ? MethodDq : (pick < 65) ? MethodRdoq : (pick < 93) ? MethodSdh : MethodDz;
+    pick = int'(rng.range(99));
+    if (!t.flat_lists) scaling_id = (pick < 70) ? int'(rng.range(27)) : 31;
+    else scaling_id = (pick < 10) ? int'(rng.range(27)) : 31;
+    pick = int'(rng.range(99));
+    profile = (pick < 35) ? ProfileDense : (pick < 65) ? ProfileRandom : (pick < 80) ?
+        ProfileSparse : (pick < 90) ? ProfileLarge : (pick < 96) ? ProfileSubThreshold :
+        ProfileFullScale;
+    job = new(make_desc(env.new_tag(), log2w, log2h, comp, qp, intra, ts, scaling_id, method,
+                        slice_start, set_id));
+    job.block_seed = block_seed;
+    fill_coefs(job, profile, t.bit_depth, rng);
+    return job;
+  endfunction
+
+  // Seeded random blocks over every size, component, bit depth, QP, method,
+  // list and profile, with random output backpressure. Each completed job is
+  // written to the quality dump.
+  task automatic test_quality();
+    int blocks;
+    string out;
+    int kinds[$] = '{10, 8};
+    dtq_tb_tables tables[$];
+    int block = 0;
+    int slice = 0;
+    int result;
+    int readiness[4] = '{30, 55, 80, 95};
+    longint started;
+    if (!$value$plusargs("blocks=%d", blocks)) blocks = 10000;
+    if (!$value$plusargs("quality_out=%s", out)) out = "";
+    if (!max_cycles_given) max_cycles = 400 * longint'(blocks) + 200000;
+    if (lists_present) kinds.push_back(11);
+    else dtq_tb_log::note("table_image_b10_lists.hex not found, the run has no scaling lists");
+    foreach (kinds[s]) tables.push_back(make_set(s + 1, kinds[s]));
+    if (out != "") begin
+      env.sb.dump_fd = $fopen(out, "w");
+      if (env.sb.dump_fd == 0) begin
+        dtq_tb_log::error($sformatf("cannot write %s", out));
+        return;
+      end
+      foreach (tables[s]) $fwrite(env.sb.dump_fd, "image %0d %s\n", s + 1, tables[s].path);
+    end
+    env.reset(8);
+    wait_cycles(4);
+    started = longint'(tb_if.cycle);
+    env.src.gap_percent = 10;
+    env.issuer.gap_percent = 5;
+    while (block < blocks) begin
+      int index = slice % tables.size();
+      int set_id = index + 1;
+      int length = 30 + $urandom_range(170);
+      env.set_ready(ReadyRandom, readiness[$urandom_range(3)]);
+
+      // The scoreboard binds at the transfer and the design at admission, so a
+      // LOAD waits until every issued descriptor has left the input register
+      if (env.sb.ready_bank(set_id) < 0) begin
+        while (env.issuer.pending > 0 || !tb_if.desc_ready) @(negedge clk);
+        env.load(tables[index], set_id, result);
+        if (result != LoadOk) begin
+          dtq_tb_log::error($sformatf("LOAD of set %0d gave %0d", set_id, result));
+          break;
+        end
+      end
+      for (int i = 0; i < length && block < blocks; i++) begin
+        while (env.issuer.pending >= 48) @(negedge clk);
+        env.issuer.push(quality_job(set_id, $urandom(), i == 0));
+        block++;
+      end
+      slice++;
+    end
+    env.wait_idle(400000);
+    $display("NOTE: quality run of %0d blocks in %0d slices, %0d cycles", block, slice,
+             longint'(tb_if.cycle) - started);
+    if (env.sb.dump_fd != 0) $fclose(env.sb.dump_fd);
+    env.sb.dump_fd = 0;
+  endtask
+
   // Checkers against the model alone, with no traffic through the design
   task automatic test_model_crosscheck();
     dtq_tb_job job;
@@ -990,8 +1613,7 @@ module dtq_tb_top;
     sets[1] = make_set(1, 10);
     sets[2] = make_set(2, 8);
     for (int s = 1; s <= 2; s++) begin
-      if (dtq_tb_model::set_image(s, sets[s].words) != 0)
-        dtq_tb_log::error($sformatf("model refused generated image %0d", s));
+      if (!env.sb.use_image(s, sets[s])) dtq_tb_log::error($sformatf("model refused image %0d", s));
       env.sb.sets[s] = sets[s];
     end
 
@@ -1065,6 +1687,8 @@ module dtq_tb_top;
       job.lvl_beats = job.tiles;
       job.rec_beats = job.tiles;
       job.met_done  = 1;
+      job.tables    = sets[set_id];
+      job.bound     = 1;
       errors_before = dtq_tb_log::errors;
       env.sb.jobs.push_back(job);
       env.sb.try_complete(job);
@@ -1082,7 +1706,8 @@ module dtq_tb_top;
           "dense_32x32", "slot_sequence", "sparse_subthreshold", "full_scale", "error_then_32",
           "len_and_tid", "reset_mid_block", "stale_tag_after_reset", "cancel_early",
           "cancel_traceback", "table_two_loads", "table_slice_before_load", "table_axi_error",
-          "table_swap_in_flight", "table_swap_back", "table_unused_set", "throughput", "latency":
+          "table_swap_in_flight", "table_swap_back", "table_unused_set", "throughput", "latency",
+          "table_load_fail_waiting", "table_load_other_waiting", "reset_outputs_quiet":
       return 1;
       default: return 0;
     endcase
@@ -1130,6 +1755,15 @@ module dtq_tb_top;
       "table_swap_in_flight":    test_table_swap_in_flight();
       "table_swap_back":         test_table_swap_back();
       "table_unused_set":        test_table_unused_set();
+      "table_load_fail_waiting": test_table_load_fail_waiting();
+      "table_load_other_waiting": test_table_load_other_waiting();
+      "ts_sizes_all":            test_ts_sizes_all();
+      "ts_qp":                   test_ts_qp();
+      "ts_last_cg":              test_ts_last_cg();
+      "ts_cancel":               test_ts_cancel();
+      "ts_table_swap":           test_ts_table_swap();
+      "reset_outputs_quiet":     test_reset_outputs_quiet();
+      "quality":                 test_quality();
       "throughput":              test_throughput();
       "latency":                 test_latency();
       default:                   dtq_tb_log::error($sformatf("unknown test %s", name));
@@ -1149,11 +1783,22 @@ module dtq_tb_top;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 1000000;
+    max_cycles_given = $value$plusargs("max_cycles=%d", max_cycles);
+    if (!max_cycles_given) max_cycles = 1000000;
     if (!$value$plusargs("cases=%s", case_dir)) case_dir = "dv/tests/cases";
     void'($urandom(seed));
     $readmemh({case_dir, "/table_image_b10.hex"}, image_b10);
     $readmemh({case_dir, "/table_image_b8.hex"}, image_b8);
+    begin
+      int fd;
+      fd = $fopen({case_dir, "/table_image_b10_lists.hex"}, "r");
+      lists_present = fd != 0;
+      if (fd != 0) begin
+        $fclose(fd);
+        $readmemh({case_dir, "/table_image_b10_lists.hex"}, image_lists);
+        lists_present = image_lists[0] == 32'h5451_5444;
+      end
+    end
     if (image_b10[0] != 32'h5451_5444 || image_b8[0] != 32'h5451_5444)
       dtq_tb_log::error("table images missing, run the image generator");
     dtq_tb_model::clear();
