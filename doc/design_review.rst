@@ -101,12 +101,15 @@ unit test directories under ``dv/unit``.
        left and above contexts, sign contexts, level remapping and its own
        group-flag inference.
      - medium
-     - Transform-skip jobs run forward from DC with a left and above
-       template and the transform-skip rules, in the lane and in the
-       accountant.
-     - Not built yet: the transform-skip forward path is specified but the
-       lane still runs transform-skip jobs in reverse. Test ``ts_sizes``
-       fails and is listed as a known issue.
+     - Transform-skip jobs run forward from DC over the whole coded region
+       with a left and above template and the transform-skip rules, in the
+       lane and in the accountant. The flag of the region's last CG is
+       inferred on a path with no coded CG before it, by the same rule in
+       the loop and the accountant.
+     - Top-level tests ``ts_sizes``, ``ts_sizes_all``, ``ts_qp``,
+       ``ts_last_cg``, ``ts_cancel`` and ``ts_table_swap`` against the
+       model; the transform-skip blocks of the lane, trellis, coefficient
+       buffer and output unit testbenches.
    * - 8
      - With 32 job entries and 2,048-coefficient result rings, the fixed mix
        reaches only 3.5 to 3.7 coefficients per cycle, because a dense 32x32
@@ -155,9 +158,8 @@ unit test directories under ``dv/unit``.
      - high
      - A LOAD is refused only while another LOAD is in progress. An
        accepted LOAD replaces a ready set that was not swapped in.
-     - Top-level test ``table_unused_set`` (fails on its transform-skip jobs,
-       listed as a known issue); the table unit testbench (successive
-       LOADs into the bank that is not active).
+     - Top-level test ``table_unused_set``; the table unit testbench
+       (successive LOADs into the bank that is not active).
    * - 13
      - A cancelled job at the head of a full ring retires while its finished
        loop still waits for the lane's traceback. The next descriptor takes

@@ -24,7 +24,9 @@ SystemVerilog for one 400 MHz clock on ASAP7.
 
 - Job queue of 32 jobs in flight, strictly in issue order on every output
   stream, with descriptor validation, cancels of uncommitted jobs and
-  table-set binding with a bank swap at a slice start.
+  table-set binding with a bank swap at a slice start. One descriptor is
+  taken and one job dispatched per cycle, each job to the eligible lane slot
+  that will free first.
 - 16,384-coefficient banked coefficient buffer in 64 pages, tag-checked block
   matching with TUSER resynchronization, sums of squares per tile and the last
   possible CG found on input.
@@ -34,6 +36,10 @@ SystemVerilog for one 400 MHz clock on ASAP7.
 - Six lanes, each with two job slots interleaved through a two-stage
   add-compare-select loop on 48-bit rate-domain costs, survivor pages and
   traceback at four coefficients per cycle.
+- Transform skip end to end: forward processing over the whole coded region
+  with one coded state, left and above templates, level remapping, sign
+  contexts and the inferred group flag of the last CG, in the loop and in the
+  accountant.
 - Normative reconstruction for the scalar, dependent and transform-skip
   forms, clipped to signed 16 bits, and D over the whole coded region.
 - Exact recomputation of R and J from the final levels by a per-lane
@@ -63,7 +69,8 @@ front end, GCC, Python 3 and NumPy.
 | `make test` | Reference-model checks, unit testbenches and the top-level test list |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net, no unwrapped array above 4,096 bits |
 | `make mutants` | Runs the mutant table against the named tests |
-| `make synth` | OpenROAD flow synthesis on ASAP7 and post-synthesis timing |
+| `make quality` | 10,000 seeded blocks through `dtq_top`, J of the emitted levels against the double-precision trellis (outside CI; `make test` runs a 500-block subset) |
+| `make synth` | OpenROAD flow synthesis on ASAP7 and post-synthesis timing (`DESIGN_NAME` selects a unit) |
 
 ## Measured results
 
@@ -72,47 +79,57 @@ beside each. The targets are the requirements' figures.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Sustained throughput on the fixed mix, every output ready on 90% of cycles | at least 4.0 coefficients per cycle | 3.853 (scalar-only variant 3.744); missed | `make test`, tests `throughput` and `throughput_scalar` |
+| Sustained throughput on the fixed mix, every output ready on 90% of cycles, batches two to five of six | at least 4.0 coefficients per cycle | 3.936 (scalar-only variant 3.925), slowest single batch 3.559; missed | `make test`, tests `throughput` and `throughput_scalar` |
 | Latency of a dense 16x16 block into an idle lane, first input beat to last level | at most 720 cycles | 658 (DQ), 657 (DZ, RDOQ, SDH) | `make test`, tests `latency` and `latency_scalar` |
-| Double-precision J within 0.1% of a double-precision trellis on 99% of 10,000 blocks | 99% | not measured on the RTL | none yet |
-| Post-synthesis setup slack at 400 MHz, ASAP7 slow corner, ideal clock | at least 0 | `dtq_trellis` (the ACS loop) +132.8 ps; `dtq_job_queue`, `dtq_coef_buf`, `dtq_acct_tile` met (worst slack 0 or better) | `make synth DESIGN_NAME=<module>` |
-| Top-level tests against the reference model | all pass | 46 passed, 0 failed, 9 known issues failing (listed below) | `make test` |
+| Double-precision J within 0.1% of a double-precision trellis | 99% of 10,000 blocks | 99.88% (9,298 of 9,309 blocks of DQ, RDOQ and SDH; 11 misses printed) | `make quality` |
+| Post-synthesis setup slack at 400 MHz, ASAP7 slow corner, ideal clock | at least 0 | `dtq_trellis` +177.9 ps, `dtq_rate_est` +45.5 ps, `dtq_job_queue` +145.6 ps, `dtq_acct_tile` +442.7 ps, `dtq_qp_scale` +426.1 ps; the whole `dtq_top` did not fit this machine (below) | `make synth DESIGN_NAME=<module>` |
+| Top-level tests against the reference model | all pass | 64 passed, 0 failed, 2 known issues failing (throughput) | `make test` |
 | Unit testbenches | all pass | 10 of 10 pass | `make test` |
-| Mutants (30 deliberate one-line faults) | every one killed, at most two waived | 27 killed, 1 proved equivalent by eqy (m24), 2 surviving (m12, m22) listed as known issues | `make mutants` |
+| Mutants (30 deliberate one-line faults) | every one killed, at most two waived | 28 killed, 1 proved equivalent by eqy (m24), 1 waived (m33) | `make mutants` |
 
-The throughput test runs three shuffled batches of the fixed mix back to back
-and divides the second batch's 28,800 coefficients by the cycles between the
-last beats of the first and second batches. Synthesis was run unit by unit;
-the whole `dtq_top` has not been synthesized, and no layout (`make pnr`) has
-been run.
+The throughput tests run six shuffled batches of the fixed mix back to back
+and divide the coefficients of batches two to five by the cycles between the
+last beats of the first and fifth batches. A dense 32x32 job stays 2,696
+cycles on average from descriptor acceptance to its metric beat in that run,
+against the 2,304 cycles that the 32-job window allows at 4.0.
+
+The quality target covers DQ, RDOQ and RDOQ with sign hiding, because the
+dead-zone method makes no rate-distortion decision. Its blocks cover every
+size, luma and chroma, 8 and 10 bits, the whole QP range, intra and inter,
+flat and scaling-list weights and transform skip. The double-precision
+trellis (`dv/model/dtq_float_trellis.py`) is written from the specification
+with its own table parser, and the check passes a block when its J is at most
+1.001 times the trellis's J.
+
+Synthesis of the whole `dtq_top` was run twice and did not complete. The
+hierarchical flow spent about 30 minutes in each of its two resource-sharing
+passes and was ended by the memory limit in technology mapping after 89
+minutes. The flat flow without resource sharing reached 22 GB in technology
+mapping after 68 minutes and was stopped. Synthesis was therefore run unit by
+unit, and no layout (`make pnr`) has been run.
 
 ## Known issues
 
 Each line gives a known issue and its reason. Tests marked `known` in
 `dv/tests.list` run in every CI pass and do not fail it.
 
-- Transform skip: the forward transform-skip path of the specification is not
-  built in the lane, so transform-skip jobs give wrong levels. Tests
-  `ts_sizes`, `methods_random`, `random_backpressure`, `qp_extremes`,
-  `reset_mid_block`, `stale_tag_after_reset` and `table_unused_set` fail on
-  their transform-skip jobs only.
-- Throughput: 3.853 coefficients per cycle against 4.0 (tests `throughput`,
-  `throughput_scalar`). A lane slot waits about 30 cycles for its loop to
-  drain before starting its next block, the dispatcher takes at least three
-  cycles per job, and the descriptor port takes one descriptor every two
-  cycles.
-- Quality target: the RTL has not been run on the 10,000 seeded blocks. Only
-  the reference model has been compared with the double-precision trellis.
+- Throughput: 3.936 coefficients per cycle against 4.0 (tests `throughput`,
+  `throughput_scalar`). A lane slot still runs one block at a time and waits
+  about 30 cycles for its loop to drain before starting the next, and a
+  dense 32x32 job stays longer than the 32-job window allows.
 - Scaling-list weights: the weight port serves one CG every four cycles for
   scaling-list jobs on small blocks, below six lanes' peak demand.
-- Not yet built: the coverage and formal targets, the full-size synthesis of
-  `dtq_top`, the layout run and the gate-level simulation from X.
+- Quality: the double-precision trellis and the C model come from one reading
+  of the specification. Misses gather at a small cost binary point (large
+  coefficients below about QP 10), which the random mix holds few of.
+- Synthesis: the whole `dtq_top` does not fit this machine's 24 GB in the
+  flow (see above). Neither a reduced configuration of the top nor a whole
+  lane has been synthesized.
+- Not yet built: the coverage and formal targets, the layout run and the
+  gate-level simulation from X.
 - The unit testbenches were written by the designers of their units, from the
-  specification. Only the top-level testbench and the reference model were
-  written without reading the RTL.
-- Mutants m12 and m22 survive their unit testbenches. `tb_dequant` does not
-  check for a spurious result in the first cycle after reset. With m22 every
-  started block is dropped, and `dtq_trellis_tb` still passes with far fewer
-  checks; the cause is not yet analysed. Both are marked `# open` in
-  `dv/mutants/mutants.tsv`, and `make mutants` prints them on every run.
-- `dtq_group_dec.sv` and `dtq_trellis.sv` are longer than the 600-line guide.
+  specification. Only the top-level testbench, the reference model and the
+  double-precision trellis were written without reading the RTL.
+- Mutant m33 (reset value of the accountant's last-position flag) is waived:
+  the flag is read only in the run state, which is entered only from the load
+  state, and that state sets it, so the reset value is never seen.
