@@ -9,7 +9,12 @@ package dtq_pkg;
   // ---------------------------------------------------------------------------
   // Block sizes
   // ---------------------------------------------------------------------------
+  // A reduced lane count is only for synthesis runs that do not fit the full size
+`ifdef DTQ_NUM_LANES
+  localparam int unsigned NumLanes       = `DTQ_NUM_LANES;
+`else
   localparam int unsigned NumLanes       = 6;
+`endif
   localparam int unsigned NumSlots       = 2;
   localparam int unsigned NumLaneSlots   = NumLanes * NumSlots;
   localparam int unsigned LaneW          = 3;

@@ -9,7 +9,8 @@ export PROJECT_ROOT       ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export VERILOG_FILES       = $(addprefix $(PROJECT_ROOT)/,$(shell grep -v '^+' $(PROJECT_ROOT)/rtl/dtq_top.f))
 export VERILOG_INCLUDE_DIRS = $(PROJECT_ROOT)/rtl/common
-export VERILOG_DEFINES     = -DSYNTHESIS -DDTQ_FAKERAM
+# SYNTH_LANES builds the top with fewer lanes, for runs that do not fit the full size
+export VERILOG_DEFINES     = -DSYNTHESIS -DDTQ_FAKERAM $(if $(SYNTH_LANES),-DDTQ_NUM_LANES=$(SYNTH_LANES))
 export SDC_FILE            = $(PROJECT_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND  = slang
