@@ -262,13 +262,37 @@ package dtq_pkg;
   // ---------------------------------------------------------------------------
   localparam int unsigned QErrW      = 16;
   localparam int unsigned CostPointW = 5;
+  localparam int unsigned RateShiftW = CostPointW + 1;
+  localparam int unsigned SetupSteps = 3;
 
+  // Block set-up of the candidate generator, rate estimator and loop, carried
+  // in band by the set-up records and held per slot and block parity
+  typedef struct packed {
+    logic [JobIdW-1:0]     job;
+    logic                  bank;
+    logic                  chroma;
+    logic                  ts;
+    logic                  sdh;
+    logic                  dq;
+    logic [2:0]            log2w;
+    logic [2:0]            log2h;
+    logic [CgPosW:0]       cgs_w;
+    logic [CgPosW:0]       cgs_h;
+    logic signed [RateShiftW-1:0] rate_shift;
+  } dtq_lane_cfg_t;
+
+  // A set-up record (setup set) takes one issue turn per step and carries no
+  // coefficient. Every record names its slot and block parity.
   typedef struct packed {
     logic                          slot;
+    logic                          parity;
     logic [JobIdW-1:0]             job;
+    logic                          setup;
+    logic [1:0]                    setup_step;
     logic [ScanPosW-1:0]           scan_pos;
     logic [PosW-1:0]               pos_x;
     logic [PosW-1:0]               pos_y;
+    logic                          blk_first;
     logic                          cg_first;
     logic                          cg_last;
     logic                          blk_last;
@@ -285,10 +309,15 @@ package dtq_pkg;
 
   typedef struct packed {
     logic                          slot;
+    logic                          parity;
     logic [JobIdW-1:0]             job;
+    logic                          setup;
+    logic [1:0]                    setup_step;
+    dtq_lane_cfg_t                 cfg;
     logic [ScanPosW-1:0]           scan_pos;
     logic [PosW-1:0]               pos_x;
     logic [PosW-1:0]               pos_y;
+    logic                          blk_first;
     logic                          cg_first;
     logic                          cg_last;
     logic                          blk_last;
@@ -556,7 +585,6 @@ package dtq_pkg;
   localparam int unsigned RateEntries    = RateRowW / RateW;
   localparam int unsigned RateBankRows   = 16;
   localparam int unsigned RateRamAddrW   = 5;
-  localparam int unsigned RateShiftW     = CostPointW + 1;
   localparam int unsigned RateSumW       = 34;
   localparam int unsigned RateRawW       = 20;
   localparam int unsigned TplMagW        = 6;
@@ -626,25 +654,15 @@ package dtq_pkg;
     dtq_dq_choice_t [NumCodedStates-1:0]    choice;
   } dtq_surv_dq_t;
 
-  // Per-slot job setup of the rate estimator and the trellis
-  typedef struct packed {
-    logic [JobIdW-1:0]     job;
-    logic                  bank;
-    logic                  chroma;
-    logic                  ts;
-    logic                  sdh;
-    logic                  dq;
-    logic [2:0]            log2w;
-    logic [2:0]            log2h;
-    logic [CgPosW:0]       cgs_w;
-    logic [CgPosW:0]       cgs_h;
-    logic signed [RateShiftW-1:0] rate_shift;
-  } dtq_lane_cfg_t;
 
   // Position header, carried through the rate estimator into the loop
   typedef struct packed {
     logic                    slot;
+    logic                    parity;
     logic [JobIdW-1:0]       job;
+    logic                    setup;
+    logic [1:0]              setup_step;
+    logic                    blk_first;
     logic [CgPosW-1:0]       cg_x;
     logic [CgPosW-1:0]       cg_y;
     logic                    dc_cg;
@@ -662,6 +680,7 @@ package dtq_pkg;
   // class][group-flag class][v] in the same fields.
   typedef struct packed {
     dtq_pos_hdr_t                                                              hdr;
+    dtq_lane_cfg_t                                                             cfg;
     logic                                                                      skip_ok;
     logic [1:0][1:0]                                                           lvl_valid;
     logic [1:0][1:0][MagW-1:0]                                                 lvl;
