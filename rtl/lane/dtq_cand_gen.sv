@@ -10,31 +10,26 @@ module dtq_cand_gen
     input logic clk_i,
     input logic rst_ni,
 
-    // Per-job set-up of a slot, at least two cycles before its first coefficient
-    input logic          setup_valid_i,
-    input logic          setup_slot_i,
-    // The ring base of the dispatch record is not needed here
+    // Dispatch record of the slot and parity of a set-up record on in_i. The
+    // ring base of the dispatch record is not needed here.
     /* verilator lint_off UNUSEDSIGNAL */
     input dtq_dispatch_t setup_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Coefficients in processing order, both slots interleaved
+    // Set-up records and coefficients in issue order, both slots interleaved
     input  logic         in_valid_i,
     output logic         in_ready_o,
     input  dtq_cand_in_t in_i,
 
-    // Candidate records, CandLatency cycles after the coefficient
+    // Every record CandLatency cycles after it was accepted
     output logic          out_valid_o,
-    output dtq_cand_rec_t out_o,
-
-    // Cost binary point and rate-table shift of each slot
-    output logic        [CostPointW-1:0] cost_point_o[NumSlots],
-    output logic signed [  CostPointW:0] rate_shift_o[NumSlots]
+    output dtq_cand_rec_t out_o
 );
 
   // ---------------------------------------------------------------------------
   // Widths and constant tables
   // ---------------------------------------------------------------------------
+  localparam int unsigned CandLatency = 10;
   localparam int unsigned NumScales = 12;
   localparam int unsigned RwW = 20;
   localparam int unsigned RaW = 19;
@@ -118,8 +113,14 @@ module dtq_cand_gen
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Slot set-up
+  // Block set-up, held per slot and block parity
   // ---------------------------------------------------------------------------
+  localparam int unsigned NumEntries = 2 * NumSlots;
+  localparam int unsigned EntryW = $clog2(NumEntries);
+  localparam int unsigned Stages = CandLatency;
+
+  typedef logic [EntryW-1:0] entry_t;
+
   typedef struct packed {
     mode_e             mode;
     logic              flat;
@@ -132,31 +133,7 @@ module dtq_cand_gen
     logic signed [9:0] zero_shift;
     logic [15:0]       ds_mant;
     logic signed [9:0] dist_shift;
-  } slot_cfg_t;
-
-  logic                         setup_valid_q;
-  logic                         setup_slot_q;
-  logic        [    JobIdW-1:0] setup_job_q;
-  mode_e                        setup_mode_q;
-  logic                         setup_flat_q;
-  logic        [       RaW-1:0] setup_recip_q;
-  logic        [    ScaleW-1:0] setup_scale_q;
-  logic signed [           6:0] setup_exact_shift_q;
-  logic signed [           6:0] setup_v_shift_q;
-  logic        [           8:0] setup_dz_q;
-  logic        [          15:0] setup_il_mant_q;
-  logic signed [           9:0] setup_il_exp_q;
-  logic        [          15:0] setup_ds_mant_q;
-  logic signed [           9:0] setup_ds_exp_q;
-  logic        [           4:0] setup_mag_bits_q;
-  logic        [           3:0] setup_region_q;
-  logic signed [           9:0] setup_fb_raw;
-  logic        [CostPointW-1:0] setup_fb;
-  slot_cfg_t                    cfg_q               [NumSlots];
-  logic        [CostPointW-1:0] fb_q                [NumSlots];
-  logic        [    JobIdW-1:0] job_q               [NumSlots];
-  logic        [           1:0] setup_age_q         [NumSlots];
-  logic                         configured_q        [NumSlots];
+  } blk_cfg_t;
 
   function automatic logic [4:0] bit_length(logic [MagW-1:0] value);
     bit_length = '0;
@@ -167,22 +144,71 @@ module dtq_cand_gen
     end
   endfunction
 
+  logic                                out_of_reset_q;
+  logic                                accept;
+  logic                                setup_go;
+  entry_t                              in_entry;
+  logic                                setup_valid_q;
+  entry_t                              setup_entry_q;
+  dtq_lane_cfg_t                       setup_lane_q;
+  mode_e                               setup_mode_q;
+  logic                                setup_flat_q;
+  logic          [       RaW-1:0]      setup_recip_q;
+  logic          [    ScaleW-1:0]      setup_scale_q;
+  logic signed   [           6:0]      setup_exact_shift_q;
+  logic signed   [           6:0]      setup_v_shift_q;
+  logic          [           8:0]      setup_dz_q;
+  logic          [          15:0]      setup_il_mant_q;
+  logic signed   [           9:0]      setup_il_exp_q;
+  logic          [          15:0]      setup_ds_mant_q;
+  logic signed   [           9:0]      setup_ds_exp_q;
+  logic          [           4:0]      setup_mag_bits_q;
+  logic          [           3:0]      setup_region_q;
+  logic signed   [           9:0]      setup_fb_raw;
+  logic          [CostPointW-1:0]      setup_fb;
+  logic                                point_valid_q;
+  entry_t                              point_entry_q;
+  logic          [CostPointW-1:0]      point_fb_q;
+  logic signed   [           9:0]      point_il_exp_q;
+  logic signed   [           9:0]      point_ds_exp_q;
+  blk_cfg_t                            cfg_q               [NumEntries];
+  dtq_lane_cfg_t                       lane_cfg_q          [NumEntries];
+  logic          [NumEntries-1:0]      configured_q;
+  logic          [NumEntries-1:0]      pending_q;
+  logic          [NumEntries-1:0][1:0] step_q;
+
+  assign in_entry = {in_i.slot, in_i.parity};
+  assign setup_go = accept && in_i.setup && (in_i.setup_step == 2'd0);
+
+  // Set-up stage 1: sample the dispatch record on step 0
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       setup_valid_q <= 1'b0;
+      point_valid_q <= 1'b0;
     end else begin
-      setup_valid_q <= setup_valid_i;
+      setup_valid_q <= setup_go;
+      point_valid_q <= setup_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     logic [2:0] region_w;
     logic [2:0] region_h;
-    if (setup_valid_i) begin
+    if (setup_go) begin
       region_w = (setup_i.params.hdr.log2w > 3'd5) ? 3'd5 : setup_i.params.hdr.log2w;
       region_h = (setup_i.params.hdr.log2h > 3'd5) ? 3'd5 : setup_i.params.hdr.log2h;
-      setup_slot_q <= setup_slot_i;
-      setup_job_q <= setup_i.job;
+      setup_entry_q <= in_entry;
+      setup_lane_q.job <= setup_i.job;
+      setup_lane_q.bank <= setup_i.params.hdr.bank;
+      setup_lane_q.chroma <= (setup_i.params.hdr.comp != CompY);
+      setup_lane_q.ts <= setup_i.params.hdr.ts;
+      setup_lane_q.sdh <= (setup_i.params.hdr.method == MethodSdh) && !setup_i.params.hdr.ts;
+      setup_lane_q.dq <= (setup_i.params.hdr.method == MethodDq) && !setup_i.params.hdr.ts;
+      setup_lane_q.log2w <= setup_i.params.hdr.log2w;
+      setup_lane_q.log2h <= setup_i.params.hdr.log2h;
+      setup_lane_q.cgs_w <= setup_i.params.hdr.cgs_w;
+      setup_lane_q.cgs_h <= setup_i.params.hdr.cgs_h;
+      setup_lane_q.rate_shift <= '0;
       setup_mode_q     <= (setup_i.params.hdr.method == MethodDz) ? ModeDz :
                           (setup_i.params.q.dq ? ModeDq : ModeScalar);
       setup_flat_q <= setup_i.params.hdr.ts;
@@ -206,86 +232,98 @@ module dtq_cand_gen
     end
   end
 
-  // fb = Clip3(0, 24, 29 - lr - 2 lm - inv_lambda_exp)
+  // Set-up stage 2: cost point, fb = Clip3(0, 24, 29 - lr - 2 lm - inv_lambda_exp)
   assign setup_fb_raw = 10'sd29 - 10'(signed'({6'b0, setup_region_q})) -
                         10'(signed'({5'b0, setup_mag_bits_q})) * 10'sd2 - setup_il_exp_q;
   assign setup_fb     = (setup_fb_raw < 10'sd0) ? '0 :
                         (setup_fb_raw > 10'(FbMax)) ? CostPointW'(FbMax) :
                         CostPointW'(setup_fb_raw);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned s = 0; s < NumSlots; s++) begin
-        fb_q[s]         <= CostPointW'(RateFbShift);
-        setup_age_q[s]  <= '0;
-        configured_q[s] <= 1'b0;
-      end
-    end else begin
-      for (int unsigned s = 0; s < NumSlots; s++) begin
-        if (setup_valid_i && (setup_slot_i == 1'(s))) begin
-          setup_age_q[s] <= 2'd2;
-        end else if (setup_age_q[s] != '0) begin
-          setup_age_q[s] <= setup_age_q[s] - 2'd1;
-        end
-      end
-      if (setup_valid_q) begin
-        fb_q[setup_slot_q]         <= setup_fb;
-        configured_q[setup_slot_q] <= 1'b1;
-      end
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (setup_valid_q) begin
-      job_q[setup_slot_q]             <= setup_job_q;
-      cfg_q[setup_slot_q].mode        <= setup_mode_q;
-      cfg_q[setup_slot_q].flat        <= setup_flat_q;
-      cfg_q[setup_slot_q].recip_a     <= setup_recip_q;
-      cfg_q[setup_slot_q].scale_a     <= setup_scale_q;
-      cfg_q[setup_slot_q].exact_shift <= 5'(setup_exact_shift_q);
-      cfg_q[setup_slot_q].v_shift     <= setup_v_shift_q;
-      cfg_q[setup_slot_q].dz_offset   <= setup_dz_q;
-      cfg_q[setup_slot_q].il_mant     <= setup_il_mant_q;
-      cfg_q[setup_slot_q].zero_shift  <= setup_il_exp_q + 10'(signed'({5'b0, setup_fb}));
-      cfg_q[setup_slot_q].ds_mant     <= setup_ds_mant_q;
-      cfg_q[setup_slot_q].dist_shift  <= setup_ds_exp_q + 10'(signed'({5'b0, setup_fb})) - 10'sd10;
+      point_entry_q  <= setup_entry_q;
+      point_fb_q     <= setup_fb;
+      point_il_exp_q <= setup_il_exp_q;
+      point_ds_exp_q <= setup_ds_exp_q;
     end
   end
 
-  for (genvar s = 0; s < NumSlots; s++) begin : gen_slot_out
-    assign cost_point_o[s] = fb_q[s];
-    assign rate_shift_o[s] = signed'({1'b0, fb_q[s]}) - (CostPointW + 1)'(RateFbShift);
+  // Entry writes: the fields without the cost point after stage 1, the rest
+  // after stage 2
+  always_ff @(posedge clk_i) begin
+    if (setup_valid_q) begin
+      lane_cfg_q[setup_entry_q]        <= setup_lane_q;
+      cfg_q[setup_entry_q].mode        <= setup_mode_q;
+      cfg_q[setup_entry_q].flat        <= setup_flat_q;
+      cfg_q[setup_entry_q].recip_a     <= setup_recip_q;
+      cfg_q[setup_entry_q].scale_a     <= setup_scale_q;
+      cfg_q[setup_entry_q].exact_shift <= 5'(setup_exact_shift_q);
+      cfg_q[setup_entry_q].v_shift     <= setup_v_shift_q;
+      cfg_q[setup_entry_q].dz_offset   <= setup_dz_q;
+      cfg_q[setup_entry_q].il_mant     <= setup_il_mant_q;
+      cfg_q[setup_entry_q].ds_mant     <= setup_ds_mant_q;
+    end
+    if (point_valid_q) begin
+      lane_cfg_q[point_entry_q].rate_shift <=
+          signed'({1'b0, point_fb_q}) - RateShiftW'(RateFbShift);
+      cfg_q[point_entry_q].zero_shift <= point_il_exp_q + 10'(signed'({5'b0, point_fb_q}));
+      cfg_q[point_entry_q].dist_shift <=
+          point_ds_exp_q + 10'(signed'({5'b0, point_fb_q})) - 10'sd10;
+    end
+  end
+
+  // Entry state: configured, set-up in progress, next set-up step
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      configured_q <= '0;
+      pending_q    <= '0;
+      step_q       <= '0;
+    end else begin
+      if (accept && in_i.setup) begin
+        step_q[in_entry] <= (in_i.setup_step == 2'(SetupSteps - 1)) ? 2'd0 : in_i.setup_step + 2'd1;
+      end
+      if (setup_go) begin
+        pending_q[in_entry] <= 1'b1;
+      end
+      if (point_valid_q) begin
+        pending_q[point_entry_q]    <= 1'b0;
+        configured_q[point_entry_q] <= 1'b1;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Stage 1: magnitude and weight
   // ---------------------------------------------------------------------------
-  logic               out_of_reset_q;
-  logic               accept;
-  logic         [9:0] valid_q;
-  dtq_cand_in_t       meta_q         [10];
-  slot_cfg_t          pcfg_q         [10];
+  logic         [Stages-1:0] valid_q;
+  logic         [Stages-1:0] calc_q;
+  dtq_cand_in_t              meta_q    [Stages];
+  blk_cfg_t                  pcfg_q    [Stages];
+  entry_t                    out_entry;
 
   assign in_ready_o = out_of_reset_q;
   assign accept     = in_valid_i && in_ready_o;
 
+  // Set-up records pass in valid_q; the datapath registers load on positions only
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_of_reset_q <= 1'b0;
       valid_q        <= '0;
+      calc_q         <= '0;
     end else begin
       out_of_reset_q <= 1'b1;
-      valid_q        <= {valid_q[8:0], accept};
+      valid_q        <= {valid_q[Stages-2:0], accept};
+      calc_q         <= {calc_q[Stages-2:0], accept && !in_i.setup};
     end
   end
 
-  // Record fields and slot constants travel with the coefficient
+  // Record fields and block constants travel with the coefficient
   always_ff @(posedge clk_i) begin
     if (accept) begin
       meta_q[0] <= in_i;
-      pcfg_q[0] <= cfg_q[in_i.slot];
+      pcfg_q[0] <= cfg_q[in_entry];
     end
-    for (int unsigned k = 1; k < 10; k++) begin
+    for (int unsigned k = 1; k < Stages; k++) begin
       if (valid_q[k-1]) begin
         meta_q[k] <= meta_q[k-1];
         pcfg_q[k] <= pcfg_q[k-1];
@@ -315,7 +353,7 @@ module dtq_cand_gen
   assign s1_log2w  = log2_floor8(s1_weight);
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[0]) begin
+    if (calc_q[0]) begin
       s2_mag_q    <= s1_mag;
       s2_log2w_q  <= s1_log2w;
       s2_wnorm_q  <= s1_weight << (3'd7 - s1_log2w);
@@ -342,7 +380,7 @@ module dtq_cand_gen
   logic [  CorrW-1:0] s3_corr_q;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[1]) begin
+    if (calc_q[1]) begin
       s3_mag_q     <= s2_mag_q;
       s3_log2w_q   <= s2_log2w_q;
       s3_recip_q   <= s2_rw_q * pcfg_q[1].recip_a;
@@ -373,7 +411,7 @@ module dtq_cand_gen
   assign s3_recip = RecipW'(s3_recip_q >> 14);
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[2]) begin
+    if (calc_q[2]) begin
       s4_log2w_q    <= s3_log2w_q;
       s4_vfix_q     <= s3_mag_q * s3_recip;
       s4_sp_full_q  <= s3_wsq_q * pcfg_q[2].ds_mant;
@@ -405,7 +443,7 @@ module dtq_cand_gen
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[3]) begin
+    if (calc_q[3]) begin
       s5_log2w_q     <= s4_log2w_q;
       s5_v_q         <= s4_v;
       s5_sp_q        <= SpW'(s4_sp_full_q >> 16);
@@ -471,7 +509,7 @@ module dtq_cand_gen
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[4]) begin
+    if (calc_q[4]) begin
       s6_log2w_q     <= s5_log2w_q;
       s6_v_hi_q      <= s5_v_q[VW-1:VFracW];
       s6_v_lo_q      <= s5_v_q[VFracW-1:0];
@@ -513,7 +551,7 @@ module dtq_cand_gen
     logic signed [       DiffW-1:0] diff;
     logic                           valid;
     logic                           in_range;
-    if (valid_q[5]) begin
+    if (calc_q[5]) begin
       s7_log2w_q     <= s6_log2w_q;
       s7_sp_q        <= s6_sp_q;
       s7_dist_zero_q <= s6_dist_zero_q;
@@ -561,7 +599,7 @@ module dtq_cand_gen
 
   always_ff @(posedge clk_i) begin
     logic [CmpW-1:0] threshold;
-    if (valid_q[6]) begin
+    if (calc_q[6]) begin
       s8_log2w_q     <= s7_log2w_q;
       s8_sp_q        <= s7_sp_q;
       s8_dist_zero_q <= s7_dist_zero_q;
@@ -614,7 +652,7 @@ module dtq_cand_gen
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[7]) begin
+    if (calc_q[7]) begin
       s9_log2w_q     <= s8_log2w_q;
       s9_dist_zero_q <= s8_dist_zero_q;
       s9_qerr_zero_q <= s8_qerr_zero_q;
@@ -641,7 +679,7 @@ module dtq_cand_gen
   assign s9_shift = pcfg_q[8].dist_shift + 10'(signed'({6'b0, s9_log2w_q, 1'b0}));
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[8]) begin
+    if (calc_q[8]) begin
       s10_dist_zero_q <= s9_dist_zero_q;
       s10_qerr_zero_q <= s9_qerr_zero_q;
       s10_zero_ok_q   <= s9_zero_ok_q;
@@ -657,50 +695,84 @@ module dtq_cand_gen
   // ---------------------------------------------------------------------------
   // Output record
   // ---------------------------------------------------------------------------
+  // A set-up record takes its configuration from the entry, which no later
+  // set-up can overwrite while a record of the entry is in flight
+  assign out_entry = {meta_q[Stages-1].slot, meta_q[Stages-1].parity};
+
   always_comb begin
-    out_o           = '0;
-    out_o.slot      = meta_q[9].slot;
-    out_o.job       = meta_q[9].job;
-    out_o.scan_pos  = meta_q[9].scan_pos;
-    out_o.pos_x     = meta_q[9].pos_x;
-    out_o.pos_y     = meta_q[9].pos_y;
-    out_o.cg_first  = meta_q[9].cg_first;
-    out_o.cg_last   = meta_q[9].cg_last;
-    out_o.blk_last  = meta_q[9].blk_last;
-    out_o.coef      = meta_q[9].coef;
-    out_o.weight    = meta_q[9].weight;
-    out_o.dist_zero = s10_dist_zero_q;
-    out_o.qerr_zero = s10_qerr_zero_q;
-    out_o.zero_ok   = s10_zero_ok_q;
-    for (int unsigned q = 0; q < 2; q++) begin
-      for (int unsigned p = 0; p < 2; p++) begin
-        out_o.cand[q][p].valid = s10_cand_q[q][p].valid;
-        out_o.cand[q][p].level = s10_cand_q[q][p].level;
-        out_o.cand[q][p].cost  = s10_cost_q[q][p];
-        out_o.cand[q][p].qerr  = s10_cand_q[q][p].qerr;
+    out_o            = '0;
+    out_o.slot       = meta_q[Stages-1].slot;
+    out_o.parity     = meta_q[Stages-1].parity;
+    out_o.job        = meta_q[Stages-1].job;
+    out_o.setup      = meta_q[Stages-1].setup;
+    out_o.setup_step = meta_q[Stages-1].setup_step;
+    out_o.scan_pos   = meta_q[Stages-1].scan_pos;
+    out_o.pos_x      = meta_q[Stages-1].pos_x;
+    out_o.pos_y      = meta_q[Stages-1].pos_y;
+    out_o.blk_first  = meta_q[Stages-1].blk_first;
+    out_o.cg_first   = meta_q[Stages-1].cg_first;
+    out_o.cg_last    = meta_q[Stages-1].cg_last;
+    out_o.blk_last   = meta_q[Stages-1].blk_last;
+    out_o.coef       = meta_q[Stages-1].coef;
+    out_o.weight     = meta_q[Stages-1].weight;
+    if (meta_q[Stages-1].setup) begin
+      out_o.cfg = lane_cfg_q[out_entry];
+    end else begin
+      out_o.dist_zero = s10_dist_zero_q;
+      out_o.qerr_zero = s10_qerr_zero_q;
+      out_o.zero_ok   = s10_zero_ok_q;
+      for (int unsigned q = 0; q < 2; q++) begin
+        for (int unsigned p = 0; p < 2; p++) begin
+          out_o.cand[q][p].valid = s10_cand_q[q][p].valid;
+          out_o.cand[q][p].level = s10_cand_q[q][p].level;
+          out_o.cand[q][p].cost  = s10_cost_q[q][p];
+          out_o.cand[q][p].qerr  = s10_cand_q[q][p].qerr;
+        end
       end
     end
   end
 
-  assign out_valid_o = valid_q[9];
+  assign out_valid_o = valid_q[Stages-1];
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  logic [NumEntries-1:0] in_flight;
+  logic                  step_next;
+  logic                  entry_ready;
+
+  assign step_next = (step_q[in_entry] == in_i.setup_step) && (in_i.job == lane_cfg_q[in_entry].job);
+  assign entry_ready = configured_q[in_entry] && !pending_q[in_entry] && (step_q[in_entry] == 2'd0);
+
+  always_comb begin
+    in_flight = '0;
+    for (int unsigned k = 0; k < Stages; k++) begin
+      if (valid_q[k]) begin
+        in_flight[{meta_q[k].slot, meta_q[k].parity}] = 1'b1;
+      end
+    end
+  end
+
   `DTQ_ASSERT_KNOWN(OutValidKnown, out_valid_o)
   `DTQ_ASSERT_KNOWN(InValidKnown, in_valid_i)
-  `DTQ_ASSERT(TransformSkipNeverDq, setup_valid_i && setup_i.params.hdr.ts |-> !setup_i.params.q.dq)
-  `DTQ_ASSERT(SlotConfigured, accept |-> configured_q[in_i.slot])
-  `DTQ_ASSERT(SetupBeforeCoefficients, accept |-> (setup_age_q[in_i.slot] == '0))
-  `DTQ_ASSERT(CoefficientOfSlotJob, accept |-> (in_i.job == job_q[in_i.slot]))
-  `DTQ_ASSERT(VShiftInRange, valid_q[3] |-> (s4_v_shift >= 8'sd4) && (s4_v_shift <= 8'sd31))
+  `DTQ_ASSERT(TransformSkipNeverDq, setup_go && setup_i.params.hdr.ts |-> !setup_i.params.q.dq)
+  `DTQ_ASSERT(SetupOfRecordJob, setup_go |-> (setup_i.job == in_i.job))
+  `DTQ_ASSERT(SetupStepInRange, accept && in_i.setup |-> (in_i.setup_step < 2'(SetupSteps)))
+  `DTQ_ASSERT(SetupStepsInOrder, accept && in_i.setup && (in_i.setup_step != 2'd0) |-> step_next)
+  `DTQ_ASSERT(SetupAfterEntryDrained, setup_go |-> !in_flight[in_entry])
+  `DTQ_ASSERT(SetupNotFirst, accept && in_i.setup |-> !in_i.blk_first)
+  `DTQ_ASSERT(PositionAfterSetup, accept && !in_i.setup |-> entry_ready)
+  `DTQ_ASSERT(PositionOfEntryJob, accept && !in_i.setup |-> (in_i.job == lane_cfg_q[in_entry].job))
+  `DTQ_ASSERT(VShiftInRange, calc_q[3] |-> (s4_v_shift >= 8'sd4) && (s4_v_shift <= 8'sd31))
   `DTQ_ASSERT(ExactShiftInRange,
               setup_valid_q |-> (setup_exact_shift_q >= 7'sd3) && (setup_exact_shift_q <= 7'sd23))
-  `DTQ_COVER(VSaturated, valid_q[3] && (s4_v_wide >= (VFixW'(1) << VW)))
-  `DTQ_COVER(CostSaturated, valid_q[9] && (s10_cost_q[0][0] == '1))
-  `DTQ_COVER(ExactStepUp, valid_q[7] && s8_up_q[0])
-  `DTQ_COVER(FlatWeightForced, valid_q[0] && pcfg_q[0].flat && (meta_q[0].weight != 8'd16))
-  `DTQ_COVER(TransformSkipDz, valid_q[9] && pcfg_q[9].flat && (pcfg_q[9].mode == ModeDz))
-  `DTQ_COVER(ExactStepUpQ1, valid_q[7] && (pcfg_q[7].mode == ModeDq) && s8_up_q[1])
+  `DTQ_COVER(VSaturated, calc_q[3] && (s4_v_wide >= (VFixW'(1) << VW)))
+  `DTQ_COVER(CostSaturated, calc_q[9] && (s10_cost_q[0][0] == '1))
+  `DTQ_COVER(ExactStepUp, calc_q[7] && s8_up_q[0])
+  `DTQ_COVER(FlatWeightForced, calc_q[0] && pcfg_q[0].flat && (meta_q[0].weight != 8'd16))
+  `DTQ_COVER(TransformSkipDz, calc_q[9] && pcfg_q[9].flat && (pcfg_q[9].mode == ModeDz))
+  `DTQ_COVER(ExactStepUpQ1, calc_q[7] && (pcfg_q[7].mode == ModeDq) && s8_up_q[1])
+  `DTQ_COVER(SetupBesideOtherParity, setup_go && in_flight[{in_i.slot, !in_i.parity}])
+  `DTQ_COVER(FirstPositionAfterSetup, accept && in_i.blk_first && in_flight[in_entry])
 
 endmodule

@@ -15,12 +15,7 @@ module dtq_rate_est
     input logic         rate_wr_valid_i,
     input dtq_rate_wr_t rate_wr_i,
 
-    // Slot setup at block start
-    input  logic          [NumSlots-1:0] cfg_valid_i,
-    input  dtq_lane_cfg_t [NumSlots-1:0] cfg_i,
-    output logic          [NumSlots-1:0] cfg_done_o,
-
-    // Candidate records
+    // Set-up and candidate records
     input logic          cand_valid_i,
     input dtq_cand_rec_t cand_i,
 
@@ -30,7 +25,6 @@ module dtq_rate_est
 );
 
   localparam int unsigned ConvW = RateW + 16;
-  localparam int unsigned LoadStepW = 2;
 
   typedef logic [RateW-1:0] entry_t;
   typedef logic [ConvW-1:0] conv_t;
@@ -90,85 +84,51 @@ module dtq_rate_est
   assign row_entry = ram_rdata[RateEntries*RateW-1:0];
 
   // ---------------------------------------------------------------------------
-  // Slot setup and block rows
+  // Block configuration and block rows, per slot and block parity
   // ---------------------------------------------------------------------------
-  dtq_lane_cfg_t [ NumSlots-1:0]                         cfg_q;
-  logic          [ NumSlots-1:0]                         load_busy_q;
-  logic          [ NumSlots-1:0][    LoadStepW-1:0]      load_step_q;
-  logic          [ NumSlots-1:0]                         cfg_done_q;
-  entry_t        [ NumSlots-1:0][NumLastGroups-1:0]      last_x_q;
-  entry_t        [ NumSlots-1:0][NumLastGroups-1:0]      last_y_q;
-  entry_t        [ NumSlots-1:0][              1:0][1:0] csbf_q;
-  logic                                                  load_rd_q;
-  logic                                                  load_slot_q;
-  logic          [LoadStepW-1:0]                         load_kind_q;
-  logic                                                  load_go;
-  logic                                                  load_slot;
+  localparam int unsigned NumBlks = 2 * NumSlots;
+  localparam int unsigned BlkW = $clog2(NumBlks);
 
-  // One block-row read in a cycle without a candidate, slot 0 first
-  assign load_go   = !cand_valid_i && (load_busy_q != '0);
-  assign load_slot = !load_busy_q[0];
+  typedef logic [BlkW-1:0] blk_t;
+
+  dtq_lane_cfg_t                                          cfg_q        [NumBlks];
+  logic          [CostPointW-1:0]                         point_q      [NumBlks];
+  entry_t        [   NumBlks-1:0][NumLastGroups-1:0]      last_x_q;
+  entry_t        [   NumBlks-1:0][              1:0][1:0] csbf_q;
+  entry_t        [   NumBlks-1:0][NumLastGroups-1:0]      last_y_q;
+  logic          [   NumBlks-1:0]                         rows_ready_q;
+  logic          [   NumBlks-1:0][              1:0]      step_q;
+  blk_t                                                   blk_a;
+  logic                                                   setup_a;
+  logic                                                   cfg_write;
+  logic                                                   setup_bank;
+  logic                                                   setup_chroma;
+
+  assign blk_a        = {cand_i.slot, cand_i.parity};
+  assign setup_a      = cand_valid_i && cand_i.setup;
+  assign cfg_write    = setup_a && (cand_i.setup_step == 2'd0);
+
+  // Step 0 brings the configuration, steps 1 and 2 read it back from the entry
+  assign setup_bank   = (cand_i.setup_step == 2'd0) ? cand_i.cfg.bank : cfg_q[blk_a].bank;
+  assign setup_chroma = (cand_i.setup_step == 2'd0) ? cand_i.cfg.chroma : cfg_q[blk_a].chroma;
+
+  always_ff @(posedge clk_i) begin
+    if (cfg_write) begin
+      cfg_q[blk_a]   <= cand_i.cfg;
+      point_q[blk_a] <= CostPointW'(cand_i.cfg.rate_shift + RateShiftW'(RateFracW));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cfg_q       <= '0;
-      load_busy_q <= '0;
-      load_step_q <= '0;
-      cfg_done_q  <= '0;
-      load_rd_q   <= 1'b0;
-      load_slot_q <= 1'b0;
-      load_kind_q <= '0;
-    end else begin
-      load_rd_q <= load_go;
-      if (load_go) begin
-        load_slot_q <= load_slot;
-        load_kind_q <= load_step_q[load_slot];
-        if (load_step_q[load_slot] == LoadStepW'(2)) begin
-          load_busy_q[load_slot] <= 1'b0;
-          load_step_q[load_slot] <= '0;
-        end else begin
-          load_step_q[load_slot] <= load_step_q[load_slot] + 1'b1;
-        end
-      end
-      if (load_rd_q && (load_kind_q == LoadStepW'(2))) begin
-        cfg_done_q[load_slot_q] <= 1'b1;
-      end
-      for (int s = 0; s < NumSlots; s++) begin
-        if (cfg_valid_i[s]) begin
-          cfg_q[s]       <= cfg_i[s];
-          load_busy_q[s] <= 1'b1;
-          load_step_q[s] <= '0;
-          cfg_done_q[s]  <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign cfg_done_o = cfg_done_q;
-
-  // Last-position and group-flag entries of the slot's job
-  always_ff @(posedge clk_i) begin
-    if (load_rd_q) begin
-      for (int g = 0; g < NumLastGroups; g++) begin
-        if (load_kind_q == LoadStepW'(0)) begin
-          last_x_q[load_slot_q][g] <= row_entry[10*(32'(cfg_q[load_slot_q].log2w)-2)+g];
-        end
-        if (load_kind_q == LoadStepW'(1)) begin
-          last_y_q[load_slot_q][g] <= row_entry[10*(32'(cfg_q[load_slot_q].log2h)-2)+g];
-        end
-      end
-      if (load_kind_q == LoadStepW'(2)) begin
-        for (int c = 0; c < 2; c++) begin
-          for (int v = 0; v < 2; v++) begin
-            csbf_q[load_slot_q][c][v] <= row_entry[(cfg_q[load_slot_q].chroma?4 : 0)+2*c+v];
-          end
-        end
-      end
+      step_q <= '0;
+    end else if (setup_a) begin
+      step_q[blk_a] <= (cand_i.setup_step == 2'(SetupSteps - 1)) ? 2'd0 : cand_i.setup_step + 2'd1;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage A: row read, candidate order, bypass bits
+  // Stage A: row read, candidate order, bypass bits, block values
   // ---------------------------------------------------------------------------
   logic                             bank_a;
   logic                             chroma_a;
@@ -181,10 +141,10 @@ module dtq_rate_est
   logic [1:0][      1:0][CostW-1:0] dist_a;
   logic                             swap_a;
 
-  assign bank_a   = cfg_q[cand_i.slot].bank;
-  assign dq_a     = cfg_q[cand_i.slot].dq;
-  assign chroma_a = cfg_q[cand_i.slot].chroma;
-  assign ts_a     = cfg_q[cand_i.slot].ts;
+  assign bank_a   = cfg_q[blk_a].bank;
+  assign dq_a     = cfg_q[blk_a].dq;
+  assign chroma_a = cfg_q[blk_a].chroma;
+  assign ts_a     = cfg_q[blk_a].ts;
 
   // Coefficient row by diagonal class, or the transform-skip row
   always_comb begin
@@ -194,21 +154,16 @@ module dtq_rate_est
     end
   end
 
+  // A set-up record has no candidate, so its cycle reads a block row
   always_comb begin
-    ram_re    = 1'b0;
-    ram_raddr = '0;
-    if (cand_valid_i) begin
-      ram_re    = 1'b1;
-      ram_raddr = {bank_a, row_a};
-    end else if (load_go) begin
-      ram_re = 1'b1;
+    ram_re    = cand_valid_i;
+    ram_raddr = {bank_a, row_a};
+    if (cand_i.setup) begin
       ram_raddr = {
-        cfg_q[load_slot].bank,
-        RateRowLast + 4'({cfg_q[load_slot].chroma, 1'b0})
-                   + 4'(load_step_q[load_slot] == LoadStepW'(1))
+        setup_bank, RateRowLast + 4'({setup_chroma, 1'b0}) + 4'(cand_i.setup_step == 2'd1)
       };
-      if (load_step_q[load_slot] == LoadStepW'(2)) begin
-        ram_raddr = {cfg_q[load_slot].bank, RateRowFlags};
+      if (cand_i.setup_step == 2'd2) begin
+        ram_raddr = {setup_bank, RateRowFlags};
       end
     end
   end
@@ -252,8 +207,11 @@ module dtq_rate_est
     logic [1:0][1:0][CostW-1:0]              dist_lvl;
     logic [1:0][1:0][NumRiceParams-1:0][5:0] bypass;
     logic [1:0][NumTsRemaps-1:0][5:0]        ts_rem;
-    logic [3:0]                              group_x;
-    logic [3:0]                              group_y;
+    dtq_lane_cfg_t                           cfg;
+    logic [CostPointW-1:0]                   point;
+    entry_t                                  last_x;
+    entry_t                                  last_y;
+    entry_t [1:0][1:0]                       csbf;
     logic [3:0]                              suffix;
   } stage_a_t;
 
@@ -262,26 +220,32 @@ module dtq_rate_est
   logic     a_valid_q;
 
   always_comb begin
-    a_d              = '0;
-    a_d.hdr.slot     = cand_i.slot;
-    a_d.hdr.job      = cand_i.job;
-    a_d.hdr.cg_x     = cand_i.pos_x[PosW-1:2];
-    a_d.hdr.cg_y     = cand_i.pos_y[PosW-1:2];
-    a_d.hdr.dc_cg    = (cand_i.scan_pos[ScanPosW-1:4] == '0);
-    a_d.hdr.cg_pos   = cand_i.scan_pos[3:0];
-    a_d.hdr.cg_first = cand_i.cg_first;
-    a_d.hdr.cg_last  = cand_i.cg_last;
-    a_d.hdr.blk_last = cand_i.blk_last;
-    a_d.hdr.coef     = cand_i.coef;
-    a_d.hdr.weight   = cand_i.weight;
-    a_d.hdr.zero_ok  = cand_i.zero_ok;
-    a_d.ts           = ts_a;
-    a_d.lvl_valid    = lvl_valid_a;
-    a_d.lvl          = lvl_a;
-    a_d.qerr         = qerr_a;
-    a_d.qerr_zero    = cand_i.qerr_zero;
-    a_d.dist_zero    = cand_i.dist_zero;
-    a_d.dist_lvl     = dist_a;
+    logic [3:0] group_x;
+    logic [3:0] group_y;
+    a_d                = '0;
+    a_d.hdr.slot       = cand_i.slot;
+    a_d.hdr.parity     = cand_i.parity;
+    a_d.hdr.job        = cand_i.job;
+    a_d.hdr.setup      = cand_i.setup;
+    a_d.hdr.setup_step = cand_i.setup_step;
+    a_d.hdr.blk_first  = cand_i.blk_first;
+    a_d.hdr.cg_x       = cand_i.pos_x[PosW-1:2];
+    a_d.hdr.cg_y       = cand_i.pos_y[PosW-1:2];
+    a_d.hdr.dc_cg      = (cand_i.scan_pos[ScanPosW-1:4] == '0);
+    a_d.hdr.cg_pos     = cand_i.scan_pos[3:0];
+    a_d.hdr.cg_first   = cand_i.cg_first;
+    a_d.hdr.cg_last    = cand_i.cg_last;
+    a_d.hdr.blk_last   = cand_i.blk_last;
+    a_d.hdr.coef       = cand_i.coef;
+    a_d.hdr.weight     = cand_i.weight;
+    a_d.hdr.zero_ok    = cand_i.zero_ok;
+    a_d.ts             = ts_a;
+    a_d.lvl_valid      = lvl_valid_a;
+    a_d.lvl            = lvl_a;
+    a_d.qerr           = qerr_a;
+    a_d.qerr_zero      = cand_i.qerr_zero;
+    a_d.dist_zero      = cand_i.dist_zero;
+    a_d.dist_lvl       = dist_a;
     for (int q = 0; q < 2; q++) begin
       for (int c = 0; c < 2; c++) begin
         for (int k = 0; k < NumRiceParams; k++) begin
@@ -303,9 +267,15 @@ module dtq_rate_est
       end
     end
 
-    a_d.group_x = dtq_last_group(cand_i.pos_x);
-    a_d.group_y = dtq_last_group(cand_i.pos_y);
-    a_d.suffix  = 4'(dtq_last_suffix(a_d.group_x)) + 4'(dtq_last_suffix(a_d.group_y));
+    // Block values of the record's entry, so stage B reads no entry
+    group_x    = dtq_last_group(cand_i.pos_x);
+    group_y    = dtq_last_group(cand_i.pos_y);
+    a_d.suffix = 4'(dtq_last_suffix(group_x)) + 4'(dtq_last_suffix(group_y));
+    a_d.cfg    = cand_i.cfg;
+    a_d.point  = point_q[blk_a];
+    a_d.last_x = last_x_q[blk_a][group_x];
+    a_d.last_y = last_y_q[blk_a][group_y];
+    a_d.csbf   = csbf_q[blk_a];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -319,6 +289,44 @@ module dtq_rate_est
   always_ff @(posedge clk_i) begin
     if (cand_valid_i) begin
       a_q <= a_d;
+    end
+  end
+
+  // Block rows, one per set-up step, ready once the group-flag row is written
+  blk_t blk_b;
+
+  assign blk_b = {a_q.hdr.slot, a_q.hdr.parity};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rows_ready_q <= '0;
+    end else begin
+      if (a_valid_q && a_q.hdr.setup && (a_q.hdr.setup_step == 2'd2)) begin
+        rows_ready_q[blk_b] <= 1'b1;
+      end
+      if (cfg_write) begin
+        rows_ready_q[blk_a] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (a_valid_q && a_q.hdr.setup) begin
+      for (int g = 0; g < NumLastGroups; g++) begin
+        if (a_q.hdr.setup_step == 2'd0) begin
+          last_x_q[blk_b][g] <= row_entry[10*(32'(cfg_q[blk_b].log2w)-2)+g];
+        end
+        if (a_q.hdr.setup_step == 2'd1) begin
+          last_y_q[blk_b][g] <= row_entry[10*(32'(cfg_q[blk_b].log2h)-2)+g];
+        end
+      end
+      if (a_q.hdr.setup_step == 2'd2) begin
+        for (int c = 0; c < 2; c++) begin
+          for (int v = 0; v < 2; v++) begin
+            csbf_q[blk_b][c][v] <= row_entry[(cfg_q[blk_b].chroma?4 : 0)+2*c+v];
+          end
+        end
+      end
     end
   end
 
@@ -344,7 +352,7 @@ module dtq_rate_est
   logic [NumSlots-1:0] skip_ok_q;
 
   // Cost binary point of the slot, 0 to 24
-  assign fb_b = CostPointW'(cfg_q[a_q.hdr.slot].rate_shift + RateShiftW'(RateFracW));
+  assign fb_b = a_q.point;
 
   // U8.8 entry to the cost domain, floor(e * 2^fb / 2^8)
   function automatic conv_t conv(input entry_t e, input logic [CostPointW-1:0] fb);
@@ -380,9 +388,9 @@ module dtq_rate_est
     csbf_one_b  = '0;
     csbf_zero_b = '0;
     for (int c = 0; c < 2; c++) begin
-      csbf_zero_b[c] = RateSumW'(conv(csbf_q[a_q.hdr.slot][c][0], fb_b));
+      csbf_zero_b[c] = RateSumW'(conv(a_q.csbf[c][0], fb_b));
       if (a_q.hdr.cg_last) begin
-        csbf_one_b[c] = RateSumW'(conv(csbf_q[a_q.hdr.slot][c][1], fb_b));
+        csbf_one_b[c] = RateSumW'(conv(a_q.csbf[c][1], fb_b));
       end
     end
 
@@ -396,8 +404,8 @@ module dtq_rate_est
       end
     end
 
-    last_cost_b = CostW'(conv(last_x_q[a_q.hdr.slot][a_q.group_x], fb_b)) +
-        CostW'(conv(last_y_q[a_q.hdr.slot][a_q.group_y], fb_b)) + (CostW'(a_q.suffix) << fb_b);
+    last_cost_b = CostW'(conv(a_q.last_x, fb_b)) + CostW'(conv(a_q.last_y, fb_b)) +
+        (CostW'(a_q.suffix) << fb_b);
 
     zero_acc_b = sat_add(a_q.hdr.cg_first ? '0 : zero_acc_q[a_q.hdr.slot], a_q.dist_zero);
     skip_ok_b = (a_q.hdr.cg_first || skip_ok_q[a_q.hdr.slot]) && a_q.hdr.zero_ok;
@@ -446,7 +454,7 @@ module dtq_rate_est
     if (!rst_ni) begin
       zero_acc_q <= '0;
       skip_ok_q  <= '0;
-    end else if (a_valid_q) begin
+    end else if (a_valid_q && !a_q.hdr.setup) begin
       zero_acc_q[a_q.hdr.slot] <= zero_acc_b;
       skip_ok_q[a_q.hdr.slot]  <= skip_ok_b;
     end
@@ -525,6 +533,7 @@ module dtq_rate_est
   always_comb begin
     c_d           = '0;
     c_d.hdr       = b_q.a.hdr;
+    c_d.cfg       = b_q.a.cfg;
     c_d.skip_ok   = b_q.skip_ok;
     c_d.lvl_valid = b_q.a.lvl_valid;
     c_d.lvl       = b_q.a.lvl;
@@ -581,8 +590,38 @@ module dtq_rate_est
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `DTQ_ASSERT(CandAfterSetup, cand_valid_i |-> cfg_done_q[cand_i.slot])
-  `DTQ_ASSERT(SetupWhileIdle, cand_valid_i |-> !cfg_valid_i[cand_i.slot])
+  logic [NumBlks-1:0] in_flight;
+  logic               step_next;
+  logic               point_ok;
+  logic               size_ok;
+  logic               other_running;
+
+  assign step_next = (step_q[blk_a] == cand_i.setup_step) && (cand_i.cfg == cfg_q[blk_a]);
+  assign point_ok = (int'(cand_i.cfg.rate_shift) >= -int'(RateFracW))
+      && (int'(cand_i.cfg.rate_shift) <= 24 - int'(RateFracW));
+  assign size_ok = (cand_i.cfg.log2w >= 3'd2) && (cand_i.cfg.log2w <= 3'd6)
+      && (cand_i.cfg.log2h >= 3'd2) && (cand_i.cfg.log2h <= 3'd6);
+  assign other_running = b_valid_q && !b_q.a.hdr.setup && (b_q.a.hdr.slot == cand_i.slot)
+      && (b_q.a.hdr.parity != cand_i.parity);
+
+  always_comb begin
+    in_flight = '0;
+    if (a_valid_q) begin
+      in_flight[blk_b] = 1'b1;
+    end
+    if (b_valid_q) begin
+      in_flight[{b_q.a.hdr.slot, b_q.a.hdr.parity}] = 1'b1;
+    end
+  end
+
+  `DTQ_ASSERT(CandAfterSetup, cand_valid_i && !cand_i.setup |-> rows_ready_q[blk_a])
+  `DTQ_ASSERT(CandOfEntryJob, cand_valid_i && !cand_i.setup |-> (cand_i.job == cfg_q[blk_a].job))
+  `DTQ_ASSERT(SetupAfterEntryDrained, cfg_write |-> !in_flight[blk_a])
+  `DTQ_ASSERT(SetupJobMatches, cfg_write |-> (cand_i.cfg.job == cand_i.job))
+  `DTQ_ASSERT(SetupStepsInOrder, setup_a && (cand_i.setup_step != 2'd0) |-> step_next)
+  `DTQ_ASSERT(CostPointInRange, cfg_write |-> point_ok)
+  `DTQ_ASSERT(LastRowSize, cfg_write |-> size_ok)
   `DTQ_ASSERT_KNOWN(PosValidKnown, pos_valid_o)
+  `DTQ_COVER(SetupBesideRunningBlock, cfg_write && other_running)
 
 endmodule

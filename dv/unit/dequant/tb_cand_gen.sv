@@ -9,32 +9,24 @@ module tb_cand_gen;
 
   localparam int CandLatency = 10;
 
-  logic                           clk;
-  logic                           rst_n;
-  logic                           setup_valid;
-  logic                           setup_slot;
-  dtq_dispatch_t                  setup;
-  logic                           in_valid;
-  logic                           in_ready;
-  dtq_cand_in_t                   in_coef;
-  logic                           out_valid;
-  dtq_cand_rec_t                  out_rec;
-  logic          [CostPointW-1:0] cost_point  [NumSlots];
-  logic signed   [  CostPointW:0] rate_shift  [NumSlots];
+  logic          clk;
+  logic          rst_n;
+  dtq_dispatch_t setup;
+  logic          in_valid;
+  logic          in_ready;
+  dtq_cand_in_t  in_coef;
+  logic          out_valid;
+  dtq_cand_rec_t out_rec;
 
   dtq_cand_gen dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .setup_valid_i(setup_valid),
-      .setup_slot_i (setup_slot),
-      .setup_i      (setup),
-      .in_valid_i   (in_valid),
-      .in_ready_o   (in_ready),
-      .in_i         (in_coef),
-      .out_valid_o  (out_valid),
-      .out_o        (out_rec),
-      .cost_point_o (cost_point),
-      .rate_shift_o (rate_shift)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .setup_i    (setup),
+      .in_valid_i (in_valid),
+      .in_ready_o (in_ready),
+      .in_i       (in_coef),
+      .out_valid_o(out_valid),
+      .out_o      (out_rec)
   );
 
   initial clk = 1'b0;
@@ -95,26 +87,29 @@ module tb_cand_gen;
     longint diff;
     int sv, fb, mode, g, mq, shd, ka;
     bit valid[2][2];
-    r          = '0;
-    r.slot     = c.slot;
-    r.job      = c.job;
-    r.scan_pos = c.scan_pos;
-    r.pos_x    = c.pos_x;
-    r.pos_y    = c.pos_y;
-    r.cg_first = c.cg_first;
-    r.cg_last  = c.cg_last;
-    r.blk_last = c.blk_last;
-    r.coef     = c.coef;
-    r.weight   = c.weight;
-    fb         = cost_point_ref(d);
-    g          = d.params.q.gamma;
-    mq         = d.params.q.rem_m;
-    mag        = (c.coef < 0) ? longint'(-int'(c.coef)) : longint'(c.coef);
-    w          = weight_ref(d, c);
-    sw         = floor_log2(w);
-    m_recip    = (((64'd1 << (19 + sw)) / w) * ((64'd1 << 24) / level_scale[g][mq])) >> 14;
-    sv         = 17 + int'(sw) + int'(d.params.q.shift_p) - int'(d.params.q.bd_shift);
-    v          = (mag * m_recip) >> sv;
+    r            = '0;
+    r.slot       = c.slot;
+    r.parity     = c.parity;
+    r.job        = c.job;
+    r.setup_step = c.setup_step;
+    r.blk_first  = c.blk_first;
+    r.scan_pos   = c.scan_pos;
+    r.pos_x      = c.pos_x;
+    r.pos_y      = c.pos_y;
+    r.cg_first   = c.cg_first;
+    r.cg_last    = c.cg_last;
+    r.blk_last   = c.blk_last;
+    r.coef       = c.coef;
+    r.weight     = c.weight;
+    fb           = cost_point_ref(d);
+    g            = d.params.q.gamma;
+    mq           = d.params.q.rem_m;
+    mag          = (c.coef < 0) ? longint'(-int'(c.coef)) : longint'(c.coef);
+    w            = weight_ref(d, c);
+    sw           = floor_log2(w);
+    m_recip      = (((64'd1 << (19 + sw)) / w) * ((64'd1 << 24) / level_scale[g][mq])) >> 14;
+    sv           = 17 + int'(sw) + int'(d.params.q.shift_p) - int'(d.params.q.bd_shift);
+    v            = (mag * m_recip) >> sv;
     if (v > (64'd1 << 29) - 1) v = (64'd1 << 29) - 1;
     mode = mode_ref(d);
     // Exact x = num / den in steps, scaled by 2^10
@@ -190,6 +185,38 @@ module tb_cand_gen;
     return r;
   endfunction
 
+  // A set-up record carries the block configuration and no candidate
+  function automatic dtq_cand_rec_t setup_reference(dtq_dispatch_t d, dtq_cand_in_t c);
+    dtq_cand_rec_t r;
+    r                = '0;
+    r.slot           = c.slot;
+    r.parity         = c.parity;
+    r.job            = c.job;
+    r.setup          = 1'b1;
+    r.setup_step     = c.setup_step;
+    r.scan_pos       = c.scan_pos;
+    r.pos_x          = c.pos_x;
+    r.pos_y          = c.pos_y;
+    r.blk_first      = c.blk_first;
+    r.cg_first       = c.cg_first;
+    r.cg_last        = c.cg_last;
+    r.blk_last       = c.blk_last;
+    r.coef           = c.coef;
+    r.weight         = c.weight;
+    r.cfg.job        = d.job;
+    r.cfg.bank       = d.params.hdr.bank;
+    r.cfg.chroma     = (d.params.hdr.comp != CompY);
+    r.cfg.ts         = d.params.hdr.ts;
+    r.cfg.sdh        = (d.params.hdr.method == MethodSdh) && !d.params.hdr.ts;
+    r.cfg.dq         = (d.params.hdr.method == MethodDq) && !d.params.hdr.ts;
+    r.cfg.log2w      = d.params.hdr.log2w;
+    r.cfg.log2h      = d.params.hdr.log2h;
+    r.cfg.cgs_w      = d.params.hdr.cgs_w;
+    r.cfg.cgs_h      = d.params.hdr.cgs_h;
+    r.cfg.rate_shift = 6'(cost_point_ref(d) - 8);
+    return r;
+  endfunction
+
   // Coarse check of v against |c| / Delta in real numbers
   function automatic bit v_close(dtq_dispatch_t d, dtq_cand_in_t c);
     real step, ideal;
@@ -220,9 +247,12 @@ module tb_cand_gen;
     int level[2][2];
   } hand_t;
 
-  dtq_cand_rec_t expected   [$];
-  int            issue_cycle[$];
-  hand_t         hand       [$];
+  dtq_cand_rec_t expected        [$];
+  int            issue_cycle     [$];
+  hand_t         hand            [$];
+  bit            turnover_q      [$];
+  int            turnover_passed;
+  int            setup_passed;
   int            ts_records;
   int            cycle = 0;
   int            passed;
@@ -256,15 +286,24 @@ module tb_cand_gen;
     if (rst_n && out_valid) begin
       dtq_cand_rec_t e;
       int            ic;
+      bit            tc;
       if (expected.size() == 0) begin
         $display("FAIL unexpected record");
         failed++;
       end else begin
         e  = expected.pop_front();
         ic = issue_cycle.pop_front();
+        tc = turnover_q.pop_front();
         check_hand(hand.pop_front());
         if (out_rec !== e || (cycle - ic) != CandLatency) begin
-          $display("FAIL coef %0d weight %0d latency %0d", $signed(e.coef), e.weight, cycle - ic);
+          $display("FAIL %s slot %0d parity %0d job %0d step %0d coef %0d weight %0d latency %0d",
+                   e.setup ? "set-up" : "position", e.slot, e.parity, e.job, e.setup_step,
+                   $signed(e.coef), e.weight, cycle - ic);
+          $display("  header got %h exp %h", {out_rec.slot, out_rec.parity, out_rec.job,
+                                              out_rec.setup, out_rec.setup_step, out_rec.blk_first,
+                                              out_rec.blk_last}, {
+                   e.slot, e.parity, e.job, e.setup, e.setup_step, e.blk_first, e.blk_last});
+          $display("  cfg got %h exp %h", out_rec.cfg, e.cfg);
           for (int q = 0; q < 2; q++) begin
             for (int p = 0; p < 2; p++) begin
               $display("  [%0d][%0d] got %0d/%0d/%h/%0d exp %0d/%0d/%h/%0d", q, p,
@@ -278,6 +317,8 @@ module tb_cand_gen;
           failed++;
         end else begin
           passed++;
+          if (tc) turnover_passed++;
+          if (e.setup) setup_passed++;
         end
       end
     end
@@ -286,62 +327,95 @@ module tb_cand_gen;
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
-  dtq_dispatch_t slot_job    [NumSlots];
-  int            job_counter;
-
-  function automatic dtq_dispatch_t random_job(int extreme);
+  // Records wait in one queue per slot and issue on the slot's turn, every
+  // other cycle, as the lane issues them. Each record keeps the dispatch
+  // record of its own block.
+  typedef struct {
+    dtq_cand_in_t  c;
     dtq_dispatch_t d;
-    int qp, qpq, size_sum, bit_depth;
-    d                   = '0;
-    d.job               = 5'(job_counter);
-    d.params.hdr.ts     = ($urandom % 6) == 0;
-    d.params.hdr.log2w  = 3'(2 + $urandom % (d.params.hdr.ts ? 4 : 5));
-    d.params.hdr.log2h  = 3'(2 + $urandom % (d.params.hdr.ts ? 4 : 5));
-    d.params.hdr.method = dtq_method_e'($urandom % 4);
-    // The QP unit writes RDOQ for a transform-skip DQ or SDH job; half of them keep the
-    // descriptor's method here, which must give the same candidates
-    if (d.params.hdr.ts && d.params.hdr.method != MethodDz && ($urandom % 2)) begin
-      d.params.hdr.method = MethodRdoq;
-    end
-    d.params.q.dq = (d.params.hdr.method == MethodDq) && !d.params.hdr.ts;
-    bit_depth     = ($urandom % 2) ? 10 : 8;
-    qp            = int'($urandom % (64 + 6 * (bit_depth - 8)));
-    if (extreme == 1) qp = 0;
-    if (extreme == 2) qp = 63 + 6 * (bit_depth - 8);
+    hand_t         h;
+    bit            turnover;
+  } item_t;
+
+  item_t queue       [NumSlots] [$];
+  bit    next_parity [NumSlots];
+  int    pos_start   [NumSlots];
+  int    pos_count   [NumSlots];
+  int    job_counter;
+  bit    turn;
+  int    reset_at;
+  int    resets;
+
+  // Method, QP, bit depth and size of a job; the QP unit's fields follow the specification
+  function automatic dtq_dispatch_t make_job(dtq_method_e method, bit ts, int qp, int bit_depth,
+                                             int log2w, int log2h);
+    dtq_dispatch_t d;
+    int qpq, size_sum;
+    d = '0;
+    d.job = 5'(job_counter);
+    d.params.hdr.ts = ts;
+    d.params.hdr.log2w = 3'(log2w);
+    d.params.hdr.log2h = 3'(log2h);
+    d.params.hdr.cgs_w = 4'(1 << (((log2w > 5) ? 5 : log2w) - 2));
+    d.params.hdr.cgs_h = 4'(1 << (((log2h > 5) ? 5 : log2h) - 2));
+    d.params.hdr.comp = dtq_comp_e'($urandom % 3);
+    d.params.hdr.bank = 1'($urandom);
+    d.params.hdr.method = method;
+    d.params.q.dq = (method == MethodDq) && !ts;
     qpq = qp + int'(d.params.q.dq);
-    size_sum = int'(d.params.hdr.log2w) + int'(d.params.hdr.log2h);
-    d.params.q.gamma = !d.params.hdr.ts && (size_sum % 2 == 1);
+    size_sum = log2w + log2h;
+    d.params.q.gamma = !ts && (size_sum % 2 == 1);
     d.params.q.shift_p = 4'(qpq / 6);
     d.params.q.rem_m = 3'(qpq % 6);
-    d.params.q.bd_shift  = d.params.hdr.ts ? 4'd10 :
-                           4'(bit_depth + int'(d.params.q.gamma) + size_sum / 2 - 5 +
-                              int'(d.params.q.dq));
+    d.params.q.bd_shift        = ts ? 4'd10 :
+                                 4'(bit_depth + int'(d.params.q.gamma) + size_sum / 2 - 5 +
+                                    int'(d.params.q.dq));
     d.params.q.dz_offset = 9'($urandom);
     d.params.q.inv_lambda_mant = 16'(32768 + $urandom % 32768);
     d.params.q.inv_lambda_exp = 8'(-int'($urandom % 60) - 20);
     d.params.q.dist_scale_mant = 16'(32768 + $urandom % 32768);
     d.params.q.dist_scale_exp = 8'(-int'($urandom % 40) - 15);
+    d.info.max_mag = 15'($urandom % 32768);
+    job_counter = (job_counter + 1) % NumJobs;
+    return d;
+  endfunction
+
+  function automatic dtq_dispatch_t random_job(int extreme);
+    dtq_dispatch_t d;
+    dtq_method_e   method;
+    bit            ts;
+    int bit_depth, qp, log2w, log2h;
+    ts        = ($urandom % 6) == 0;
+    log2w     = 2 + $urandom % (ts ? 4 : 5);
+    log2h     = 2 + $urandom % (ts ? 4 : 5);
+    method    = dtq_method_e'($urandom % 4);
+    bit_depth = ($urandom % 2) ? 10 : 8;
+    qp        = int'($urandom % (64 + 6 * (bit_depth - 8)));
+    if (extreme == 1) qp = 0;
+    if (extreme == 2) qp = 63 + 6 * (bit_depth - 8);
+    d = make_job(method, ts, qp, bit_depth, log2w, log2h);
+    // The QP unit writes RDOQ for a transform-skip DQ or SDH job; half of them keep the
+    // descriptor's method here, which must give the same candidates
+    if (ts && method != MethodDz && ($urandom % 2)) begin
+      d.params.hdr.method = MethodRdoq;
+    end
     if (extreme != 0) begin
       d.params.q.inv_lambda_exp = 8'(($urandom % 2) ? -90 : 10);
       d.params.q.dist_scale_exp = 8'(($urandom % 2) ? -63 : 0);
     end
-    d.info.max_mag = 15'($urandom % 32768);
-    job_counter    = (job_counter + 1) % NumJobs;
     return d;
   endfunction
 
-  function automatic dtq_cand_in_t random_coef(int slot, int kind);
+  function automatic dtq_cand_in_t random_coef(dtq_dispatch_t d, int kind);
     dtq_cand_in_t c;
     int           value;
     c          = '0;
-    c.slot     = 1'(slot);
-    c.job      = slot_job[slot].job;
+    c.job      = d.job;
     c.scan_pos = 10'($urandom);
     c.pos_x    = 5'($urandom);
     c.pos_y    = 5'($urandom);
     c.cg_first = 1'($urandom);
     c.cg_last  = 1'($urandom);
-    c.blk_last = 1'($urandom);
     c.weight   = ($urandom % 3 == 0) ? 8'd16 : 8'($urandom);
     case (kind)
       0: value = int'($urandom % 129) - 64;
@@ -352,9 +426,9 @@ module tb_cand_gen;
         // Near or on a half step: |c| = n * w * a / 2^(E + 1)
         longint unsigned step2;
         int e1;
-        e1 = int'(slot_job[slot].params.q.bd_shift) - int'(slot_job[slot].params.q.shift_p) + 1;
-        step2 = longint'(weight_ref(slot_job[slot], c)) *
-            longint'(level_scale[slot_job[slot].params.q.gamma][slot_job[slot].params.q.rem_m]);
+        e1 = int'(d.params.q.bd_shift) - int'(d.params.q.shift_p) + 1;
+        step2 = longint'(weight_ref(d, c)) *
+            longint'(level_scale[d.params.q.gamma][d.params.q.rem_m]);
         step2 = longint'($urandom % 64 + 1) * step2;
         step2 = (e1 >= 0) ? (step2 >> e1) : (step2 << (-e1));
         value = (step2 > 32767) ? int'($urandom % 32768) : int'(step2);
@@ -365,30 +439,120 @@ module tb_cand_gen;
     return c;
   endfunction
 
-  task automatic do_setup(int slot, dtq_dispatch_t d);
-    @(negedge clk);
-    in_valid       = 1'b0;
-    setup_valid    = 1'b1;
-    setup_slot     = 1'(slot);
-    setup          = d;
-    slot_job[slot] = d;
-    @(negedge clk);
-    setup_valid = 1'b0;
-    @(negedge clk);
+  // Unused fields of a set-up record hold noise, which must pass through unchanged
+  function automatic item_t setup_item(int slot, bit parity, dtq_dispatch_t d, int step);
+    item_t it;
+    it              = '{default: '0};
+    it.c            = random_coef(d, int'($urandom % 4));
+    it.c.slot       = 1'(slot);
+    it.c.parity     = parity;
+    it.c.setup      = 1'b1;
+    it.c.setup_step = 2'(step);
+    it.c.blk_last   = 1'($urandom);
+    it.d            = d;
+    return it;
+  endfunction
+
+  // A block: its set-up steps, then its positions. With insert_at >= 0 the set-up
+  // steps go between two positions of the slot's previous block instead, as when
+  // that block waits for a tile.
+  task automatic add_block(int slot, dtq_dispatch_t d, int positions, int insert_at = -1,
+                           bit turnover = 1'b0);
+    bit parity;
+    item_t it;
+    item_t steps[SetupSteps];
+    parity = next_parity[slot];
+    next_parity[slot] = !parity;
+    for (int step = 0; step < SetupSteps; step++) begin
+      steps[step] = setup_item(slot, parity, d, step);
+      steps[step].turnover = turnover;
+    end
+    if (insert_at >= 0) begin
+      for (int step = SetupSteps - 1; step >= 0; step--) begin
+        queue[slot].insert(pos_start[slot] + insert_at, steps[step]);
+      end
+    end else begin
+      for (int step = 0; step < SetupSteps; step++) queue[slot].push_back(steps[step]);
+    end
+    pos_start[slot] = queue[slot].size();
+    pos_count[slot] = positions;
+    for (int n = 0; n < positions; n++) begin
+      it             = '{default: '0};
+      it.c           = random_coef(d, int'($urandom % 5));
+      it.c.slot      = 1'(slot);
+      it.c.parity    = parity;
+      it.c.blk_first = (n == 0);
+      it.c.blk_last  = (n == positions - 1);
+      it.d           = d;
+      it.turnover    = turnover;
+      queue[slot].push_back(it);
+    end
   endtask
 
-  task automatic push(dtq_cand_in_t c, hand_t h = '{default: 0});
-    @(negedge clk);
+  function automatic dtq_dispatch_t noise();
+    dtq_dispatch_t d;
+    for (int b = 0; b < $bits(dtq_dispatch_t); b++) d[b] = 1'($urandom);
+    return d;
+  endfunction
+
+  task automatic issue(item_t it);
     in_valid = 1'b1;
-    in_coef  = c;
-    expected.push_back(reference(slot_job[c.slot], c));
+    in_coef  = it.c;
+    // Only step 0 samples the dispatch record; other records see noise
+    setup    = (it.c.setup && it.c.setup_step == 2'd0) ? it.d : noise();
+    expected.push_back(it.c.setup ? setup_reference(it.d, it.c) : reference(it.d, it.c));
     issue_cycle.push_back(cycle);
-    hand.push_back(h);
-    if (slot_job[c.slot].params.hdr.ts) ts_records++;
-    if (!v_close(slot_job[c.slot], c)) begin
-      $display("FAIL v off its definition, coef %0d weight %0d", $signed(c.coef), c.weight);
+    hand.push_back(it.h);
+    turnover_q.push_back(it.turnover);
+    if (!it.c.setup && it.d.params.hdr.ts) ts_records++;
+    if (!it.c.setup && !v_close(it.d, it.c)) begin
+      $display("FAIL v off its definition, coef %0d weight %0d", $signed(it.c.coef), it.c.weight);
       failed++;
     end
+  endtask
+
+  // Reset in mid-stream: records in flight are lost, entries need a new set-up
+  task automatic mid_reset();
+    in_valid = 1'b0;
+    rst_n    = 1'b0;
+    expected.delete();
+    issue_cycle.delete();
+    hand.delete();
+    turnover_q.delete();
+    for (int s = 0; s < NumSlots; s++) begin
+      queue[s].delete();
+      next_parity[s] = 1'b0;
+    end
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    #0.1;
+    if (in_ready !== 1'b0 || out_valid !== 1'b0) begin
+      $display("FAIL ready or valid in the first cycle after reset");
+      failed++;
+    end
+  endtask
+
+  // Issue both queues on alternate turns, with idle turns if asked, then let the pipe empty
+  task automatic run(int idle_pct = 0);
+    while (queue[0].size() != 0 || queue[1].size() != 0) begin
+      @(negedge clk);
+      turn = !turn;
+      if (reset_at >= 0 && cycle >= reset_at) begin
+        reset_at = -1;
+        resets++;
+        mid_reset();
+        return;
+      end
+      if (queue[turn].size() != 0 && int'($urandom % 100) >= idle_pct) begin
+        issue(queue[turn].pop_front());
+      end else begin
+        in_valid = 1'b0;
+        setup    = noise();
+      end
+    end
+    @(negedge clk);
+    in_valid = 1'b0;
+    repeat (CandLatency + 1) @(negedge clk);
   endtask
 
   // Transform skip at qP 16: p = 2, m = 4, bd = 10, so the step is
@@ -418,36 +582,62 @@ module tb_cand_gen;
       d.params.q.rem_m     = 3'd4;
       d.params.q.bd_shift  = 4'd10;
       d.params.q.dz_offset = 9'(offsets[m]);
-      do_setup(0, d);
-      do_setup(1, d);
+      add_block(0, d, 3);
+      add_block(1, d, 2);
       for (int k = 0; k < 5; k++) begin
-        dtq_cand_in_t c;
-        hand_t        h;
-        c         = random_coef(k % 2, 0);
-        c.coef    = 16'(coefs[k]);
-        c.weight  = (k % 2) ? 8'd200 : 8'd16;
-        h.active  = 1'b1;
-        h.level   = '{'{want[m][k][0], want[m][k][1]}, '{0, 0}};
-        h.zero_ok = 1'(want[m][k][2]);
-        push(c, h);
+        item_t it;
+        it                         = queue[k%2][SetupSteps+k/2];
+        it.c.coef                  = 16'(coefs[k]);
+        it.c.weight                = (k % 2) ? 8'd200 : 8'd16;
+        it.h.active                = 1'b1;
+        it.h.level                 = '{'{want[m][k][0], want[m][k][1]}, '{0, 0}};
+        it.h.zero_ok               = 1'(want[m][k][2]);
+        queue[k%2][SetupSteps+k/2] = it;
       end
-      @(negedge clk);
-      in_valid = 1'b0;
+      run();
+    end
+  endtask
+
+  // Back-to-back blocks of different jobs in the two parities of slot 0: a DQ
+  // block at QP 22, then a transform-skip RDOQ block at QP 37, then a DZ block
+  // at QP 45 in the first parity again. Slot 1 runs its own blocks meanwhile.
+  // The second and third blocks are set up once right after the last position
+  // of the block before and once between its positions.
+  task automatic directed_turnover();
+    dtq_dispatch_t first, second, third;
+    for (int variant = 0; variant < 2; variant++) begin
+      for (int rep = 0; rep < 4; rep++) begin
+        first = make_job(MethodDq, 1'b0, 22, 10, 4, 4);
+        second = make_job(MethodRdoq, 1'b1, 37, 10, 3, 3);
+        third = make_job(MethodDz, 1'b0, 45, 8, 5, 2);
+        second.params.q.inv_lambda_exp = 8'(-30);
+        third.params.q.dist_scale_exp = 8'(-50);
+        add_block(0, first, 16, -1, 1'b1);
+        add_block(0, second, 16, (variant == 1) ? 8 : -1, 1'b1);
+        add_block(0, third, 16, (variant == 1) ? 10 : -1, 1'b1);
+        add_block(1, random_job(0), 16);
+        add_block(1, random_job(0), 24, 6);
+        run((rep % 2) * 20);
+      end
     end
   endtask
 
   initial begin
-    passed      = 0;
-    failed      = 0;
-    exact_ups   = 0;
-    ts_records  = 0;
-    job_counter = 0;
-    setup_valid = 1'b0;
-    setup_slot  = 1'b0;
-    setup       = '0;
-    in_valid    = 1'b0;
-    in_coef     = '0;
-    rst_n       = 1'b0;
+    passed          = 0;
+    failed          = 0;
+    exact_ups       = 0;
+    ts_records      = 0;
+    turnover_passed = 0;
+    setup_passed    = 0;
+    job_counter     = 0;
+    turn            = 1'b0;
+    reset_at        = -1;
+    resets          = 0;
+    next_parity     = '{default: 1'b0};
+    setup           = '0;
+    in_valid        = 1'b0;
+    in_coef         = '0;
+    rst_n           = 1'b0;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -458,49 +648,41 @@ module tb_cand_gen;
     end
 
     directed_ts();
+    directed_turnover();
+    if (turnover_passed != 2 * 4 * (3 * (SetupSteps + 16))) begin
+      $display("FAIL back-to-back blocks: %0d records passed", turnover_passed);
+      failed++;
+    end
 
-    for (int blk = 0; blk < 400; blk++) begin
+    // Random blocks, four per slot per run, some set up between the positions
+    // of the block before
+    for (int blk = 0; blk < 150; blk++) begin
       int extreme;
       extreme = (blk % 10 == 9) ? 1 + blk % 2 : 0;
-      do_setup(0, random_job(extreme));
-      do_setup(1, random_job(0));
-      if (cost_point[0] !== 5'(cost_point_ref(
-              slot_job[0]
-          )) || rate_shift[0] !== 6'(cost_point_ref(
-              slot_job[0]
-          ) - 8)) begin
-        $display("FAIL cost point %0d expected %0d", cost_point[0], cost_point_ref(slot_job[0]));
-        failed++;
-      end else begin
-        passed++;
-      end
-      for (int n = 0; n < 64; n++) begin
-        push(random_coef(n % 2, int'($urandom % 5)));
-        // Reset in mid-stream: records in flight are lost, slots need a new set-up
-        if (blk == 200 && n == 30) begin
-          @(negedge clk);
-          in_valid = 1'b0;
-          rst_n    = 1'b0;
-          expected.delete();
-          issue_cycle.delete();
-          hand.delete();
-          repeat (3) @(negedge clk);
-          rst_n = 1'b1;
-          #0.1;
-          if (in_ready !== 1'b0 || out_valid !== 1'b0) begin
-            $display("FAIL ready or valid in the first cycle after reset");
-            failed++;
+      if (blk == 75) reset_at = cycle + 41;
+      for (int s = 0; s < NumSlots; s++) begin
+        for (int b = 0; b < 4; b++) begin
+          dtq_dispatch_t d;
+          int            positions;
+          d         = random_job((b == 0) ? extreme : 0);
+          positions = 6 + int'($urandom % 43);
+          // Six positions of the block before keep the entry's last block out of the pipe
+          if (b > 0 && pos_count[s] >= 8 && ($urandom % 3) == 0) begin
+            add_block(s, d, positions, 6 + int'($urandom % (pos_count[s] - 6)));
+          end else begin
+            add_block(s, d, positions);
           end
-          do_setup(0, random_job(0));
-          do_setup(1, random_job(0));
         end
       end
-      @(negedge clk);
-      in_valid = 1'b0;
+      run((blk % 3 == 0) ? 15 : 0);
     end
     repeat (CandLatency + 3) @(posedge clk);
     if (expected.size() != 0) begin
       $display("FAIL %0d records missing", expected.size());
+      failed++;
+    end
+    if (resets != 1) begin
+      $display("FAIL %0d resets in mid-stream, expected 1", resets);
       failed++;
     end
     if (exact_ups < 20) begin
@@ -513,6 +695,7 @@ module tb_cand_gen;
     end
     $display("levels set by the exact compare %0d", exact_ups);
     $display("transform-skip records %0d", ts_records);
+    $display("set-up records %0d, back-to-back block records %0d", setup_passed, turnover_passed);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
