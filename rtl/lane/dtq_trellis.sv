@@ -7,16 +7,19 @@
 module dtq_trellis
   import dtq_pkg::*;
   import dtq_tpl_pkg::*;
-(
+#(
+    // Cycles from a record's issue into the candidate generator to the loop,
+    // or more
+    parameter int unsigned AbandonWindow = 16
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // Slot control
-    input  logic          [NumSlots-1:0] start_i,
-    input  dtq_lane_cfg_t [NumSlots-1:0] cfg_i,
-    input  logic          [NumSlots-1:0] kill_i,
-    output logic                         phase_o,
-    output logic          [NumSlots-1:0] busy_o,
+    input  logic                abandon_valid_i,
+    input  logic [  JobIdW-1:0] abandon_job_i,
+    output logic                phase_o,
+    output logic [NumSlots-1:0] busy_o,
 
     // Position records
     input logic         pos_valid_i,
@@ -25,17 +28,30 @@ module dtq_trellis
     // Survivor stages
     output logic          surv_valid_o,
     output logic          surv_slot_o,
+    output logic          surv_parity_o,
     output logic          surv_last_o,
     output dtq_surv_rec_t surv_rec_o,
 
     // Finished loops
-    output logic       fin_valid_o,
-    output logic       fin_slot_o,
-    output logic       fin_coded_o,
-    output logic [1:0] fin_state_o
+    output logic              fin_valid_o,
+    output logic              fin_slot_o,
+    output logic              fin_parity_o,
+    output logic [JobIdW-1:0] fin_job_o,
+    output logic              fin_coded_o,
+    output logic [       1:0] fin_state_o
 );
 
   typedef logic [CostW-1:0] cost_t;
+
+  // Block entries, indexed by {slot, parity}
+  localparam int unsigned NumEntries = 2 * NumSlots;
+  localparam int unsigned EntryW = $clog2(NumEntries);
+
+  typedef logic [EntryW-1:0] entry_t;
+
+  function automatic entry_t entry_of(input logic slot, input logic parity);
+    return {slot, parity};
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Per-slot state
@@ -64,9 +80,17 @@ module dtq_trellis
   (* keep *)logic          [NumPhaseCopies-1:0]                                    phase_q;
   (* keep *)logic          [   NumWrCopies-1:0]                                    wr_slot_q;
 
-  dtq_lane_cfg_t [      NumSlots-1:0]                                    cfg_q;
-  logic          [      NumSlots-1:0]                                    active_q;
-  logic          [      NumSlots-1:0]                                    drop_q;
+  // Configuration, presence and drop bit of each entry, and both parities of
+  // the configuration of the slot that takes stage 1 in the next cycle. The
+  // region size is only read at a CG's last position, whose block is the one
+  // of the slot's previous position, so it is taken a cycle early from there.
+  dtq_lane_cfg_t [    NumEntries-1:0]                                    cfg_q;
+  logic          [    NumEntries-1:0]                                    present_q;
+  logic          [    NumEntries-1:0]                                    drop_q;
+  dtq_lane_cfg_t [               1:0]                                    cfg_next_q;
+  logic          [      NumSlots-1:0]                                    run_parity_q;
+  logic          [          CgPosW:0]                                    cgs_w_next_q;
+  logic          [          CgPosW:0]                                    cgs_h_next_q;
 
   // Node costs, four coded states and the uncoded state
   logic          [      NumSlots-1:0][NumCodedStates-1:0]                reach_q;
@@ -93,29 +117,42 @@ module dtq_trellis
 
   assign s1_slot = phase_q[PhaseCtrl];
   assign phase_o = phase_q[PhaseCtrl];
-  assign busy_o  = active_q;
+
+  function automatic logic abandon_hit(input logic [JobIdW-1:0] job);
+    return abandon_valid_i && (abandon_job_i == job);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Stage 1: edge costs and template base
   // ---------------------------------------------------------------------------
-  logic                                             s1_first;
-  logic                                             s1_dq;
-  logic                                             s1_ts;
-  logic                                             s1_take;
-  logic      [NumCodedStates-1:0][NumSlotEdges-1:0] s1_slot_valid;
-  cost_t     [NumCodedStates-1:0][NumSlotEdges-1:0] s1_slot_cost;
-  logic                                             s1_uu_valid;
-  cost_t                                            s1_uu_cost;
-  tpl_sum_t  [NumCodedStates-1:0]                   s1_base;
-  logic      [               3:0]                   s1_next_pos;
-  ts_class_t                                        s1_ts_class;
-  logic      [               1:0]                   s1_ts_nc;
-  logic                                             s1_ts_any_coded;
+  entry_t                                               s1_entry;
+  dtq_lane_cfg_t                                        s1_cfg;
+  logic                                                 s1_setup;
+  logic                                                 s1_pos;
+  logic                                                 s1_first;
+  logic                                                 s1_dq;
+  logic                                                 s1_ts;
+  logic                                                 s1_take;
+  logic          [NumCodedStates-1:0][NumSlotEdges-1:0] s1_slot_valid;
+  cost_t         [NumCodedStates-1:0][NumSlotEdges-1:0] s1_slot_cost;
+  logic                                                 s1_uu_valid;
+  cost_t                                                s1_uu_cost;
+  tpl_sum_t      [NumCodedStates-1:0]                   s1_base;
+  logic          [               3:0]                   s1_next_pos;
+  ts_class_t                                            s1_ts_class;
+  logic          [               1:0]                   s1_ts_nc;
+  logic                                                 s1_ts_any_coded;
 
-  assign s1_first = !active_q[s1_slot];
-  assign s1_dq    = cfg_q[s1_slot].dq;
-  assign s1_ts    = cfg_q[s1_slot].ts;
-  assign s1_take  = pos_valid_i && !drop_q[s1_slot];
+  // A set-up record only writes its entry's configuration. A position of a
+  // dropped entry, or of the job abandoned in this cycle, goes no further.
+  assign s1_entry = entry_of(s1_slot, pos_i.hdr.parity);
+  assign s1_cfg   = cfg_next_q[pos_i.hdr.parity];
+  assign s1_setup = pos_valid_i && pos_i.hdr.setup;
+  assign s1_pos   = pos_valid_i && !pos_i.hdr.setup;
+  assign s1_first = pos_i.hdr.blk_first;
+  assign s1_dq    = s1_cfg.dq;
+  assign s1_ts    = s1_cfg.ts;
+  assign s1_take  = s1_pos && !drop_q[s1_entry] && !abandon_hit(pos_i.hdr.job);
 
   dtq_trellis_edge u_edge (
       .clk_i         (clk_i),
@@ -185,12 +222,11 @@ module dtq_trellis
     cy   = {1'b0, pos_i.hdr.cg_y};
     diag = {1'b0, cx} + {1'b0, cy} - 1'b1;
     low  = '0;
-    if (cx != '0 && (cy + 1'b1) < cfg_q[s1_slot].cgs_h) begin
+    if (cx != '0 && (cy + 1'b1) < cgs_h_next_q) begin
       nxt_x = CgPosW'(cx - 1'b1);
       nxt_y = CgPosW'(cy + 1'b1);
     end else begin
-      low  = (diag > {1'b0, cfg_q[s1_slot].cgs_w} - 1'b1)
-           ? diag - ({1'b0, cfg_q[s1_slot].cgs_w} - 1'b1) : '0;
+      low   = (diag > {1'b0, cgs_w_next_q} - 1'b1) ? diag - ({1'b0, cgs_w_next_q} - 1'b1) : '0;
       nxt_y = CgPosW'(low);
       nxt_x = CgPosW'(diag - low);
     end
@@ -210,6 +246,7 @@ module dtq_trellis
     s1_d.dq            = s1_dq;
     s1_d.ts            = s1_ts;
     s1_d.pos.hdr       = pos_i.hdr;
+    s1_d.pos.cfg       = s1_cfg;
     s1_d.pos.lvl_valid = pos_i.lvl_valid;
     s1_d.pos.lvl       = pos_i.lvl;
     s1_d.pos.qerr      = pos_i.qerr;
@@ -241,7 +278,7 @@ module dtq_trellis
   end
 
   always_ff @(posedge clk_i) begin
-    if (s1_take) begin
+    if (s1_pos) begin
       s1_q      <= s1_d;
       wr_slot_q <= phase_q[NumWrCopies-1:0];
     end
@@ -252,7 +289,11 @@ module dtq_trellis
   // ---------------------------------------------------------------------------
   // Source state registers of the slot are read here directly, because the
   // slot's next stage 1 comes only after this stage has written them.
+  // A position of the job abandoned in this cycle still updates its slot's
+  // state, which the next block's first position overrides, but gives no
+  // survivor stage and no final node.
   logic                                               s2_take;
+  logic                                               s2_keep;
   logic           [NumCodedStates-1:0]                new_reach;
   cost_t          [NumCodedStates-1:0]                new_cost;
   dtq_edge_e                                          win_kind;
@@ -272,7 +313,8 @@ module dtq_trellis
   tpl_class_t     [NumCodedStates-1:0]                end_class;
   logic           [NumCodedStates-1:0]                end_ctx;
 
-  assign s2_take = s1_valid_q && !drop_q[s1_q.slot];
+  assign s2_take = s1_valid_q;
+  assign s2_keep = s1_valid_q && !abandon_hit(s1_q.pos.hdr.job);
 
   dtq_trellis_acs u_acs (
       .clk_i      (clk_i),
@@ -303,45 +345,125 @@ module dtq_trellis
       .end_ctx_o  (end_ctx)
   );
 
+  // Entries started by a set-up and entries dropped by an abandon
+  logic [NumEntries-1:0] setup_start;
+  logic [NumEntries-1:0] drop_set;
+
   // Transform-skip template of the single coded state
   dtq_trellis_ts u_ts (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (start_i),
-      .rd_slot_i   (phase_q[PhaseTs]),
-      .rd_take_i   (s1_take),
-      .rd_cg_x_i   (pos_i.hdr.cg_x),
-      .rd_cg_y_i   (pos_i.hdr.cg_y),
-      .rd_cgs_w_i  (cfg_q[s1_slot].cgs_w),
-      .rd_cgs_h_i  (cfg_q[s1_slot].cgs_h),
-      .class_o     (s1_ts_class),
-      .nc_o        (s1_ts_nc),
-      .any_coded_o (s1_ts_any_coded),
-      .wr_valid_i  (s2_take && s1_q.ts),
-      .wr_slot_i   (wr_slot_q[WrTs]),
-      .wr_cg_pos_i (s1_q.pos.hdr.cg_pos),
-      .wr_cg_x_i   (s1_q.pos.hdr.cg_x),
-      .wr_cg_y_i   (s1_q.pos.hdr.cg_y),
-      .wr_cg_last_i(s1_q.pos.hdr.cg_last),
-      .wr_neg_i    (s1_q.pos.hdr.coef[CoefW-1]),
-      .wr_lvl_i    (s1_q.pos.lvl[0]),
-      .wr_kind_i   (win_kind),
-      .wr_cand_i   (win_cand),
-      .wr_level_i  (win_level)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .drop_set_i   (drop_set),
+      .rd_slot_i    (phase_q[PhaseTs]),
+      .rd_take_i    (s1_take),
+      .rd_first_i   (s1_first),
+      .rd_cg_x_i    (pos_i.hdr.cg_x),
+      .rd_cg_y_i    (pos_i.hdr.cg_y),
+      .rd_cgs_w_i   (cgs_w_next_q),
+      .rd_cgs_h_i   (cgs_h_next_q),
+      .class_o      (s1_ts_class),
+      .nc_o         (s1_ts_nc),
+      .any_coded_o  (s1_ts_any_coded),
+      .wr_valid_i   (s2_take && s1_q.ts),
+      .wr_slot_i    (wr_slot_q[WrTs]),
+      .wr_parity_i  (s1_q.pos.hdr.parity),
+      .wr_blk_last_i(s1_q.pos.hdr.blk_last),
+      .wr_cg_pos_i  (s1_q.pos.hdr.cg_pos),
+      .wr_cg_x_i    (s1_q.pos.hdr.cg_x),
+      .wr_cg_y_i    (s1_q.pos.hdr.cg_y),
+      .wr_cg_last_i (s1_q.pos.hdr.cg_last),
+      .wr_neg_i     (s1_q.pos.hdr.coef[CoefW-1]),
+      .wr_lvl_i     (s1_q.pos.lvl[0]),
+      .wr_kind_i    (win_kind),
+      .wr_cand_i    (win_cand),
+      .wr_level_i   (win_level)
   );
+
+  // ---------------------------------------------------------------------------
+  // Entries
+  // ---------------------------------------------------------------------------
+  // A set-up issued just before its job is abandoned reaches the loop after
+  // the abandon, so step 0 also matches the abandons of the last cycles.
+  logic [AbandonWindow-1:0]             recent_valid_q;
+  logic [AbandonWindow-1:0][JobIdW-1:0] recent_job_q;
+  logic                                 recent_hit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recent_valid_q <= '0;
+      recent_job_q   <= '0;
+    end else begin
+      recent_valid_q <= {recent_valid_q[AbandonWindow-2:0], abandon_valid_i};
+      recent_job_q   <= {recent_job_q[AbandonWindow-2:0], abandon_job_i};
+    end
+  end
+
+  always_comb begin
+    recent_hit = abandon_hit(pos_i.hdr.job);
+    for (int i = 0; i < AbandonWindow; i++) begin
+      if (recent_valid_q[i] && (recent_job_q[i] == pos_i.hdr.job)) begin
+        recent_hit = 1'b1;
+      end
+    end
+  end
+
+  // Step 0 of a set-up starts the entry's block. An abandon drops the entry
+  // that holds the job, or the one whose step 0 names it.
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      setup_start[e] = s1_setup && (pos_i.hdr.setup_step == 2'd0) && (s1_entry == entry_t'(e));
+      drop_set[e] = (abandon_hit(cfg_q[e].job) && present_q[e]) || (recent_hit && setup_start[e]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q        <= '0;
+      present_q    <= '0;
+      drop_q       <= '0;
+      cfg_next_q   <= '0;
+      run_parity_q <= '0;
+      cgs_w_next_q <= '0;
+      cgs_h_next_q <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        cfg_next_q[p] <= cfg_q[entry_of(!s1_slot, 1'(p))];
+      end
+      cgs_w_next_q <= cfg_q[entry_of(!s1_slot, run_parity_q[!s1_slot])].cgs_w;
+      cgs_h_next_q <= cfg_q[entry_of(!s1_slot, run_parity_q[!s1_slot])].cgs_h;
+      if (s1_pos) begin
+        run_parity_q[s1_slot] <= pos_i.hdr.parity;
+      end
+      if (s1_setup) begin
+        cfg_q[s1_entry] <= pos_i.cfg;
+      end
+      if (s2_take && s1_q.pos.hdr.blk_last) begin
+        present_q[entry_of(wr_slot_q[WrCtrl], s1_q.pos.hdr.parity)] <= 1'b0;
+      end
+      for (int s = 0; s < NumEntries; s++) begin
+        if (setup_start[s]) begin
+          present_q[s] <= 1'b1;
+          drop_q[s]    <= 1'b0;
+        end
+        if (drop_set[s]) begin
+          drop_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // State registers
   // ---------------------------------------------------------------------------
-  logic fin_pending_q;
-  logic fin_slot_q;
+  logic              fin_pending_q;
+  logic              fin_slot_q;
+  logic              fin_parity_q;
+  logic [JobIdW-1:0] fin_job_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q       <= '0;
-      cfg_q         <= '0;
-      active_q      <= '0;
-      drop_q        <= '0;
       reach_q       <= '0;
       cost_q        <= '0;
       reach_u_q     <= '0;
@@ -355,13 +477,14 @@ module dtq_trellis
       ctx_start_q   <= '0;
       fin_pending_q <= 1'b0;
       fin_slot_q    <= 1'b0;
+      fin_parity_q  <= 1'b0;
+      fin_job_q     <= '0;
     end else begin
       phase_q       <= ~phase_q;
       fin_pending_q <= 1'b0;
 
       // Stage 2 of the slot in flight
       if (s2_take) begin
-        active_q[s1_q.slot]     <= !s1_q.pos.hdr.blk_last;
         reach_q[s1_q.slot]      <= new_reach;
         cost_q[s1_q.slot]       <= new_cost;
         reach_u_q[s1_q.slot]    <= s1_q.uu_valid;
@@ -390,30 +513,22 @@ module dtq_trellis
                 ? 2'd2 : {1'b0, end_ctx[t]};
           end
         end
-        if (s1_q.pos.hdr.blk_last) begin
-          fin_pending_q <= 1'b1;
-          fin_slot_q    <= s1_q.slot;
-        end
       end
 
-      for (int s = 0; s < NumSlots; s++) begin
-        if (start_i[s]) begin
-          cfg_q[s]     <= cfg_i[s];
-          drop_q[s]    <= 1'b0;
-          active_q[s]  <= 1'b0;
-          reach_u_q[s] <= 1'b0;
-        end
-        if (kill_i[s]) begin
-          drop_q[s]   <= 1'b1;
-          active_q[s] <= 1'b0;
-        end
+      // The final node is taken from the node registers in the next cycle,
+      // before the slot's next stage 2 writes them
+      if (s2_keep && s1_q.pos.hdr.blk_last) begin
+        fin_pending_q <= 1'b1;
+        fin_slot_q    <= wr_slot_q[WrCtrl];
+        fin_parity_q  <= s1_q.pos.hdr.parity;
+        fin_job_q     <= s1_q.pos.hdr.job;
       end
     end
   end
 
   // Datapath state: templates of the current CG
   always_ff @(posedge clk_i) begin
-    if (s1_valid_q && !drop_q[wr_slot_q[WrCtrl]]) begin
+    if (s2_take) begin
       cg_mag_q[wr_slot_q[WrMag]] <= win_mag;
       if (s1_q.pos.hdr.cg_last) begin
         cg_mag_q[wr_slot_q[WrMag]] <= '0;
@@ -457,6 +572,8 @@ module dtq_trellis
   // ---------------------------------------------------------------------------
   logic                       fin_valid_q;
   logic                       fin_slot_out_q;
+  logic                       fin_parity_out_q;
+  logic  [        JobIdW-1:0] fin_job_out_q;
   logic                       fin_coded_q;
   logic  [               1:0] fin_state_q;
   logic  [NumCodedStates-1:0] fin_win;
@@ -491,22 +608,28 @@ module dtq_trellis
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fin_valid_q    <= 1'b0;
-      fin_slot_out_q <= 1'b0;
-      fin_coded_q    <= 1'b0;
-      fin_state_q    <= '0;
+      fin_valid_q      <= 1'b0;
+      fin_slot_out_q   <= 1'b0;
+      fin_parity_out_q <= 1'b0;
+      fin_job_out_q    <= '0;
+      fin_coded_q      <= 1'b0;
+      fin_state_q      <= '0;
     end else begin
-      fin_valid_q    <= fin_pending_q && !drop_q[fin_slot_q] && !kill_i[fin_slot_q];
-      fin_slot_out_q <= fin_slot_q;
-      fin_coded_q    <= fin_any && (!reach_u_q[fin_slot_q] || !(cost_u_q[fin_slot_q] < fin_cost));
-      fin_state_q    <= fin_state;
+      fin_valid_q      <= fin_pending_q && !abandon_hit(fin_job_q);
+      fin_slot_out_q   <= fin_slot_q;
+      fin_parity_out_q <= fin_parity_q;
+      fin_job_out_q    <= fin_job_q;
+      fin_coded_q      <= fin_any && (!reach_u_q[fin_slot_q] || !(cost_u_q[fin_slot_q] < fin_cost));
+      fin_state_q      <= fin_state;
     end
   end
 
-  assign fin_valid_o = fin_valid_q;
-  assign fin_slot_o  = fin_slot_out_q;
-  assign fin_coded_o = fin_coded_q;
-  assign fin_state_o = fin_state_q;
+  assign fin_valid_o  = fin_valid_q;
+  assign fin_slot_o   = fin_slot_out_q;
+  assign fin_parity_o = fin_parity_out_q;
+  assign fin_job_o    = fin_job_out_q;
+  assign fin_coded_o  = fin_coded_q;
+  assign fin_state_o  = fin_state_q;
 
   // ---------------------------------------------------------------------------
   // Survivor record and move rates
@@ -518,7 +641,7 @@ module dtq_trellis
     post_d               = '0;
     post_d.slot          = s1_q.slot;
     post_d.last          = s1_q.pos.hdr.blk_last;
-    post_d.sdh           = cfg_q[s1_q.slot].sdh;
+    post_d.sdh           = s1_q.pos.cfg.sdh;
     post_d.dq            = s1_q.dq;
     post_d.rec.coef      = s1_q.pos.hdr.coef;
     post_d.rec.weight    = s1_q.pos.hdr.weight;
@@ -540,17 +663,32 @@ module dtq_trellis
     end
   end
 
+  logic [NumSlots-1:0] rec_busy;
+
   dtq_trellis_rec u_rec (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .stage_valid_i(s2_take && !kill_i[s1_q.slot]),
-      .stage_i      (post_d),
-      .kill_i       (kill_i),
-      .surv_valid_o (surv_valid_o),
-      .surv_slot_o  (surv_slot_o),
-      .surv_last_o  (surv_last_o),
-      .surv_rec_o   (surv_rec_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .abandon_valid_i(abandon_valid_i),
+      .abandon_job_i  (abandon_job_i),
+      .stage_valid_i  (s2_keep),
+      .stage_parity_i (s1_q.pos.hdr.parity),
+      .stage_job_i    (s1_q.pos.hdr.job),
+      .stage_i        (post_d),
+      .busy_o         (rec_busy),
+      .surv_valid_o   (surv_valid_o),
+      .surv_slot_o    (surv_slot_o),
+      .surv_parity_o  (surv_parity_o),
+      .surv_last_o    (surv_last_o),
+      .surv_rec_o     (surv_rec_o)
   );
+
+  // Records of the slot in the loop's stages
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      busy_o[s] = rec_busy[s] || (s1_valid_q && (s1_q.slot == 1'(s)))
+          || (fin_pending_q && (fin_slot_q == 1'(s))) || (fin_valid_q && (fin_slot_out_q == 1'(s)));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -558,9 +696,15 @@ module dtq_trellis
   `DTQ_ASSERT(PhaseCopiesAgree, phase_q == {NumPhaseCopies{phase_q[PhaseCtrl]}})
   `DTQ_ASSERT(WrSlotCopiesAgree, !s1_valid_q || wr_slot_q == {NumWrCopies{s1_q.slot}})
   `DTQ_ASSERT(PosOnSlotPhase, pos_valid_i |-> (pos_i.hdr.slot == s1_slot))
-  `DTQ_ASSERT(FirstPosIsCgFirst,
-              pos_valid_i && !active_q[s1_slot] && !drop_q[s1_slot] |-> pos_i.hdr.cg_first)
-  `DTQ_ASSERT(StartWhileIdle, start_i[s1_slot] |-> !active_q[s1_slot] || drop_q[s1_slot])
+  `DTQ_ASSERT(FirstPosIsCgFirst, s1_pos && pos_i.hdr.blk_first |-> pos_i.hdr.cg_first)
+  `DTQ_ASSERT(CgLastOfRunningBlock,
+              s1_pos && pos_i.hdr.cg_last |-> pos_i.hdr.parity == run_parity_q[s1_slot])
+  `DTQ_ASSERT(SetupStepInRange, s1_setup |-> pos_i.hdr.setup_step < 2'(SetupSteps))
+  `DTQ_ASSERT(SetupJobMatches, s1_setup |-> pos_i.cfg.job == pos_i.hdr.job)
+  `DTQ_ASSERT(PosOfPresentEntry, s1_pos |-> present_q[s1_entry] || drop_q[s1_entry])
+  `DTQ_ASSERT(PosJobOfEntry, s1_take |-> pos_i.hdr.job == cfg_q[s1_entry].job)
+  `DTQ_ASSERT(SetupAfterFinalNode,
+              setup_start[s1_entry] |-> !present_q[s1_entry] || drop_q[s1_entry])
   `DTQ_ASSERT(SomePathAlive, s2_take |-> (new_reach != '0) || s1_q.uu_valid)
   `DTQ_ASSERT(ScalarOneState, s1_valid_q && !s1_q.dq |-> new_reach[NumCodedStates-1:1] == '0)
   `DTQ_ASSERT(TsNoUncodedState, s1_valid_q && s1_q.ts |-> !s1_q.uu_valid && (win_kind != EdgeFirst))

@@ -94,43 +94,39 @@ module dtq_trellis_edge
     edge_cost  = '0;
 
     // Coded edges, zero and the two candidates of the source's quantizer. A
-    // transform-skip job starts with state 0 reachable at cost zero.
+    // transform-skip job starts with state 0 reachable at cost zero. The
+    // block's mode arrives late, so it picks between finished operands, and
+    // the quantizer and state set of each state are fixed because a scalar
+    // job uses state 0 only.
     for (int s = 0; s < NumCodedStates; s++) begin
-      logic             reach;
-      cost_t            cost;
-      logic             q;
-      logic       [1:0] ss;
-      tpl_class_t       cls;
-      logic       [1:0] zero_row;
-      logic       [1:0] level_row;
-      logic       [1:0] column;
-      logic       [1:0] rice;
-      logic       [2:0] gtx;
+      logic                      reach;
+      cost_t                     cost;
+      logic                      q;
+      logic       [         1:0] ss;
+      tpl_class_t                cls;
+      logic       [RateSumW-1:0] sig_zero;
+      logic       [RateSumW-1:0] sig_level;
+      logic       [   CostW-1:0] level;
       reach     = first_i ? (ts_i && s == 0) : reach_i[s];
       cost      = first_i ? '0 : cost_i[s];
-      q         = dq_i && (s >= 2);
-      ss        = dq_i ? ((s == 0) ? 2'd0 : 2'(s - 1)) : 2'd0;
+      q         = (s >= 2);
+      ss        = (s == 0) ? 2'd0 : 2'(s - 1);
       cls       = class_i[s];
-      zero_row  = csbf_i[s];
-      level_row = csbf_i[s];
-      column    = cls.sig_class;
+      sig_zero  = pos_i.cost_sig[ss][csbf_i[s]][cls.sig_class][0];
+      sig_level = pos_i.cost_sig[ss][csbf_i[s]][cls.sig_class][1];
       if (ts_i && s == 0) begin
-        zero_row  = ts_class_i.nl;
-        level_row = ts_class_i.sc;
-        column    = ts_flag;
+        sig_zero  = pos_i.cost_sig[0][ts_class_i.nl][ts_flag][0];
+        sig_level = pos_i.cost_sig[0][ts_class_i.sc][ts_flag][1];
       end
       edge_valid[3*s] = reach && pos_i.hdr.zero_ok;
-      edge_cost[3*s] = add3(cost, pos_i.dist_zero, CostW'(pos_i.cost_sig[ss][zero_row][column][0]));
+      edge_cost[3*s]  = add3(cost, pos_i.dist_zero, CostW'(sig_zero));
       for (int c = 0; c < 2; c++) begin
-        rice = cls.rice;
-        gtx  = cls.gtx_class;
+        level = pos_i.cost_lvl[q][c][cls.rice][cls.gtx_class];
         if (ts_i && s == 0) begin
-          rice = ts_remap[c];
-          gtx  = 3'(ts_class_i.nl);
+          level = pos_i.cost_lvl[0][c][ts_remap[c]][ts_class_i.nl];
         end
         edge_valid[3*s+1+c] = reach && pos_i.lvl_valid[q][c];
-        edge_cost[3*s+1+c] = add3(cost, pos_i.cost_lvl[q][c][rice][gtx],
-                                  CostW'(pos_i.cost_sig[ss][level_row][column][1]));
+        edge_cost[3*s+1+c]  = add3(cost, level, CostW'(sig_level));
       end
     end
 
@@ -138,8 +134,11 @@ module dtq_trellis_edge
     for (int t = 0; t < NumCodedStates; t++) begin
       edge_valid[EdgeSkip0+t] = pos_i.hdr.cg_last && pos_i.skip_ok && reach_start_i[t]
           && !first_i && (ts_i ? !ts_inferred : !pos_i.hdr.dc_cg);
-      edge_cost[EdgeSkip0+t] =
-          add3(cost_start_i[t], pos_i.cost_skip[ts_i?ts_nc_i : {1'b0, ctx_start_i[t]}], '0);
+      edge_cost[EdgeSkip0+t] = add3(
+        cost_start_i[t],
+        (ts_i && t == 0) ? pos_i.cost_skip[ts_nc_i] : pos_i.cost_skip[{1'b0, ctx_start_i[t]}],
+        '0
+      );
     end
 
     // Edges that leave U at the last position

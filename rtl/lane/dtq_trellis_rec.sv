@@ -11,14 +11,21 @@ module dtq_trellis_rec
     input logic clk_i,
     input logic rst_ni,
 
+    // Abandoned job
+    input logic              abandon_valid_i,
+    input logic [JobIdW-1:0] abandon_job_i,
+
     // Decided stage from the loop
-    input logic                       stage_valid_i,
-    input surv_stage_t                stage_i,
-    input logic        [NumSlots-1:0] kill_i,
+    input  logic                       stage_valid_i,
+    input  logic                       stage_parity_i,
+    input  logic        [  JobIdW-1:0] stage_job_i,
+    input  surv_stage_t                stage_i,
+    output logic        [NumSlots-1:0] busy_o,
 
     // Survivor stages
     output logic          surv_valid_o,
     output logic          surv_slot_o,
+    output logic          surv_parity_o,
     output logic          surv_last_o,
     output dtq_surv_rec_t surv_rec_o
 );
@@ -57,14 +64,22 @@ module dtq_trellis_rec
     return RateW'(d);
   endfunction
 
-  surv_stage_t post_q;
-  logic        post_valid_q;
+  surv_stage_t              post_q;
+  logic                     post_valid_q;
+  logic                     post_parity_q;
+  logic        [JobIdW-1:0] post_job_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      post_valid_q <= 1'b0;
+      post_valid_q  <= 1'b0;
+      post_parity_q <= 1'b0;
+      post_job_q    <= '0;
     end else begin
-      post_valid_q <= stage_valid_i;
+      post_valid_q <= stage_valid_i && !(abandon_valid_i && (abandon_job_i == stage_job_i));
+      if (stage_valid_i) begin
+        post_parity_q <= stage_parity_i;
+        post_job_q    <= stage_job_i;
+      end
     end
   end
 
@@ -109,17 +124,20 @@ module dtq_trellis_rec
   dtq_surv_rec_t out_rec_q;
   logic          out_valid_q;
   logic          out_slot_q;
+  logic          out_parity_q;
   logic          out_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      out_slot_q  <= 1'b0;
-      out_last_q  <= 1'b0;
+      out_valid_q  <= 1'b0;
+      out_slot_q   <= 1'b0;
+      out_parity_q <= 1'b0;
+      out_last_q   <= 1'b0;
     end else begin
-      out_valid_q <= post_valid_q && !kill_i[post_q.slot];
-      out_slot_q  <= post_q.slot;
-      out_last_q  <= post_q.last;
+      out_valid_q  <= post_valid_q && !(abandon_valid_i && (abandon_job_i == post_job_q));
+      out_slot_q   <= post_q.slot;
+      out_parity_q <= post_parity_q;
+      out_last_q   <= post_q.last;
     end
   end
 
@@ -140,10 +158,17 @@ module dtq_trellis_rec
     end
   end
 
-  assign surv_valid_o = out_valid_q;
-  assign surv_slot_o  = out_slot_q;
-  assign surv_last_o  = out_last_q;
-  assign surv_rec_o   = out_rec_q;
+  assign surv_valid_o  = out_valid_q;
+  assign surv_slot_o   = out_slot_q;
+  assign surv_parity_o = out_parity_q;
+  assign surv_last_o   = out_last_q;
+  assign surv_rec_o    = out_rec_q;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      busy_o[s] = (post_valid_q && (post_q.slot == 1'(s))) || (out_valid_q && (out_slot_q == 1'(s)));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -11,12 +11,13 @@ module dtq_trellis_ts
     input logic clk_i,
     input logic rst_ni,
 
-    // Block start of a slot
-    input logic [NumSlots-1:0] start_i,
+    // Entries dropped in this cycle
+    input logic [NumSlots-1:0][1:0] drop_set_i,
 
     // Stage 1: classes of the position and the next CG in forward order
     input  logic                   rd_slot_i,
     input  logic                   rd_take_i,
+    input  logic                   rd_first_i,
     input  logic      [CgPosW-1:0] rd_cg_x_i,
     input  logic      [CgPosW-1:0] rd_cg_y_i,
     input  logic      [  CgPosW:0] rd_cgs_w_i,
@@ -28,6 +29,8 @@ module dtq_trellis_ts
     // Stage 2: the decided edge of the position
     input logic                             wr_valid_i,
     input logic                             wr_slot_i,
+    input logic                             wr_parity_i,
+    input logic                             wr_blk_last_i,
     input logic      [       3:0]           wr_cg_pos_i,
     input logic      [CgPosW-1:0]           wr_cg_x_i,
     input logic      [CgPosW-1:0]           wr_cg_y_i,
@@ -63,6 +66,10 @@ module dtq_trellis_ts
   ts_class_t [NumSlots-1:0]                      class_q;
   logic      [NumSlots-1:0][           1:0]      nc_q;
   logic      [NumSlots-1:0]                      any_coded_q;
+
+  // Parity of the block whose template the slot holds, while it runs
+  logic      [NumSlots-1:0]                      run_q;
+  logic      [NumSlots-1:0]                      run_parity_q;
 
   assign class_o     = class_q[rd_slot_i];
   assign nc_o        = nc_q[rd_slot_i];
@@ -188,6 +195,23 @@ module dtq_trellis_ts
   end
 
   // ---------------------------------------------------------------------------
+  // Block turnover
+  // ---------------------------------------------------------------------------
+  // The class of a block's first position is read before the loop knows that
+  // it is first, so the class is left at zero whenever no block of the slot
+  // runs: after a block's last position, and when the running block (or the
+  // one writing in this cycle) is dropped. The halo and the frontier flags are
+  // first read in stage 2, so they are cleared by the first position itself.
+  logic [NumSlots-1:0] run_drop;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      run_drop[s] = (run_q[s] && drop_set_i[s][run_parity_q[s]])
+          || (wr_valid_i && (wr_slot_i == 1'(s)) && drop_set_i[s][wr_parity_i]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // State registers
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -200,9 +224,13 @@ module dtq_trellis_ts
       class_q      <= '0;
       nc_q         <= '0;
       any_coded_q  <= '0;
+      run_q        <= '0;
+      run_parity_q <= '0;
     end else begin
       if (wr_valid_i) begin
-        class_q[wr_slot_i] <= next_class;
+        class_q[wr_slot_i]      <= wr_blk_last_i ? '0 : next_class;
+        run_q[wr_slot_i]        <= !wr_blk_last_i;
+        run_parity_q[wr_slot_i] <= wr_parity_i;
         if (!wr_cg_last_i) begin
           nc_q[wr_slot_i] <= nc;
         end else begin
@@ -216,13 +244,16 @@ module dtq_trellis_ts
           end
         end
       end
+      if (rd_take_i && rd_first_i) begin
+        halo_q[rd_slot_i]       <= '0;
+        left_valid_q[rd_slot_i] <= '0;
+        top_valid_q[rd_slot_i]  <= '0;
+        any_coded_q[rd_slot_i]  <= 1'b0;
+      end
       for (int s = 0; s < NumSlots; s++) begin
-        if (start_i[s]) begin
-          halo_q[s]       <= '0;
-          left_valid_q[s] <= '0;
-          top_valid_q[s]  <= '0;
-          class_q[s]      <= '0;
-          any_coded_q[s]  <= 1'b0;
+        if (run_drop[s]) begin
+          class_q[s] <= '0;
+          run_q[s]   <= 1'b0;
         end
       end
     end
@@ -241,7 +272,10 @@ module dtq_trellis_ts
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `DTQ_ASSERT(NoStartWhileWriting, wr_valid_i |-> !start_i[wr_slot_i])
+  `DTQ_ASSERT(FirstNotWhileWriting,
+              rd_take_i && rd_first_i |-> !(wr_valid_i && wr_slot_i == rd_slot_i))
+  `DTQ_ASSERT(FirstClassClear,
+              rd_take_i && rd_first_i |-> !run_q[rd_slot_i] && (class_q[rd_slot_i] == '0))
   `DTQ_ASSERT(SkipOnlyAtCgEnd, wr_valid_i && skip |-> wr_cg_last_i)
   `DTQ_ASSERT(SingleCodedNode, wr_valid_i |-> (wr_kind_i == EdgeCoded) || skip)
   `DTQ_ASSERT(NextClassInRange, wr_valid_i |-> (next_class.nl <= 2'd2) && (next_class.sc <= 2'd2))

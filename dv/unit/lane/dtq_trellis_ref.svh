@@ -18,10 +18,14 @@ class blk_c;
   // Abandon planned at creation: 0 none, 1 in its slot, 2 after the push
   int plan;
   int plan_delay;
+  // State an abandon in the entry waits for: 0 any, 1 set-up, 2 final node, 3 push
+  int plan_state;
   int age;
   bit started;
   bit checked;
   bit recs_checked;
+  bit recs_done;
+  longint abandon_cycle;
   int job;
   int serial;
   int cgs_w;

@@ -8,7 +8,7 @@ module dtq_trellis_tb;
   import dtq_pkg::*;
 
   localparam int HalfPeriod = 5;
-  localparam int NumBlocks = 300;
+  localparam int NumBlocks = 400;
   localparam int Timeout = 400000;
   localparam int MaxPos = 1024;
   localparam int StallLimit = 20000;
@@ -16,64 +16,59 @@ module dtq_trellis_tb;
   // ===========================================================================
   // Design under test: rate estimator, loop, survivor memory, traceback
   // ===========================================================================
-  logic                                                                  clk;
-  logic                                                                  rst_n;
+  logic                                                                       clk;
+  logic                                                                       rst_n;
 
-  logic                                                                  rate_wr_valid;
-  dtq_rate_wr_t                                                          rate_wr;
-  logic              [     NumSlots-1:0]                                 cfg_valid;
-  dtq_lane_cfg_t     [     NumSlots-1:0]                                 cfg;
-  logic              [     NumSlots-1:0]                                 cfg_done;
-  logic                                                                  cand_valid;
-  dtq_cand_rec_t                                                         cand;
-  logic                                                                  pos_valid;
-  dtq_pos_rec_t                                                          pos;
-  logic              [     NumSlots-1:0]                                 start;
-  logic              [     NumSlots-1:0]                                 kill;
-  logic                                                                  phase;
-  logic              [     NumSlots-1:0]                                 busy;
-  logic                                                                  surv_valid;
-  logic                                                                  surv_slot;
-  logic                                                                  surv_last;
-  dtq_surv_rec_t                                                         surv_rec;
-  logic                                                                  fin_valid;
-  logic                                                                  fin_slot;
-  logic                                                                  fin_coded;
-  logic              [              1:0]                                 fin_state;
-  logic              [     NumSlots-1:0]                                 alloc_req;
-  logic              [     NumSlots-1:0][  BlkPagesW-1:0]                alloc_count;
-  logic              [     NumSlots-1:0]                                 alloc_gnt;
-  logic              [     NumSlots-1:0][MaxJobPages-1:0][SurvPageW-1:0] slot_pages;
-  logic              [     NumSlots-1:0]                                 slot_release;
-  logic              [     NumSlots-1:0]                                 slot_abandon;
-  logic                                                                  rd_valid;
-  logic              [    SurvPageW-1:0]                                 rd_page;
-  logic              [     SurvRowW-1:0]                                 rd_row;
-  dtq_surv_rec_t     [SurvRowStages-1:0]                                 rd_data;
-  logic                                                                  free_valid;
-  logic              [    SurvPages-1:0]                                 free_mask;
-  logic                                                                  idle;
-  logic              [    SurvPages-1:0]                                 free_pages;
-  logic                                                                  job_valid;
-  logic                                                                  job_ready;
-  dtq_tb_job_t                                                           tb_job;
-  dtq_blk_hdr_t                                                          tb_hdr;
-  logic                                                                  abandon_valid;
-  logic              [       JobIdW-1:0]                                 abandon_job;
-  logic                                                                  beat_valid;
-  logic                                                                  beat_ready;
-  dtq_decided_beat_t                                                     beat;
-  dtq_blk_hdr_t                                                          beat_hdr;
-  logic              [      NumJobs-1:0]                                 jobs_held;
+  logic                                                                       rate_wr_valid;
+  dtq_rate_wr_t                                                               rate_wr;
+  logic                                                                       cand_valid;
+  dtq_cand_rec_t                                                              cand;
+  logic                                                                       pos_valid;
+  dtq_pos_rec_t                                                               pos;
+  logic                                                                       phase;
+  logic              [     NumSlots-1:0]                                      busy;
+  logic                                                                       surv_valid;
+  logic                                                                       surv_slot;
+  logic                                                                       surv_parity;
+  logic                                                                       surv_last;
+  dtq_surv_rec_t                                                              surv_rec;
+  logic                                                                       fin_valid;
+  logic                                                                       fin_slot;
+  logic                                                                       fin_parity;
+  logic              [       JobIdW-1:0]                                      fin_job;
+  logic                                                                       fin_coded;
+  logic              [              1:0]                                      fin_state;
+  logic              [     NumSlots-1:0][1:0]                                 alloc_req;
+  logic              [     NumSlots-1:0][1:0][  BlkPagesW-1:0]                alloc_count;
+  logic              [     NumSlots-1:0][1:0]                                 alloc_gnt;
+  logic              [     NumSlots-1:0][1:0][MaxJobPages-1:0][SurvPageW-1:0] entry_pages;
+  logic              [     NumSlots-1:0][1:0]                                 entry_release;
+  logic              [     NumSlots-1:0][1:0]                                 entry_abandon;
+  logic                                                                       rd_valid;
+  logic              [    SurvPageW-1:0]                                      rd_page;
+  logic              [     SurvRowW-1:0]                                      rd_row;
+  dtq_surv_rec_t     [SurvRowStages-1:0]                                      rd_data;
+  logic                                                                       free_valid;
+  logic              [    SurvPages-1:0]                                      free_mask;
+  logic                                                                       idle;
+  logic              [    SurvPages-1:0]                                      free_pages;
+  logic                                                                       job_valid;
+  logic                                                                       job_ready;
+  dtq_tb_job_t                                                                tb_job;
+  dtq_blk_hdr_t                                                               tb_hdr;
+  logic                                                                       abandon_valid;
+  logic              [       JobIdW-1:0]                                      abandon_job;
+  logic                                                                       beat_valid;
+  logic                                                                       beat_ready;
+  dtq_decided_beat_t                                                          beat;
+  dtq_blk_hdr_t                                                               beat_hdr;
+  logic              [      NumJobs-1:0]                                      jobs_held;
 
   dtq_rate_est u_rate (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .rate_wr_valid_i(rate_wr_valid),
       .rate_wr_i      (rate_wr),
-      .cfg_valid_i    (cfg_valid),
-      .cfg_i          (cfg),
-      .cfg_done_o     (cfg_done),
       .cand_valid_i   (cand_valid),
       .cand_i         (cand),
       .pos_valid_o    (pos_valid),
@@ -81,46 +76,49 @@ module dtq_trellis_tb;
   );
 
   dtq_trellis u_trellis (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .start_i     (start),
-      .cfg_i       (cfg),
-      .kill_i      (kill),
-      .phase_o     (phase),
-      .busy_o      (busy),
-      .pos_valid_i (pos_valid),
-      .pos_i       (pos),
-      .surv_valid_o(surv_valid),
-      .surv_slot_o (surv_slot),
-      .surv_last_o (surv_last),
-      .surv_rec_o  (surv_rec),
-      .fin_valid_o (fin_valid),
-      .fin_slot_o  (fin_slot),
-      .fin_coded_o (fin_coded),
-      .fin_state_o (fin_state)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .abandon_valid_i(abandon_valid),
+      .abandon_job_i  (abandon_job),
+      .phase_o        (phase),
+      .busy_o         (busy),
+      .pos_valid_i    (pos_valid),
+      .pos_i          (pos),
+      .surv_valid_o   (surv_valid),
+      .surv_slot_o    (surv_slot),
+      .surv_parity_o  (surv_parity),
+      .surv_last_o    (surv_last),
+      .surv_rec_o     (surv_rec),
+      .fin_valid_o    (fin_valid),
+      .fin_slot_o     (fin_slot),
+      .fin_parity_o   (fin_parity),
+      .fin_job_o      (fin_job),
+      .fin_coded_o    (fin_coded),
+      .fin_state_o    (fin_state)
   );
 
   dtq_survivor_mem u_surv (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .alloc_req_i   (alloc_req),
-      .alloc_count_i (alloc_count),
-      .alloc_gnt_o   (alloc_gnt),
-      .slot_pages_o  (slot_pages),
-      .wr_valid_i    (surv_valid),
-      .wr_slot_i     (surv_slot),
-      .wr_last_i     (surv_last),
-      .wr_rec_i      (surv_rec),
-      .slot_release_i(slot_release),
-      .slot_abandon_i(slot_abandon),
-      .rd_valid_i    (rd_valid),
-      .rd_page_i     (rd_page),
-      .rd_row_i      (rd_row),
-      .rd_data_o     (rd_data),
-      .free_valid_i  (free_valid),
-      .free_mask_i   (free_mask),
-      .idle_i        (idle),
-      .free_pages_o  (free_pages)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .alloc_req_i    (alloc_req),
+      .alloc_count_i  (alloc_count),
+      .alloc_gnt_o    (alloc_gnt),
+      .entry_pages_o  (entry_pages),
+      .wr_valid_i     (surv_valid),
+      .wr_slot_i      (surv_slot),
+      .wr_parity_i    (surv_parity),
+      .wr_last_i      (surv_last),
+      .wr_rec_i       (surv_rec),
+      .entry_release_i(entry_release),
+      .entry_abandon_i(entry_abandon),
+      .rd_valid_i     (rd_valid),
+      .rd_page_i      (rd_page),
+      .rd_row_i       (rd_row),
+      .rd_data_o      (rd_data),
+      .free_valid_i   (free_valid),
+      .free_mask_i    (free_mask),
+      .idle_i         (idle),
+      .free_pages_o   (free_pages)
   );
 
   dtq_traceback u_tb (
@@ -233,8 +231,11 @@ module dtq_trellis_tb;
     // A few blocks are abandoned on purpose, in their slot or after the push
     b.plan       = ($urandom_range(0, 5) == 0) ? $urandom_range(1, 2) : 0;
     b.plan_delay = $urandom_range(0, 400);
+    // Abandons in the entry may wait for a state: set-up, final node or push
+    b.plan_state = (b.plan == 1) ? $urandom_range(0, 3) : 0;
+    if (b.plan_state != 0) b.plan_delay = (b.plan_state == 3) ? 0 : $urandom_range(0, 6);
     // CG scan order
-    idx          = 0;
+    idx = 0;
     for (d = 0; d <= b.cgs_w + b.cgs_h - 2; d++) begin
       for (int cy = b.cgs_h - 1; cy >= 0; cy--) begin
         int cx;
@@ -342,41 +343,62 @@ module dtq_trellis_tb;
   // ===========================================================================
   blk_c blocks[$];
   blk_c done_q[$];
-  blk_c slot_blk[2];
-  int slot_state[2];
-  int slot_pos[2];
-  bit slot_fin[2];
-  bit slot_coded[2];
-  int slot_final[2];
   int next_blk;
-  int beats_seen;
   int beat_idx;
   int blocks_done;
-  int tie_mode;
+  longint cycle;
 
-  localparam int SlotIdle = 0;
-  localparam int SlotAlloc = 1;
-  localparam int SlotCfg = 2;
-  localparam int SlotRun = 3;
-  localparam int SlotFin = 4;
-  localparam int SlotPush = 5;
-  localparam int SlotDrain = 6;
-  int slot_drain[2];
-  int abandon_count;
+  // Block entries of each slot, by parity
+  localparam int EntFree = 0;
+  localparam int EntAlloc = 1;
+  localparam int EntReady = 2;
+  localparam int EntFin = 3;
+  localparam int EntPush = 4;
+  localparam int EntDrain = 5;
+  localparam int DrainCycles = 12;
+
+  blk_c ent_blk[2][2];
+  int ent_state[2][2];
+  int ent_step[2][2];
+  int ent_pos[2][2];
+  bit ent_pages[2][2];
+  bit ent_coded[2][2];
+  int ent_final[2][2];
+  int ent_drain[2][2];
+  int ent_stall[2][2];
+  int ent_since[2][2];
+  int ent_prev[2][2];
+  int fill_ptr[2];
+  bit ent_freed[2][2];
+
+  // Entries (2 * slot + parity) of each slot in dispatch order until their
+  // last position is issued, and finished entries in finish order
+  int order_q[2][$];
+  int fin_order[$];
 
   // Block accounting: every started block is either checked or abandoned on
   // purpose, never both and never neither
+  int abandon_count;
   int started_count;
   int checked_count;
   int ts_count;
   int ts_rec_count;
-  int slot_stall[2];
 
-  // Blocks whose survivor records are awaited, per slot, in start order
-  blk_c rec_q[2][$];
-  int rec_idx[2];
+  // Turnover cover: set-up steps in a turn the running block left free, first
+  // positions in the slot's next turn after the previous block's last, and
+  // set-up steps right after a block's last position
+  int cover_setup_beside;
+  int cover_back_to_back;
+  int cover_setup_after_last;
+  int cover_abandon_state[6];
+  int cover_abandon_setup;
+  int cover_setup_after_abandon;
+  int cover_stage_dropped;
+  int cover_final_dropped;
+  int cover_parity_blocks[2][2];
+  bit last_turn_was_last[2];
 
-  function automatic void drive_cand(blk_c b, int slot, int k);
+  function automatic void drive_cand(blk_c b, int slot, int parity, int k);
     int c;
     int n;
     int gp;
@@ -385,10 +407,12 @@ module dtq_trellis_tb;
     gp             = 16 * c + n;
     cand           = '0;
     cand.slot      = 1'(slot);
+    cand.parity    = 1'(parity);
     cand.job       = JobIdW'(b.job);
     cand.scan_pos  = ScanPosW'(gp);
     cand.pos_x     = PosW'(4 * b.cg_x[c] + ScanX[n]);
     cand.pos_y     = PosW'(4 * b.cg_y[c] + ScanY[n]);
+    cand.blk_first = (k == 0);
     cand.cg_first  = b.ts ? (n == 0) : (n == 15);
     cand.cg_last   = b.ts ? (n == 15) : (n == 0);
     cand.blk_last  = b.ts ? (gp == 16 * b.num_cg - 1) : (gp == 0);
@@ -426,10 +450,69 @@ module dtq_trellis_tb;
     return c;
   endfunction
 
+  function automatic void drive_setup(blk_c b, int slot, int parity, int step);
+    cand            = '0;
+    cand.slot       = 1'(slot);
+    cand.parity     = 1'(parity);
+    cand.job        = JobIdW'(b.job);
+    cand.setup      = 1'b1;
+    cand.setup_step = 2'(step);
+    cand.cfg        = make_cfg(b);
+  endfunction
+
+  // A job id is reused only once its previous block has left the testbench
+  function automatic bit job_in_use(int job);
+    for (int s = 0; s < 2; s++) begin
+      for (int p = 0; p < 2; p++) begin
+        if (ent_state[s][p] != EntFree && ent_blk[s][p].job == job) return 1'b1;
+      end
+    end
+    foreach (done_q[e]) begin
+      if (done_q[e].job == job) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit plan_due(int s, int p);
+    blk_c b;
+    b = ent_blk[s][p];
+    case (b.plan_state)
+      1:
+      return ent_state[s][p] == EntReady && ent_pos[s][p] == 0 && ent_step[s][p] > 0
+             && ent_since[s][p] >= b.plan_delay;
+      // Before the final node: in the cycle stage 2 holds the last position,
+      // in the cycle the final node is pending, or some cycles after the last
+      // position was issued
+      2: begin
+        if (ent_state[s][p] != EntFin) return 1'b0;
+        if (b.plan_delay == 0) begin
+          return u_trellis.s1_valid_q && u_trellis.s1_q.pos.hdr.blk_last
+              && u_trellis.s1_q.slot == 1'(s) && u_trellis.s1_q.pos.hdr.parity == 1'(p);
+        end
+        if (b.plan_delay == 1) begin
+          return u_trellis.fin_pending_q && u_trellis.fin_job_q == JobIdW'(b.job);
+        end
+        return ent_since[s][p] >= b.plan_delay - 2;
+      end
+      3: return ent_state[s][p] == EntPush && ent_since[s][p] >= b.plan_delay;
+      default: return b.age >= b.plan_delay;
+    endcase
+  endfunction
+
+  function automatic void drop_entry(int s, int p);
+    int e;
+    e = 2 * s + p;
+    for (int i = order_q[s].size() - 1; i >= 0; i--) begin
+      if (order_q[s][i] == e) order_q[s].delete(i);
+    end
+    for (int i = fin_order.size() - 1; i >= 0; i--) begin
+      if (fin_order[i] == e) fin_order.delete(i);
+    end
+  endfunction
+
   // Node cost of transform-skip blocks after every stage, and coverage of the
   // template cases that only the transform-skip path has
-  blk_c cost_q[2][$];
-  int cost_idx[2];
+  int cost_idx[2][2];
   int ts_cover_skip;
   int ts_cover_inferred;
   int ts_cover_adj_left;
@@ -437,24 +520,31 @@ module dtq_trellis_tb;
   int ts_cover_remap[3];
 
   always @(posedge clk) begin
-    if (rst_n && u_trellis.s2_take && u_trellis.s1_q.ts) begin
+    if (rst_n && u_trellis.s2_take) begin
       blk_c b;
       int   s;
-      int   k;
+      int   p;
       s = int'(u_trellis.s1_q.slot);
-      if (cost_q[s].size() > 0) begin
-        b = cost_q[s][0];
-        k = cost_idx[s];
+      p = int'(u_trellis.s1_q.pos.hdr.parity);
+      b = ent_blk[s][p];
+      if (b == null || int'(u_trellis.s1_q.pos.hdr.job) != b.job) begin
+        check(
+            1'b0, $sformatf(
+            "stage 2 of slot %0d parity %0d job %0d with no block", s, p, u_trellis.s1_q.pos.hdr.job
+            ));
+      end else if (b.abandoned) begin
+        check(cycle == b.abandon_cycle, $sformatf("job %0d stage 2 after its abandon", b.job));
+      end else if (u_trellis.s1_q.ts) begin
+        int k;
+        k = cost_idx[s][p];
         check(
             longint'(u_trellis.new_cost[0]) == b.exp_cost[k], $sformatf(
             "job %0d ts stage %0d cost %0d exp %0d", b.job, k, u_trellis.new_cost[0], b.exp_cost[k]
             ));
-        cost_idx[s]++;
-        if (u_trellis.s1_q.pos.hdr.blk_last) begin
-          void'(cost_q[s].pop_front());
-          cost_idx[s] = 0;
-        end
+        cost_idx[s][p]++;
       end
+    end
+    if (rst_n && u_trellis.s2_take && u_trellis.s1_q.ts) begin
       if (u_trellis.win_kind == EdgeSkip) ts_cover_skip++;
       if (u_trellis.s1_q.pos.hdr.cg_last && !u_trellis.s1_q.pos.hdr.blk_last
           && u_trellis.win_kind == EdgeCoded) begin
@@ -470,52 +560,74 @@ module dtq_trellis_tb;
     end
   end
 
-  // Survivor records of transform-skip blocks, one per stage in forward order
+  // Abandons that meet records inside the loop: a step 0 issued before its
+  // job's abandon, a stage 2 and a final node of the abandoned job
   always @(posedge clk) begin
-    if (rst_n && surv_valid && rec_q[surv_slot].size() > 0) begin
+    if (rst_n) begin
+      if (u_trellis.setup_start != '0 && u_trellis.recent_hit) cover_setup_after_abandon++;
+      if (u_trellis.s1_valid_q && !u_trellis.s2_keep) cover_stage_dropped++;
+      if (u_trellis.fin_pending_q && abandon_valid && abandon_job == u_trellis.fin_job_q)
+        cover_final_dropped++;
+    end
+  end
+
+  // Survivor records of each entry in stage order, fields of transform-skip
+  // blocks in forward order. A record on the output in the abandon's own
+  // cycle is the only one an abandoned block may still write.
+  int rec_idx[2][2];
+
+  always @(posedge clk) begin
+    if (rst_n && surv_valid) begin
       blk_c b;
       int   s;
+      int   p;
       int   k;
       s = int'(surv_slot);
-      b = rec_q[s][0];
-      k = rec_idx[s];
-      if (b.ts && !b.abandoned) begin
-        check(
-            int'(surv_rec.edge_kind) == b.exp_kind[k] && int'(surv_rec.level) == b.exp_rec_level[k],
-            $sformatf(
-            "job %0d ts record %0d kind %0d level %0d exp %0d %0d",
-            b.job,
-            k,
-            surv_rec.edge_kind,
-            surv_rec.level,
-            b.exp_kind[k],
-            b.exp_rec_level[k]
-            ));
-        if (b.exp_kind[k] == KindCoded) begin
-          check($signed(surv_rec.qerr) == b.exp_rec_qerr[k], $sformatf(
-                "job %0d ts record %0d qerr %0d exp %0d",
-                b.job,
-                k,
-                $signed(
-                    surv_rec.qerr
-                ),
-                b.exp_rec_qerr[k]
-                ));
+      p = int'(surv_parity);
+      b = ent_blk[s][p];
+      k = rec_idx[s][p];
+      if (b == null || b.empty || b.recs_done) begin
+        check(1'b0, $sformatf("survivor record of slot %0d parity %0d with no block", s, p));
+      end else if (b.abandoned) begin
+        check(cycle == b.abandon_cycle, $sformatf("job %0d survivor record after its abandon", b.job
+              ));
+      end else begin
+        if (b.ts) begin
+          check(
+              int'(surv_rec.edge_kind) == b.exp_kind[k] && int'(surv_rec.level
+                ) == b.exp_rec_level[k],
+              $sformatf(
+              "job %0d ts record %0d kind %0d level %0d exp %0d %0d",
+              b.job,
+              k,
+              surv_rec.edge_kind,
+              surv_rec.level,
+              b.exp_kind[k],
+              b.exp_rec_level[k]
+              ));
+          if (b.exp_kind[k] == KindCoded) begin
+            check($signed(surv_rec.qerr) == b.exp_rec_qerr[k], $sformatf(
+                  "job %0d ts record %0d qerr %0d exp %0d",
+                  b.job,
+                  k,
+                  $signed(
+                      surv_rec.qerr
+                  ),
+                  b.exp_rec_qerr[k]
+                  ));
+          end
+          check(surv_rec.rate_up == '0 && surv_rec.rate_down == '0 && $signed(surv_rec.coef
+                ) == b.coef[k] && surv_rec.weight == WeightW'(b.weight[k]), $sformatf(
+                "job %0d ts record %0d coefficient or rates", b.job, k));
         end
-        check(surv_rec.rate_up == '0 && surv_rec.rate_down == '0 && $signed(surv_rec.coef
-              ) == b.coef[k] && surv_rec.weight == WeightW'(b.weight[k]), $sformatf(
-              "job %0d ts record %0d coefficient or rates", b.job, k));
-        check(surv_last == (k == 16 * b.num_cg - 1), $sformatf(
-              "job %0d ts record %0d last flag", b.job, k));
-      end
-      rec_idx[s]++;
-      if (surv_last) begin
-        check(rec_idx[s] == 16 * (b.last_cg + 1), $sformatf(
-              "job %0d %0d records, exp %0d", b.job, rec_idx[s], 16 * (b.last_cg + 1)));
-        b.recs_checked = !b.abandoned;
-        if (b.ts && !b.abandoned) ts_rec_count++;
-        void'(rec_q[s].pop_front());
-        rec_idx[s] = 0;
+        check(surv_last == (k == 16 * (b.last_cg + 1) - 1), $sformatf(
+              "job %0d record %0d last flag", b.job, k));
+        rec_idx[s][p]++;
+        if (surv_last) begin
+          b.recs_done    = 1'b1;
+          b.recs_checked = 1'b1;
+          if (b.ts) ts_rec_count++;
+        end
       end
     end
   end
@@ -610,22 +722,89 @@ module dtq_trellis_tb;
     end
   end
 
+
+  task automatic abandon_entry(int s, int p);
+    blk_c b;
+    b               = ent_blk[s][p];
+    b.abandoned     = 1'b1;
+    b.abandon_cycle = cycle;
+    abandon_valid   = 1'b1;
+    abandon_job     = JobIdW'(b.job);
+    cover_abandon_state[ent_state[s][p]]++;
+    if (ent_state[s][p] == EntReady && ent_pos[s][p] == 0 && ent_step[s][p] > 0)
+      cover_abandon_setup++;
+    drop_entry(s, p);
+    // A finished block has nothing in flight and frees its pages at once
+    if (ent_state[s][p] == EntPush || ent_state[s][p] == EntAlloc) begin
+      entry_abandon[s][p] = ent_pages[s][p];
+      ent_pages[s][p]     = 1'b0;
+      ent_state[s][p]     = EntFree;
+      ent_freed[s][p]     = 1'b1;
+    end else begin
+      ent_state[s][p] = EntDrain;
+      ent_drain[s][p] = DrainCycles;
+    end
+    blocks_done++;
+    abandon_count++;
+  endtask
+
+  // One issue turn of a slot: the running block's set-up or position, or in
+  // a turn it leaves free the next block's set-up
+  task automatic issue_turn(int s);
+    bit issued;
+    bit was_last;
+    issued   = 1'b0;
+    was_last = 1'b0;
+    if (order_q[s].size() > 0) begin
+      int   p;
+      blk_c b;
+      p = order_q[s][0] % 2;
+      b = ent_blk[s][p];
+      if (ent_state[s][p] == EntReady && $urandom_range(0, 7) != 0) begin
+        if (ent_step[s][p] < SetupSteps) begin
+          if (ent_step[s][p] == 0 && last_turn_was_last[s]) cover_setup_after_last++;
+          drive_setup(b, s, p, ent_step[s][p]);
+          ent_step[s][p]++;
+        end else begin
+          if (ent_pos[s][p] == 0 && last_turn_was_last[s]) cover_back_to_back++;
+          drive_cand(b, s, p, ent_pos[s][p]);
+          ent_pos[s][p]++;
+          if (ent_pos[s][p] == 16 * (b.last_cg + 1)) begin
+            ent_state[s][p] = EntFin;
+            void'(order_q[s].pop_front());
+            was_last = 1'b1;
+          end
+        end
+        issued = 1'b1;
+      end
+      if (!issued && ent_state[s][p] == EntReady && ent_step[s][p] == SetupSteps
+          && order_q[s].size() > 1) begin
+        int q;
+        q = order_q[s][1] % 2;
+        if (ent_state[s][q] == EntReady && ent_step[s][q] < SetupSteps) begin
+          drive_setup(ent_blk[s][q], s, q, ent_step[s][q]);
+          ent_step[s][q]++;
+          cover_setup_beside++;
+          issued = 1'b1;
+        end
+      end
+    end
+    cand_valid            = issued;
+    last_turn_was_last[s] = was_last;
+  endtask
+
   initial begin
     void'($value$plusargs("dbg_job=%d", dbg_job));
     void'($value$plusargs("dbg_serial=%d", dbg_serial));
     rst_n         = 1'b0;
     rate_wr_valid = 1'b0;
     rate_wr       = '0;
-    cfg_valid     = '0;
-    cfg           = '0;
     cand_valid    = 1'b0;
     cand          = '0;
-    start         = '0;
-    kill          = '0;
     alloc_req     = '0;
     alloc_count   = '0;
-    slot_release  = '0;
-    slot_abandon  = '0;
+    entry_release = '0;
+    entry_abandon = '0;
     job_valid     = 1'b0;
     tb_job        = '0;
     tb_hdr        = '0;
@@ -636,7 +815,15 @@ module dtq_trellis_tb;
     next_blk      = 0;
     beat_idx      = 0;
     blocks_done   = 0;
-    slot_state    = '{SlotIdle, SlotIdle};
+    cycle         = 0;
+    fill_ptr      = '{0, 0};
+    for (int s = 0; s < 2; s++) begin
+      for (int p = 0; p < 2; p++) begin
+        ent_state[s][p] = EntFree;
+        ent_pages[s][p] = 1'b0;
+        ent_stall[s][p] = 0;
+      end
+    end
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     @(posedge clk);
@@ -666,177 +853,194 @@ module dtq_trellis_tb;
 
     for (int cyc = 0; cyc < Timeout && blocks_done < NumBlocks; cyc++) begin
       @(negedge clk);
+      cycle++;
       cand_valid    = 1'b0;
-      cfg_valid     = '0;
-      start         = '0;
-      slot_release  = '0;
+      entry_release = '0;
+      entry_abandon = '0;
       job_valid     = 1'b0;
       alloc_req     = '0;
-      kill          = '0;
-      slot_abandon  = '0;
       abandon_valid = 1'b0;
+      ent_freed     = '{default: '0};
       beat_ready    = ($urandom_range(0, 3) != 0);
 
-      // Planned abandons: in the slot once the block has been there long
-      // enough, or after the push while it waits for or runs in traceback
+      // Final node of the entry's block, which must be waiting for it
+      if (fin_valid) begin
+        int   s;
+        int   p;
+        blk_c b;
+        s = int'(fin_slot);
+        p = int'(fin_parity);
+        b = ent_blk[s][p];
+        if (ent_state[s][p] == EntFin && !b.abandoned && fin_job == JobIdW'(b.job)) begin
+          ent_coded[s][p] = fin_coded;
+          ent_final[s][p] = int'(fin_state);
+          ent_state[s][p] = EntPush;
+          fin_order.push_back(2 * s + p);
+          if (b.ts) begin
+            check(fin_coded && fin_state == 0, $sformatf(
+                  "job %0d ts final node coded %0d state %0d", b.job, fin_coded, fin_state));
+          end
+        end else begin
+          check(1'b0, $sformatf(
+                "final node of slot %0d parity %0d job %0d, no block waits for it", s, p, fin_job));
+        end
+      end
+
+      // Planned abandons, one a cycle: in the entry, from dispatch until the
+      // push, or after the push while it waits for or runs in traceback
       for (int s = 0; s < 2; s++) begin
-        if (!abandon_valid && slot_state[s] inside {SlotAlloc, SlotCfg, SlotRun, SlotFin}
-            && slot_blk[s].plan == 1 && slot_blk[s].age >= slot_blk[s].plan_delay) begin
-          slot_blk[s].abandoned = 1'b1;
-          kill[s]               = 1'b1;
-          slot_abandon[s]       = 1'b1;
-          abandon_valid         = 1'b1;
-          abandon_job           = JobIdW'(slot_blk[s].job);
-          slot_state[s]         = SlotDrain;
-          slot_drain[s]         = 12;
-          if (rec_q[s].size() > 0 && rec_q[s][$] == slot_blk[s]) begin
-            void'(rec_q[s].pop_back());
-            rec_idx[s] = 0;
+        for (int p = 0; p < 2; p++) begin
+          if (ent_state[s][p] != ent_prev[s][p]) ent_since[s][p] = 0;
+          ent_prev[s][p] = ent_state[s][p];
+          if (!abandon_valid && ent_state[s][p] inside {EntAlloc, EntReady, EntFin, EntPush}
+              && ent_blk[s][p].plan == 1 && plan_due(
+                  s, p
+              )) begin
+            abandon_entry(s, p);
           end
-          if (cost_q[s].size() > 0 && cost_q[s][$] == slot_blk[s]) begin
-            void'(cost_q[s].pop_back());
-            cost_idx[s] = 0;
-          end
-          blocks_done++;
-          abandon_count++;
+          ent_since[s][p]++;
         end
       end
       foreach (done_q[e]) begin
         if (!abandon_valid && !done_q[e].abandoned && done_q[e].plan == 2
             && done_q[e].age >= done_q[e].plan_delay) begin
-          done_q[e].abandoned = 1'b1;
-          abandon_valid       = 1'b1;
-          abandon_job         = JobIdW'(done_q[e].job);
+          done_q[e].abandoned     = 1'b1;
+          done_q[e].abandon_cycle = cycle;
+          abandon_valid           = 1'b1;
+          abandon_job             = JobIdW'(done_q[e].job);
           blocks_done++;
           abandon_count++;
         end
       end
+
+      // Drained entries free their pages
       for (int s = 0; s < 2; s++) begin
-        if (slot_state[s] != SlotIdle && slot_state[s] != SlotDrain) slot_blk[s].age++;
+        for (int p = 0; p < 2; p++) begin
+          if (ent_state[s][p] == EntDrain) begin
+            ent_drain[s][p]--;
+            if (ent_drain[s][p] == 0) begin
+              entry_abandon[s][p] = ent_pages[s][p];
+              ent_pages[s][p]     = 1'b0;
+              ent_state[s][p]     = EntFree;
+              ent_freed[s][p]     = 1'b1;
+            end
+          end else if (ent_state[s][p] != EntFree) begin
+            ent_blk[s][p].age++;
+          end
+          ent_stall[s][p] = (ent_state[s][p] inside {EntReady, EntFin}) ? ent_stall[s][p] + 1 : 0;
+          if (ent_stall[s][p] == StallLimit) begin
+            check(1'b0, $sformatf(
+                  "slot %0d parity %0d stalled with job %0d in state %0d",
+                  s,
+                  p,
+                  ent_blk[s][p].job,
+                  ent_state[s][p]
+                  ));
+          end
+        end
       end
       foreach (done_q[e]) done_q[e].age++;
 
-      // A slot that waits for its loop this long has lost its block
+      // Dispatch into the entry at the slot's fill pointer, from the cycle
+      // after an abandon freed it: a finished block abandoned in the cycle of
+      // its final node still writes its last survivor record in that cycle
       for (int s = 0; s < 2; s++) begin
-        slot_stall[s] = (slot_state[s] inside {SlotCfg, SlotFin}) ? slot_stall[s] + 1 : 0;
-        if (slot_stall[s] == StallLimit) begin
-          check(1'b0, $sformatf(
-                "slot %0d stalled with job %0d in state %0d", s, slot_blk[s].job, slot_state[s]));
-        end
-      end
-
-      // Loop finish
-      if (fin_valid) begin
-        slot_fin[fin_slot]   = 1'b1;
-        slot_coded[fin_slot] = fin_coded;
-        slot_final[fin_slot] = int'(fin_state);
-      end
-
-      for (int s = 0; s < 2; s++) begin
-        case (slot_state[s])
-          SlotIdle: begin
-            if (next_blk < NumBlocks && (s == 0 || slot_state[0] != SlotIdle
-                                        || next_blk % 2 == 1)) begin
-              slot_blk[s] = blocks[next_blk];
-              next_blk++;
-              slot_blk[s].started = 1'b1;
-              slot_blk[s].age = 0;
-              started_count++;
-              if (slot_blk[s].ts) ts_count++;
-              slot_pos[s]   = 0;
-              slot_fin[s]   = 1'b0;
-              slot_state[s] = slot_blk[s].empty ? SlotPush : SlotAlloc;
-            end
-          end
-          SlotAlloc: begin
-            alloc_req[s]   = 1'b1;
-            alloc_count[s] = BlkPagesW'((16 * (slot_blk[s].last_cg + 1) + 255) / 256);
-          end
-          SlotCfg: begin
-            if (cfg_done[s]) slot_state[s] = SlotRun;
-          end
-          SlotRun: begin
-            if (phase == 1'(s ^ 1) && !cand_valid) begin
-              if ($urandom_range(0, 7) != 0) begin
-                drive_cand(slot_blk[s], s, slot_pos[s]);
-                cand_valid = 1'b1;
-                slot_pos[s]++;
-                if (slot_pos[s] == 16 * (slot_blk[s].last_cg + 1)) slot_state[s] = SlotFin;
-              end
-            end
-          end
-          SlotFin: begin
-            if (slot_fin[s]) begin
-              slot_state[s] = SlotPush;
-              if (slot_blk[s].ts) begin
-                check(slot_coded[s] && slot_final[s] == 0, $sformatf(
-                      "job %0d ts final node coded %0d state %0d",
-                      slot_blk[s].job,
-                      slot_coded[s],
-                      slot_final[s]
-                      ));
-              end
-            end
-          end
-          SlotDrain: begin
-            slot_drain[s]--;
-            if (slot_drain[s] == 0) slot_state[s] = SlotIdle;
-          end
-          default: begin
-          end
-        endcase
-      end
-
-      // Push to traceback, one slot per cycle
-      for (int s = 0; s < 2; s++) begin
-        if (slot_state[s] == SlotPush && !job_valid) begin
+        int p;
+        p = fill_ptr[s];
+        if (next_blk < NumBlocks && ent_state[s][p] == EntFree && !ent_freed[s][p] && !job_in_use(
+                blocks[next_blk].job
+            )) begin
           blk_c b;
-          b                         = slot_blk[s];
-          job_valid                 = 1'b1;
-          tb_job                    = '0;
-          tb_job.job                = JobIdW'(b.job);
-          tb_job.empty              = b.empty;
-          tb_job.final_coded        = slot_coded[s];
-          tb_job.final_state        = 2'(slot_final[s]);
-          tb_job.dq                 = b.dq;
-          tb_job.stages             = StageW'(16 * (b.last_cg + 1));
-          tb_job.num_pages          = b.empty ? '0 : BlkPagesW'((16 * (b.last_cg + 1) + 255) / 256);
-          tb_job.pages              = slot_pages[s];
-          tb_job.cgs_w              = 4'(b.cgs_w);
-          tb_job.cgs_h              = 4'(b.cgs_h);
-          tb_hdr                    = '0;
-          tb_hdr.disp.job           = JobIdW'(b.job);
-          tb_hdr.disp.params.hdr.ts = b.ts;
-          #1;
-          if (job_ready) begin
-            slot_release[s] = !b.empty;
-            b.age = 0;
-            done_q.push_back(b);
-            slot_state[s] = SlotIdle;
+          b = blocks[next_blk];
+          next_blk++;
+          b.started = 1'b1;
+          b.age = 0;
+          started_count++;
+          if (b.ts) ts_count++;
+          cover_parity_blocks[s][p]++;
+          ent_blk[s][p]  = b;
+          ent_step[s][p] = 0;
+          ent_pos[s][p]  = 0;
+          rec_idx[s][p]  = 0;
+          cost_idx[s][p] = 0;
+          fill_ptr[s]    = 1 - p;
+          if (b.empty) begin
+            ent_state[s][p] = EntPush;
+            fin_order.push_back(2 * s + p);
           end else begin
-            job_valid = 1'b0;
+            ent_state[s][p] = EntAlloc;
+            order_q[s].push_back(2 * s + p);
           end
         end
       end
 
-      // Allocation grant
+      // Issue turn of the slot whose records reach the loop on its phase
+      for (int s = 0; s < 2; s++) begin
+        if (phase == 1'(s ^ 1)) issue_turn(s);
+      end
+
+      // Page requests
+      for (int s = 0; s < 2; s++) begin
+        for (int p = 0; p < 2; p++) begin
+          if (ent_state[s][p] == EntAlloc) begin
+            alloc_req[s][p]   = 1'b1;
+            alloc_count[s][p] = BlkPagesW'((16 * (ent_blk[s][p].last_cg + 1) + 255) / 256);
+          end
+        end
+      end
+
+      // Push to traceback in finish order
+      if (fin_order.size() > 0) begin
+        int   s;
+        int   p;
+        blk_c b;
+        s                         = fin_order[0] / 2;
+        p                         = fin_order[0] % 2;
+        b                         = ent_blk[s][p];
+        job_valid                 = 1'b1;
+        tb_job                    = '0;
+        tb_job.job                = JobIdW'(b.job);
+        tb_job.empty              = b.empty;
+        tb_job.final_coded        = ent_coded[s][p];
+        tb_job.final_state        = 2'(ent_final[s][p]);
+        tb_job.dq                 = b.dq;
+        tb_job.stages             = StageW'(16 * (b.last_cg + 1));
+        tb_job.num_pages          = b.empty ? '0 : BlkPagesW'((16 * (b.last_cg + 1) + 255) / 256);
+        tb_job.pages              = entry_pages[s][p];
+        tb_job.cgs_w              = 4'(b.cgs_w);
+        tb_job.cgs_h              = 4'(b.cgs_h);
+        tb_hdr                    = '0;
+        tb_hdr.disp.job           = JobIdW'(b.job);
+        tb_hdr.disp.params.hdr.ts = b.ts;
+        #1;
+        if (job_ready) begin
+          entry_release[s][p] = ent_pages[s][p];
+          ent_pages[s][p]     = 1'b0;
+          ent_state[s][p]     = EntFree;
+          b.age               = 0;
+          done_q.push_back(b);
+          void'(fin_order.pop_front());
+        end else begin
+          job_valid = 1'b0;
+        end
+      end
+
+      // Page grants
       #1;
       for (int s = 0; s < 2; s++) begin
-        if (slot_state[s] == SlotAlloc && alloc_gnt[s]) begin
-          cfg_valid[s]  = 1'b1;
-          cfg[s]        = make_cfg(slot_blk[s]);
-          start[s]      = 1'b1;
-          slot_state[s] = SlotCfg;
-          rec_q[s].push_back(slot_blk[s]);
-          if (slot_blk[s].ts) cost_q[s].push_back(slot_blk[s]);
+        for (int p = 0; p < 2; p++) begin
+          if (ent_state[s][p] == EntAlloc && alloc_gnt[s][p]) begin
+            ent_state[s][p] = EntReady;
+            ent_pages[s][p] = 1'b1;
+          end
         end
       end
     end
 
     @(negedge clk);
-    alloc_req = '0;
-    kill = '0;
-    slot_abandon = '0;
+    alloc_req     = '0;
+    entry_abandon = '0;
+    entry_release = '0;
     abandon_valid = 1'b0;
     repeat (200) @(negedge clk);
     idle = 1'b1;
@@ -862,11 +1066,19 @@ module dtq_trellis_tb;
       check(!blocks[i].abandoned || blocks[i].plan != 0, $sformatf(
             "block %0d of job %0d abandoned without a plan", i, blocks[i].job));
     end
-
+    for (int s = 0; s < 2; s++) begin
+      for (int p = 0; p < 2; p++) begin
+        check(ent_state[s][p] == EntFree, $sformatf(
+              "slot %0d parity %0d left in state %0d", s, p, ent_state[s][p]));
+      end
+    end
+    check(busy == '0, "loop busy at the end");
     check(free_pages == '1, "all survivor pages free at the end");
     foreach (done_q[e])
     check(done_q[e].abandoned, $sformatf("block of job %0d never traced back", done_q[e].job));
     check(jobs_held == '0, "no job held at the end");
+    check(cover_back_to_back > 0 && cover_setup_beside > 0 && cover_setup_after_last > 0,
+          "every turnover case covered");
     repeat (4) @(negedge clk);
     $display(
         "scalar edge wins: skip %0d zero %0d low %0d high %0d first-low %0d first-high %0d, ties at the minimum %0d",
@@ -880,6 +1092,18 @@ module dtq_trellis_tb;
     $display("DQ ties at the minimum %0d", tie_count[1]);
     $display("blocks: %0d started, %0d checked, %0d abandoned on purpose", started_count,
              checked_count, abandon_count);
+    $display("blocks by slot and parity: %0d %0d %0d %0d", cover_parity_blocks[0][0],
+             cover_parity_blocks[0][1], cover_parity_blocks[1][0], cover_parity_blocks[1][1]);
+    $display(
+        "turnover: first positions right after the previous block's last %0d, set-ups right after it %0d, set-up steps in a free turn of the running block %0d",
+        cover_back_to_back, cover_setup_after_last, cover_setup_beside);
+    $display(
+        "abandons by entry state: waiting for pages %0d, set up or running %0d (in its set-up %0d), before its final node %0d, finished %0d",
+        cover_abandon_state[EntAlloc], cover_abandon_state[EntReady], cover_abandon_setup,
+        cover_abandon_state[EntFin], cover_abandon_state[EntPush]);
+    $display(
+        "abandons inside the loop: step 0 after its job's abandon %0d, stage 2 dropped %0d, final node dropped %0d",
+        cover_setup_after_abandon, cover_stage_dropped, cover_final_dropped);
     $display("transform-skip blocks: %0d started, %0d with their survivor records checked",
              ts_count, ts_rec_count);
     $display(
