@@ -24,6 +24,7 @@ rtl/lane/dtq_dequant.sv
 rtl/lane/dtq_group_cost.sv
 rtl/lane/dtq_group_tree.sv
 rtl/lane/dtq_group_dec.sv
+rtl/lane/dtq_lane_slot.sv
 rtl/lane/dtq_lane.sv
 rtl/lane/dtq_rate_est.sv
 rtl/lane/dtq_survivor_mem.sv

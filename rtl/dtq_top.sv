@@ -221,11 +221,14 @@ module dtq_top
   // ---------------------------------------------------------------------------
   // Job queue and dispatcher
   // ---------------------------------------------------------------------------
-  // A lane slot holds one block and is ready only when idle, so every
-  // eligible slot has no positions left
+  // Positions each lane slot has still to issue
+  logic [StageW-1:0] lane_slot_left[NumLanes][NumSlots];
+
   always_comb begin
-    for (int s = 0; s < NumLaneSlots; s++) begin
-      slot_left[s] = '0;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      for (int s = 0; s < NumSlots; s++) begin
+        slot_left[lane*NumSlots+s] = lane_slot_left[lane][s];
+      end
     end
   end
 
@@ -376,6 +379,7 @@ module dtq_top
         .disp_valid_i   (disp_valid[lane*NumSlots+:NumSlots]),
         .disp_ready_o   (disp_ready[lane*NumSlots+:NumSlots]),
         .disp_i         (disp),
+        .slot_left_o    (lane_slot_left[lane]),
         .rd_req_valid_o (rd_req_valid[lane]),
         .rd_req_ready_i (rd_req_ready[lane]),
         .rd_req_o       (rd_req[lane]),

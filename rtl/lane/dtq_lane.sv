@@ -16,6 +16,7 @@ module dtq_lane
     input  logic          [NumSlots-1:0] disp_valid_i,
     output logic          [NumSlots-1:0] disp_ready_o,
     input  dtq_dispatch_t                disp_i,
+    output logic          [  StageW-1:0] slot_left_o [NumSlots],
 
     // CG reader
     output logic                       rd_req_valid_o,
@@ -46,418 +47,243 @@ module dtq_lane
   // ---------------------------------------------------------------------------
   // Constants
   // ---------------------------------------------------------------------------
-  // Cycles from a coefficient into the candidate generator to the loop
+  // Cycles from a record into the candidate generator to the loop
   localparam int unsigned CandLatency = 10;
   localparam int unsigned RateLatency = 3;
   localparam int unsigned PipeLatency = CandLatency + RateLatency;
   localparam logic PipeParity = 1'(PipeLatency % 2);
-  localparam int unsigned DrainW = 5;
+  localparam int unsigned DrainCycles = PipeLatency + 8;
+  localparam int unsigned NumEntries = NumSlots * 2;
   localparam int unsigned BackDepth = 8;
   localparam int unsigned BackPtrW = 3;
 
-  localparam int unsigned ScanX[16] = '{0, 0, 1, 0, 1, 2, 0, 1, 2, 3, 1, 2, 3, 2, 3, 3};
-  localparam int unsigned ScanY[16] = '{0, 1, 0, 2, 1, 0, 3, 2, 1, 0, 3, 2, 1, 3, 2, 3};
-
-  typedef enum logic [3:0] {
-    SlotIdle    = 4'd0,
-    SlotRequest = 4'd1,
-    SlotAlloc   = 4'd2,
-    SlotSetup   = 4'd3,
-    SlotSetWait = 4'd4,
-    SlotCfgWait = 4'd5,
-    SlotRun     = 4'd6,
-    SlotFinWait = 4'd7,
-    SlotPush    = 4'd8,
-    SlotEmpty   = 4'd9,
-    SlotDrain   = 4'd10
-  } slot_state_e;
-
   // ---------------------------------------------------------------------------
-  // Slot front end
+  // Signals
   // ---------------------------------------------------------------------------
-  logic out_of_reset_q;
-  slot_state_e [NumSlots-1:0] state_q;
-  dtq_dispatch_t [NumSlots-1:0] disp_q;
-  logic [NumSlots-1:0] tile_full_q;
-  dtq_tile_t [NumSlots-1:0] tile_q;
-  logic [NumSlots-1:0][3:0] pos_q;
-  logic [NumSlots-1:0] forward;
-  logic [NumSlots-1:0][CgIdxW:0] region_cgs;
-  logic [NumSlots-1:0][3:0] tile_start;
-  logic [NumSlots-1:0][3:0] tile_end;
-  logic [NumSlots-1:0][CgIdxW:0] run_cgs;
-  logic [NumSlots-1:0][StageW-1:0] stages;
-  logic [NumSlots-1:0][1:0] wait_q;
-  logic [NumSlots-1:0][DrainW-1:0] drain_q;
-  logic [NumSlots-1:0] drain_tiles_q;
-  logic [NumSlots-1:0] coded_q;
-  logic [NumSlots-1:0][1:0] final_state_q;
-  logic [NumSlots-1:0][SumSqW+CgIdxW-1:0] skipped_q;
-  dtq_lane_cfg_t [NumSlots-1:0] cfg;
-  logic [NumSlots-1:0] abandon_hit;
-  logic [NumSlots-1:0] dead_hit;
-  logic [NumSlots-1:0] dead_q;
-  logic [NumSlots-1:0] req_done_q;
-  logic [NumSlots-1:0] last_taken_q;
-  logic [NumSlots-1:0] req_take;
+  logic                                                                       out_of_reset_q;
 
-  // A presented request or push keeps its slot until it is taken
-  logic req_hold_q;
-  logic req_hold_slot_q;
-  logic push_hold_q;
-  logic push_hold_slot_q;
+  // Slot entries
+  logic              [     NumSlots-1:0]                                      req_valid;
+  dtq_rd_req_t       [     NumSlots-1:0]                                      req;
+  logic              [     NumSlots-1:0]                                      req_take;
+  logic              [     NumSlots-1:0]                                      turn;
+  logic              [     NumSlots-1:0]                                      slot_issue;
+  dtq_cand_in_t      [     NumSlots-1:0]                                      slot_rec;
+  dtq_dispatch_t     [     NumSlots-1:0]                                      slot_setup;
+  logic              [     NumSlots-1:0]                                      slot_fin;
+  logic              [     NumSlots-1:0][1:0]                                 entry_hit;
+  logic              [     NumSlots-1:0][1:0]                                 entry_finish;
+  logic              [     NumSlots-1:0][1:0]                                 entry_queued;
+  logic              [     NumSlots-1:0][1:0]                                 entry_release;
+  logic              [     NumSlots-1:0][1:0]                                 entry_abandon;
+  dtq_tb_job_t       [     NumSlots-1:0][1:0]                                 entry_tb_job;
+  dtq_blk_hdr_t      [     NumSlots-1:0][1:0]                                 entry_tb_hdr;
+  logic              [     NumSlots-1:0][1:0]                                 entry_busy;
+  logic              [     NumSlots-1:0][1:0][     JobIdW-1:0]                entry_job;
+  logic              [     NumSlots-1:0][1:0]                                 alloc_req;
+  logic              [     NumSlots-1:0][1:0][  BlkPagesW-1:0]                alloc_count;
+  logic              [     NumSlots-1:0][1:0]                                 alloc_gnt;
+  logic              [     NumSlots-1:0][1:0][MaxJobPages-1:0][SurvPageW-1:0] entry_pages;
 
-  // Shared ports, slot 0 first
-  logic req_slot;
-  logic setup_slot;
-  logic push_slot;
-  logic issue_slot;
-  logic issue;
-  logic [NumSlots-1:0] setup_go;
-  logic [NumSlots-1:0] tile_take;
+  // A presented request keeps its slot until it is taken
+  logic                                                                       req_hold_q;
+  logic                                                                       req_hold_slot_q;
+  logic                                                                       req_slot;
+  logic                                                                       issue_slot;
+  logic                                                                       issue;
 
   // Sub-unit handshakes
-  logic cg_setup_valid;
-  logic cg_in_ready;
-  dtq_cand_in_t cg_in;
-  logic cg_out_valid;
-  dtq_cand_rec_t cg_out;
-  // The group decision derives the cost point from its own header copy
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [CostPointW-1:0] cg_cost_point[NumSlots];
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [CostPointW:0] cg_rate_shift[NumSlots];
-  logic [NumSlots-1:0] rate_cfg_valid;
-  logic [NumSlots-1:0] rate_cfg_done;
-  logic pos_valid;
-  dtq_pos_rec_t pos;
-  logic [NumSlots-1:0] tr_start;
-  logic [NumSlots-1:0] tr_kill;
-  logic phase;
-  logic [NumSlots-1:0] tr_busy;
-  logic surv_valid;
-  logic surv_slot;
-  logic surv_last;
-  dtq_surv_rec_t surv_rec;
-  logic fin_valid;
-  logic fin_slot;
-  logic fin_coded;
-  logic [1:0] fin_state;
-  logic [NumSlots-1:0] alloc_req;
-  logic [NumSlots-1:0][BlkPagesW-1:0] alloc_count;
-  logic [NumSlots-1:0] alloc_gnt;
-  logic [NumSlots-1:0][MaxJobPages-1:0][SurvPageW-1:0] slot_pages;
-  logic [NumSlots-1:0] slot_release;
-  logic [NumSlots-1:0] slot_abandon;
-  logic sv_rd_valid;
-  logic [SurvPageW-1:0] sv_rd_page;
-  logic [SurvRowW-1:0] sv_rd_row;
-  dtq_surv_rec_t [SurvRowStages-1:0] sv_rd_data;
-  logic sv_free_valid;
-  logic [SurvPages-1:0] sv_free_mask;
-  logic [SurvPages-1:0] sv_free_pages;
-  logic lane_idle;
-  logic tb_job_valid;
-  logic tb_job_ready;
-  dtq_tb_job_t tb_job;
-  dtq_blk_hdr_t tb_hdr;
-  logic beat_valid;
-  logic beat_ready;
-  dtq_decided_beat_t beat;
-  dtq_blk_hdr_t beat_hdr;
-  logic [NumJobs-1:0] tb_jobs_held;
-  logic gd_hdr_valid;
-  logic gd_hdr_ready;
-  logic gd_tile_valid;
-  logic gd_tile_ready;
-  dtq_cg_tile_t gd_tile;
-
-  always_comb begin
-    for (int s = 0; s < NumSlots; s++) begin
-      abandon_hit[s] = abandon_valid_i && (disp_q[s].job == abandon_job_i)
-          && (state_q[s] != SlotIdle) && (state_q[s] != SlotDrain)
-          && (state_q[s] != SlotRequest);
-      dead_hit[s] = (abandon_valid_i && (disp_q[s].job == abandon_job_i)
-                     && (state_q[s] == SlotRequest)) || dead_q[s];
-    end
-  end
-
-  // Slot configuration for the rate estimator and the loop
-  always_comb begin
-    for (int s = 0; s < NumSlots; s++) begin
-      cfg[s]            = '0;
-      cfg[s].job        = disp_q[s].job;
-      cfg[s].bank       = disp_q[s].params.hdr.bank;
-      cfg[s].chroma     = (disp_q[s].params.hdr.comp != CompY);
-      cfg[s].ts         = disp_q[s].params.hdr.ts;
-      cfg[s].sdh        = (disp_q[s].params.hdr.method == MethodSdh) && !disp_q[s].params.hdr.ts;
-      cfg[s].dq         = (disp_q[s].params.hdr.method == MethodDq) && !disp_q[s].params.hdr.ts;
-      cfg[s].log2w      = disp_q[s].params.hdr.log2w;
-      cfg[s].log2h      = disp_q[s].params.hdr.log2h;
-      cfg[s].cgs_w      = disp_q[s].params.hdr.cgs_w;
-      cfg[s].cgs_h      = disp_q[s].params.hdr.cgs_h;
-      cfg[s].rate_shift = cg_rate_shift[s];
-    end
-  end
-
-  // Transform skip runs forward over the whole region, other jobs from their last possible CG
-  always_comb begin
-    for (int s = 0; s < NumSlots; s++) begin
-      forward[s]     = disp_q[s].params.hdr.ts;
-      region_cgs[s]  = (CgIdxW + 1)'(disp_q[s].params.hdr.cgs_w * disp_q[s].params.hdr.cgs_h);
-      run_cgs[s]     = forward[s] ? region_cgs[s] : {1'b0, disp_q[s].info.last_cg} + 1'b1;
-      tile_start[s]  = forward[s] ? 4'd0 : 4'd15;
-      tile_end[s]    = forward[s] ? 4'd15 : 4'd0;
-      stages[s]      = StageW'({run_cgs[s], 4'd0});
-      alloc_count[s] = BlkPagesW'(((run_cgs[s] - 1'b1) >> 4) + 1'b1);
-    end
-  end
-
-  assign req_slot = req_hold_q ? req_hold_slot_q : !(state_q[0] == SlotRequest);
-  assign setup_slot = !(state_q[0] == SlotSetup);
-  assign push_slot = push_hold_q ? push_hold_slot_q : !(state_q[0] == SlotPush);
-  assign issue_slot = phase ^ PipeParity;
-
-  // One coefficient per cycle, on the turn of the slot that will meet the loop
-  assign issue = out_of_reset_q && cg_in_ready && (state_q[issue_slot] == SlotRun)
-      && tile_full_q[issue_slot] && !abandon_hit[issue_slot];
-
-  always_comb begin
-    logic [3:0] n;
-    logic [3:0] raster;
-    n              = pos_q[issue_slot];
-    raster         = 4'(4 * ScanY[n] + ScanX[n]);
-    cg_in          = '0;
-    cg_in.slot     = issue_slot;
-    cg_in.job      = disp_q[issue_slot].job;
-    cg_in.scan_pos = {tile_q[issue_slot].cg_scan, n};
-    cg_in.pos_x    = {tile_q[issue_slot].cg_x, 2'(ScanX[n])};
-    cg_in.pos_y    = {tile_q[issue_slot].cg_y, 2'(ScanY[n])};
-    cg_in.cg_first = (n == tile_start[issue_slot]);
-    cg_in.cg_last  = (n == tile_end[issue_slot]);
-    cg_in.blk_last = (n == tile_end[issue_slot]) && tile_q[issue_slot].last;
-    cg_in.coef     = tile_q[issue_slot].coef[raster];
-    cg_in.weight   = tile_q[issue_slot].weight[raster];
-  end
-
-  always_comb begin
-    for (int s = 0; s < NumSlots; s++) begin
-      tile_ready_o[s] = out_of_reset_q && !tile_full_q[s]
-          && ((state_q[s] == SlotRun) || (state_q[s] == SlotEmpty)
-              || (state_q[s] == SlotDrain && drain_tiles_q[s]));
-      tile_take[s] = tile_valid_i[s] && tile_ready_o[s];
-      disp_ready_o[s] = out_of_reset_q && (state_q[s] == SlotIdle);
-      alloc_req[s] = (state_q[s] == SlotAlloc) && !abandon_hit[s];
-      setup_go[s] = (state_q[s] == SlotSetup) && (setup_slot == 1'(s)) && !abandon_hit[s];
-      req_take[s] = rd_req_valid_o && rd_req_ready_i && (req_slot == 1'(s));
-    end
-  end
-
-  assign rd_req_valid_o = out_of_reset_q && (state_q[req_slot] == SlotRequest);
-  assign rd_req_o.slot  = req_slot;
-  assign rd_req_o.job   = disp_q[req_slot].job;
-  assign rd_req_o.hdr   = disp_q[req_slot].params.hdr;
-  assign rd_req_o.info  = disp_q[req_slot].info;
-  assign cg_setup_valid = setup_go != '0;
+  logic                                                                       cg_in_ready;
+  dtq_cand_in_t                                                               cg_in;
+  dtq_dispatch_t                                                              cg_setup;
+  logic                                                                       cg_out_valid;
+  dtq_cand_rec_t                                                              cg_out;
+  logic                                                                       pos_valid;
+  dtq_pos_rec_t                                                               pos;
+  logic                                                                       phase;
+  logic              [     NumSlots-1:0]                                      tr_busy;
+  logic                                                                       surv_valid;
+  logic                                                                       surv_slot;
+  logic                                                                       surv_parity;
+  logic                                                                       surv_last;
+  dtq_surv_rec_t                                                              surv_rec;
+  logic                                                                       fin_valid;
+  logic                                                                       fin_slot;
+  logic                                                                       fin_parity;
+  logic              [       JobIdW-1:0]                                      fin_job;
+  logic                                                                       fin_coded;
+  logic              [              1:0]                                      fin_state;
+  logic                                                                       sv_rd_valid;
+  logic              [    SurvPageW-1:0]                                      sv_rd_page;
+  logic              [     SurvRowW-1:0]                                      sv_rd_row;
+  dtq_surv_rec_t     [SurvRowStages-1:0]                                      sv_rd_data;
+  logic                                                                       sv_free_valid;
+  logic              [    SurvPages-1:0]                                      sv_free_mask;
+  logic              [    SurvPages-1:0]                                      sv_free_pages;
+  logic                                                                       lane_idle;
+  logic                                                                       tb_job_valid;
+  logic                                                                       tb_job_ready;
+  dtq_tb_job_t                                                                tb_job;
+  dtq_blk_hdr_t                                                               tb_hdr;
+  logic                                                                       beat_valid;
+  logic                                                                       beat_ready;
+  dtq_decided_beat_t                                                          beat;
+  dtq_blk_hdr_t                                                               beat_hdr;
+  logic              [      NumJobs-1:0]                                      tb_jobs_held;
+  logic                                                                       gd_hdr_valid;
+  logic                                                                       gd_hdr_ready;
+  logic                                                                       gd_tile_valid;
+  logic                                                                       gd_tile_ready;
+  dtq_cg_tile_t                                                               gd_tile;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_of_reset_q   <= 1'b0;
-      state_q          <= {NumSlots{SlotIdle}};
-      tile_full_q      <= '0;
-      pos_q            <= '0;
-      wait_q           <= '0;
-      drain_q          <= '0;
-      drain_tiles_q    <= '0;
-      coded_q          <= '0;
-      final_state_q    <= '0;
-      dead_q           <= '0;
-      req_done_q       <= '0;
-      last_taken_q     <= '0;
-      req_hold_q       <= 1'b0;
-      req_hold_slot_q  <= 1'b0;
-      push_hold_q      <= 1'b0;
-      push_hold_slot_q <= 1'b0;
+      out_of_reset_q  <= 1'b0;
+      req_hold_q      <= 1'b0;
+      req_hold_slot_q <= 1'b0;
     end else begin
-      out_of_reset_q   <= 1'b1;
-      req_hold_q       <= rd_req_valid_o && !rd_req_ready_i;
-      req_hold_slot_q  <= req_slot;
-      push_hold_q      <= tb_job_valid && !tb_job_ready;
-      push_hold_slot_q <= push_slot;
-      if (issue) begin
-        pos_q[issue_slot] <= forward[issue_slot] ? pos_q[issue_slot] + 1'b1
-                                                 : pos_q[issue_slot] - 1'b1;
-        if (pos_q[issue_slot] == tile_end[issue_slot]) begin
-          tile_full_q[issue_slot] <= 1'b0;
-        end
-      end
-      if (fin_valid) begin
-        coded_q[fin_slot]       <= fin_coded;
-        final_state_q[fin_slot] <= fin_state;
-      end
-
-      for (int s = 0; s < NumSlots; s++) begin
-        if (req_take[s]) begin
-          req_done_q[s]   <= 1'b1;
-          last_taken_q[s] <= 1'b0;
-        end
-        if (state_q[s] == SlotIdle) begin
-          req_done_q[s] <= 1'b0;
-          dead_q[s]     <= 1'b0;
-        end
-        if (state_q[s] == SlotRequest && dead_hit[s]) begin
-          dead_q[s] <= 1'b1;
-        end
-        if (tile_take[s]) begin
-          tile_full_q[s] <= (state_q[s] == SlotRun);
-          if (tile_i[s].last) begin
-            last_taken_q[s] <= 1'b1;
-          end
-          pos_q[s] <= tile_start[s];
-          if (tile_i[s].first) begin
-            skipped_q[s] <= tile_i[s].skipped_sumsq;
-          end
-          if (state_q[s] == SlotDrain && tile_i[s].last) begin
-            drain_tiles_q[s] <= 1'b0;
-          end
-        end
-        if (drain_q[s] != '0) begin
-          drain_q[s] <= drain_q[s] - 1'b1;
-        end
-
-        case (state_q[s])
-          SlotIdle: begin
-            if (disp_valid_i[s] && disp_ready_o[s]) begin
-              state_q[s] <= SlotRequest;
-            end
-          end
-          SlotRequest: begin
-            if (req_take[s]) begin
-              state_q[s] <= dead_hit[s] ? SlotDrain : disp_q[s].info.any_sig ? SlotAlloc : SlotEmpty;
-              drain_tiles_q[s] <= dead_hit[s];
-            end
-          end
-          SlotAlloc: begin
-            if (alloc_gnt[s]) begin
-              state_q[s] <= SlotSetup;
-            end
-          end
-          SlotSetup: begin
-            if (setup_go[s]) begin
-              state_q[s] <= SlotSetWait;
-              wait_q[s]  <= 2'd2;
-            end
-          end
-          SlotSetWait: begin
-            wait_q[s] <= wait_q[s] - 1'b1;
-            if (wait_q[s] == 2'd0) begin
-              state_q[s] <= SlotCfgWait;
-            end
-          end
-          SlotCfgWait: begin
-            if (rate_cfg_done[s]) begin
-              state_q[s] <= SlotRun;
-            end
-          end
-          SlotRun: begin
-            if (issue && issue_slot == 1'(s) && cg_in.blk_last) begin
-              state_q[s] <= SlotFinWait;
-            end
-          end
-          SlotFinWait: begin
-            if (fin_valid && fin_slot == 1'(s)) begin
-              state_q[s] <= SlotPush;
-            end
-          end
-          SlotPush: begin
-            if (tb_job_ready && push_slot == 1'(s)) begin
-              state_q[s] <= SlotIdle;
-            end
-          end
-          SlotEmpty: begin
-            if (tile_take[s]) begin
-              state_q[s] <= SlotPush;
-            end
-          end
-          SlotDrain: begin
-            if (drain_q[s] == '0 && !drain_tiles_q[s]) begin
-              state_q[s] <= SlotIdle;
-            end
-          end
-          default: begin
-            state_q[s] <= SlotIdle;
-          end
-        endcase
-
-        // Abandon: discard the reader's remaining tiles and let the pipe empty
-        if (abandon_hit[s]) begin
-          state_q[s] <= SlotDrain;
-          tile_full_q[s] <= 1'b0;
-          drain_q[s] <= DrainW'(PipeLatency + 8);
-          drain_tiles_q[s] <= req_done_q[s] && !last_taken_q[s]
-              && !(tile_take[s] && tile_i[s].last);
-        end
-      end
+      out_of_reset_q  <= 1'b1;
+      req_hold_q      <= rd_req_valid_o && !rd_req_ready_i;
+      req_hold_slot_q <= req_slot;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int s = 0; s < NumSlots; s++) begin
-      if (disp_valid_i[s] && disp_ready_o[s]) begin
-        disp_q[s] <= disp_i;
-      end
-      if (tile_take[s]) begin
-        tile_q[s] <= tile_i[s];
-      end
-    end
-  end
+  // ---------------------------------------------------------------------------
+  // Slots
+  // ---------------------------------------------------------------------------
+  // One record per cycle, on the turn of the slot that will meet the loop
+  assign issue_slot = phase ^ PipeParity;
 
-  // Loop and rate estimator set-up two cycles after the candidate generator's
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
-      rate_cfg_valid[s] = (state_q[s] == SlotSetWait) && (wait_q[s] == 2'd0);
-      tr_start[s] = rate_cfg_valid[s];
-      tr_kill[s] = abandon_hit[s];
-      slot_abandon[s] = abandon_hit[s];
-      slot_release[s]   = (state_q[s] == SlotPush) && tb_job_ready && (push_slot == 1'(s))
-          && disp_q[s].info.any_sig;
+      turn[s]     = out_of_reset_q && cg_in_ready && (issue_slot == 1'(s));
+      req_take[s] = rd_req_valid_o && rd_req_ready_i && (req_slot == 1'(s));
+      slot_fin[s] = fin_valid && (fin_slot == 1'(s));
     end
   end
 
-  // Finished block to traceback
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot
+    dtq_lane_slot #(
+        .SlotId     (1'(s)),
+        .DrainCycles(DrainCycles)
+    ) u_slot (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .disp_valid_i   (disp_valid_i[s]),
+        .disp_ready_o   (disp_ready_o[s]),
+        .disp_i         (disp_i),
+        .req_valid_o    (req_valid[s]),
+        .req_o          (req[s]),
+        .req_take_i     (req_take[s]),
+        .tile_valid_i   (tile_valid_i[s]),
+        .tile_ready_o   (tile_ready_o[s]),
+        .tile_i         (tile_i[s]),
+        .alloc_req_o    (alloc_req[s]),
+        .alloc_count_o  (alloc_count[s]),
+        .alloc_gnt_i    (alloc_gnt[s]),
+        .entry_abandon_o(entry_abandon[s]),
+        .turn_i         (turn[s]),
+        .issue_o        (slot_issue[s]),
+        .rec_o          (slot_rec[s]),
+        .setup_o        (slot_setup[s]),
+        .fin_valid_i    (slot_fin[s]),
+        .fin_parity_i   (fin_parity),
+        .fin_job_i      (fin_job),
+        .fin_coded_i    (fin_coded),
+        .fin_state_i    (fin_state),
+        .abandon_valid_i(abandon_valid_i),
+        .abandon_job_i  (abandon_job_i),
+        .abandon_hit_o  (entry_hit[s]),
+        .finish_o       (entry_finish[s]),
+        .queued_o       (entry_queued[s]),
+        .release_i      (entry_release[s]),
+        .tb_job_o       (entry_tb_job[s]),
+        .tb_hdr_o       (entry_tb_hdr[s]),
+        .busy_o         (entry_busy[s]),
+        .job_o          (entry_job[s]),
+        .left_o         (slot_left_o[s])
+    );
+  end
+
+  // Reader requests share one port, slot 0 first
+  assign req_slot       = req_hold_q ? req_hold_slot_q : !req_valid[0];
+  assign rd_req_valid_o = req_valid[req_slot];
+  assign rd_req_o       = req[req_slot];
+
+  assign issue          = slot_issue[issue_slot];
+  assign cg_in          = slot_rec[issue_slot];
+  assign cg_setup       = slot_setup[issue_slot];
+
+  // ---------------------------------------------------------------------------
+  // Traceback queue in finish order
+  // ---------------------------------------------------------------------------
+  // older_q[a][b] is set when entry a finished before entry b; entries that
+  // finish in the same cycle are ordered by index.
+  logic [NumEntries-1:0]                 finish;
+  logic [NumEntries-1:0]                 queued;
+  logic [NumEntries-1:0]                 head;
+  logic [NumEntries-1:0]                 head_hit;
+  logic [NumEntries-1:0][NumEntries-1:0] older_q;
+  logic                                  push;
+
+  assign finish = entry_finish;
+  assign queued = entry_queued;
+
   always_comb begin
-    tb_job_valid         = (state_q[push_slot] == SlotPush) && !abandon_hit[push_slot];
-    tb_job               = '0;
-    tb_job.job           = disp_q[push_slot].job;
-    tb_job.empty         = !disp_q[push_slot].info.any_sig;
-    tb_job.final_coded   = coded_q[push_slot];
-    tb_job.final_state   = final_state_q[push_slot];
-    tb_job.dq            = cfg[push_slot].dq;
-    tb_job.stages        = stages[push_slot];
-    tb_job.num_pages     = tb_job.empty ? '0 : alloc_count[push_slot];
-    tb_job.pages         = slot_pages[push_slot];
-    tb_job.cgs_w         = disp_q[push_slot].params.hdr.cgs_w;
-    tb_job.cgs_h         = disp_q[push_slot].params.hdr.cgs_h;
-    tb_hdr.disp          = disp_q[push_slot];
-    tb_hdr.skipped_sumsq = skipped_q[push_slot];
+    for (int a = 0; a < NumEntries; a++) begin
+      head[a] = queued[a];
+      for (int b = 0; b < NumEntries; b++) begin
+        if ((b != a) && queued[b] && !older_q[a][b]) begin
+          head[a] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '0;
+    end else begin
+      for (int a = 0; a < NumEntries; a++) begin
+        for (int b = 0; b < NumEntries; b++) begin
+          if ((a != b) && (finish[a] || finish[b])) begin
+            older_q[a][b] <= finish[b] && (!finish[a] || (a < b));
+          end
+        end
+      end
+    end
+  end
+
+  // The head is withheld in the cycle its job is abandoned
+  assign head_hit      = head & entry_hit;
+  assign tb_job_valid  = (head != '0) && (head_hit == '0);
+  assign push          = tb_job_valid && tb_job_ready;
+  assign entry_release = push ? head : '0;
+
+  always_comb begin
+    tb_job = '0;
+    tb_hdr = '0;
+    for (int e = 0; e < NumEntries; e++) begin
+      if (head[e]) begin
+        tb_job       = tb_job | entry_tb_job[e/2][e%2];
+        tb_job.pages = tb_job.pages | entry_pages[e/2][e%2];
+        tb_hdr       = tb_hdr | entry_tb_hdr[e/2][e%2];
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Candidate generator, rate estimator and loop
   // ---------------------------------------------------------------------------
   dtq_cand_gen u_cand_gen (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .setup_valid_i(cg_setup_valid),
-      .setup_slot_i (setup_slot),
-      .setup_i      (disp_q[setup_slot]),
-      .in_valid_i   (issue),
-      .in_ready_o   (cg_in_ready),
-      .in_i         (cg_in),
-      .out_valid_o  (cg_out_valid),
-      .out_o        (cg_out),
-      .cost_point_o (cg_cost_point),
-      .rate_shift_o (cg_rate_shift)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .setup_i    (cg_setup),
+      .in_valid_i (issue),
+      .in_ready_o (cg_in_ready),
+      .in_i       (cg_in),
+      .out_valid_o(cg_out_valid),
+      .out_o      (cg_out)
   );
 
   dtq_rate_est u_rate_est (
@@ -465,9 +291,6 @@ module dtq_lane
       .rst_ni         (rst_ni),
       .rate_wr_valid_i(rate_wr_valid_i),
       .rate_wr_i      (rate_wr_i),
-      .cfg_valid_i    (rate_cfg_valid),
-      .cfg_i          (cfg),
-      .cfg_done_o     (rate_cfg_done),
       .cand_valid_i   (cg_out_valid),
       .cand_i         (cg_out),
       .pos_valid_o    (pos_valid),
@@ -475,52 +298,54 @@ module dtq_lane
   );
 
   dtq_trellis u_trellis (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (tr_start),
-      .cfg_i       (cfg),
-      .kill_i      (tr_kill),
-      .phase_o     (phase),
-      .busy_o      (tr_busy),
-      .pos_valid_i (pos_valid),
-      .pos_i       (pos),
-      .surv_valid_o(surv_valid),
-      .surv_slot_o (surv_slot),
-      .surv_last_o (surv_last),
-      .surv_rec_o  (surv_rec),
-      .fin_valid_o (fin_valid),
-      .fin_slot_o  (fin_slot),
-      .fin_coded_o (fin_coded),
-      .fin_state_o (fin_state)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .abandon_valid_i(abandon_valid_i),
+      .abandon_job_i  (abandon_job_i),
+      .phase_o        (phase),
+      .busy_o         (tr_busy),
+      .pos_valid_i    (pos_valid),
+      .pos_i          (pos),
+      .surv_valid_o   (surv_valid),
+      .surv_slot_o    (surv_slot),
+      .surv_parity_o  (surv_parity),
+      .surv_last_o    (surv_last),
+      .surv_rec_o     (surv_rec),
+      .fin_valid_o    (fin_valid),
+      .fin_slot_o     (fin_slot),
+      .fin_parity_o   (fin_parity),
+      .fin_job_o      (fin_job),
+      .fin_coded_o    (fin_coded),
+      .fin_state_o    (fin_state)
   );
 
   // ---------------------------------------------------------------------------
   // Survivor memory and traceback
   // ---------------------------------------------------------------------------
-  assign lane_idle = (state_q[0] == SlotIdle) && (state_q[1] == SlotIdle) && !tb_job_valid
-      && (tb_jobs_held == '0) && !surv_valid && (tr_busy == '0);
+  assign lane_idle = (entry_busy == '0) && (tb_jobs_held == '0) && !surv_valid && (tr_busy == '0);
 
   dtq_survivor_mem u_survivor (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .alloc_req_i   (alloc_req),
-      .alloc_count_i (alloc_count),
-      .alloc_gnt_o   (alloc_gnt),
-      .slot_pages_o  (slot_pages),
-      .wr_valid_i    (surv_valid),
-      .wr_slot_i     (surv_slot),
-      .wr_last_i     (surv_last),
-      .wr_rec_i      (surv_rec),
-      .slot_release_i(slot_release),
-      .slot_abandon_i(slot_abandon),
-      .rd_valid_i    (sv_rd_valid),
-      .rd_page_i     (sv_rd_page),
-      .rd_row_i      (sv_rd_row),
-      .rd_data_o     (sv_rd_data),
-      .free_valid_i  (sv_free_valid),
-      .free_mask_i   (sv_free_mask),
-      .idle_i        (lane_idle),
-      .free_pages_o  (sv_free_pages)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .alloc_req_i    (alloc_req),
+      .alloc_count_i  (alloc_count),
+      .alloc_gnt_o    (alloc_gnt),
+      .entry_pages_o  (entry_pages),
+      .wr_valid_i     (surv_valid),
+      .wr_slot_i      (surv_slot),
+      .wr_parity_i    (surv_parity),
+      .wr_last_i      (surv_last),
+      .wr_rec_i       (surv_rec),
+      .entry_release_i(entry_release),
+      .entry_abandon_i(entry_abandon),
+      .rd_valid_i     (sv_rd_valid),
+      .rd_page_i      (sv_rd_page),
+      .rd_row_i       (sv_rd_row),
+      .rd_data_o      (sv_rd_data),
+      .free_valid_i   (sv_free_valid),
+      .free_mask_i    (sv_free_mask),
+      .idle_i         (lane_idle),
+      .free_pages_o   (sv_free_pages)
   );
 
   dtq_traceback u_traceback (
@@ -659,9 +484,9 @@ module dtq_lane
   // ---------------------------------------------------------------------------
   always_comb begin
     jobs_held_o = tb_jobs_held;
-    for (int s = 0; s < NumSlots; s++) begin
-      if (state_q[s] != SlotIdle) begin
-        jobs_held_o[disp_q[s].job] = 1'b1;
+    for (int e = 0; e < NumEntries; e++) begin
+      if (entry_busy[e/2][e%2]) begin
+        jobs_held_o[entry_job[e/2][e%2]] = 1'b1;
       end
     end
     for (int e = 0; e < BackDepth; e++) begin
@@ -674,8 +499,16 @@ module dtq_lane
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  logic [CgIdxW-1:0] next_cg;
-  assign next_cg = tile_q[0].cg_scan + 1'b1;
+  logic jobs_covered;
+
+  always_comb begin
+    jobs_covered = 1'b1;
+    for (int e = 0; e < NumEntries; e++) begin
+      if (entry_busy[e/2][e%2] && !jobs_held_o[entry_job[e/2][e%2]]) begin
+        jobs_covered = 1'b0;
+      end
+    end
+  end
 
   `DTQ_ASSERT_HANDSHAKE(RdReqHandshake, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `DTQ_ASSERT(NoReadyInReset, !out_of_reset_q |-> (disp_ready_o == '0) && (tile_ready_o == '0))
@@ -685,13 +518,14 @@ module dtq_lane
   `DTQ_ASSERT(BackSumOrder,
               back_sum_pop |-> back_valid_q[back_sum_q] && (done_o.job == back_job_q[back_sum_q]))
   `DTQ_ASSERT(CandInPhase, cg_out_valid |-> (cg_out.slot == (phase ^ RateLatency[0])))
-  `DTQ_ASSERT(TileJobMatches,
-              tile_take[0] && state_q[0] == SlotRun |-> tile_i[0].job == disp_q[0].job)
-  `DTQ_ASSERT(SlotStateKnown, !$isunknown(state_q))
-  `DTQ_ASSERT(IssueInRegion, issue |-> ({1'b0, cg_in.scan_pos} < {region_cgs[issue_slot], 4'd0}))
-  `DTQ_ASSERT(ForwardTilesInOrder,
-              tile_take[0] && forward[0] && !tile_i[0].first |-> tile_i[0].cg_scan == next_cg)
-  `DTQ_COVER(ForwardBlockEnd, issue && forward[issue_slot] && cg_in.blk_last)
+  `DTQ_ASSERT(IssueOnTurn, issue |-> cg_in.slot == issue_slot)
+  `DTQ_ASSERT(OneIssuePerCycle, slot_issue[!issue_slot] == 1'b0)
+  `DTQ_ASSERT(OneQueueHead, $onehot0(head))
+  `DTQ_ASSERT(PushFromHead, push |-> tb_job.job == tb_hdr.disp.job)
+  `DTQ_ASSERT(JobsHeldCoverEntries, jobs_covered)
+  `DTQ_ASSERT(FinishOfKnownSlot, fin_valid |-> !$isunknown({fin_slot, fin_parity, fin_job}))
   `DTQ_ASSERT(PagesFreeWhenIdle, lane_idle |-> sv_free_pages == '1)
+  `DTQ_COVER(TwoFinishedInQueue, $countones(queued) >= 2)
+  `DTQ_COVER(SetupWhileOtherRuns, issue && cg_in.setup && (slot_left_o[!issue_slot] != '0))
 
 endmodule

@@ -10,21 +10,22 @@ module dtq_survivor_mem
     input logic clk_i,
     input logic rst_ni,
 
-    // Page allocation at block start
-    input  logic [NumSlots-1:0]                                 alloc_req_i,
-    input  logic [NumSlots-1:0][  BlkPagesW-1:0]                alloc_count_i,
-    output logic [NumSlots-1:0]                                 alloc_gnt_o,
-    output logic [NumSlots-1:0][MaxJobPages-1:0][SurvPageW-1:0] slot_pages_o,
+    // Page allocation per block entry, one grant per cycle
+    input  logic [NumSlots-1:0][1:0]                                 alloc_req_i,
+    input  logic [NumSlots-1:0][1:0][  BlkPagesW-1:0]                alloc_count_i,
+    output logic [NumSlots-1:0][1:0]                                 alloc_gnt_o,
+    output logic [NumSlots-1:0][1:0][MaxJobPages-1:0][SurvPageW-1:0] entry_pages_o,
 
-    // Stage writes from the loop
+    // Stage writes from the loop, in order within a block
     input logic          wr_valid_i,
     input logic          wr_slot_i,
+    input logic          wr_parity_i,
     input logic          wr_last_i,
     input dtq_surv_rec_t wr_rec_i,
 
-    // Block handed to traceback, or abandoned in the loop
-    input logic [NumSlots-1:0] slot_release_i,
-    input logic [NumSlots-1:0] slot_abandon_i,
+    // Block pushed to traceback, or abandoned with nothing in flight
+    input logic [NumSlots-1:0][1:0] entry_release_i,
+    input logic [NumSlots-1:0][1:0] entry_abandon_i,
 
     // Traceback reads
     input  logic                              rd_valid_i,
@@ -42,20 +43,35 @@ module dtq_survivor_mem
 );
 
   localparam int unsigned FreeCountW = $clog2(SurvPages + 1);
+  localparam int unsigned NumEntries = NumSlots * 2;
+  localparam int unsigned EntryW = $clog2(NumEntries);
 
   // ---------------------------------------------------------------------------
   // Page ownership
   // ---------------------------------------------------------------------------
+  // Entry e is slot e / 2, parity e % 2. A page is free, written by exactly
+  // one entry, or owed to the traceback.
   logic [  SurvPages-1:0]                                 free_q;
   logic [  SurvPages-1:0]                                 free_d;
-  logic [   NumSlots-1:0][  SurvPages-1:0]                writing_q;
+  logic [ NumEntries-1:0][  SurvPages-1:0]                writing_q;
   logic [  SurvPages-1:0]                                 owed_q;
-  logic [   NumSlots-1:0][MaxJobPages-1:0][SurvPageW-1:0] pages_q;
+  logic [  SurvPages-1:0]                                 owed_d;
+  logic [ NumEntries-1:0][MaxJobPages-1:0][SurvPageW-1:0] pages_q;
+  logic [ NumEntries-1:0]                                 req;
+  logic [ NumEntries-1:0][  BlkPagesW-1:0]                count;
+  logic [ NumEntries-1:0]                                 release_entry;
+  logic [ NumEntries-1:0]                                 abandon_entry;
   logic [ FreeCountW-1:0]                                 free_count;
-  logic                                                   gnt_slot;
+  logic [     EntryW-1:0]                                 rr_q;
+  logic [     EntryW-1:0]                                 gnt_entry;
   logic                                                   gnt_valid;
   logic [MaxJobPages-1:0][  SurvPageW-1:0]                pick;
   logic [  SurvPages-1:0]                                 pick_mask;
+
+  assign req           = alloc_req_i;
+  assign count         = alloc_count_i;
+  assign release_entry = entry_release_i;
+  assign abandon_entry = entry_abandon_i;
 
   always_comb begin
     free_count = '0;
@@ -64,10 +80,21 @@ module dtq_survivor_mem
     end
   end
 
-  // One slot per cycle, slot 0 first
+  // Round robin from the entry after the last grant; the chosen entry waits
+  // for enough free pages, so a large block is not passed over for ever
   always_comb begin
-    gnt_slot  = !alloc_req_i[0];
-    gnt_valid = alloc_req_i[gnt_slot] && (free_count >= FreeCountW'(alloc_count_i[gnt_slot]));
+    logic found;
+    found     = 1'b0;
+    gnt_entry = rr_q;
+    for (int k = 0; k < NumEntries; k++) begin
+      logic [EntryW-1:0] e;
+      e = rr_q + EntryW'(k);
+      if (!found && req[e]) begin
+        found     = 1'b1;
+        gnt_entry = e;
+      end
+    end
+    gnt_valid = found && (free_count >= FreeCountW'(count[gnt_entry]));
   end
 
   // Lowest free pages, one priority encoder per page of the block
@@ -85,22 +112,26 @@ module dtq_survivor_mem
           pick[i] = SurvPageW'(p);
         end
       end
-      if (found && (i < 32'(alloc_count_i[gnt_slot]))) begin
+      if (found && (i < 32'(count[gnt_entry]))) begin
         avail[pick[i]]     = 1'b0;
         pick_mask[pick[i]] = 1'b1;
       end
     end
   end
 
-  // Pages returned, by traceback or by an abandon in the loop, and pages taken
+  // Pages returned, by traceback or by an abandon, pages owed, and pages taken
   always_comb begin
     free_d = free_q;
+    owed_d = owed_q;
     if (free_valid_i) begin
       free_d = free_d | free_mask_i;
+      owed_d = owed_d & ~free_mask_i;
     end
-    for (int s = 0; s < NumSlots; s++) begin
-      if (slot_abandon_i[s]) begin
-        free_d = free_d | writing_q[s];
+    for (int e = 0; e < NumEntries; e++) begin
+      if (abandon_entry[e]) begin
+        free_d = free_d | writing_q[e];
+      end else if (release_entry[e]) begin
+        owed_d = owed_d | writing_q[e];
       end
     end
     if (gnt_valid) begin
@@ -114,36 +145,42 @@ module dtq_survivor_mem
       writing_q <= '0;
       owed_q    <= '0;
       pages_q   <= '0;
+      rr_q      <= '0;
     end else begin
-      for (int s = 0; s < NumSlots; s++) begin
-        if (slot_abandon_i[s] || slot_release_i[s]) begin
-          writing_q[s] <= '0;
+      for (int e = 0; e < NumEntries; e++) begin
+        if (abandon_entry[e] || release_entry[e]) begin
+          writing_q[e] <= '0;
         end
       end
       if (gnt_valid) begin
-        writing_q[gnt_slot] <= pick_mask;
-        pages_q[gnt_slot]   <= pick;
+        writing_q[gnt_entry] <= pick_mask;
+        pages_q[gnt_entry]   <= pick;
+        rr_q                 <= gnt_entry + 1'b1;
       end
       free_q <= free_d;
-      owed_q <= (owed_q & ~(free_valid_i ? free_mask_i : '0))
-          | (slot_release_i[0] && !slot_abandon_i[0] ? writing_q[0] : '0)
-          | (slot_release_i[1] && !slot_abandon_i[1] ? writing_q[1] : '0);
+      owed_q <= owed_d;
     end
   end
 
   always_comb begin
-    alloc_gnt_o = '0;
-    alloc_gnt_o[gnt_slot] = gnt_valid;
+    logic [NumEntries-1:0] gnt;
+    gnt            = '0;
+    gnt[gnt_entry] = gnt_valid;
+    alloc_gnt_o    = gnt;
   end
 
-  assign slot_pages_o = pages_q;
-  assign free_pages_o = free_q;
+  assign entry_pages_o = pages_q;
+  assign free_pages_o  = free_q;
 
   // ---------------------------------------------------------------------------
   // Stage packing, four stages per row
   // ---------------------------------------------------------------------------
-  logic          [     NumSlots-1:0][       StageW-1:0] stage_q;
+  // The blocks of a slot write in turn, so the packing row is per slot while
+  // the stage count is per entry. A grant restarts the count, because an
+  // abandoned block can stop in mid-row.
+  logic          [   NumEntries-1:0][       StageW-1:0] stage_q;
   dtq_surv_rec_t [     NumSlots-1:0][SurvRowStages-2:0] pack_q;
+  logic          [       EntryW-1:0]                    wr_entry;
   logic          [       StageW-1:0]                    wr_stage;
   logic          [              1:0]                    wr_lane;
   logic          [    SurvPageW-1:0]                    wr_page;
@@ -151,9 +188,10 @@ module dtq_survivor_mem
   logic          [    SurvAddrW-1:0]                    ram_waddr;
   dtq_surv_rec_t [SurvRowStages-1:0]                    ram_wdata;
 
-  assign wr_stage  = stage_q[wr_slot_i];
+  assign wr_entry  = {wr_slot_i, wr_parity_i};
+  assign wr_stage  = stage_q[wr_entry];
   assign wr_lane   = wr_stage[1:0];
-  assign wr_page   = pages_q[wr_slot_i][wr_stage[9:8]];
+  assign wr_page   = pages_q[wr_entry][wr_stage[9:8]];
   assign ram_we    = wr_valid_i && (wr_lane == 2'd3 || wr_last_i);
   assign ram_waddr = SurvAddrW'(wr_page) * SurvAddrW'(SurvPageRows)
       + SurvAddrW'(wr_stage[7:2]);
@@ -171,12 +209,10 @@ module dtq_survivor_mem
       stage_q <= '0;
     end else begin
       if (wr_valid_i) begin
-        stage_q[wr_slot_i] <= wr_last_i ? '0 : wr_stage + 1'b1;
+        stage_q[wr_entry] <= wr_last_i ? '0 : wr_stage + 1'b1;
       end
-      for (int s = 0; s < NumSlots; s++) begin
-        if (slot_abandon_i[s]) begin
-          stage_q[s] <= '0;
-        end
+      if (gnt_valid) begin
+        stage_q[gnt_entry] <= '0;
       end
     end
   end
@@ -204,19 +240,33 @@ module dtq_survivor_mem
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `DTQ_ASSERT(WriteOwnPage, wr_valid_i |-> writing_q[wr_slot_i][wr_page])
+  logic [SurvPages-1:0] writing_any;
+  logic                 writing_overlap;
+
+  always_comb begin
+    writing_any     = '0;
+    writing_overlap = 1'b0;
+    for (int e = 0; e < NumEntries; e++) begin
+      writing_overlap = writing_overlap || ((writing_any & writing_q[e]) != '0);
+      writing_any     = writing_any | writing_q[e];
+    end
+  end
+
+  `DTQ_ASSERT(WriteOwnPage, wr_valid_i |-> writing_q[wr_entry][wr_page])
   `DTQ_ASSERT(WriteNotOwed, ram_we |-> !owed_q[wr_page] && !free_q[wr_page])
   `DTQ_ASSERT(ReadOwedPage, rd_valid_i |-> owed_q[rd_page_i])
   `DTQ_ASSERT(FreeOwedPage, free_valid_i |-> ((free_mask_i & ~owed_q) == '0))
   `DTQ_ASSERT(
       OwnersDisjoint,
-      ((writing_q[0] & writing_q[1]) == '0) && (((writing_q[0] | writing_q[1]) & owed_q) == '0) && (((writing_q[0] | writing_q[1] | owed_q) & free_q) == '0))
-  `DTQ_ASSERT(NoPageLost, (free_q | owed_q | writing_q[0] | writing_q[1]) == '1)
+      !writing_overlap && ((writing_any & owed_q) == '0) && (((writing_any | owed_q) & free_q) == '0))
+  `DTQ_ASSERT(NoPageLost, (free_q | owed_q | writing_any) == '1)
   `DTQ_ASSERT(AllFreeWhenIdle, idle_i |-> free_q == '1)
-  `DTQ_ASSERT(
-      AllocInRange,
-      alloc_req_i[gnt_slot] |-> (alloc_count_i[gnt_slot] != '0) && (32'(alloc_count_i[gnt_slot]) <= MaxJobPages))
-  `DTQ_ASSERT(NoRequestWhileWriting, alloc_req_i[gnt_slot] |-> writing_q[gnt_slot] == '0)
+  `DTQ_ASSERT(AllocInRange,
+              req[gnt_entry] |-> (count[gnt_entry] != '0) && (32'(count[gnt_entry]) <= MaxJobPages))
+  `DTQ_ASSERT(NoRequestWhileWriting, req[gnt_entry] |-> writing_q[gnt_entry] == '0)
+  `DTQ_ASSERT(ReleaseOrAbandon, (release_entry & abandon_entry) == '0)
+  `DTQ_ASSERT(NoGrantToLeaving,
+              gnt_valid |-> !release_entry[gnt_entry] && !abandon_entry[gnt_entry])
   `DTQ_ASSERT_KNOWN(GrantKnown, alloc_gnt_o)
 
 endmodule

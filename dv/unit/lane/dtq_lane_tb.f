@@ -1,5 +1,6 @@
 +incdir+rtl/common
 +incdir+dv/unit/lane
++define+DTQ_LANE_TURNOVER
 rtl/dtq_pkg.sv
 rtl/lane/dtq_group_pkg.sv
 rtl/lane/dtq_tpl_pkg.sv
@@ -19,5 +20,6 @@ rtl/lane/dtq_group_cost.sv
 rtl/lane/dtq_group_tree.sv
 rtl/lane/dtq_group_dec.sv
 rtl/lane/dtq_dequant.sv
+rtl/lane/dtq_lane_slot.sv
 rtl/lane/dtq_lane.sv
 dv/unit/lane/dtq_lane_tb.sv

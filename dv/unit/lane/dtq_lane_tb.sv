@@ -4,13 +4,31 @@
 
 `timescale 1ns / 1ps
 
+// DTQ_LANE_TURNOVER selects the lane with two block entries per slot: it
+// connects slot_left_o and checks the set-up records and block parities.
+// Without it the testbench builds against the lane that runs one block per
+// slot.
+
 module dtq_lane_tb;
   import dtq_pkg::*;
 
   localparam int HalfPeriod = 5;
-  localparam int NumBlocks = 150;
-  localparam int Timeout = 300000;
+  localparam int Period = 2 * HalfPeriod;
+  localparam int NumDirected = 150;
+  localparam int NumRandom = 3000;
+  localparam int NumAfterReset = 40;
   localparam int MaxPos = 1024;
+
+  // Cycles an abandoned block may still issue records and count in slot_left_o
+  localparam int IssueDrain = 16;
+  localparam int SlotDrain = 64;
+
+  // Cycles a slot_left_o value may trail the issued positions
+  localparam int SlotLeftSlack = 2;
+
+  // An abandoned id is not offered again for this many cycles, as the job
+  // ring never reuses an id that soon
+  localparam int IdQuarantine = 8;
 
   // ===========================================================================
   // Design under test
@@ -37,6 +55,9 @@ module dtq_lane_tb;
   logic                            done_valid;
   logic                            done_ready;
   dtq_blk_done_t                   done;
+`ifdef DTQ_LANE_TURNOVER
+  logic [StageW-1:0] slot_left[NumSlots];
+`endif
 
   dtq_lane #(
       .LaneId(2)
@@ -57,6 +78,9 @@ module dtq_lane_tb;
       .abandon_valid_i(abandon_valid),
       .abandon_job_i  (abandon_job),
       .jobs_held_o    (jobs_held),
+`ifdef DTQ_LANE_TURNOVER
+      .slot_left_o    (slot_left),
+`endif
       .res_valid_o    (res_valid),
       .res_ready_i    (res_ready),
       .res_o          (res),
@@ -72,8 +96,9 @@ module dtq_lane_tb;
 
   int passed = 0;
   int failed = 0;
-  int dbg_serial = -1;
   int serial_next = 0;
+  // Serial of a block whose reference trellis prints its steps, none when -1
+  int dbg_serial = -1;
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -84,8 +109,18 @@ module dtq_lane_tb;
     end
   endtask
 
-  `include "dtq_trellis_ref.svh"
+  // Per-cycle invariants count only their failures
+  int invariant_fails = 0;
 
+  task automatic invariant(input bit ok, input string what);
+    if (!ok) begin
+      failed++;
+      invariant_fails++;
+      if (failed <= 40) $display("FAIL %s (at %0t)", what, $time);
+    end
+  endtask
+
+  `include "dtq_trellis_ref.svh"
   // ===========================================================================
   // Reference transform-skip trellis, written from the trellis specification
   // ===========================================================================
@@ -255,35 +290,100 @@ module dtq_lane_tb;
   // ===========================================================================
   // Blocks
   // ===========================================================================
-  blk_c          pending              [      $];
-  dtq_dispatch_t pending_d            [      $];
-  int            pending_slot         [      $];
-  blk_c          by_job               [NumJobs];
-  dtq_dispatch_t disp_rec             [NumJobs];
-  int            method_of            [NumJobs];
-  int            tiles_seen           [NumJobs];
-  int            res_level            [NumJobs] [MaxPos];
-  int            blocks_done;
-  int            total_nz;
-  int            pending_count;
-  int            first_done;
-  bit            allow_abandon = 1'b1;
-  longint        lat_start;
-  int            aband_count;
-  int            aband_done;
-  blk_c          live                 [      $];
-  // Next position each block must issue, by block serial
-  int            next_gp              [int];
-  int            ts_done;
+  typedef enum int {
+    OutcomeLive,
+    OutcomeChecked,
+    OutcomeAbandoned,
+    OutcomeReset
+  } outcome_e;
 
-  function automatic void make_block(int job, int force_cgs, output blk_c b,
-                                     output dtq_dispatch_t d, input bit force_ts = 1'b0);
-    int sizes[4] = '{1, 2, 4, 8};
-    int idx;
-    int meth;
-    bit ts;
+  // Abandon plans, and the phase in which an abandon was sent
+  typedef enum int {
+    PlanNone,
+    PlanBeforeTile,
+    PlanPositions,
+    PlanAfterLast,
+    PlanBackEnd,
+    PlanLate
+  } plan_e;
+
+  class lane_blk_c extends blk_c;
+    dtq_dispatch_t disp;
+    int            slot             = -1;
+    int            parity           = -1;
+    int            slot_index;
+    int            positions;
+    int            issued;
+    bit            first_issued;
+    bit            last_issued;
+    int            setup_steps;
+    int            setup_out;
+    int            tiles_taken;
+    bit            requested;
+    bit            handed_off;
+    int            res_tiles;
+    bit            done_got;
+    outcome_e      outcome          = OutcomeLive;
+    plan_e         plan_phase       = PlanNone;
+    int            plan_count;
+    int            plan_wait;
+    time           disp_time;
+    time           abandon_time;
+    time           handoff_time;
+    time           last_issue_time;
+    time           done_time;
+  endclass
+
+  lane_blk_c pending         [       $];
+  int        pending_slot    [       $];
+  lane_blk_c by_job          [ NumJobs];
+  bit        id_taken        [ NumJobs];
+  time       id_free_at      [ NumJobs];
+  int        id_next;
+  lane_blk_c live            [       $];
+  lane_blk_c slot_blocks     [NumSlots] [     $];
+  lane_blk_c rd_order        [NumSlots] [     $];
+  lane_blk_c finish_order    [       $];
+  lane_blk_c res_order       [       $];
+  lane_blk_c done_order      [       $];
+  lane_blk_c late_pool       [       $];
+  int        slot_dispatches [NumSlots];
+  int        parity_base     [NumSlots];
+  int        idle_cycles     [NumSlots];
+  int        res_level       [ NumJobs] [MaxPos];
+  int        done_nz         [ NumJobs];
+  // Next position each block must issue, by block serial
+  int        next_gp         [int];
+
+  // Counts
+  int        n_dispatched;
+  int        n_checked;
+  int        n_abandoned;
+  int        n_lost_reset;
+  int        n_late;
+  int        n_blind;
+  int        n_two_in_slot;
+  int        aband_phase     [       6];
+  int        aband_older;
+  int        aband_younger;
+  int        aband_alone;
+  int        aband_traceback;
+  int        aband_results;
+  int        ts_done;
+  int        total_nz;
+  bit        allow_abandon;
+  bit        drained;
+  time       last_end_time;
+
+  function automatic lane_blk_c make_block(int force_cgs, bit force_ts = 1'b0, int force_meth = -1);
+    int            sizes[4] = '{1, 2, 4, 8};
+    int            idx;
+    int            meth;
+    bit            ts;
+    lane_blk_c     b;
+    dtq_dispatch_t d;
     b         = new();
-    b.job     = job;
+    b.job     = -1;
     b.serial  = serial_next++;
     b.cgs_w   = sizes[$urandom_range(0, 3)];
     b.cgs_h   = sizes[$urandom_range(0, 3)];
@@ -305,8 +405,8 @@ module dtq_lane_tb;
       b.chroma  = 1'b0;
       b.empty   = 1'b0;
     end
-    meth = $urandom_range(0, 3);
-    ts   = force_ts || (force_cgs == 0 && $urandom_range(0, 4) == 0);
+    meth = (force_meth >= 0) ? force_meth : $urandom_range(0, 3);
+    ts   = force_ts || (force_cgs == 0 && force_meth < 0 && $urandom_range(0, 4) == 0);
     // A forced transform-skip block reports CG 0 as its last possible CG
     if (force_ts) b.last_cg = 0;
     b.dz  = (meth == 0);
@@ -333,8 +433,6 @@ module dtq_lane_tb;
       if (b.empty) b.coef[i] = 0;
     end
     d                          = '0;
-    d.job                      = JobIdW'(job);
-    d.params.hdr.tag           = TagW'(job + 100);
     d.params.hdr.method        = dtq_method_e'(meth);
     d.params.hdr.comp          = b.chroma ? CompCb : CompY;
     d.params.hdr.intra         = $urandom_range(0, 1);
@@ -367,41 +465,236 @@ module dtq_lane_tb;
       d.params.q.bd_shift = 4'd10;
     end
     b.ts              = ts;
+    b.disp            = d;
+    b.positions       = b.empty ? 0 : ts ? 16 * b.num_cg : 16 * (b.last_cg + 1);
     next_gp[b.serial] = ts ? 0 : 16 * b.last_cg + 15;
+    return b;
   endfunction
 
-  // Capture the candidate records, which the reference needs
-  always @(posedge clk) begin
-    if (rst_n && u_lane.cg_out_valid) begin
-      dtq_cand_rec_t r;
-      blk_c          b;
-      int            gp;
-      r = u_lane.cg_out;
-      b = by_job[r.job];
-      gp = int'(r.scan_pos);
-      b.zero_ok[gp] = r.zero_ok;
-      b.dzero[gp] = longint'(r.dist_zero);
-      b.qzero[gp] = int'($signed(r.qerr_zero));
-      b.weight[gp] = int'(r.weight);
-      for (int p = 0; p < 2; p++) begin
-        b.cv[gp][p]  = r.cand[0][p].valid;
-        b.cl[gp][p]  = int'(r.cand[0][p].level);
-        b.cd[gp][p]  = longint'(r.cand[0][p].cost);
-        b.cq[gp][p]  = int'($signed(r.cand[0][p].qerr));
-        b.cv1[gp][p] = r.cand[1][p].valid;
-        b.cl1[gp][p] = int'(r.cand[1][p].level);
-        b.cd1[gp][p] = longint'(r.cand[1][p].cost);
+  // Abandon about one block in eight, at a phase drawn here and met later
+  function automatic void plan_abandon(lane_blk_c b);
+    int r;
+    r = $urandom_range(0, 99);
+    if (r < 88) return;
+    b.plan_phase = plan_e'(PlanBeforeTile + (r - 88) % 5);
+    if (b.plan_phase == PlanPositions && b.positions < 2) b.plan_phase = PlanBeforeTile;
+    case (b.plan_phase)
+      PlanBeforeTile: b.plan_wait = $urandom_range(0, 20);
+      PlanPositions: begin
+        b.plan_count = $urandom_range(1, b.positions - 1);
+        b.plan_wait  = 0;
       end
-      b.rshift = int'($signed(u_lane.u_rate_est.cfg_q[r.slot].rate_shift));
-      check(int'($signed(r.coef)) == b.coef[gp], $sformatf(
-            "job %0d pos %0d coefficient order", r.job, gp));
-      check_issue_order(b, r);
+      PlanAfterLast:  b.plan_wait = $urandom_range(0, 6);
+      PlanBackEnd:    b.plan_wait = $urandom_range(0, 300);
+      default:        b.plan_wait = $urandom_range(0, 50);
+    endcase
+  endfunction
+
+  function automatic void bind_job(lane_blk_c b, int job);
+    b.job                 = job;
+    b.disp.job            = JobIdW'(job);
+    b.disp.params.hdr.tag = TagW'(job + 100);
+    by_job[job]           = b;
+    id_taken[job]         = 1'b1;
+  endfunction
+
+  function automatic void drop_live(lane_blk_c b);
+    for (int i = 0; i < live.size(); i++) begin
+      if (live[i] == b) begin
+        live.delete(i);
+        break;
+      end
     end
+  endfunction
+
+  // Pop the abandoned blocks ahead of b; true when b is then at the head
+  function automatic bit at_head(ref lane_blk_c order[$], input lane_blk_c b);
+    while (order.size() > 0 && order[0] != b && order[0].abandoned) void'(order.pop_front());
+    return order.size() > 0 && order[0] == b;
+  endfunction
+
+  // ===========================================================================
+  // Loop entry and traceback hand-off
+  // ===========================================================================
+  always @(posedge clk) begin
+    if (rst_n && u_lane.issue) on_issue(u_lane.cg_in);
   end
+
+  task automatic on_issue(dtq_cand_in_t r);
+    lane_blk_c b;
+    b = by_job[r.job];
+    if (b == null || b.outcome == OutcomeReset || b.outcome == OutcomeChecked) begin
+      check(1'b0, $sformatf("record issued for job %0d, which has no block in the lane", r.job));
+      return;
+    end
+    if (b.abandoned && $time > b.abandon_time) begin
+      invariant($time <= b.abandon_time + IssueDrain * Period, $sformatf(
+                "job %0d still issues records %0d cycles after its abandon",
+                r.job,
+                ($time - b.abandon_time) / Period
+                ));
+      return;
+    end
+    check(int'(r.slot) == b.slot, $sformatf(
+          "job %0d record in slot %0d, dispatched to slot %0d", r.job, r.slot, b.slot));
+    take_parity(b, int'(r.parity));
+    if (r.setup) begin
+`ifdef DTQ_LANE_TURNOVER
+      check(!b.first_issued && int'(r.setup_step) == b.setup_steps, $sformatf(
+            "job %0d set-up step %0d after %0d steps, first position issued %0d",
+            r.job,
+            r.setup_step,
+            b.setup_steps,
+            b.first_issued
+            ));
+`endif
+      b.setup_steps++;
+      return;
+    end
+`ifdef DTQ_LANE_TURNOVER
+    if (!b.first_issued) begin
+      check(r.blk_first && b.setup_steps == SetupSteps, $sformatf(
+            "job %0d first position, blk_first %0d after %0d set-up steps",
+            r.job,
+            r.blk_first,
+            b.setup_steps
+            ));
+    end else begin
+      invariant(!r.blk_first, $sformatf("job %0d blk_first past its first position", r.job));
+    end
+`endif
+    b.first_issued = 1'b1;
+    b.issued++;
+    invariant(b.issued <= b.positions, $sformatf(
+              "job %0d issues position %0d of %0d", r.job, b.issued, b.positions));
+    if (r.blk_last) begin
+      check(b.issued == b.positions, $sformatf(
+            "job %0d blk_last after %0d of %0d positions", r.job, b.issued, b.positions));
+      b.last_issued     = 1'b1;
+      b.last_issue_time = $time;
+      finish_order.push_back(b);
+    end
+  endtask
+
+  // Blocks of a slot take the two parities in turn, in dispatch order
+  task automatic take_parity(lane_blk_c b, int parity);
+    if (b.parity >= 0) begin
+      invariant(parity == b.parity, $sformatf("job %0d parity changes inside the block", b.job));
+      return;
+    end
+    b.parity = parity;
+`ifdef DTQ_LANE_TURNOVER
+    if (parity_base[b.slot] < 0) begin
+      parity_base[b.slot] = parity ^ (b.slot_index & 1);
+    end else begin
+      check(parity == (parity_base[b.slot] ^ (b.slot_index & 1)), $sformatf(
+            "job %0d, block %0d of slot %0d since reset, has parity %0d",
+            b.job,
+            b.slot_index,
+            b.slot,
+            parity
+            ));
+    end
+`endif
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && u_lane.tb_job_valid && u_lane.tb_job_ready) on_handoff(int'(u_lane.tb_job.job));
+  end
+
+  task automatic on_handoff(int job);
+    lane_blk_c b;
+    b = by_job[job];
+    if (b == null || b.outcome == OutcomeReset || b.outcome == OutcomeChecked) begin
+      check(1'b0, $sformatf("traceback hand-off of job %0d, which has no block in the lane", job));
+      return;
+    end
+    if (b.abandoned && $time > b.abandon_time) begin
+      check(1'b0, $sformatf(
+            "job %0d handed to traceback %0d cycles after its abandon",
+            job,
+            ($time - b.abandon_time) / Period
+            ));
+      return;
+    end
+    check(!b.handed_off && (b.empty || b.last_issued), $sformatf(
+          "job %0d handed to traceback once, after its last position (issued %0d of %0d)",
+          job,
+          b.issued,
+          b.positions
+          ));
+    if (!b.empty) begin
+      check(at_head(finish_order, b), $sformatf(
+            "job %0d handed to traceback out of finish order (job %0d finished first)",
+            job,
+            (finish_order.size() > 0) ? finish_order[0].job : -1
+            ));
+      if (finish_order.size() > 0 && finish_order[0] == b) void'(finish_order.pop_front());
+    end
+    b.handed_off   = 1'b1;
+    b.handoff_time = $time;
+    res_order.push_back(b);
+    done_order.push_back(b);
+  endtask
+
+  // ===========================================================================
+  // Candidate records, which the reference needs
+  // ===========================================================================
+  always @(posedge clk) begin
+    if (rst_n && u_lane.cg_out_valid) capture_cand(u_lane.cg_out);
+  end
+
+  task automatic capture_cand(dtq_cand_rec_t r);
+    lane_blk_c b;
+    int        gp;
+    b = by_job[r.job];
+    if (b == null) begin
+      check(1'b0, $sformatf("candidate record of job %0d, never dispatched", r.job));
+      return;
+    end
+    if (r.setup) begin
+`ifdef DTQ_LANE_TURNOVER
+      check(
+          r.cfg.job == r.job && r.cfg.bank == b.bank && r.cfg.chroma == b.chroma &&
+                r.cfg.ts == b.ts && r.cfg.sdh == b.sdh && r.cfg.dq == b.dq &&
+                int'(r.cfg.log2w) == b.log2w && int'(r.cfg.log2h) == b.log2h &&
+                int'(r.cfg.cgs_w) == b.cgs_w && int'(r.cfg.cgs_h) == b.cgs_h,
+          $sformatf(
+          "job %0d set-up step %0d configuration matches its dispatch", r.job, r.setup_step));
+      if (b.setup_out > 0) begin
+        check(b.rshift == int'(r.cfg.rate_shift), $sformatf(
+              "job %0d rate shift equal on every set-up step", r.job));
+      end
+      b.rshift = int'(r.cfg.rate_shift);
+`endif
+      b.setup_out++;
+      return;
+    end
+    gp = int'(r.scan_pos);
+    b.zero_ok[gp] = r.zero_ok;
+    b.dzero[gp] = longint'(r.dist_zero);
+    b.qzero[gp] = int'($signed(r.qerr_zero));
+    b.weight[gp] = int'(r.weight);
+    for (int p = 0; p < 2; p++) begin
+      b.cv[gp][p]  = r.cand[0][p].valid;
+      b.cl[gp][p]  = int'(r.cand[0][p].level);
+      b.cd[gp][p]  = longint'(r.cand[0][p].cost);
+      b.cq[gp][p]  = int'($signed(r.cand[0][p].qerr));
+      b.cv1[gp][p] = r.cand[1][p].valid;
+      b.cl1[gp][p] = int'(r.cand[1][p].level);
+      b.cd1[gp][p] = longint'(r.cand[1][p].cost);
+    end
+`ifndef DTQ_LANE_TURNOVER
+    b.rshift = int'($signed(u_lane.u_rate_est.cfg_q[r.slot].rate_shift));
+`endif
+    check(int'($signed(r.coef)) == b.coef[gp], $sformatf(
+          "job %0d pos %0d coefficient order", r.job, gp));
+    check_issue_order(b, r);
+  endtask
 
   // Transform skip issues forward over the whole region, other blocks from
   // scan index 15 of their last possible CG down to position 0
-  task automatic check_issue_order(blk_c b, dtq_cand_rec_t r);
+  task automatic check_issue_order(lane_blk_c b, dtq_cand_rec_t r);
     int gp;
     int n;
     bit ts;
@@ -427,92 +720,149 @@ module dtq_lane_tb;
     next_gp[b.serial] = ts ? gp + 1 : gp - 1;
   endtask
 
-  // Result tiles
+  // ===========================================================================
+  // Results
+  // ===========================================================================
+  // Results follow the traceback hand-off order, tiles of a block in forward
+  // CG scan order. An abandoned block may still deliver results only when its
+  // traceback had started before the abandon.
+  function automatic bit late_result_allowed(lane_blk_c b);
+    return b.handed_off && b.handoff_time <= b.abandon_time;
+  endfunction
+
   always @(posedge clk) begin
-    if (rst_n && res_valid && res_ready) begin
-      blk_c b;
-      int   c;
-      b = by_job[res.job];
-      c = -1;
-      for (int i = 0; i < b.num_cg; i++) begin
-        if (b.cg_x[i] == int'(res.cg_x) && b.cg_y[i] == int'(res.cg_y)) c = i;
-      end
-      check(c >= 0 && (res.lane == 3'd2 || b.abandoned), $sformatf("job %0d tile position", res.job
-            ));
-      for (int n = 0; n < 16 && c >= 0; n++) begin
-        res_level[res.job][16*c+n] = int'($signed(res.level[4*ScanY[n]+ScanX[n]]));
-      end
-      tiles_seen[res.job]++;
-      check(tiles_seen[res.job] <= b.num_cg, $sformatf("job %0d extra tile", res.job));
-      finish_block(int'(res.job));
-    end
+    if (rst_n && res_valid && res_ready) on_result_tile();
   end
 
-  // Block summary and tiles leave on separate ports; a block is checked once
-  // both have arrived, against the reference run on the captured candidates
-  int done_nz  [NumJobs];
-  bit done_seen[NumJobs];
-
-  task automatic finish_block(int job);
-    blk_c b;
-    int   nz;
-    b = by_job[job];
-    if (!done_seen[job] || (!b.abandoned && tiles_seen[job] < b.num_cg)) return;
-    if (b.abandoned) begin
-      aband_done++;
-    end else begin
-      if (!b.empty) begin
-        check(next_gp[b.serial] == (b.ts ? 16 * b.num_cg : -1), $sformatf(
-              "job %0d every position issued, next %0d", job, next_gp[b.serial]));
-      end
-      if (b.ts) ts_done++;
-      if (!b.empty && b.ts) lane_ts_model(b);
-      else if (!b.empty && b.dq) run_model_dq(b);
-      else if (!b.empty && !b.ts) run_model(b);
-      nz = 0;
-      for (int p = 0; p < 16 * b.num_cg; p++) begin
-        if (res_level[job][p] != 0) nz++;
-        if (!b.sdh) begin
-          check(res_level[job][p] == (b.empty ? 0 : b.exp_level[p]), $sformatf(
-                "job %0d pos %0d level %0d exp %0d (dz %0d)",
-                job,
-                p,
-                res_level[job][p],
-                b.exp_level[p],
-                b.dz
-                ));
-        end
-      end
-      check(done_nz[job] == nz, $sformatf("job %0d nonzero count", job));
-      total_nz += nz;
-      blocks_done++;
+  task automatic on_result_tile();
+    lane_blk_c b;
+    int        c;
+    b = by_job[res.job];
+    if (b == null || b.outcome == OutcomeReset) begin
+      check(1'b0, $sformatf("result tile of job %0d, which has no block in the lane", res.job));
+      return;
     end
-    tiles_seen[job] = 0;
-    done_seen[job]  = 1'b0;
-    b.finished      = 1'b1;
+    if (b.abandoned && $time > b.abandon_time) begin
+      check(late_result_allowed(b), $sformatf(
+            "result tile of job %0d, abandoned %0d cycles earlier before its traceback started",
+            res.job,
+            ($time - b.abandon_time) / Period
+            ));
+      check(at_head(res_order, b), $sformatf(
+            "result tile of abandoned job %0d out of order", res.job));
+      aband_results++;
+      return;
+    end
+    if (b.outcome == OutcomeChecked) begin
+      check(1'b0, $sformatf("job %0d extra tile after its block was checked", res.job));
+      return;
+    end
+    c = -1;
+    for (int i = 0; i < b.num_cg; i++) begin
+      if (b.cg_x[i] == int'(res.cg_x) && b.cg_y[i] == int'(res.cg_y)) c = i;
+    end
+    check(c >= 0 && res.lane == 3'd2, $sformatf("job %0d tile position", res.job));
+    check(at_head(res_order, b), $sformatf(
+          "result tile of job %0d out of traceback order (job %0d expected)",
+          res.job,
+          (res_order.size() > 0) ? res_order[0].job : -1
+          ));
+    check(c == b.res_tiles, $sformatf(
+          "job %0d tile %0d is CG %0d, forward scan order", res.job, b.res_tiles, c));
+    for (int n = 0; n < 16 && c >= 0; n++) begin
+      res_level[res.job][16*c+n] = int'($signed(res.level[4*ScanY[n]+ScanX[n]]));
+    end
+    b.res_tiles++;
+    check(b.res_tiles <= b.num_cg, $sformatf("job %0d extra tile", res.job));
+    if (b.res_tiles == b.num_cg && res_order.size() > 0 && res_order[0] == b) begin
+      void'(res_order.pop_front());
+    end
+    finish_block(b);
   endtask
 
   always @(posedge clk) begin
-    if (rst_n && done_valid && done_ready) begin
-      check(!done_seen[done.job], $sformatf("job %0d second summary", done.job));
-      done_seen[done.job] = 1'b1;
-      done_nz[done.job]   = int'(done.nonzero);
-      finish_block(int'(done.job));
-    end
+    if (rst_n && done_valid && done_ready) on_summary();
   end
 
-  function automatic bit dispatched_job(blk_c b);
-    foreach (pending[i]) if (pending[i] == b) return 1'b0;
-    return 1'b1;
-  endfunction
+  task automatic on_summary();
+    lane_blk_c b;
+    b = by_job[done.job];
+    if (b == null || b.outcome == OutcomeReset) begin
+      check(1'b0, $sformatf("summary of job %0d, which has no block in the lane", done.job));
+      return;
+    end
+    if (b.abandoned && $time > b.abandon_time) begin
+      check(late_result_allowed(b), $sformatf(
+            "summary of job %0d, abandoned %0d cycles earlier before its traceback started",
+            done.job,
+            ($time - b.abandon_time) / Period
+            ));
+      check(at_head(done_order, b), $sformatf("summary of abandoned job %0d out of order", done.job
+            ));
+      if (done_order.size() > 0 && done_order[0] == b) void'(done_order.pop_front());
+      aband_results++;
+      return;
+    end
+    check(b.outcome == OutcomeLive && !b.done_got, $sformatf("job %0d second summary", done.job));
+    check(at_head(done_order, b), $sformatf(
+          "summary of job %0d out of traceback order (job %0d expected)",
+          done.job,
+          (done_order.size() > 0) ? done_order[0].job : -1
+          ));
+    if (done_order.size() > 0 && done_order[0] == b) void'(done_order.pop_front());
+    b.done_got        = 1'b1;
+    b.done_time       = $time;
+    done_nz[done.job] = int'(done.nonzero);
+    finish_block(b);
+  endtask
+
+  // Block summary and tiles leave on separate ports; a block is checked once
+  // both have arrived, against the reference run on the captured candidates
+  task automatic finish_block(lane_blk_c b);
+    int nz;
+    int job;
+    job = b.job;
+    if (b.outcome != OutcomeLive || !b.done_got || b.res_tiles < b.num_cg) return;
+    if (!b.empty) begin
+      check(next_gp[b.serial] == (b.ts ? 16 * b.num_cg : -1), $sformatf(
+            "job %0d every position issued, next %0d", job, next_gp[b.serial]));
+    end
+    if (b.ts) ts_done++;
+    if (!b.empty && b.ts) lane_ts_model(b);
+    else if (!b.empty && b.dq) run_model_dq(b);
+    else if (!b.empty && !b.ts) run_model(b);
+    nz = 0;
+    for (int p = 0; p < 16 * b.num_cg; p++) begin
+      if (res_level[job][p] != 0) nz++;
+      if (!b.sdh) begin
+        check(res_level[job][p] == (b.empty ? 0 : b.exp_level[p]), $sformatf(
+              "job %0d pos %0d level %0d exp %0d (dz %0d)",
+              job,
+              p,
+              res_level[job][p],
+              b.exp_level[p],
+              b.dz
+              ));
+      end
+    end
+    check(done_nz[job] == nz, $sformatf("job %0d nonzero count", job));
+    total_nz += nz;
+    b.finished = 1'b1;
+    b.checked  = 1'b1;
+    b.outcome  = OutcomeChecked;
+    n_checked++;
+    last_end_time = $time;
+    drop_live(b);
+    id_taken[job] = 1'b0;
+    if (b.plan_phase == PlanLate) late_pool.push_back(b);
+  endtask
 
   // ===========================================================================
   // CG reader model
   // ===========================================================================
-  int rd_queue[NumSlots] [$];
-  int rd_job  [NumSlots];
-  int rd_next [NumSlots];
-  bit rd_busy [NumSlots];
+  int rd_job [NumSlots];
+  int rd_next[NumSlots];
+  bit rd_busy[NumSlots];
 
   task automatic present_tile(int s);
     blk_c b;
@@ -542,75 +892,333 @@ module dtq_lane_tb;
     tile_valid[s] = 1'b1;
   endtask
 
-  // Run until target blocks are done, or reset at cycle reset_at
-  task automatic run_traffic(int target, int reset_at, int min_cycles = 0);
+  task automatic on_read_request();
+    lane_blk_c b;
+    int        s;
+    s = int'(rd_req.slot);
+    b = by_job[rd_req.job];
+    if (b == null || b.outcome != OutcomeLive && !b.abandoned) begin
+      check(1'b0, $sformatf("read request for job %0d, which has no block in the lane", rd_req.job
+            ));
+      return;
+    end
+    check(s == b.slot && !b.requested, $sformatf(
+          "job %0d read request once, from slot %0d (dispatched to %0d)", b.job, s, b.slot));
+    check(at_head(rd_order[s], b), $sformatf(
+          "read request of job %0d out of its slot's dispatch order (job %0d first)",
+          b.job,
+          (rd_order[s].size() > 0) ? rd_order[s][0].job : -1
+          ));
+    if (rd_order[s].size() > 0 && rd_order[s][0] == b) void'(rd_order[s].pop_front());
+    check(rd_req.info.last_cg == CgIdxW'(b.last_cg) || b.empty, "read request info");
+    b.requested = 1'b1;
+    rd_busy[s]  = 1'b1;
+    rd_job[s]   = b.job;
+    rd_next[s]  = 0;
+  endtask
+
+  // ===========================================================================
+  // Drivers
+  // ===========================================================================
+  bit bp_fixed;
+  int bp_left;
+  int res_percent;
+  int done_percent;
+  bit rd_ready_draw;
+
+  // Backpressure in phases: each phase draws a ready rate for both ports
+  task automatic drive_backpressure();
+    int rates[5] = '{100, 90, 60, 25, 5};
+    if (bp_fixed) begin
+      res_ready  = ($urandom_range(0, 9) != 0);
+      done_ready = ($urandom_range(0, 3) != 0);
+    end else begin
+      if (bp_left == 0) begin
+        res_percent  = rates[$urandom_range(0, 4)];
+        done_percent = rates[$urandom_range(0, 4)];
+        bp_left      = $urandom_range(100, 3000);
+      end
+      bp_left--;
+      res_ready  = ($urandom_range(0, 99) < res_percent);
+      done_ready = ($urandom_range(0, 99) < done_percent);
+    end
+    rd_ready_draw = ($urandom_range(0, 2) != 0);
+  endtask
+
+  function automatic plan_e phase_now(lane_blk_c b);
+    if (b.handed_off) return PlanBackEnd;
+    if (b.last_issued || (b.empty && b.tiles_taken > 0)) return PlanAfterLast;
+    if (b.tiles_taken > 0 || b.first_issued) return PlanPositions;
+    return PlanBeforeTile;
+  endfunction
+
+  task automatic fire_abandon(lane_blk_c b);
+    bit older;
+    bit younger;
+    aband_phase[phase_now(b)]++;
+    older   = 1'b0;
+    younger = 1'b0;
+    foreach (slot_blocks[b.slot][i]) begin
+      lane_blk_c o;
+      o = slot_blocks[b.slot][i];
+      if (o != b && o.outcome == OutcomeLive && !o.handed_off) begin
+        if (o.serial < b.serial) older = 1'b1;
+        else younger = 1'b1;
+      end
+    end
+    // Only a block that still holds its entry shares the slot with another
+    if (b.handed_off) aband_traceback++;
+    else if (older) aband_younger++;
+    else if (younger) aband_older++;
+    else aband_alone++;
+    b.abandoned    = 1'b1;
+    b.outcome      = OutcomeAbandoned;
+    b.abandon_time = $time + HalfPeriod;
+    n_abandoned++;
+    last_end_time = $time;
+    drop_live(b);
+    id_taken[b.job]   = 1'b0;
+    id_free_at[b.job] = $time + IdQuarantine * Period;
+    abandon_valid     = 1'b1;
+    abandon_job       = JobIdW'(b.job);
+  endtask
+
+  // At most one abandon per cycle; abandon_job carries noise while idle
+  task automatic drive_abandon();
+    abandon_valid = 1'b0;
+    abandon_job   = JobIdW'($urandom_range(0, NumJobs - 1));
+    if (!allow_abandon) return;
+    for (int i = 0; i < live.size(); i++) begin
+      lane_blk_c b;
+      bit        due;
+      b = live[i];
+      if ($time <= b.disp_time) continue;
+      case (b.plan_phase)
+        PlanBeforeTile: due = 1'b1;
+        PlanPositions:  due = b.issued >= b.plan_count || b.last_issued || b.handed_off;
+        PlanAfterLast:  due = b.last_issued || b.handed_off;
+        PlanBackEnd:    due = b.handed_off;
+        default:        due = 1'b0;
+      endcase
+      if (!due) continue;
+      if (b.plan_wait > 0) begin
+        b.plan_wait--;
+        continue;
+      end
+      fire_abandon(b);
+      return;
+    end
+    // An abandon of a job that has left the lane, its id not yet reused
+    for (int i = 0; i < late_pool.size(); i++) begin
+      lane_blk_c b;
+      b = late_pool[i];
+      if (by_job[b.job] != b || id_taken[b.job]) begin
+        late_pool.delete(i);
+        return;
+      end
+      if (b.plan_wait > 0) begin
+        b.plan_wait--;
+        continue;
+      end
+      late_pool.delete(i);
+      n_late++;
+      id_free_at[b.job] = $time + IdQuarantine * Period;
+      abandon_valid     = 1'b1;
+      abandon_job       = JobIdW'(b.job);
+      return;
+    end
+  endtask
+
+  // Offer the next block as soon as a slot is ready; one offer in eight goes
+  // to a random slot and is held until taken
+  task automatic drive_dispatch();
+    int s;
+    int job;
+    int ready_slots[$];
+    if (disp_valid != '0 || pending.size() == 0) return;
+    if (pending_slot[0] >= 0) begin
+      s = pending_slot[0];
+    end else if ($urandom_range(0, 7) == 0) begin
+      s = $urandom_range(0, NumSlots - 1);
+      if (!disp_ready[s]) n_blind++;
+    end else begin
+      for (int i = 0; i < NumSlots; i++) if (disp_ready[i]) ready_slots.push_back(i);
+      if (ready_slots.size() == 0) return;
+      s = ready_slots[$urandom_range(0, ready_slots.size()-1)];
+    end
+    job = -1;
+    for (int k = 0; k < NumJobs && job < 0; k++) begin
+      int j;
+      j = (id_next + k) % NumJobs;
+      if (!id_taken[j] && !jobs_held[j] && $time >= id_free_at[j] &&
+          !(abandon_valid && int'(abandon_job) == j)) begin
+        job = j;
+      end
+    end
+    if (job < 0) return;
+    id_next = (job + 1) % NumJobs;
+    bind_job(pending[0], job);
+    disp          = pending[0].disp;
+    disp_valid[s] = 1'b1;
+  endtask
+
+  task automatic on_dispatch(int s);
+    lane_blk_c b;
+    b = pending.pop_front();
+    void'(pending_slot.pop_front());
+    b.slot       = s;
+    b.disp_time  = $time;
+    b.slot_index = slot_dispatches[s]++;
+    foreach (slot_blocks[s][i]) begin
+      if (slot_blocks[s][i].outcome == OutcomeLive && !slot_blocks[s][i].handed_off) begin
+        n_two_in_slot++;
+        break;
+      end
+    end
+    slot_blocks[s].push_back(b);
+    rd_order[s].push_back(b);
+    live.push_back(b);
+    n_dispatched++;
+  endtask
+
+  // ===========================================================================
+  // Invariants, sampled between clock edges
+  // ===========================================================================
+  task automatic invariants();
+    foreach (live[i]) begin
+      if ($time > live[i].disp_time + Period) begin
+        invariant(jobs_held[live[i].job], $sformatf(
+                  "job %0d held from the cycle after its dispatch to its last result", live[i].job
+                  ));
+      end
+    end
+    for (int s = 0; s < NumSlots; s++) begin
+      for (int i = slot_blocks[s].size() - 1; i >= 0; i--) begin
+        lane_blk_c b;
+        bit        gone;
+        b = slot_blocks[s][i];
+        gone = b.abandoned ? ($time > b.abandon_time + SlotDrain * Period) :
+            b.empty ? b.handed_off : (b.last_issued &&
+                                      $time > b.last_issue_time + SlotDrain * Period);
+        if (gone || b.outcome == OutcomeReset) slot_blocks[s].delete(i);
+      end
+    end
+`ifdef DTQ_LANE_TURNOVER
+    for (int s = 0; s < NumSlots; s++) begin
+      int most;
+      int running;
+      bit busy;
+      most    = 0;
+      running = -1;
+      busy    = 1'b0;
+      foreach (slot_blocks[s][i]) begin
+        lane_blk_c b;
+        bit        counts;
+        b = slot_blocks[s][i];
+        if (b.empty) continue;
+        if (b.abandoned) counts = !b.last_issued;
+        else if (!b.last_issued) counts = 1'b1;
+        else counts = $time < b.last_issue_time + SlotLeftSlack * Period + HalfPeriod;
+        if (counts) begin
+          busy = 1'b1;
+          if (b.positions > most) most = b.positions;
+        end
+        if (!b.abandoned && b.first_issued && !b.last_issued && running < 0) begin
+          running = b.positions - b.issued;
+        end
+      end
+      idle_cycles[s] = busy ? 0 : idle_cycles[s] + 1;
+      if (idle_cycles[s] > SlotLeftSlack) begin
+        invariant(slot_left[s] == '0, $sformatf("slot %0d idle, slot_left_o %0d", s, slot_left[s]));
+      end
+      invariant(
+          int'(slot_left[s]) <= most, $sformatf(
+          "slot %0d slot_left_o %0d above the %0d positions of its blocks", s, slot_left[s], most));
+      if (running >= 0) begin
+        invariant(
+            int'(slot_left[s]) + SlotLeftSlack >= running &&
+                      int'(slot_left[s]) <= running + SlotLeftSlack,
+            $sformatf(
+            "slot %0d slot_left_o %0d, running block has %0d positions to issue",
+            s,
+            slot_left[s],
+            running
+            ));
+      end
+    end
+`endif
+  endtask
+
+  // ===========================================================================
+  // Traffic
+  // ===========================================================================
+  // Run until every block has ended and the lane holds no job, feeding
+  // random blocks; returns early for a reset at cycle reset_at
+  task automatic run_traffic(int feed, int max_cycles, int reset_at = -1);
     bit disp_take[NumSlots];
     bit tile_take[NumSlots];
-    for (int cyc = 0; cyc < Timeout && (blocks_done < target || cyc < min_cycles); cyc++) begin
+    bit rd_take;
+    int quiet;
+    int cyc;
+    time stall_limit;
+    drained = 1'b0;
+    quiet = 0;
+    last_end_time = $time;
+    stall_limit = 200000 * Period;
+    for (cyc = 0; cyc < max_cycles; cyc++) begin
       if (cyc == reset_at) begin
         reset_in_traffic();
         return;
       end
+      while (feed > 0 && pending.size() < 4) begin
+        lane_blk_c b;
+        b = make_block(0);
+        plan_abandon(b);
+        pending.push_back(b);
+        pending_slot.push_back(-1);
+        feed--;
+      end
+      if (feed == 0 && pending.size() == 0 && live.size() == 0 && disp_valid == '0 &&
+          jobs_held == '0 && rd_busy[0] == 1'b0 && rd_busy[1] == 1'b0) begin
+        quiet++;
+        if (quiet > 50) begin
+          drained = 1'b1;
+          break;
+        end
+      end else begin
+        quiet = 0;
+      end
+      if ($time > last_end_time + stall_limit) break;
+
       @(negedge clk);
-      pending_count = pending.size();
-      res_ready    = ($urandom_range(0, 9) != 0);
-      done_ready   = ($urandom_range(0, 3) != 0);
-      rd_req_ready = ($urandom_range(0, 2) != 0);
-      abandon_valid = 1'b0;
-
-      // Random abandon of a dispatched block that has not finished
-      while (live.size() > 0 && live[0].finished) void'(live.pop_front());
-      if (allow_abandon && live.size() > 0 && $urandom_range(0, 399) == 0) begin
-        int e;
-        e = $urandom_range(0, live.size() - 1);
-        if (!live[e].finished && !live[e].abandoned && dispatched_job(
-                live[e]
-            ) && live[e].serial >= 6) begin
-          live[e].abandoned = 1'b1;
-          abandon_valid = 1'b1;
-          abandon_job = JobIdW'(live[e].job);
-          blocks_done++;
-          aband_count++;
-        end
-      end
-
-      // Dispatch in order to either slot; a job id is reused only when free
-      if (disp_valid == '0 && pending.size() > 0 && !jobs_held[pending[0].job]) begin
-        int s;
-        s = (pending_slot[0] >= 0) ? pending_slot[0] : $urandom_range(0, 1);
-        by_job[pending[0].job] = pending[0];
-        if (live.size() == 0 || live[$] != pending[0]) live.push_back(pending[0]);
-        disp_valid[s] = 1'b1;
-        disp = pending_d[0];
-      end
-
-      // Tiles of each slot, with random gaps
+      drive_backpressure();
+      invariants();
+      drive_abandon();
+      drive_dispatch();
       for (int s = 0; s < NumSlots; s++) begin
-        if (!tile_valid[s] && rd_busy[s] && $urandom_range(0, 3) != 0) begin
-          present_tile(s);
-        end
+        if (!tile_valid[s] && rd_busy[s] && $urandom_range(0, 3) != 0) present_tile(s);
       end
 
+      // The reader takes a request once the slot's context is idle
       #1;
-      // Handshakes of this cycle
+      rd_req_ready = rd_ready_draw && !(rd_req_valid && rd_busy[rd_req.slot]);
+      #1;
       for (int s = 0; s < NumSlots; s++) begin
         disp_take[s] = disp_valid[s] && disp_ready[s];
         tile_take[s] = tile_valid[s] && tile_ready[s];
-        if (disp_take[s]) begin
-          void'(pending.pop_front());
-          void'(pending_d.pop_front());
-          void'(pending_slot.pop_front());
+      end
+      rd_take = rd_req_valid && rd_req_ready;
+
+      @(posedge clk);
+      for (int s = 0; s < NumSlots; s++) begin
+        if (disp_take[s]) on_dispatch(s);
+        if (tile_take[s]) begin
+          lane_blk_c b;
+          b = by_job[rd_job[s]];
+          b.tiles_taken++;
         end
       end
-      if (rd_req_valid && rd_req_ready) begin
-        rd_busy[rd_req.slot] = 1'b1;
-        rd_job[rd_req.slot]  = int'(rd_req.job);
-        rd_next[rd_req.slot] = 0;
-        check(
-            rd_req.info.last_cg == CgIdxW'(by_job[rd_req.job].last_cg) || by_job[rd_req.job].empty,
-            "read request info");
-      end
-      @(posedge clk);
+      if (rd_take) on_read_request();
       #1;
       for (int s = 0; s < NumSlots; s++) begin
         if (disp_take[s]) disp_valid[s] = 1'b0;
@@ -621,7 +1229,14 @@ module dtq_lane_tb;
         end
       end
     end
-
+    abandon_valid = 1'b0;
+    check(drained, $sformatf(
+          "lane drains (stopped after %0d cycles, %0d blocks live, %0d pending, jobs held %h)",
+          cyc,
+          live.size(),
+          pending.size(),
+          jobs_held
+          ));
   endtask
 
   // Reset in mid-traffic: ready outputs low in reset and in the first cycle
@@ -641,14 +1256,29 @@ module dtq_lane_tb;
     #1;
     check(disp_ready == '0 && tile_ready == '0 && !rd_req_valid,
           "ready outputs low in the first cycle after reset");
+    foreach (live[i]) begin
+      live[i].outcome = OutcomeReset;
+      n_lost_reset++;
+    end
+    foreach (pending[i]) if (pending[i].job >= 0) pending[i].outcome = OutcomeReset;
     pending.delete();
-    pending_d.delete();
     pending_slot.delete();
     live.delete();
-    rd_busy = '{0, 0};
+    finish_order.delete();
+    res_order.delete();
+    done_order.delete();
+    late_pool.delete();
+    for (int s = 0; s < NumSlots; s++) begin
+      slot_blocks[s].delete();
+      rd_order[s].delete();
+      slot_dispatches[s] = 0;
+      parity_base[s]     = -1;
+      idle_cycles[s]     = 0;
+      rd_busy[s]         = 1'b0;
+    end
     for (int j = 0; j < NumJobs; j++) begin
-      tiles_seen[j] = 0;
-      done_seen[j]  = 1'b0;
+      id_taken[j]   = 1'b0;
+      id_free_at[j] = 0;
     end
     check(jobs_held == '0, "no job held after reset");
     check(u_lane.sv_free_pages == '1, "all survivor pages free after reset");
@@ -658,23 +1288,55 @@ module dtq_lane_tb;
   // Stimulus
   // ===========================================================================
   initial begin
-    bit disp_take[NumSlots];
-    bit tile_take[NumSlots];
-    ts_done       = 0;
-    rst_n         = 1'b0;
-    disp_valid    = '0;
-    disp          = '0;
-    rd_req_ready  = 1'b0;
-    tile_valid    = '0;
-    tile          = '0;
-    rate_wr_valid = 1'b0;
-    rate_wr       = '0;
-    abandon_valid = 1'b0;
-    abandon_job   = '0;
-    res_ready     = 1'b0;
-    done_ready    = 1'b0;
-    blocks_done   = 0;
-    rd_busy       = '{0, 0};
+    int  main_dispatched;
+    int  main_checked;
+    int  main_abandoned;
+    int  count_base;
+    time latency;
+    ts_done         = 0;
+    rst_n           = 1'b0;
+    disp_valid      = '0;
+    disp            = '0;
+    rd_req_ready    = 1'b0;
+    tile_valid      = '0;
+    tile            = '0;
+    rate_wr_valid   = 1'b0;
+    rate_wr         = '0;
+    abandon_valid   = 1'b0;
+    abandon_job     = '0;
+    res_ready       = 1'b0;
+    done_ready      = 1'b0;
+    allow_abandon   = 1'b1;
+    bp_fixed        = 1'b0;
+    bp_left         = 0;
+    id_next         = 0;
+    n_dispatched    = 0;
+    n_checked       = 0;
+    n_abandoned     = 0;
+    n_lost_reset    = 0;
+    n_late          = 0;
+    n_blind         = 0;
+    n_two_in_slot   = 0;
+    aband_older     = 0;
+    aband_younger   = 0;
+    aband_alone     = 0;
+    aband_traceback = 0;
+    aband_results   = 0;
+    total_nz        = 0;
+    aband_phase     = '{default: 0};
+    for (int s = 0; s < NumSlots; s++) begin
+      rd_busy[s]         = 1'b0;
+      rd_job[s]          = 0;
+      rd_next[s]         = 0;
+      parity_base[s]     = -1;
+      slot_dispatches[s] = 0;
+      idle_cycles[s]     = 0;
+    end
+    for (int j = 0; j < NumJobs; j++) begin
+      by_job[j]     = null;
+      id_taken[j]   = 1'b0;
+      id_free_at[j] = 0;
+    end
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
 
@@ -695,80 +1357,128 @@ module dtq_lane_tb;
     @(negedge clk);
     rate_wr_valid = 1'b0;
 
-    for (int i = 0; i < NumBlocks; i++) begin
-      blk_c          b;
-      dtq_dispatch_t d;
-      // Two dense 32x32 blocks in both slots, then 32x32, 4x4 and 8x8 in slot 0,
-      // then two transform-skip 32x32 blocks in both slots
-      make_block(i % NumJobs, (i < 4 || i == 6 || i == 7) ? 8 : (i == 4) ? 1 : (i == 5) ? 2 : 0, b,
-                 d, i == 6 || i == 7);
+    // Two dense 32x32 blocks in both slots, then 32x32, 4x4 and 8x8 in slot 0,
+    // then two transform-skip 32x32 blocks in both slots
+    for (int i = 0; i < NumDirected; i++) begin
+      lane_blk_c b;
+      b = make_block((i < 4 || i == 6 || i == 7) ? 8 : (i == 4) ? 1 : (i == 5) ? 2 : 0,
+                     i == 6 || i == 7);
+      if (i >= 8) plan_abandon(b);
       pending.push_back(b);
-      pending_d.push_back(d);
       pending_slot.push_back((i == 1 || i == 7) ? 1 : (i < 7) ? 0 : -1);
     end
 
-    run_traffic(NumBlocks, -1, 0);
-    first_done = blocks_done;
+    // A dense 32x32 in slot 1, then a chain of 4x4 blocks in slot 0 that
+    // finish while it holds the traceback
+    pending.push_back(make_block(8));
+    pending_slot.push_back(1);
+    for (int i = 0; i < 6; i++) begin
+      pending.push_back(make_block(1));
+      pending_slot.push_back(0);
+    end
 
-    // Reset in the middle of a second batch, then a third batch from reset
+    // A chain in slot 0 alternating method and transform skip
+    for (int i = 0; i < 16; i++) begin
+      pending.push_back(make_block(0, i % 4 == 3, i % 4));
+      pending_slot.push_back(0);
+    end
+
+    // Random blocks back to back in both slots
+    run_traffic(NumRandom, 3000000);
+    main_dispatched = n_dispatched;
+    main_checked    = n_checked;
+    main_abandoned  = n_abandoned;
+    check(main_checked + main_abandoned == main_dispatched, $sformatf(
+          "%0d blocks dispatched, %0d checked and %0d abandoned",
+          main_dispatched,
+          main_checked,
+          main_abandoned
+          ));
+    check(jobs_held == '0, "no job held after the lane drains");
+    check(u_lane.sv_free_pages == '1, "all survivor pages free after the lane drains");
+
+    // Reset in the middle of a batch, then a batch from reset
     for (int i = 0; i < 20; i++) begin
-      blk_c          b;
-      dtq_dispatch_t d;
-      make_block(i % NumJobs, 0, b, d);
-      pending.push_back(b);
-      pending_d.push_back(d);
+      pending.push_back(make_block(0));
       pending_slot.push_back(-1);
     end
-    run_traffic(NumBlocks + 20, 1500);
-    blocks_done = 0;
-    for (int i = 0; i < 40; i++) begin
-      blk_c          b;
-      dtq_dispatch_t d;
-      make_block(i % NumJobs, 0, b, d);
-      pending.push_back(b);
-      pending_d.push_back(d);
-      pending_slot.push_back(-1);
-    end
-    run_traffic(40, -1, 400);
-    check(blocks_done == 40, $sformatf("%0d of 40 blocks done after reset", blocks_done));
+    run_traffic(0, 3000000, 1500);
+    count_base = n_checked + n_abandoned + n_lost_reset;
+    check(count_base == n_dispatched, $sformatf(
+          "%0d dispatched up to the reset, %0d checked, %0d abandoned, %0d lost to the reset",
+          n_dispatched,
+          n_checked,
+          n_abandoned,
+          n_lost_reset
+          ));
+    run_traffic(NumAfterReset, 3000000);
+    check(n_checked + n_abandoned + n_lost_reset == n_dispatched, $sformatf(
+          "%0d blocks dispatched after the reset, %0d ended",
+          n_dispatched - count_base,
+          n_checked + n_abandoned + n_lost_reset - count_base
+          ));
 
     // One dense 16x16 block into an idle lane, timed from dispatch to its summary
     repeat (100) @(negedge clk);
     begin
-      blk_c          b;
-      dtq_dispatch_t d;
-      make_block(3, 4, b, d);
+      lane_blk_c b;
+      b = make_block(4);
       pending.push_back(b);
-      pending_d.push_back(d);
       pending_slot.push_back(0);
       allow_abandon = 1'b0;
-      lat_start = $time;
-      run_traffic(41, -1);
-      $display("dense 16x16 block in an idle lane: %0d cycles from dispatch to its summary",
-               ($time - lat_start) / (2 * HalfPeriod));
-      // Keep the reader model running while abandoned blocks drain
-      run_traffic(41, -1, 400);
+      bp_fixed      = 1'b1;
+      run_traffic(0, 100000);
+      check(b.outcome == OutcomeChecked, "dense 16x16 block checked");
+      if (b.outcome == OutcomeChecked) begin
+        latency = (b.done_time - b.disp_time) / Period;
+        $display("dense 16x16 block in an idle lane: %0d cycles from dispatch to its summary",
+                 latency);
+      end
     end
 
-    abandon_valid = 1'b0;
     repeat (300) @(negedge clk);
-    check(first_done == NumBlocks, $sformatf("%0d of %0d blocks done", first_done, NumBlocks));
     check(jobs_held == '0, "no job held at the end");
     check(u_lane.sv_free_pages == '1, "all survivor pages free at the end");
-    $display("%0d nonzero levels in %0d blocks", total_nz, blocks_done);
     check(ts_done >= 10, $sformatf("%0d transform-skip blocks done", ts_done));
-    $display("%0d transform-skip blocks done", ts_done);
-    if (first_done != NumBlocks || blocks_done != 41) begin
+    check(
+        aband_phase[PlanBeforeTile] > 0 && aband_phase[PlanPositions] > 0 &&
+              aband_phase[PlanAfterLast] > 0 && aband_phase[PlanBackEnd] > 0,
+        "abandons before the first tile, in the positions, after the last and after traceback");
+`ifdef DTQ_LANE_TURNOVER
+    check(n_two_in_slot > 0, $sformatf(
+          "%0d dispatches into a slot that still held a block", n_two_in_slot));
+    check(aband_older > 0 && aband_younger > 0, $sformatf(
+          "abandons of the older (%0d) and the younger (%0d) block of a slot",
+          aband_older,
+          aband_younger
+          ));
+`endif
+    $display("%0d nonzero levels, %0d transform-skip blocks checked", total_nz, ts_done);
+    $display("%0d blocks dispatched, %0d checked, %0d abandoned, %0d lost to the reset",
+             n_dispatched, n_checked, n_abandoned, n_lost_reset);
+    $display("main run: %0d dispatched, %0d checked, %0d abandoned", main_dispatched, main_checked,
+             main_abandoned);
+    $display("abandons: %0d before the first tile, %0d in the positions, %0d after the last",
+             aband_phase[PlanBeforeTile], aband_phase[PlanPositions], aband_phase[PlanAfterLast]);
+    $display("abandons: %0d after the traceback hand-off, %0d of a job that had left",
+             aband_phase[PlanBackEnd], n_late);
+    $display(
+        "abandons: %0d of the older block of a slot, %0d of the younger, %0d alone, %0d in traceback",
+        aband_older, aband_younger, aband_alone, aband_traceback);
+    $display("%0d results of abandoned blocks after the abandon", aband_results);
+    $display("%0d dispatches into a slot that still held a block, %0d offers to a busy slot",
+             n_two_in_slot, n_blind);
+    $display("%0d per-cycle invariant failures", invariant_fails);
+`ifndef DTQ_LANE_TURNOVER
+    if (!drained) begin
       $display(
-          "stuck: slots %0d %0d tb run %b rows %0d q %0d pend %0d beat_v %b beat_r %b gd_tile %b deq_in_r %b res_v %b done_v %b held %h",
+          "stuck: slots %0d %0d tb run %b rows %0d q %0d beat_v %b beat_r %b gd_tile %b deq_in_r %b res_v %b done_v %b held %h",
           u_lane.state_q[0], u_lane.state_q[1], u_lane.u_traceback.run_q,
-          u_lane.u_traceback.rows_left_q, u_lane.u_traceback.queue_valid_q, pending_count,
-          u_lane.beat_valid, u_lane.beat_ready, u_lane.gd_tile_valid, u_lane.gd_tile_ready,
-          res_valid, done_valid, jobs_held);
-      $display("tb quarter %0d total %0d first_pending %b", u_lane.u_traceback.quarter_q,
-               u_lane.u_traceback.total_q, u_lane.u_traceback.first_pending);
+          u_lane.u_traceback.rows_left_q, u_lane.u_traceback.queue_valid_q, u_lane.beat_valid,
+          u_lane.beat_ready, u_lane.gd_tile_valid, u_lane.gd_tile_ready, res_valid, done_valid,
+          jobs_held);
     end
-    $display("%0d blocks abandoned, %0d of them still left the back end", aband_count, aband_done);
+`endif
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
