@@ -357,11 +357,12 @@ of the chosen level with the decision and passes it to the group decision
 Candidate Record
 ----------------
 
-The candidate generator answers every coefficient with one
-``dtq_cand_rec_t`` exactly 10 cycles after it takes the coefficient, and it
-never stalls. A slot is set up with the job's dispatch record at least two
-cycles before the slot's first coefficient, and a set-up never affects
-coefficients already taken. Invalid candidate entries have every field 0.
+The candidate generator answers every record with one ``dtq_cand_rec_t``
+exactly 10 cycles after it takes it, and it never stalls. Its per-block
+registers are held per slot and block parity. Step 0 of a block's set-up
+records writes them from the job's dispatch record at least six cycles before
+the block's first coefficient, and a set-up never affects records of the
+other parity (section Block Turnover of the trellis specification). Invalid candidate entries have every field 0.
 The record's fields are listed in the table below.
 
 .. list-table:: Candidate record

@@ -524,22 +524,96 @@ only valid candidate. The level of a DQ edge follows from its source state,
 whose quantizer gives the candidate pair, and from the parity that leads to
 the destination.
 
-A slot takes ceil(stages / 256) survivor pages of 256 stages when it starts a
-block and waits while too few are free. Tracebacks run one at a time in the
-order the loops finish, and each page returns to the pool once the traceback
-has read its last row. A block without a significant coefficient takes no
-pages and no loop, and traceback emits its zero beats directly.
+Block Turnover
+--------------
 
-An abandon removes the job from the lane as follows. A slot that holds it
-stops issuing coefficients, returns its pages, discards the reader's remaining
-tiles and accepts a new job once the pipeline has drained. A queued traceback
-is dropped and returns its pages. A running traceback returns its pages at
-once; if it has already sent the block's first beat, it completes the block
-with zero beats so that the group decision never holds a partial block. These
-beats carry zero levels, coefficients and weights. For a DQ job their states
-continue the transition table through the zeros from the state s of the last
-item sent, so the state chain of the block stays unbroken. Scan index n
-carries s, except that it carries 3 - s when s is 1 or 2 and n is even. The
-back end may therefore still deliver result tiles and a block summary of an
-abandoned job, which the output unit discards by job id. ``jobs_held_o`` keeps
-the job's bit set until nothing of it remains in the lane.
+Each slot holds two block entries, selected by a block parity, so that the
+next block is dispatched, requested from the reader, given its survivor pages
+and set up while the current block is still in the loop. Blocks of a slot
+take the two entries alternately in dispatch order and enter the loop in that
+order. An entry is occupied from its dispatch until its block is handed to
+the traceback, or until its abandon has drained. The job queue sees a slot as
+eligible while the entry at its fill pointer is free, and ``slot_left_o``
+gives the positions that the slot's running block (or else its waiting block)
+has still to issue.
+
+The life of an entry is given in the table below.
+
+.. list-table:: Entry states of a lane slot
+   :header-rows: 1
+   :widths: 18 82
+
+   * - State
+     - Meaning and exit
+   * - Free
+     - Takes a dispatch at the fill pointer.
+   * - Request
+     - Asks the slot's reader for the block. A request waits until the
+       previous block's last tile has been taken, because the reader keeps
+       one context per slot. A block without a significant coefficient goes
+       to Empty, every other block to Alloc.
+   * - Alloc
+     - Takes ceil(stages / 256) survivor pages of 256 stages and waits while
+       too few are free.
+   * - Setup
+     - Sends the three set-up records of the block on the slot's issue turns
+       that the running block leaves free, which is normally the turns just
+       after its last position.
+   * - Run
+     - Issues the block's positions. The first carries ``blk_first``.
+   * - Loop
+     - Waits for the block's final node from the loop.
+   * - Queued
+     - Waits in the lane's traceback queue, which hands the four entries of
+       the lane to the traceback in the order their final nodes arrived.
+   * - Empty
+     - Takes the reader's single zero tile and is queued. Such a block takes
+       no pages, no set-up and no loop, and traceback emits its zero beats.
+   * - Drain
+     - An abandoned entry discards the reader's remaining tiles of its block
+       and waits 21 cycles for its last record to leave the loop, then
+       returns its pages and becomes free.
+
+A set-up record carries the slot, the parity and the job, and step 0, 1 or 2.
+Step 0 makes the candidate generator sample the dispatch record into its
+registers for that slot and parity, and every step reaches the rate
+estimator and the loop with the latency of a position, carrying the block's
+configuration (``dtq_lane_cfg_t``). The rate estimator writes its
+configuration at step 0 and reads the block's last-x, last-y and group-flag
+rows of the rate RAM at steps 0, 1 and 2, in the cycles that a set-up record
+leaves free on the RAM's read port. The loop writes its configuration and
+otherwise treats a set-up record as an empty turn, so the slot's running
+state is not disturbed. Every position record carries its slot and parity,
+and every unit reads the configuration of that pair. A set-up therefore
+costs three issue turns of its slot (six cycles), and the first position of
+a block enters in the slot's fourth turn after the previous block's last
+position when its tile and pages are ready.
+
+The loop starts a block on its first position by forcing the source costs:
+the uncoded state at zero and every coded state unreachable, or, for
+transform skip, the single coded state at zero with its left and above
+template cleared. Nothing is cleared between blocks. The loop reports the
+final node of every block with its slot, parity and job, and the lane stores
+it in the block's entry.
+
+Tracebacks run one at a time in the order the loops finish, and each page
+returns to the pool once the traceback has read its last row. An entry's
+pages are owed to the traceback from the cycle its block is handed over, and
+every page is freed exactly once, by the traceback's read or by the abandon.
+
+An abandon removes the job from the lane as follows. The loop drops every
+record, survivor write and final node of the job, including records that
+entered it just before the abandon. An entry that holds the job stops
+issuing, discards the reader's remaining tiles of its block, drains and
+returns its pages. A queued entry leaves the queue at once and returns its
+pages. The other entry of the slot carries another job and is not affected.
+A running traceback returns its pages at once; if it has already sent the
+block's first beat, it completes the block with zero beats so that the group
+decision never holds a partial block. These beats carry zero levels,
+coefficients and weights. For a DQ job their states continue the transition
+table through the zeros from the state s of the last item sent, so the state
+chain of the block stays unbroken. Scan index n carries s, except that it
+carries 3 - s when s is 1 or 2 and n is even. The back end may therefore
+still deliver result tiles and a block summary of an abandoned job, which the
+output unit discards by job id. ``jobs_held_o`` keeps the job's bit set until
+nothing of it remains in the lane.
