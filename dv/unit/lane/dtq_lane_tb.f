@@ -1,6 +1,5 @@
 +incdir+rtl/common
 +incdir+dv/unit/lane
-+define+DTQ_LANE_TURNOVER
 rtl/dtq_pkg.sv
 rtl/lane/dtq_group_pkg.sv
 rtl/lane/dtq_tpl_pkg.sv

@@ -4,11 +4,6 @@
 
 `timescale 1ns / 1ps
 
-// DTQ_LANE_TURNOVER selects the lane with two block entries per slot: it
-// connects slot_left_o and checks the set-up records and block parities.
-// Without it the testbench builds against the lane that runs one block per
-// slot.
-
 module dtq_lane_tb;
   import dtq_pkg::*;
 
@@ -55,9 +50,7 @@ module dtq_lane_tb;
   logic                            done_valid;
   logic                            done_ready;
   dtq_blk_done_t                   done;
-`ifdef DTQ_LANE_TURNOVER
   logic [StageW-1:0] slot_left[NumSlots];
-`endif
 
   dtq_lane #(
       .LaneId(2)
@@ -78,9 +71,7 @@ module dtq_lane_tb;
       .abandon_valid_i(abandon_valid),
       .abandon_job_i  (abandon_job),
       .jobs_held_o    (jobs_held),
-`ifdef DTQ_LANE_TURNOVER
       .slot_left_o    (slot_left),
-`endif
       .res_valid_o    (res_valid),
       .res_ready_i    (res_ready),
       .res_o          (res),
@@ -539,7 +530,6 @@ module dtq_lane_tb;
           "job %0d record in slot %0d, dispatched to slot %0d", r.job, r.slot, b.slot));
     take_parity(b, int'(r.parity));
     if (r.setup) begin
-`ifdef DTQ_LANE_TURNOVER
       check(!b.first_issued && int'(r.setup_step) == b.setup_steps, $sformatf(
             "job %0d set-up step %0d after %0d steps, first position issued %0d",
             r.job,
@@ -547,11 +537,9 @@ module dtq_lane_tb;
             b.setup_steps,
             b.first_issued
             ));
-`endif
       b.setup_steps++;
       return;
     end
-`ifdef DTQ_LANE_TURNOVER
     if (!b.first_issued) begin
       check(r.blk_first && b.setup_steps == SetupSteps, $sformatf(
             "job %0d first position, blk_first %0d after %0d set-up steps",
@@ -562,7 +550,6 @@ module dtq_lane_tb;
     end else begin
       invariant(!r.blk_first, $sformatf("job %0d blk_first past its first position", r.job));
     end
-`endif
     b.first_issued = 1'b1;
     b.issued++;
     invariant(b.issued <= b.positions, $sformatf(
@@ -583,7 +570,6 @@ module dtq_lane_tb;
       return;
     end
     b.parity = parity;
-`ifdef DTQ_LANE_TURNOVER
     if (parity_base[b.slot] < 0) begin
       parity_base[b.slot] = parity ^ (b.slot_index & 1);
     end else begin
@@ -595,7 +581,6 @@ module dtq_lane_tb;
             parity
             ));
     end
-`endif
   endtask
 
   always @(posedge clk) begin
@@ -653,7 +638,6 @@ module dtq_lane_tb;
       return;
     end
     if (r.setup) begin
-`ifdef DTQ_LANE_TURNOVER
       check(
           r.cfg.job == r.job && r.cfg.bank == b.bank && r.cfg.chroma == b.chroma &&
                 r.cfg.ts == b.ts && r.cfg.sdh == b.sdh && r.cfg.dq == b.dq &&
@@ -666,7 +650,6 @@ module dtq_lane_tb;
               "job %0d rate shift equal on every set-up step", r.job));
       end
       b.rshift = int'(r.cfg.rate_shift);
-`endif
       b.setup_out++;
       return;
     end
@@ -684,9 +667,6 @@ module dtq_lane_tb;
       b.cl1[gp][p] = int'(r.cand[1][p].level);
       b.cd1[gp][p] = longint'(r.cand[1][p].cost);
     end
-`ifndef DTQ_LANE_TURNOVER
-    b.rshift = int'($signed(u_lane.u_rate_est.cfg_q[r.slot].rate_shift));
-`endif
     check(int'($signed(r.coef)) == b.coef[gp], $sformatf(
           "job %0d pos %0d coefficient order", r.job, gp));
     check_issue_order(b, r);
@@ -1103,7 +1083,6 @@ module dtq_lane_tb;
         if (gone || b.outcome == OutcomeReset) slot_blocks[s].delete(i);
       end
     end
-`ifdef DTQ_LANE_TURNOVER
     for (int s = 0; s < NumSlots; s++) begin
       int most;
       int running;
@@ -1146,7 +1125,6 @@ module dtq_lane_tb;
             ));
       end
     end
-`endif
   endtask
 
   // ===========================================================================
@@ -1444,7 +1422,6 @@ module dtq_lane_tb;
         aband_phase[PlanBeforeTile] > 0 && aband_phase[PlanPositions] > 0 &&
               aband_phase[PlanAfterLast] > 0 && aband_phase[PlanBackEnd] > 0,
         "abandons before the first tile, in the positions, after the last and after traceback");
-`ifdef DTQ_LANE_TURNOVER
     check(n_two_in_slot > 0, $sformatf(
           "%0d dispatches into a slot that still held a block", n_two_in_slot));
     check(aband_older > 0 && aband_younger > 0, $sformatf(
@@ -1452,7 +1429,6 @@ module dtq_lane_tb;
           aband_older,
           aband_younger
           ));
-`endif
     $display("%0d nonzero levels, %0d transform-skip blocks checked", total_nz, ts_done);
     $display("%0d blocks dispatched, %0d checked, %0d abandoned, %0d lost to the reset",
              n_dispatched, n_checked, n_abandoned, n_lost_reset);
@@ -1469,16 +1445,6 @@ module dtq_lane_tb;
     $display("%0d dispatches into a slot that still held a block, %0d offers to a busy slot",
              n_two_in_slot, n_blind);
     $display("%0d per-cycle invariant failures", invariant_fails);
-`ifndef DTQ_LANE_TURNOVER
-    if (!drained) begin
-      $display(
-          "stuck: slots %0d %0d tb run %b rows %0d q %0d beat_v %b beat_r %b gd_tile %b deq_in_r %b res_v %b done_v %b held %h",
-          u_lane.state_q[0], u_lane.state_q[1], u_lane.u_traceback.run_q,
-          u_lane.u_traceback.rows_left_q, u_lane.u_traceback.queue_valid_q, u_lane.beat_valid,
-          u_lane.beat_ready, u_lane.gd_tile_valid, u_lane.gd_tile_ready, res_valid, done_valid,
-          jobs_held);
-    end
-`endif
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
