@@ -74,6 +74,13 @@ interface dtq_tb_if
 
   logic                           irq;
 
+  // Lane probes: loop entry and traceback hand-off of each lane
+  logic                           lane_issue   [NumLanes];
+  dtq_cand_in_t                   lane_cg_in   [NumLanes];
+  logic                           lane_tb_valid[NumLanes];
+  logic                           lane_tb_ready[NumLanes];
+  dtq_tb_job_t                    lane_tb_job  [NumLanes];
+
   // Cycle counter for time stamps
   longint unsigned                cycle;
 

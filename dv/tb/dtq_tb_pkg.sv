@@ -221,6 +221,21 @@ package dtq_tb_pkg;
     longint                    met_cycle;
     longint                    first_valid_cycle;
     bit                        completed;
+    longint                    last_coef_cycle;
+    longint                    first_lvl_cycle;
+
+    // Lane probes: ring id, lane, slot and loop events of the block
+    int                        job_id;
+    int                        lane;
+    int                        slot;
+    int                        parity;
+    int                        positions;
+    longint                    first_setup_cycle;
+    longint                    first_pos_cycle;
+    longint                    blk_first_cycle;
+    longint                    last_pos_cycle;
+    longint                    tb_push_cycle;
+    int                        group;
 
     // Source tweaks
     logic          [ TagW-1:0] coef_tid;
@@ -247,6 +262,23 @@ package dtq_tb_pkg;
       force_status = -1;
       cancel_cycle = -1;
       met_cycle = -1;
+      last_coef_cycle = -1;
+      first_lvl_cycle = -1;
+      job_id = -1;
+      lane = -1;
+      slot = -1;
+      parity = -1;
+      positions = 0;
+      first_setup_cycle = -1;
+      first_pos_cycle = -1;
+      blk_first_cycle = -1;
+      last_pos_cycle = -1;
+      tb_push_cycle = -1;
+      group = 0;
+    endfunction
+
+    function bit dense_32x32();
+      return desc.log2w == 5 && desc.log2h == 5;
     endfunction
 
     function logic [AxisW-1:0] tile(ref dtq_tb_block_t values, input int beat);
@@ -382,6 +414,7 @@ package dtq_tb_pkg;
           if (beat == 0 && job.first_coef_cycle < 0) job.first_coef_cycle = longint'(vif.cycle) - 1;
           beat++;
           if (beat == job.coef_beats) begin
+            job.last_coef_cycle = longint'(vif.cycle) - 1;
             job  = null;
             busy = 0;
           end
@@ -989,6 +1022,11 @@ package dtq_tb_pkg;
     bit check_model = 1;
     int dump_fd = 0;
 
+    // Job ids are ring indices given in issue order from 0 after reset, so
+    // the testbench knows each job's id from its place in the descriptor order
+    int admitted = 0;
+    dtq_tb_job by_id[NumJobs][$];
+
     // Table banks and the loader, as the register interface defines them
     dtq_tb_bank_e bank_state[2] = '{BankInvalid, BankInvalid};
     int bank_set[2] = '{0, 0};
@@ -1009,6 +1047,8 @@ package dtq_tb_pkg;
       jobs = {};
       waiting = {};
       ptr = '{0, 0, 0};
+      admitted = 0;
+      foreach (by_id[i]) by_id[i] = {};
       bank_state = '{BankInvalid, BankInvalid};
       bank_tables[0] = null;
       bank_tables[1] = null;
@@ -1025,6 +1065,13 @@ package dtq_tb_pkg;
 
     function dtq_tb_job find_tag(logic [TagW-1:0] tag);
       foreach (jobs[i]) if (!jobs[i].completed && jobs[i].desc.tag == tag) return jobs[i];
+      return null;
+    endfunction
+
+    // Owner of a lane record: the oldest job with that id still incomplete
+    function dtq_tb_job job_of_id(int id);
+      foreach (by_id[id][i]) if (!by_id[id][i].completed) return by_id[id][i];
+      if (by_id[id].size() > 0) return by_id[id][$];
       return null;
     endfunction
 
@@ -1082,6 +1129,11 @@ package dtq_tb_pkg;
     function void accepted(dtq_tb_job job);
       last_activity = job.accept_cycle;
       accepted_jobs++;
+      job.job_id = admitted % NumJobs;
+      admitted++;
+      while (by_id[job.job_id].size() > 0 && by_id[job.job_id][0].completed)
+        void'(by_id[job.job_id].pop_front());
+      by_id[job.job_id].push_back(job);
       jobs.push_back(job);
       waiting.push_back(job);
       bind_waiting();
@@ -1182,6 +1234,7 @@ package dtq_tb_pkg;
         dtq_tb_log::error($sformatf("%s beat TID %0d, expected %s", kind.name(), tid, job.name()));
       if (cycle > job.last_cycle) job.last_cycle = cycle;
       if (kind == StreamLevel) begin
+        if (job.lvl_beats == 0) job.first_lvl_cycle = cycle;
         if (job.lvl_beats == job.tiles - 1) job.last_lvl_cycle = cycle;
         job.store_tile(job.got_level, job.lvl_beats, data);
         check_last(kind, job, job.lvl_beats, last);
@@ -1523,6 +1576,171 @@ package dtq_tb_pkg;
     endfunction
   endclass
 
+
+  // ===========================================================================
+  // Lane probes
+  // ===========================================================================
+  // Follows the records entering each lane's candidate generator and the
+  // blocks handed to its traceback. A block has finished once its last
+  // position has entered the loop, and waits until its traceback hand-off.
+  class dtq_tb_probe;
+    virtual dtq_tb_if vif;
+    dtq_tb_scoreboard sb;
+    bit blk_first_seen = 0;
+    bit setup_seen = 0;
+    longint records = 0;
+    longint handoffs = 0;
+    int unknown_ids = 0;
+
+    // Blocks of each lane slot in the order of their first position
+    dtq_tb_job started[NumLanes][NumSlots][$];
+
+    // Blocks past their last position and not yet handed to the traceback
+    dtq_tb_job finished[NumLanes][NumSlots][$];
+
+    // Cycles in which two or more finished blocks of a slot waited together
+    longint wait_cycles[NumLanes][NumSlots];
+    longint wait_first[NumLanes][NumSlots];
+    int wait_most[NumLanes][NumSlots];
+    string wait_text[NumLanes][NumSlots];
+
+    function new(virtual dtq_tb_if v, dtq_tb_scoreboard s);
+      vif = v;
+      sb  = s;
+      flush();
+    endfunction
+
+    function void flush();
+      for (int l = 0; l < NumLanes; l++) begin
+        for (int s = 0; s < NumSlots; s++) begin
+          started[l][s] = {};
+          finished[l][s] = {};
+          wait_cycles[l][s] = 0;
+          wait_first[l][s] = -1;
+          wait_most[l][s] = 0;
+          wait_text[l][s] = "";
+        end
+      end
+    endfunction
+
+    // Sampled after the drivers of the falling edge, so each value is the
+    // one the next rising edge takes
+    task run();
+      forever begin
+        @(negedge vif.clk);
+        #2;
+        if (vif.rst_n === 1'b1) sample(longint'(vif.cycle));
+      end
+    endtask
+
+    function void sample(longint cycle);
+      for (int l = 0; l < NumLanes; l++) begin
+        if (vif.lane_issue[l] === 1'b1) record(l, vif.lane_cg_in[l], cycle);
+        if (vif.lane_tb_valid[l] === 1'b1 && vif.lane_tb_ready[l] === 1'b1)
+          handoff(l, int'(vif.lane_tb_job[l].job), cycle);
+      end
+      for (int l = 0; l < NumLanes; l++) begin
+        for (int s = 0; s < NumSlots; s++) begin
+          int n = 0;
+          string text = "";
+          foreach (finished[l][s][i]) begin
+            dtq_tb_job job = finished[l][s][i];
+            if (job.completed || job.cancel_sent) continue;
+            n++;
+            text = {text, $sformatf(" tag %0d (last position at %0d)", job.desc.tag,
+                                    job.last_pos_cycle)};
+          end
+          if (n >= 2) begin
+            wait_cycles[l][s]++;
+            if (wait_first[l][s] < 0) begin
+              wait_first[l][s] = cycle;
+              wait_text[l][s]  = text;
+            end
+          end
+          if (n > wait_most[l][s]) wait_most[l][s] = n;
+        end
+      end
+    endfunction
+
+    function void record(int lane, dtq_cand_in_t rec, longint cycle);
+      dtq_tb_job job = sb.job_of_id(int'(rec.job));
+      int slot = int'(rec.slot);
+      records++;
+      if (job == null) begin
+        unknown_ids++;
+        return;
+      end
+      if (rec.setup) begin
+        setup_seen = 1;
+        if (job.first_setup_cycle < 0) job.first_setup_cycle = cycle;
+        return;
+      end
+      if (job.first_pos_cycle < 0) begin
+        job.first_pos_cycle = cycle;
+        job.lane = lane;
+        job.slot = slot;
+        job.parity = int'(rec.parity);
+        started[lane][slot].push_back(job);
+      end
+      job.positions++;
+      if (rec.blk_first) begin
+        blk_first_seen = 1;
+        if (job.blk_first_cycle < 0) job.blk_first_cycle = cycle;
+      end
+      if (rec.blk_last && job.last_pos_cycle < 0) begin
+        job.last_pos_cycle = cycle;
+        finished[lane][slot].push_back(job);
+      end
+    endfunction
+
+    function void handoff(int lane, int id, longint cycle);
+      dtq_tb_job job = sb.job_of_id(id);
+      handoffs++;
+      if (job == null) begin
+        unknown_ids++;
+        return;
+      end
+      if (job.tb_push_cycle < 0) job.tb_push_cycle = cycle;
+      for (int s = 0; s < NumSlots; s++)
+        foreach (finished[lane][s][i])
+          if (finished[lane][s][i] == job) begin
+            finished[lane][s].delete(i);
+            break;
+          end
+    endfunction
+
+    // First position of a block: the record with blk_first where the design
+    // marks it, else the first position record of the job id
+    function longint first_position(dtq_tb_job job);
+      if (blk_first_seen && job.blk_first_cycle >= 0) return job.blk_first_cycle;
+      return job.first_pos_cycle;
+    endfunction
+
+    // First block of a slot whose first position is at or after a cycle
+    function dtq_tb_job start_after(int lane, int slot, longint cycle);
+      foreach (started[lane][slot][i])
+        if (first_position(started[lane][slot][i]) >= cycle) return started[lane][slot][i];
+      return null;
+    endfunction
+
+    // Blocks of a lane slot that have entered the loop and not passed their last position
+    function int running(int lane, int slot, output dtq_tb_job job);
+      int n = 0;
+      job = null;
+      foreach (started[lane][slot][i])
+        if (started[lane][slot][i].last_pos_cycle < 0) begin
+          n++;
+          job = started[lane][slot][i];
+        end
+      return n;
+    endfunction
+
+    function string first_rule();
+      if (blk_first_seen) return "a block's first position is its record with blk_first";
+      return "blk_first never rose, so a block's first position is the first position record of its job id";
+    endfunction
+  endclass
+
   // ===========================================================================
   // Environment
   // ===========================================================================
@@ -1534,6 +1752,7 @@ package dtq_tb_pkg;
     dtq_tb_sink sinks[3];
     dtq_tb_apb apb;
     dtq_tb_axi_mem axi;
+    dtq_tb_probe probe;
     int next_tag = 0;
     longint image_base = 64'h10_0000;
 
@@ -1544,6 +1763,7 @@ package dtq_tb_pkg;
       issuer = new(v, sb, src);
       apb = new(v);
       axi = new(v);
+      probe = new(v, sb);
       sinks[0] = new(v, sb, StreamLevel);
       sinks[1] = new(v, sb, StreamRecon);
       sinks[2] = new(v, sb, StreamMetric);
@@ -1557,6 +1777,7 @@ package dtq_tb_pkg;
         sinks[1].run();
         sinks[2].run();
         axi.run();
+        probe.run();
       join_none
     endtask
 
@@ -1575,6 +1796,7 @@ package dtq_tb_pkg;
       src.flush();
       if (!source_continues) src.abort_req = 1;
       sb.flush();
+      probe.flush();
       repeat (cycles) @(negedge vif.clk);
       vif.rst_n = 1;
     endtask

@@ -82,6 +82,15 @@ module dtq_tb_top;
       .irq_o          (tb_if.irq)
   );
 
+  // Loop entry and traceback hand-off of each lane
+  for (genvar l = 0; l < NumLanes; l++) begin : g_probe
+    assign tb_if.lane_issue[l]    = dut.g_lane[l].u_lane.issue;
+    assign tb_if.lane_cg_in[l]    = dut.g_lane[l].u_lane.cg_in;
+    assign tb_if.lane_tb_valid[l] = dut.g_lane[l].u_lane.tb_job_valid;
+    assign tb_if.lane_tb_ready[l] = dut.g_lane[l].u_lane.tb_job_ready;
+    assign tb_if.lane_tb_job[l]   = dut.g_lane[l].u_lane.tb_job;
+  end
+
   // ===========================================================================
   // Port assertions
   // ===========================================================================
@@ -978,7 +987,7 @@ module dtq_tb_top;
       env.axi.latency_min = 4;
       env.axi.latency_max = 12;
 
-      // Quiet until something is issued
+      // Quiet deadline something is issued
       for (int cycle = 0; cycle < 400; cycle++) begin
         @(posedge clk);
         if (tb_if.lvl_tvalid || tb_if.rec_tvalid || tb_if.met_tvalid || tb_if.arvalid) begin
@@ -1110,7 +1119,7 @@ module dtq_tb_top;
   endtask
 
   // A slice start before its LOAD waits in the input register, so the port
-  // takes no further descriptor and the job sends nothing until the LOAD
+  // takes no further descriptor and the job sends nothing deadline the LOAD
   task automatic test_table_slice_before_load();
     dtq_tb_job job;
     dtq_tb_job follower;
@@ -1325,8 +1334,11 @@ module dtq_tb_top;
     env.wait_idle(200000);
   endtask
 
-  // Fixed mix of the architecture, 100 jobs, every output ready 90% of cycles
-  // One batch of the architecture's fixed mix, 100 dense jobs in random order
+  // One batch of the architecture's fixed mix, 100 dense jobs in random order.
+  // Jobs take the scaling lists of mix_lists in turn, or the flat list when
+  // it is empty.
+  int mix_lists[$];
+
   function automatic void build_mix(ref dtq_tb_job mix[$]);
     int luma[11][3] = '{
         '{2, 2, 6},
@@ -1362,7 +1374,8 @@ module dtq_tb_top;
                         ),
                         methods[n%20],
                         0,
-                        n[0]
+                        n[0],
+                        (mix_lists.size() > 0) ? mix_lists[n%mix_lists.size()] : 31
                         ));
           n++;
         end
@@ -1375,7 +1388,7 @@ module dtq_tb_top;
   // in issue order, so the output of batches two to five lies between the
   // last beats of the first and fifth batches, with the sixth queued behind
   // them. That gives the sustained figure without the fill and the drain.
-  task automatic test_throughput();
+  task automatic test_throughput(bit lists = 0);
     localparam int Batches = 6;
     dtq_tb_job batch[Batches][$];
     longint coefs[Batches];
@@ -1392,7 +1405,24 @@ module dtq_tb_top;
     longint residence_min;
     longint residence_max;
     int residence_count;
-    bring_up();
+    string label = lists ? ", every job with a non-flat scaling list" : "";
+    if (lists) begin
+      if (!lists_present) begin
+        dtq_tb_log::error("table_image_b10_lists.hex not found, no scaling lists to run");
+        return;
+      end
+      bring_up(1, 11);
+      nonflat_ids(env.sb.sets[1], mix_lists);
+      if (mix_lists.size() == 0) begin
+        dtq_tb_log::error("the image with scaling lists holds no non-flat list");
+        return;
+      end
+      $display("NOTE: mix jobs take the %0d non-flat scaling lists of set 1 in turn",
+               mix_lists.size());
+    end else begin
+      bring_up();
+      mix_lists = {};
+    end
     void'(issue(ProfileDense, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
     env.set_ready(ReadyNinety);
@@ -1434,11 +1464,11 @@ module dtq_tb_top;
     end
     overall = real'(total) / real'(finish - start + 1);
     $display(
-        "MEASURE: throughput sustained, batches two to five of six of the fixed mix, %0d coefficients in %0d cycles, %.3f coefficients per cycle (target 4.0)",
-        measured, last_beat[4] - last_beat[0], sustained);
+        "MEASURE: throughput sustained, batches two to five of six of the fixed mix%s, %0d coefficients in %0d cycles, %.3f coefficients per cycle (target 4.0)",
+        label, measured, last_beat[4] - last_beat[0], sustained);
     $display(
-        "MEASURE: throughput of the slowest single batch, batch %0d, %.3f coefficients per cycle (target 4.0)",
-        lowest_batch, lowest);
+        "MEASURE: throughput of the slowest single batch%s, batch %0d, %.3f coefficients per cycle (target 4.0)",
+        label, lowest_batch, lowest);
     $display(
         "NOTE: all six batches, %0d coefficients from the first descriptor to the last beat in %0d cycles, %.3f per cycle; last coefficient beat accepted after %0d cycles",
         total, finish - start + 1, overall, env.src.last_beat_cycle - start + 1);
@@ -1472,6 +1502,546 @@ module dtq_tb_top;
     if (lowest < 4.0)
       dtq_tb_log::error($sformatf("batch %0d at %.3f below the target of 4.0", lowest_batch,
                                   lowest));
+  endtask
+
+  // ===========================================================================
+  // Block turnover tests
+  // ===========================================================================
+  // A slot must start its next block within TurnBound of its own issue turns
+  // after the last position of the block before it. Dispatch is not visible
+  // at the probes, so a block counts as dispatched and loaded when its last
+  // input beat was accepted at least DispatchMargin cycles before that last
+  // position, which covers the writer, the dispatch choice and the offer.
+  localparam int TurnBound = 2;
+  localparam int DispatchMargin = 12;
+  localparam int MethodCycle[4] = '{MethodDq, MethodSdh, MethodRdoq, MethodDz};
+  localparam int ChainGroup = 1;
+
+  function automatic longint now();
+    return longint'(tb_if.cycle);
+  endfunction
+
+  // Ids of the non-flat scaling lists of a set
+  function automatic void nonflat_ids(dtq_tb_tables t, ref int ids[$]);
+    ids = {};
+    if (t == null) return;
+    for (int s = 0; s < NumScalingLists; s++) begin
+      bit flat = (t.dc_value[s] == 16);
+      for (int k = 0; k < 64; k++) if (t.weights[s][k] != 16) flat = 0;
+      if (!flat) ids.push_back(s);
+    end
+  endfunction
+
+  task automatic wait_started(dtq_tb_job job, int limit);
+    longint deadline = now() + limit;
+    while (job.first_pos_cycle < 0 && now() < deadline) @(negedge clk);
+    if (job.first_pos_cycle < 0)
+      dtq_tb_log::error($sformatf("no position of %s entered a loop in %0d cycles", job.name(),
+                                  limit));
+  endtask
+
+  task automatic wait_positions(dtq_tb_job job, int count, int limit);
+    longint deadline = now() + limit;
+    while (job.positions < count && now() < deadline) @(negedge clk);
+    if (job.positions < count)
+      dtq_tb_log::error($sformatf("%s issued %0d positions in %0d cycles, expected %0d",
+                                  job.name(), job.positions, limit, count));
+  endtask
+
+  // Dense 32x32 jobs, each of which holds its slot for about 2,048 cycles
+  function automatic void issue_long(int count, ref dtq_tb_job jobs[$], input int set_id = 1,
+                                     input int scaling_id = 31);
+    for (int i = 0; i < count; i++)
+      jobs.push_back(issue(ProfileDense, 5, 5, 0, 26 + i % 12, MethodCycle[i%4], 0, 1'(i % 2),
+                           scaling_id, 0, set_id));
+  endfunction
+
+  // 32x32 job coded in CG 0 alone: 64 result tiles, 16 loop positions
+  function automatic dtq_tb_job issue_dc_only(int method);
+    dtq_tb_job job = new_job(ProfileZero, 5, 5, 0, 30, method);
+    job.coef[0] = clamp16(3.0 * step_of(job.desc, 10));
+    env.issuer.push(job);
+    return job;
+  endfunction
+
+  function automatic string slot_name(int lane, int slot);
+    return $sformatf("lane %0d slot %0d", lane, slot);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Layout shared by finish_queue and cancel_traceback_start. From an idle
+  // design the first 32x32 takes a slot of its own. Ten dense jobs issued 300
+  // cycles later take every other slot but the second slot of its lane, which
+  // a 4x4 takes in between while the ring space of that lane equals the
+  // others'. The caller then feeds a chain into that slot.
+  // ---------------------------------------------------------------------------
+  task automatic load_around(dtq_tb_job big, ref dtq_tb_job others[$]);
+    wait_started(big, 6000);
+    wait_cycles(300);
+    issue_long(5, others);
+    others.push_back(issue(ProfileDense, 2, 2, 0, 30, MethodRdoq));
+    issue_long(5, others);
+  endtask
+
+  // Two finished blocks of one slot waiting behind a 32x32 traceback
+  task automatic test_finish_queue();
+    dtq_tb_job big;
+    dtq_tb_job others[$];
+    dtq_tb_job chain[$];
+    int lane;
+    int slot;
+    int in_slot = 0;
+    bring_up();
+    env.set_ready(ReadyNinety);
+    void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
+    env.wait_idle(20000);
+
+    big = issue(ProfileDense, 5, 5, 0, 30, MethodDq);
+    load_around(big, others);
+    lane = big.lane;
+    slot = 1 - big.slot;
+
+    // 4x4 chain from about 160 cycles before the 32x32's last position. The
+    // next job is issued once the last one has entered a loop, or after 60 cycles.
+    wait_positions(big, 1024 - 80, 8000);
+    for (int i = 0; i < 14; i++) begin
+      dtq_tb_job job = issue(ProfileDense, 2, 2, (i % 3 == 1) ? 1 : 0, 24 + i, MethodCycle[i%4], 0,
+                             1'(i % 2));
+      longint deadline = now() + 60;
+      chain.push_back(job);
+      while (job.first_pos_cycle < 0 && job.first_setup_cycle < 0 && now() < deadline)
+        @(negedge clk);
+    end
+    env.wait_idle(200000);
+
+    foreach (chain[i]) if (chain[i].lane == lane && chain[i].slot == slot) in_slot++;
+    $display("NOTE: finish_queue: %s in %s, loop positions at cycles %0d to %0d, traceback hand-off at %0d; %0d of %0d 4x4 jobs ran in %s",
+             big.name(), slot_name(big.lane, big.slot), big.first_pos_cycle, big.last_pos_cycle,
+             big.tb_push_cycle, in_slot, chain.size(), slot_name(lane, slot));
+    for (int l = 0; l < NumLanes; l++)
+      for (int s = 0; s < NumSlots; s++)
+        if (env.probe.wait_first[l][s] >= 0)
+          $display("NOTE: finish_queue: %s held %0d finished blocks waiting for the traceback, two or more in %0d cycles, first at cycle %0d:%s",
+                   slot_name(l, s), env.probe.wait_most[l][s], env.probe.wait_cycles[l][s],
+                   env.probe.wait_first[l][s], env.probe.wait_text[l][s]);
+    if (big.lane < 0 || big.tb_push_cycle < 0)
+      dtq_tb_log::error("finish_queue: the 32x32 was not seen in a loop or at its traceback hand-off");
+    else if (env.probe.wait_first[lane][slot] < 0)
+      dtq_tb_log::error($sformatf(
+                        "finish_queue: two finished blocks of %s never waited together for the traceback, so the case was not reached",
+                        slot_name(lane, slot)));
+    else
+      $display("NOTE: finish_queue checked: two blocks of %s had passed their last positions and waited together for the traceback, and every job matched the model",
+               slot_name(lane, slot));
+  endtask
+
+  // Cancel of a 32x32 in its traceback while the other slot of
+  // its lane starts a block. A stalled 4x4 at the head keeps every later job
+  // uncommitted. The cancel follows the other slot's first block start after
+  // the hand-off, and no sooner than a set delay into the traceback.
+  task automatic test_cancel_traceback_start();
+    int delays[2] = '{64, 4};
+    int cases = 0;
+    bring_up();
+    void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
+    env.wait_idle(20000);
+    for (int round = 0; round < 2; round++) begin
+      dtq_tb_job big;
+      dtq_tb_job others[$];
+      dtq_tb_job chain[$];
+      dtq_tb_job start;
+      dtq_metric_t metric;
+      int lane;
+      int slot;
+      longint push;
+      bit done;
+      push = -1;
+      done = 0;
+      env.set_ready(ReadyStall);
+      void'(issue(ProfileDense, 2, 2, 0, 30, MethodRdoq));
+      big = issue(ProfileDense, 5, 5, 0, 28 + round, round ? MethodRdoq : MethodDq);
+      load_around(big, others);
+      lane = big.lane;
+      slot = 1 - big.slot;
+      wait_positions(big, 1024 - 100, 8000);
+      fork
+        for (int i = 0; i < 10 && !done; i++) begin
+          dtq_tb_job job = issue(ProfileDense, 3, 3, (i % 3 == 2) ? 2 : 0, 25 + 2 * i,
+                                 MethodCycle[(i+round)%4], 0, 1'(i % 2));
+          longint deadline = now() + 150;
+          chain.push_back(job);
+          while (job.first_pos_cycle < 0 && job.first_setup_cycle < 0 && now() < deadline && !done)
+            @(negedge clk);
+        end
+        begin
+          longint deadline = now() + 6000;
+          while (big.tb_push_cycle < 0 && now() < deadline) @(negedge clk);
+          push  = big.tb_push_cycle;
+          start = null;
+          if (push >= 0) begin
+            while (now() < push + 230) begin
+              start = env.probe.start_after(lane, slot, push);
+              if (start != null && now() >= push + delays[round]) break;
+              @(negedge clk);
+            end
+          end
+          if (push >= 0 && start != null && now() < push + 230) begin
+            env.issuer.cancel(big.desc.tag, big, 0, 0);
+            while (!big.cancel_sent && now() < push + 300) @(negedge clk);
+            $display("NOTE: cancel_traceback_start round %0d: %s handed to the traceback at cycle %0d in %s; %s started in %s at cycle %0d; cancel taken at cycle %0d, %0d cycles into the traceback",
+                     round, big.name(), push, slot_name(big.lane, big.slot), start.name(),
+                     slot_name(lane, slot), env.probe.first_position(start), big.cancel_cycle,
+                     big.cancel_cycle - push);
+            if (!big.cancel_sent || big.cancel_cycle >= push + 256)
+              dtq_tb_log::error($sformatf("cancel_traceback_start: cancel of %s not taken within its traceback",
+                                          big.name()));
+            else cases++;
+          end else begin
+            dtq_tb_log::error($sformatf(
+                              "cancel_traceback_start round %0d: no block started in %s during the traceback of %s (hand-off at %0d), so the case was not reached",
+                              round, slot_name(lane, slot), big.name(), push));
+          end
+          done = 1;
+        end
+      join
+      wait_cycles(300);
+      env.set_ready(ReadyNinety);
+      env.wait_idle(300000);
+      metric = dtq_tb_scoreboard::unpack_metric(big.got_metric);
+      if (big.cancel_sent && (!big.met_done || metric.status != StatusCancelled ||
+                              big.lvl_beats != 0 || big.rec_beats != 0))
+        dtq_tb_log::error($sformatf(
+                          "cancel_traceback_start: %s ended with status %0d, %0d level and %0d recon beats",
+                          big.name(), metric.status, big.lvl_beats, big.rec_beats));
+    end
+    if (cases == 2)
+      $display("NOTE: cancel_traceback_start checked: two 32x32 jobs cancelled in their traceback while the other slot of the lane started a block, each completed with one cancelled metric beat, and every other job matched the model");
+  endtask
+
+  // A small job must go to an idle lane, not behind a 32x32.
+  // Dense 32x32 jobs take ten slots. The sixth and twelfth jobs and one more
+  // are 32x32 jobs coded in CG 0 alone, which pass through their lane at once
+  // and leave it idle with the least free ring space, so a dispatch by ring
+  // space would put the small jobs behind a 32x32.
+  task automatic test_dispatch_free_first();
+    dtq_tb_job jobs[$];
+    dtq_tb_job quick[2];
+    bit idle_slot[2][NumLanes][NumSlots];
+    dtq_tb_job busy[2][NumLanes][NumSlots];
+    int free_tiles[2][NumLanes];
+    bring_up();
+    env.set_ready(ReadyNinety);
+    void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
+    env.wait_idle(20000);
+    for (int i = 0; i < 12; i++) begin
+      if (i == 5 || i == 11) jobs.push_back(issue_dc_only(MethodCycle[i%4]));
+      else jobs.push_back(issue(ProfileDense, 5, 5, 0, 26 + i, MethodCycle[i%4], 0, 1'(i % 2)));
+    end
+    jobs.push_back(issue_dc_only(MethodRdoq));
+    foreach (jobs[i]) wait_started(jobs[i], 4000);
+    while (jobs[$].last_pos_cycle < 0 && now() < jobs[$].first_pos_cycle + 400) @(negedge clk);
+
+    for (int k = 0; k < 2; k++) begin
+      bit any_idle;
+      bit any_busy;
+      string lanes;
+      any_idle = 0;
+      any_busy = 0;
+      lanes = "";
+      quick[k] = issue(ProfileDense, 2, k == 0 ? 2 : 3, 0, 30 + k, MethodCycle[k]);
+
+      // State of the lanes when the job's block is in, just before its dispatch
+      while (quick[k].last_coef_cycle < 0 && now() < quick[k].accept_cycle + 2000) @(negedge clk);
+      for (int l = 0; l < NumLanes; l++) begin
+        free_tiles[k][l] = RingTiles;
+        foreach (env.sb.jobs[i])
+          if (!env.sb.jobs[i].completed && env.sb.jobs[i].lane == l)
+            free_tiles[k][l] -= env.sb.jobs[i].tiles;
+        for (int s = 0; s < NumSlots; s++) begin
+          dtq_tb_job job;
+          idle_slot[k][l][s] = env.probe.running(l, s, job) == 0;
+          busy[k][l][s] = (job != null && job.dense_32x32() && job.count - job.positions > 64) ?
+              job : null;
+          any_idle |= idle_slot[k][l][s];
+          any_busy |= busy[k][l][s] != null;
+        end
+        lanes = {lanes, $sformatf(" lane %0d: slots %s%s, ring %0d free;", l,
+                                  idle_slot[k][l][0] ? "idle" : "busy",
+                                  idle_slot[k][l][1] ? "/idle" : "/busy", free_tiles[k][l])};
+      end
+      $display("NOTE: dispatch_free_first: at the block of %s (cycle %0d):%s", quick[k].name(),
+               quick[k].last_coef_cycle, lanes);
+      if (!any_idle || !any_busy)
+        dtq_tb_log::error($sformatf(
+                          "dispatch_free_first: no idle slot beside a busy 32x32 when %s was dispatched, so the case was not reached",
+                          quick[k].name()));
+      wait_started(quick[k], 3000);
+      if (quick[k].lane >= 0) begin
+        $display("NOTE: dispatch_free_first: %s ran in %s, first position at cycle %0d",
+                 quick[k].name(), slot_name(quick[k].lane, quick[k].slot),
+                 env.probe.first_position(quick[k]));
+        if (any_idle && !idle_slot[k][quick[k].lane][quick[k].slot])
+          dtq_tb_log::error($sformatf(
+                            "dispatch_free_first: %s went to %s, which was running a block, while an idle slot was free",
+                            quick[k].name(), slot_name(quick[k].lane, quick[k].slot)));
+      end
+    end
+    env.wait_idle(200000);
+
+    // Behind a 32x32 means in its slot after its last position
+    for (int k = 0; k < 2; k++) begin
+      dtq_tb_job job = quick[k];
+      if (job.lane < 0) continue;
+      if (busy[k][job.lane][job.slot] != null &&
+          env.probe.first_position(job) > busy[k][job.lane][job.slot].last_pos_cycle)
+        dtq_tb_log::error($sformatf(
+                          "dispatch_free_first: %s waited behind %s in %s (first position %0d, 32x32 last position %0d)",
+                          job.name(), busy[k][job.lane][job.slot].name(),
+                          slot_name(job.lane, job.slot), env.probe.first_position(job),
+                          busy[k][job.lane][job.slot].last_pos_cycle));
+    end
+    $display("NOTE: dispatch_free_first checked: each small job went to a slot that was idle when its block came in, never behind a running 32x32, and every job matched the model");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Chains in one slot. Eleven dense 32x32 jobs take every slot but one, then
+  // a chain runs in the slot left free. Job k+2 of the chain is issued six
+  // cycles after job k has passed its last position, so the slot holds its
+  // next block while it runs one and is the slot that frees first.
+  // ---------------------------------------------------------------------------
+  task automatic run_chain(ref dtq_tb_job chain[$], input int set_id, input int scaling_id);
+    dtq_tb_job bigs[$];
+    issue_long(11, bigs, set_id, scaling_id);
+    foreach (chain[k]) begin
+      chain[k].group = ChainGroup;
+      if (k >= 2) begin
+        longint deadline = now() + 4000;
+        while (chain[k-2].last_pos_cycle < 0 && now() < deadline) @(negedge clk);
+        wait_cycles(6);
+      end
+      env.issuer.push(chain[k]);
+    end
+    env.wait_idle(400000);
+  endtask
+
+  // Consecutive chain jobs that ran one after the other in one slot
+  function automatic int adjacent_pairs(ref dtq_tb_job chain[$]);
+    int pairs = 0;
+    for (int k = 1; k < chain.size(); k++) begin
+      dtq_tb_job prev = chain[k-1];
+      dtq_tb_job next = chain[k];
+      if (prev.lane < 0 || prev.lane != next.lane || prev.slot != next.slot) continue;
+      foreach (env.probe.started[prev.lane][prev.slot][i])
+        if (env.probe.started[prev.lane][prev.slot][i] == prev &&
+            i + 1 < env.probe.started[prev.lane][prev.slot].size() &&
+            env.probe.started[prev.lane][prev.slot][i+1] == next)
+          pairs++;
+    end
+    return pairs;
+  endfunction
+
+  // Chains in one slot that alternate method, transform skip, QP
+  // and scaling list, on the set with non-flat lists
+  task automatic test_chain_alternate();
+    int lists[$];
+    int qps[6] = '{22, 37, 30, 42, 26, 34};
+    int sizes[4][2] = '{'{2, 2}, '{3, 3}, '{2, 3}, '{3, 2}};
+    int total = 0;
+    int pairs = 0;
+    if (!lists_present) begin
+      dtq_tb_log::error("table_image_b10_lists.hex not found, no scaling lists to run");
+      return;
+    end
+    bring_up(2, 11);
+    nonflat_ids(env.sb.sets[2], lists);
+    if (lists.size() == 0) begin
+      dtq_tb_log::error("the image with scaling lists holds no non-flat list");
+      return;
+    end
+    env.set_ready(ReadyNinety);
+    void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, lists[0], 1, 2));
+    env.wait_idle(20000);
+    for (int wave = 0; wave < 2; wave++) begin
+      dtq_tb_job chain[$];
+      for (int i = 0; i < 21; i++) begin
+        int n = 21 * wave + i;
+        int size = (n + n / 4) % 4;
+        bit ts = (n + n / 4) % 2;
+        int scaling_id = (n % 3 == 2) ? 31 : lists[(n+n/3)%lists.size()];
+        int comp = (n % 5 == 3) ? 1 + (n / 5) % 2 : 0;
+        dtq_tb_profile_e profile = (n % 7 == 6) ? ProfileRandom : ProfileDense;
+        chain.push_back(new_job(profile, sizes[size][0], sizes[size][1], comp, qps[n%6],
+                                MethodCycle[n%4], ts, 1'(n % 2), scaling_id, 0, 2));
+      end
+      run_chain(chain, 2, lists[wave%lists.size()]);
+      total += chain.size() - 1;
+      pairs += adjacent_pairs(chain);
+      foreach (chain[k])
+        if (chain[k].lane < 0)
+          dtq_tb_log::error($sformatf("chain_alternate: %s never seen in a loop", chain[k].name()));
+    end
+    $display("NOTE: chain_alternate: %0d of %0d consecutive chain pairs ran back to back in one slot",
+             pairs, total);
+    if (2 * pairs < total)
+      dtq_tb_log::error($sformatf(
+                        "chain_alternate: only %0d of %0d chain pairs ran back to back in one slot, so the case was not reached",
+                        pairs, total));
+    else
+      $display("NOTE: chain_alternate checked: %0d chain jobs alternating DQ, SDH, RDOQ and DZ, transform skip, QP and scaling list ran back to back in one slot, and every job matched the model",
+               total + 2);
+  endtask
+
+  // Residence of a dense 32x32 job in an idle design, event by event
+  task automatic test_residence_32x32();
+    dtq_tb_job job;
+    longint start;
+    longint marks[9];
+    string names[9] = '{"descriptor accepted", "first input beat", "last input beat",
+                        "first loop position", "last loop position", "traceback hand-off",
+                        "first level beat", "last level beat", "metric beat"};
+    string text = "";
+    bring_up();
+    env.set_ready(ReadyAlways);
+    void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
+    env.wait_idle(20000);
+    wait_cycles(100);
+    job = issue(ProfileDense, 5, 5, 0, 30, MethodDq);
+    env.wait_idle(20000);
+    marks = '{job.accept_cycle, job.first_coef_cycle, job.last_coef_cycle, job.first_pos_cycle,
+              job.last_pos_cycle, job.tb_push_cycle, job.first_lvl_cycle, job.last_lvl_cycle,
+              job.met_cycle};
+    start = job.accept_cycle;
+    foreach (marks[i]) begin
+      if (marks[i] < 0) dtq_tb_log::error($sformatf("residence_32x32: %s not observed", names[i]));
+      text = {text, $sformatf("%s %0d, ", names[i], marks[i] - start)};
+    end
+    $display("NOTE: residence of a dense 32x32 DQ job in an idle design, cycles after the descriptor transfer: %smetric beat is the residence",
+             text);
+    $display("NOTE: residence_32x32 intervals: input %0d, last input beat to first loop position %0d, loop %0d, last position to traceback hand-off %0d, hand-off to first level beat %0d, level beats %0d, last level beat to metric beat %0d",
+             marks[2] - marks[1] + 1, marks[3] - marks[2], marks[4] - marks[3] + 1,
+             marks[5] - marks[4], marks[6] - marks[5], marks[7] - marks[6] + 1,
+             marks[8] - marks[7]);
+  endtask
+
+  // Gaps between consecutive chain blocks of each slot, in the slot's issue turns
+  task automatic report_gaps(string name);
+    int checked = 0;
+    longint worst = -1;
+    longint worst_all = -1;
+    string worst_text = "none";
+    for (int l = 0; l < NumLanes; l++)
+      for (int s = 0; s < NumSlots; s++)
+        for (int i = 1; i < env.probe.started[l][s].size(); i++) begin
+          dtq_tb_job prev = env.probe.started[l][s][i-1];
+          dtq_tb_job next = env.probe.started[l][s][i];
+          longint a = prev.last_pos_cycle;
+          longint b = env.probe.first_position(next);
+          longint turns;
+          if (prev.group != ChainGroup || next.group != ChainGroup || a < 0 || b < 0) continue;
+          turns = (b - a + 1) / 2;
+          if (turns > worst_all) worst_all = turns;
+          if (next.last_coef_cycle < 0 || next.last_coef_cycle + DispatchMargin > a) continue;
+          checked++;
+          if (turns > worst) begin
+            worst = turns;
+            worst_text = $sformatf("%s after %s in %s, last position at %0d, first position at %0d",
+                                   next.name(), prev.name(), slot_name(l, s), a, b);
+          end
+        end
+    $display("NOTE: %s: %s", name, env.probe.first_rule());
+    $display("NOTE: %s: a block counts as dispatched and loaded when its last input beat was taken at least %0d cycles before the last position of the block before it in its slot",
+             name, DispatchMargin);
+    $display("NOTE: %s: %0d block changes with the next block dispatched and loaded, largest gap %0d turns (%s); largest over every chain block change %0d turns; bound %0d turns",
+             name, checked, worst, worst_text, worst_all, TurnBound);
+    if (checked == 0)
+      dtq_tb_log::error($sformatf(
+                        "%s: no block change found with the next block already dispatched and loaded",
+                        name));
+    else if (worst > TurnBound)
+      dtq_tb_log::error($sformatf("%s: next block entered %0d turns after the last position, bound %0d",
+                                  name, worst, TurnBound));
+  endtask
+
+  // Long chains of 4x4 and 4x8 jobs in the slot left free, in two waves,
+  // because the 32-job ring holds 21 chain jobs behind the eleven long jobs
+  task automatic test_chain_small();
+    int count = 0;
+    bring_up();
+    env.set_ready(ReadyNinety);
+    void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
+    env.wait_idle(20000);
+    for (int wave = 0; wave < 2; wave++) begin
+      dtq_tb_job chain[$];
+      for (int i = 0; i < 21; i++)
+        chain.push_back(new_job(ProfileDense, 2, (i % 3 == 2) ? 3 : 2, (i % 4 == 3) ? 1 : 0,
+                                27 + (i % 9), MethodCycle[i%4], 0, 1'(i % 2)));
+      run_chain(chain, 1, 31);
+      count += chain.size();
+      $display("NOTE: chain_small wave %0d: %0d of %0d consecutive pairs ran back to back in one slot",
+               wave, adjacent_pairs(chain), chain.size() - 1);
+    end
+    report_gaps("chain_small");
+    $display("NOTE: chain_small: %0d 4x4 and 4x8 jobs in chains, every job compared with the model",
+             count);
+  endtask
+
+  // A run of descriptors on consecutive cycles while the design has room
+  task automatic check_run(ref dtq_tb_job run[$], input string what);
+    int stalls = 0;
+    longint first_stall = -1;
+    bit done = 0;
+    foreach (run[i]) env.issuer.push(run[i]);
+    fork
+      begin
+        longint deadline = now() + 2000;
+        while (run[$].accept_cycle < 0 && now() < deadline) @(negedge clk);
+        done = 1;
+      end
+      while (!done) begin
+        @(negedge clk);
+        #1;
+        if (tb_if.desc_valid && !tb_if.desc_ready) begin
+          stalls++;
+          if (first_stall < 0) first_stall = now();
+        end
+      end
+    join
+    for (int i = 1; i < run.size(); i++)
+      if (run[i].accept_cycle != run[i-1].accept_cycle + 1)
+        dtq_tb_log::error($sformatf(
+                          "desc_back_to_back: %s: descriptor %0d taken at cycle %0d, the one before at %0d",
+                          what, i, run[i].accept_cycle, run[i-1].accept_cycle));
+    if (stalls > 0)
+      dtq_tb_log::error($sformatf(
+                        "desc_back_to_back: %s: TREADY low in %0d cycles of the run, first at %0d",
+                        what, stalls, first_stall));
+    $display("NOTE: desc_back_to_back: %s, %0d descriptors taken at cycles %0d to %0d, TREADY low in %0d cycles of the run",
+             what, run.size(), run[0].accept_cycle, run[$].accept_cycle, stalls);
+  endtask
+
+  task automatic test_desc_back_to_back();
+    dtq_tb_job run[$];
+    bring_up();
+    env.set_ready(ReadyNinety);
+    void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
+    env.wait_idle(20000);
+    wait_cycles(20);
+
+    // Twenty jobs of one page each, one of them an error job
+    for (int i = 0; i < 20; i++)
+      run.push_back(new_job(ProfileRandom, 2 + i % 3, 2 + (i / 3) % 3, (i == 9) ? 3 : i % 3,
+                            24 + i, MethodCycle[i%4], 0, 1'(i % 2)));
+    check_run(run, "twenty jobs of one page, one a field error");
+    env.wait_idle(200000);
+    wait_cycles(20);
+
+    // Sixteen dense 32x32 jobs, which take all 64 pages of the buffer
+    run = {};
+    for (int i = 0; i < 16; i++)
+      run.push_back(new_job(ProfileDense, 5, 5, 0, 26 + i % 10, MethodCycle[i%4], 0, 1'(i % 2)));
+    check_run(run, "sixteen dense 32x32 jobs taking every page");
+    env.wait_idle(400000);
+    $display("NOTE: desc_back_to_back checked: both runs taken one descriptor per cycle with TREADY high throughout, and every job matched the model");
   endtask
 
   // Dense 16x16 into an idle lane, first input beat to last level out
@@ -1579,7 +2149,7 @@ module dtq_tb_top;
       env.set_ready(ReadyRandom, readiness[$urandom_range(3)]);
 
       // The scoreboard binds at the transfer and the design at admission, so a
-      // LOAD waits until every issued descriptor has left the input register
+      // LOAD waits deadline every issued descriptor has left the input register
       if (env.sb.ready_bank(set_id) < 0) begin
         while (env.issuer.pending > 0 || !tb_if.desc_ready) @(negedge clk);
         env.load(tables[index], set_id, result);
@@ -1765,6 +2335,14 @@ module dtq_tb_top;
       "reset_outputs_quiet":     test_reset_outputs_quiet();
       "quality":                 test_quality();
       "throughput":              test_throughput();
+      "throughput_lists":        test_throughput(1);
+      "finish_queue":            test_finish_queue();
+      "cancel_traceback_start":  test_cancel_traceback_start();
+      "dispatch_free_first":     test_dispatch_free_first();
+      "chain_alternate":         test_chain_alternate();
+      "residence_32x32":         test_residence_32x32();
+      "chain_small":             test_chain_small();
+      "desc_back_to_back":       test_desc_back_to_back();
       "latency":                 test_latency();
       default:                   dtq_tb_log::error($sformatf("unknown test %s", name));
     endcase
