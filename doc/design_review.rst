@@ -8,7 +8,9 @@ Review Table
 ============
 
 The plan was reviewed before design work by reviewers who had only the
-requirements and the plan. A second review of the plan followed later. Each
+requirements and the plan. A second review of the plan followed later. Rows
+17 to 21 come from a review of block turnover in a slot, and rows 22 to 29
+from a review of the interface between the lane units that implements it. Each
 finding below was worked as a concrete case. The table gives the failing
 case, its severity, the fix now in the design or the reason for none, and the
 test or run that covers it. Test names refer to ``dv/tests.list`` and the
@@ -138,7 +140,7 @@ unit test directories under ``dv/unit``.
      - Template-independent sums are formed before the loop, stage 1 holds
        the class select and one add, stage 2 compares all pairs, and the
        next CG's set-up is prepared ahead.
-     - ``make synth DESIGN_NAME=dtq_trellis``: worst setup slack +132.8 ps at
+     - ``make synth DESIGN_NAME=dtq_trellis``: worst setup slack +157.4 ps at
        400 MHz, slow corner, after synthesis.
    * - 11
      - Cancelled jobs never return their survivor pages. After three
@@ -199,3 +201,129 @@ unit test directories under ``dv/unit``.
        high.
      - Top-level test ``stale_tag_after_reset`` and its scalar variant; the
        coefficient-buffer unit testbench (stray beat without TUSER).
+   * - 17
+     - A lane slot has one finish entry. Slot B's 32x32 holds the lane's
+       traceback for 256 cycles, slot A's block N finishes behind it, and
+       slot A's 4x4 N+1 finishes 35 cycles later and overwrites N's final
+       node. N never reaches traceback and the in-order output stops at N.
+     - high
+     - Each slot has two block entries. An entry holds its block from
+       dispatch until the traceback takes it, so the two entries are also
+       the slot's two finish entries, and a per-lane queue hands the four
+       entries to the traceback in the order their loops finished.
+     - Top-level test ``finish_queue``; the slot assertion that a final node
+       only reaches an entry waiting for it (``FinishIntoWaitingEntry``);
+       ``dtq_lane_tb`` (back-to-back blocks in both slots).
+   * - 18
+     - A cancel during the traceback of a 32x32 on pages P0 to P3 returns
+       all four pages after the traceback has already returned P3 and the
+       other slot has taken it, so two blocks write P3.
+     - high
+     - Every page is freed once, by the traceback's read or by the abandon.
+       Pages are owed to the traceback from the hand-off, and the survivor
+       memory checks ownership per entry.
+     - Top-level tests ``cancel_traceback_start`` and ``cancel_traceback``;
+       the survivor-memory assertions (no page lost, free only owed pages, no
+       write into an owed page, never released and abandoned together).
+   * - 19
+     - Dispatch by the most free ring space sends a 4x4 to a lane whose only
+       free entry waits behind a 32x32 with 1,952 cycles left, while another
+       lane is idle. The 31 jobs behind the 4x4 wait for it.
+     - high
+     - A job goes to the eligible slot that frees first: an idle slot, else
+       the one with the fewest positions left (``slot_left_o``). Ring space
+       decides eligibility and breaks ties.
+     - Top-level tests ``dispatch_free_first``, ``throughput`` and
+       ``throughput_scalar``; ``dtq_jobq_tb``.
+   * - 20
+     - With one set of per-block registers per slot, the last CG of a DQ
+       block at QP 22 is reconstructed with the next block's transform-skip
+       form and QP 37 scale, and the rest of a block is quantized with the
+       next block's scaling list.
+     - medium
+     - Every per-block register of the candidate generator, rate estimator
+       and loop is held per slot and parity and written by the block's
+       set-up records, which travel in band ahead of its first position.
+       Later units take per-block values from the record and the block
+       header that travel with the block.
+     - Top-level test ``chain_alternate``; the directed back-to-back case of
+       ``tb_cand_gen``; the set-up checks of ``dtq_lane_tb``.
+   * - 21
+     - At 4.0 coefficients per cycle the 32-job window allows a mean
+       residence of 2,304 cycles, while a dense 32x32 job stays about
+       2,475, so the window and not the slots limits throughput.
+     - high
+     - Slot turnover without draining (rows 17 to 20). The residence of
+       large jobs outside the loop is measured, and the throughput figure
+       and its miss are reported.
+     - Top-level tests ``residence_32x32`` and ``throughput`` (breakdown of
+       slot turns and residence in their NOTE lines).
+   * - 22
+     - The slot's parity alternates at dispatch. The younger entry is
+       abandoned while it waits for its reader request, and the slot then
+       takes no dispatch until the older entry frees.
+     - low
+     - Blocks enter the loop in the order of their reader requests, not by
+       a run pointer, so no block waits on an empty entry. The lost dispatch
+       opportunity is accepted.
+     - ``dtq_lane_tb`` (random abandons of the older and of the younger
+       entry of a slot, before the first tile among other points).
+   * - 23
+     - A 32x32 is cancelled after its fifth tile. The reader still holds 59
+       tiles for the slot, so the next block's reader request never issues
+       and the lane's shared request port stops both slots.
+     - high
+     - An abandoned entry keeps taking and discarding its block's tiles
+       through the last one, and frees only after that and the pipe drain.
+     - ``dtq_lane_tb`` (abandons during positions); top-level
+       ``cancel_early`` and ``ts_cancel``.
+   * - 24
+     - A cancel arrives after a block's first set-up record left the lane
+       but before it reached the loop, so the loop, still configured with
+       the previous job of that parity, sets no drop bit, and the block's
+       first positions write survivor stages.
+     - medium
+     - The loop compares the job id at every stage and also drops a block
+       whose first set-up record names a job abandoned in the last 16
+       cycles, which covers the 13-cycle path from the lane to the loop.
+     - ``dtq_trellis_tb`` (abandons at every stage, including set-up records
+       after their job's abandon).
+   * - 25
+     - A slot whose only block waits for survivor pages reports no
+       positions left, so a 4x4 is sent behind it and waits about 2,100
+       cycles.
+     - medium
+     - ``slot_left_o`` gives the positions of the running block, or of the
+       waiting block when none runs.
+     - The ``slot_left_o`` checks of ``dtq_lane_tb``; top-level
+       ``dispatch_free_first``.
+   * - 26
+     - A block without a significant coefficient has no set-up, no loop and
+       no final node, so an entry that waits for its final node never frees.
+     - medium
+     - Such a block takes no pages and no set-up, and is queued for the
+       traceback when its single tile is taken.
+     - ``dtq_lane_tb`` (one block in ten is empty).
+   * - 27
+     - An abandon in the cycle the queue head is handed to the traceback,
+       or in the cycle of the block's final node, frees pages twice or
+       queues an abandoned block.
+     - medium
+     - The abandon wins: the hand-off is withheld, the final node is not
+       queued, and a queued entry leaves the queue at once.
+     - Slot assertions ``ReleaseQueuedEntry`` and ``StartedBlockEnds``;
+       ``dtq_trellis_tb`` (abandons at the cycle of the last position and
+       of the pending final node).
+   * - 28
+     - The set-up takes three issue turns per block, because the rate
+       estimator reads three block rows on its single RAM read port.
+     - low
+     - Accepted. It costs about 300 cycles per 100 jobs of the fixed mix
+       against about 1,500 for the previous drain between blocks.
+     - Top-level test ``chain_small`` (bound of two turns, a known issue).
+   * - 29
+     - A slot whose two entries both hold finished blocks behind another
+       slot's 32x32 traceback takes no dispatch for up to 190 cycles.
+     - low
+     - Accepted and measured rather than adding entries.
+     - The slot-turn breakdown of ``throughput``.

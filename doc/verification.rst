@@ -389,6 +389,33 @@ The tests are listed below.
      - Set 1 is swapped out and then removed by a LOAD of set 3. A slice
        start for set 1 waits while a LOAD of set 4 is accepted and succeeds,
        and then binds to an 8-bit image reloaded under set 1.
+   * - ``finish_queue``
+     - The other lanes are loaded with large jobs, then a dense 32x32 goes to
+       one slot of a lane and a chain of 4x4 jobs to its other slot, so that
+       two finished blocks of one slot wait behind the 32x32's traceback.
+       The probes confirm that this happened.
+   * - ``cancel_traceback_start``
+     - A cancel during the traceback of a dense 32x32 while the other slot
+       of the lane starts a block. The cancelled job ends with one cancelled
+       metric beat.
+   * - ``dispatch_free_first``
+     - Five lanes run a 32x32 each and one lane is idle with less free ring
+       space. The small jobs that follow must go to the idle lane.
+   * - ``chain_alternate``
+     - Back-to-back chains in one slot that alternate method, transform
+       skip, QP and scaling list.
+   * - ``residence_32x32``
+     - A dense 32x32 into an idle block. A ``NOTE`` line gives the cycles
+       from the descriptor to each step of the job (section Measurements).
+   * - ``chain_small``
+     - Chains of 4x4 and 4x8 jobs into one lane. A slot's next block, once
+       dispatched with its data in, must enter the loop within two of the
+       slot's issue turns after the previous block's last position.
+   * - ``desc_back_to_back``
+     - Runs of 20 and 16 descriptors on consecutive cycles, which must be
+       taken one per cycle.
+   * - ``throughput_lists``
+     - The fixed mix with a scaling list on every job
    * - ``throughput``
      - The fixed mix (section Measurements)
    * - ``latency``
@@ -662,7 +689,15 @@ and the residence of the dense 32x32 jobs of batches two to five, from the
 transfer of the descriptor to the transfer of the metric beat (mean, least
 and most). The scalar variant ``throughput_scalar`` runs the same sizes, QPs
 and order with the DQ jobs spread over DZ, RDOQ and SDH, and it is held to
-the same target. It is not the figure of the requirements.
+the same target. It is not the figure of the requirements. The variant
+``throughput_lists`` runs the fixed mix with one of the 28 scaling lists of
+the table set on every job, and it is held to the same target.
+
+The tests probe four names inside each lane, which the design keeps for that
+purpose: ``issue`` and ``cg_in`` (a record entering the candidate generator,
+with its slot, parity, job and set-up or first and last position flags) and
+``tb_job_valid``, ``tb_job_ready`` and ``tb_job`` (a finished block handed to
+the traceback). Every other check uses the ports.
 
 Quality Run
 ===========
