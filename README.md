@@ -79,19 +79,24 @@ beside each. The targets are the requirements' figures.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Sustained throughput on the fixed mix, every output ready on 90% of cycles, batches two to five of six | at least 4.0 coefficients per cycle | 3.936 (scalar-only variant 3.925), slowest single batch 3.559; missed | `make test`, tests `throughput` and `throughput_scalar` |
-| Latency of a dense 16x16 block into an idle lane, first input beat to last level | at most 720 cycles | 658 (DQ), 657 (DZ, RDOQ, SDH) | `make test`, tests `latency` and `latency_scalar` |
+| Sustained throughput on the fixed mix, every output ready on 90% of cycles, batches two to five of six | at least 4.0 coefficients per cycle | 3.943 (scalar-only variant 3.947), slowest single batch 3.558; missed | `make test`, tests `throughput` and `throughput_scalar` |
+| The same with a scaling list on every job | at least 4.0 coefficients per cycle | 3.749, slowest single batch 3.577; missed | `make test`, test `throughput_lists` |
+| Latency of a dense 16x16 block into an idle lane, first input beat to last level | at most 720 cycles | 653 to 654 for every method | `make test`, tests `latency` and `latency_scalar` |
 | Double-precision J within 0.1% of a double-precision trellis | 99% of 10,000 blocks | 99.88% (9,298 of 9,309 blocks of DQ, RDOQ and SDH; 11 misses printed) | `make quality` |
-| Post-synthesis setup slack at 400 MHz, ASAP7 slow corner, ideal clock | at least 0 | `dtq_trellis` +177.9 ps, `dtq_rate_est` +45.5 ps, `dtq_job_queue` +145.6 ps, `dtq_acct_tile` +442.7 ps, `dtq_qp_scale` +426.1 ps; the whole `dtq_top` did not fit this machine (below) | `make synth DESIGN_NAME=<module>` |
-| Top-level tests against the reference model | all pass | 64 passed, 0 failed, 2 known issues failing (throughput) | `make test` |
+| Post-synthesis setup slack at 400 MHz, ASAP7 slow corner, ideal clock | at least 0 | `dtq_trellis` +157.4 ps, `dtq_rate_est` +142.7 ps, `dtq_cand_gen` +860.6 ps, `dtq_job_queue` +145.6 ps, `dtq_acct_tile` +442.7 ps, `dtq_qp_scale` +426.1 ps; the whole `dtq_top` did not fit this machine (below) | `make synth DESIGN_NAME=<module>` |
+| Top-level tests against the reference model | all pass | 70 passed, 0 failed, 4 known issues failing (three throughput tests, `chain_small`) | `make test` |
 | Unit testbenches | all pass | 10 of 10 pass | `make test` |
-| Mutants (30 deliberate one-line faults) | every one killed, at most two waived | 28 killed, 1 proved equivalent by eqy (m24), 1 waived (m33) | `make mutants` |
+| Mutants (27 deliberate one-line faults) | every one killed, at most two waived | 25 killed, 1 proved equivalent by eqy (m24), 1 waived (m33) | `make mutants` |
 
 The throughput tests run six shuffled batches of the fixed mix back to back
 and divide the coefficients of batches two to five by the cycles between the
-last beats of the first and fifth batches. A dense 32x32 job stays 2,696
+last beats of the first and fifth batches. A dense 32x32 job stays 2,673
 cycles on average from descriptor acceptance to its metric beat in that run,
-against the 2,304 cycles that the 32-job window allows at 4.0.
+against the 2,304 cycles that the 32-job window allows at 4.0. In an idle
+block the test `residence_32x32` finds 64 cycles of input, 19 from the last
+input beat to the first loop position, 2,047 in the loop, 17 to the
+traceback hand-off, 32 to the first level beat, 257 of level beats and 81
+from the last level beat to the metric beat.
 
 The quality target covers DQ, RDOQ and RDOQ with sign hiding, because the
 dead-zone method makes no rate-distortion decision. Its blocks cover every
@@ -113,10 +118,16 @@ unit, and no layout (`make pnr`) has been run.
 Each line gives a known issue and its reason. Tests marked `known` in
 `dv/tests.list` run in every CI pass and do not fail it.
 
-- Throughput: 3.936 coefficients per cycle against 4.0 (tests `throughput`,
-  `throughput_scalar`). A lane slot still runs one block at a time and waits
-  about 30 cycles for its loop to drain before starting the next, and a
-  dense 32x32 job stays longer than the 32-job window allows.
+- Throughput: 3.943 coefficients per cycle against 4.0 (tests `throughput`,
+  `throughput_scalar`, `throughput_lists`). Each lane slot now holds two
+  blocks and starts the next one three set-up turns after the previous one's
+  last position, but a dense 32x32 job still stays longer than the 32-job
+  window allows, so slots run out of jobs. The traceback still runs at four
+  positions per cycle and the accountant after the last tile is unchanged.
+- Set-up turns: `chain_small` holds a slot's next block to two issue turns
+  after the previous block's last position. The design spends three set-up
+  turns, because the rate estimator reads three block rows on the rate RAM's
+  single read port.
 - Scaling-list weights: the weight port serves one CG every four cycles for
   scaling-list jobs on small blocks, below six lanes' peak demand.
 - Quality: the double-precision trellis and the C model come from one reading
