@@ -149,8 +149,8 @@ After a reset the writer discards every beat until one with TUSER high, so
 the rest of a block that was cut by the reset is never taken as a new block.
 The same rule holds between blocks, so the rest of a dropped block is
 discarded as well. A reset empties the job queue, returns every page, clears
-the block summary and returns every reader to idle. Tile records and weight
-requests in flight at the reset are lost.
+the block summary and returns every reader to idle. Tile records in flight
+at the reset are lost.
 
 ``coef_tready_o`` is low while ``rst_ni`` is low and in the first cycle after
 the reset is released.
@@ -244,7 +244,7 @@ one ``dtq_tile_t`` record per tile, in the order below.
   is zero.
 * Empty block (``any_sig`` low). Every tile is read for its sum of squares,
   and one record is presented with ``first`` and ``last`` high, ``cg_scan``,
-  ``cg_x`` and ``cg_y`` zero, and every coefficient and weight zero. The lane
+  ``cg_x`` and ``cg_y`` zero, and every coefficient zero. The lane
   recognises it by ``any_sig`` low in its own request.
 
 The record fields are set as listed below.
@@ -267,9 +267,6 @@ The record fields are set as listed below.
        transform-skip block that is not empty). Zero on other records.
    * - ``coef``
      - The stored tile, in the input layout
-   * - ``weight``
-     - The 16 scaling weights of the CG from the QP and scaling unit, in the
-       same element order
 
 Every tile above ``last_cg`` costs one SRAM read before the first record, so
 the first record of a sparse block waits at least one cycle for each of them.
@@ -278,12 +275,11 @@ SRAM. A reader keeps presenting the tiles of a job that has been cancelled.
 The lane discards them, and after a cancel-free the stored data may already
 belong to a later block.
 
-Weights are requested with ``dtq_wt_req_t`` (bank, scaling list, transform
-skip, size and CG position), one request per presented tile except the empty
-record. The two slots of a reader take turns, the six readers share the
-weight port in round-robin order, and responses return in request order. A
-slot issues a weight request only while fewer than two of its records are in
-flight, so every response has room when it arrives.
+The tile record carries no scaling weights. The job's scaling list reaches
+the lane with its dispatch record, and the lane's candidate generator derives
+the weight of each position from it. A slot issues an SRAM read for a
+presented tile only while fewer than two of its records are in flight, so
+every response has room when it arrives.
 
 SRAM Arbitration
 ----------------

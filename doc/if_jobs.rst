@@ -80,6 +80,15 @@ ready are single-cycle pulses unless stated otherwise.
      - out, in, out
      - 1 each, ``dtq_dispatch_t``
      - Dispatch to lane slots, one shared payload
+   * - ``disp_list_o``
+     - out
+     - ``dtq_scaling_list_t``
+     - Scaling list of the offered job, beside ``disp_o`` and under the same
+       handshake
+   * - ``sl_rd_en_o``, ``sl_rd_bank_o``, ``sl_rd_id_o``, ``sl_rd_list_i``
+     - out, out, out, in
+     - 1, 1, 5, ``dtq_scaling_list_t``
+     - Scaling list read from the table store, one-cycle latency
    * - ``slot_left_i[NumLaneSlots]``
      - in
      - ``StageW``
@@ -294,6 +303,30 @@ reported. The queue marks the job's block consumed and stores
 The parameter response (``qp_resp_i``, a ``dtq_job_t``) is written into the
 job-parameter store and read back at dispatch into ``disp_o.params``. The QP
 unit must send exactly one response per request.
+
+The job's scaling list is read from the table store in the same cycle as its
+parameters, so it is on ``disp_list_o`` when the offer rises and stays there
+until the transfer. While an offer waits, the offered job's list is read
+again each cycle. A job is flat when it is transform skip or its scaling id
+is above 27. A flat job reads nothing, and ``disp_list_o`` then holds 16 in
+every weight and in the DC value. The bank of a job stays busy from its
+admission to its retirement, so the loader cannot change a list while the job
+is in flight. The list record is listed below.
+
+.. list-table:: Scaling list record (``dtq_scaling_list_t``)
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Field
+     - Bits
+     - Content
+   * - ``weight[64]``
+     - 8 each
+     - Weight (x, y) of the 8x8 grid at entry 8y + x. A 2x2 or 4x4 list fills
+       the top left.
+   * - ``dc``
+     - 8
+     - DC value of the list (used for ids 14 to 27)
 
 Dispatch
 --------

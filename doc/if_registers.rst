@@ -302,7 +302,7 @@ for qPi + QpBdOffset = i.
 Scaling list s (0 to 27) occupies beats 51 + 4s to 54 + 4s, one byte per
 weight in row-major order of an 8x8 grid, so weight (x, y) is byte 8y + x of
 the list. A 4x4 or 2x2 list uses the top-left of the grid, and the other
-bytes are stored but never read. The DC value of list s is byte s of beats
+bytes are stored and read with the list but never used. The DC value of list s is byte s of beats
 163 and 164 (bytes 28 to 31 are ignored), and its smallest weight is byte s of
 beats 165 and 166. The smallest weight is the smallest weight the list can
 apply to any position of any block, DC included where the DC value is used.
@@ -430,8 +430,11 @@ rate_wr_o              out   dtq_rate_wr_t                  Bank, row and data
 dtq_table_store
 ~~~~~~~~~~~~~~~
 
-The store's read ports have a latency of one cycle. The read data of a port
-holds its value while the port's enable is low. The store's ports besides
+The store's read ports have a latency of one cycle and take one read per
+cycle. The read data of a port holds its value while the port's enable is
+low. The scaling lists sit in four RAMs, one per beat of a list, each with an
+entry for every list of both banks, so one read returns a whole list with its
+DC value. The store's ports besides
 ``clk_i`` and ``rst_ni`` are listed below.
 
 ====================== ===== ======================================== ==========================================
@@ -448,12 +451,10 @@ lam_rd_en_i            in    1                                        Lambda rea
 lam_rd_bank_i          in    1                                        Bank
 lam_rd_idx_i           in    7                                        Entry, 0 to 75
 lam_rd_data_o          out   64                                       kappa in 63:32, inv_kappa in 31:0
-sl_rd_en_i             in    1                                        Scaling list row read
+sl_rd_en_i             in    1                                        Scaling list read, one list per cycle
 sl_rd_bank_i           in    1                                        Bank
 sl_rd_id_i             in    5                                        List, 0 to 27
-sl_rd_row_i            in    3                                        Row y of the 8x8 grid
-sl_rd_data_o           out   64                                       Weight x in bits 8x+7 to 8x
-sl_dc_o                out   NumBanks x NumScalingLists     x 8           DC values
+sl_rd_list_o           out   dtq_scaling_list_t                       The 64 weights of the grid and the DC value
 sl_min_o               out   NumBanks x NumScalingLists     x 8           Smallest weights
 slice_params_o         out   NumBanks x dtq_slice_params_t            Slice parameters
 ====================== ===== ======================================== ==========================================

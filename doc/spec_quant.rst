@@ -6,11 +6,11 @@ Quantizer Parameters and Candidates
 ===================================
 
 The QP and scaling unit turns each descriptor into the job's quantizer
-parameters (``dtq_qparam_t``) once, at admission, and supplies the scaling
-weight of every coefficient as the CG readers fetch tiles. The candidate
-generator of each lane turns every coefficient into a short list of candidate
-levels with their distortions in the cost domain, and the dequantizer
-reconstructs the final levels. The normative parts follow the VVC standard as
+parameters (``dtq_qparam_t``) once, at admission. The job queue sends the
+job's scaling list with its dispatch record. The candidate generator of each
+lane derives the scaling weight of every coefficient from that list, turns
+the coefficient into a short list of candidate levels with their distortions
+in the cost domain, and the dequantizer reconstructs the final levels. The normative parts follow the VVC standard as
 described in the VVC quantization article, sections "The reverse quantization
 of URQ" and "TCQ decoding process". The encoder parts are defined here.
 
@@ -147,20 +147,21 @@ nearest-neighbour resampling of the standard, and it applies to every block
 size, including those where the matrix is larger than the block in one
 dimension. Ids 28 to 30 are reserved and are refused by the job queue.
 
-The weight port of the QP unit answers one request per CG with the sixteen
-weights of the CG, element ``i = 4 * y + x`` for the position
-``(4 * cg_x + x, 4 * cg_y + y)``. Responses come in request order. A flat or
-transform-skip request takes one cycle of the port. A list request takes one
-cycle per distinct matrix row among the CG's four rows, which is
-``4 / Min(4, 2^(lh - ls))`` cycles when ``lh > ls`` and four otherwise, because
-the table store returns one matrix row per read.
-
-This is a limit of the port. For list jobs with ``lh <= ls`` (for example
-4xN and 8xN blocks with an 8x8 list) it serves one CG every four cycles,
-which is four coefficients per cycle and matches the sustained rate of the
-requirements, but is below the peak demand of six lanes (six CGs every 16
-cycles). Readers then wait for weights, and lanes running such jobs together
-are slowed to the port's rate.
+The weights are supplied per job. The job queue reads the job's whole list
+(64 grid weights and the DC value) from the table store in the cycle it
+chooses the job, one list per cycle, and sends it beside the dispatch record.
+A flat job reads nothing and is sent 16 in every entry. The lane holds the
+list once, in the block entry of the slot, from the dispatch until the entry
+is free again, and drives the list of the record's entry beside every record
+it issues. On set-up step 0 the candidate generator keeps, per slot and
+parity, the flat flag, the DC flag (ids 14 to 27) and the shifts
+``3 + lw - ls`` and ``3 + lh - ls``. For each
+coefficient it takes the matrix column ``floor(8 * x / 2^(3 + lw - ls))`` and
+row likewise, selects the grid entry ``8 * row + column`` (or the DC value at
+(0, 0)) in the cycle the coefficient is accepted, and carries that weight in
+the candidate record, the decided items and the group decision's tile, so
+the dequantizer uses the same value. No unit shares a weight port per CG, so
+scaling lists do not slow the readers.
 
 Normative Dequantization
 ------------------------
@@ -362,7 +363,8 @@ exactly 10 cycles after it takes it, and it never stalls. Its per-block
 registers are held per slot and block parity. Step 0 of a block's set-up
 records writes them from the job's dispatch record at least six cycles before
 the block's first coefficient, and a set-up never affects records of the
-other parity (section Block Turnover of the trellis specification). Invalid candidate entries have every field 0.
+other parity (section Block Turnover of the trellis specification). Invalid
+candidate entries have every field 0.
 The record's fields are listed in the table below.
 
 .. list-table:: Candidate record

@@ -391,6 +391,8 @@ The tests are listed below.
        and then binds to an 8-bit image reloaded under set 1.
    * - ``throughput``
      - The fixed mix (section Measurements)
+   * - ``throughput_lists``
+     - The fixed mix with a scaling list on every job (section Measurements)
    * - ``latency``
      - A dense 16x16 job of each method into an idle lane
    * - ``quality``
@@ -663,6 +665,14 @@ transfer of the descriptor to the transfer of the metric beat (mean, least
 and most). The scalar variant ``throughput_scalar`` runs the same sizes, QPs
 and order with the DQ jobs spread over DZ, RDOQ and SDH, and it is held to
 the same target. It is not the figure of the requirements.
+
+The list variant ``throughput_lists`` runs the same mix on the 10-bit image
+with non-flat scaling lists (``table_image_b10_lists.hex``, set 2). Every job
+takes the list of its size, component and intra or inter kind: ids 2 to 7
+for 4x4, 8 to 13 for 8x8, 14 to 19 for 16x16, 20 to 25 for 32x32 (each group
+intra Y, Cb, Cr, then inter Y, Cb, Cr), and 26 (intra) or 27 (inter) for a
+block whose larger side is 64, where the size is that larger side. It is held
+to the same target and fails when the list image is missing.
 
 Quality Run
 ===========

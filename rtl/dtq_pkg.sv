@@ -204,17 +204,16 @@ package dtq_pkg;
   } dtq_rd_req_t;
 
   // ---------------------------------------------------------------------------
-  // Weight request from the CG readers to the QP and scaling unit
+  // Scaling list of a job, sent beside its dispatch record
   // ---------------------------------------------------------------------------
+  localparam int unsigned ListSide    = 8;
+  localparam int unsigned ListEntries = ListSide * ListSide;
+
+  // Entry 8 * row + column; a 2x2 or 4x4 matrix fills the top left corner
   typedef struct packed {
-    logic              bank;
-    logic [4:0]        scaling_id;
-    logic              ts;
-    logic [2:0]        log2w;
-    logic [2:0]        log2h;
-    logic [CgPosW-1:0] cg_x;
-    logic [CgPosW-1:0] cg_y;
-  } dtq_wt_req_t;
+    logic [WeightW-1:0]                  dc;
+    logic [ListEntries-1:0][WeightW-1:0] weight;
+  } dtq_scaling_list_t;
 
   // ---------------------------------------------------------------------------
   // Block expected by the coefficient writer
@@ -254,7 +253,6 @@ package dtq_pkg;
     logic                                   last;
     logic [SumSqW+CgIdxW-1:0]               skipped_sumsq;
     logic [TileCoefs-1:0][CoefW-1:0]        coef;
-    logic [TileCoefs-1:0][WeightW-1:0]      weight;
   } dtq_tile_t;
 
   // ---------------------------------------------------------------------------
@@ -297,7 +295,6 @@ package dtq_pkg;
     logic                          cg_last;
     logic                          blk_last;
     logic signed [CoefW-1:0]       coef;
-    logic [WeightW-1:0]            weight;
   } dtq_cand_in_t;
 
   typedef struct packed {
@@ -546,11 +543,10 @@ package dtq_pkg;
   typedef enum logic [2:0] {
     WalkIdle   = 3'd0,
     WalkSum    = 3'd1,
-    WalkWeight = 3'd2,
-    WalkRead   = 3'd3,
-    WalkEmpty  = 3'd4,
-    WalkFree   = 3'd5,
-    WalkDrain  = 3'd6
+    WalkRead   = 3'd2,
+    WalkEmpty  = 3'd3,
+    WalkFree   = 3'd4,
+    WalkDrain  = 3'd5
   } dtq_coef_walk_e;
 
   // Beat record in the writer pipeline
@@ -575,7 +571,6 @@ package dtq_pkg;
     logic [CgPosW-1:0]               cg_y;
     logic                            first;
     logic                            last;
-    logic                            weighted;
     logic [TileCoefs-1:0][CoefW-1:0] coef;
   } dtq_coef_rd_entry_t;
 

@@ -10,7 +10,6 @@ rtl/tables/dtq_regs.sv
 rtl/tables/dtq_table_loader.sv
 rtl/tables/dtq_table_store.sv
 rtl/qp/dtq_qp_scale.sv
-rtl/qp/dtq_qp_weights.sv
 rtl/jobq/dtq_cancel_match.sv
 rtl/jobq/dtq_desc_check.sv
 rtl/jobq/dtq_job_queue.sv

@@ -187,16 +187,9 @@ module dtq_top
   logic                                   sl_rd_en;
   logic                                   sl_rd_bank;
   logic              [4:0]                sl_rd_id;
-  logic              [2:0]                sl_rd_row;
-  logic              [63:0]               sl_rd_data;
-  logic              [WeightW-1:0]        sl_dc            [NumBanks][NumScalingLists];
+  dtq_scaling_list_t                      sl_rd_list;
+  dtq_scaling_list_t                      disp_list;
   logic              [WeightW-1:0]        sl_min           [NumBanks][NumScalingLists];
-
-  logic                                   wt_req_valid;
-  logic                                   wt_req_ready;
-  dtq_wt_req_t                            wt_req;
-  logic                                   wt_resp_valid;
-  logic              [TileCoefs-1:0][WeightW-1:0] wt_resp;
 
   logic              [NumLanes-1:0]       rd_req_valid;
   logic              [NumLanes-1:0]       rd_req_ready;
@@ -262,6 +255,11 @@ module dtq_top
       .disp_ready_i        (disp_ready),
       .slot_left_i         (slot_left),
       .disp_o              (disp),
+      .disp_list_o         (disp_list),
+      .sl_rd_en_o          (sl_rd_en),
+      .sl_rd_bank_o        (sl_rd_bank),
+      .sl_rd_id_o          (sl_rd_id),
+      .sl_rd_list_i        (sl_rd_list),
       .ring_free_i         (ring_free),
       .ring_base_i         (ring_base),
       .ring_reserve_valid_o(ring_reserve_valid),
@@ -314,18 +312,7 @@ module dtq_top
       .lam_rd_bank_o  (lam_rd_bank),
       .lam_rd_idx_o   (lam_rd_idx),
       .lam_rd_data_i  (lam_rd_data),
-      .sl_rd_en_o     (sl_rd_en),
-      .sl_rd_bank_o   (sl_rd_bank),
-      .sl_rd_id_o     (sl_rd_id),
-      .sl_rd_row_o    (sl_rd_row),
-      .sl_rd_data_i   (sl_rd_data),
-      .sl_dc_i        (sl_dc),
-      .sl_min_i       (sl_min),
-      .wt_req_valid_i (wt_req_valid),
-      .wt_req_ready_o (wt_req_ready),
-      .wt_req_i       (wt_req),
-      .wt_resp_valid_o(wt_resp_valid),
-      .wt_resp_o      (wt_resp)
+      .sl_min_i       (sl_min)
   );
 
   // ---------------------------------------------------------------------------
@@ -356,11 +343,6 @@ module dtq_top
       .tile_valid_o       (tile_valid),
       .tile_ready_i       (tile_ready),
       .tile_o             (tile),
-      .wt_req_valid_o     (wt_req_valid),
-      .wt_req_ready_i     (wt_req_ready),
-      .wt_req_o           (wt_req),
-      .wt_resp_valid_i    (wt_resp_valid),
-      .wt_resp_i          (wt_resp),
       .tid_mismatch_o     (tid_mismatch),
       .len_error_o        (len_error)
   );
@@ -379,6 +361,7 @@ module dtq_top
         .disp_valid_i   (disp_valid[lane*NumSlots+:NumSlots]),
         .disp_ready_o   (disp_ready[lane*NumSlots+:NumSlots]),
         .disp_i         (disp),
+        .disp_list_i    (disp_list),
         .slot_left_o    (lane_slot_left[lane]),
         .rd_req_valid_o (rd_req_valid[lane]),
         .rd_req_ready_i (rd_req_ready[lane]),
@@ -546,9 +529,7 @@ module dtq_top
       .sl_rd_en_i    (sl_rd_en),
       .sl_rd_bank_i  (sl_rd_bank),
       .sl_rd_id_i    (sl_rd_id),
-      .sl_rd_row_i   (sl_rd_row),
-      .sl_rd_data_o  (sl_rd_data),
-      .sl_dc_o       (sl_dc),
+      .sl_rd_list_o  (sl_rd_list),
       .sl_min_o      (sl_min),
       .slice_params_o(slice_params)
   );

@@ -1325,9 +1325,19 @@ module dtq_tb_top;
     env.wait_idle(200000);
   endtask
 
+  // List id of a block: 4x4 lists from 2, 8x8 from 8, 16x16 from 14, 32x32 from
+  // 20, each group intra Y, Cb, Cr then inter Y, Cb, Cr, and 26 and 27 for 64
+  function automatic int list_id_of(int log2w, int log2h, int comp, bit intra);
+    int side = (log2w > log2h) ? log2w : log2h;
+    int group_first[5] = '{2, 8, 14, 20, 26};
+    if (side >= 6) return intra ? 26 : 27;
+    return group_first[side-2] + (intra ? 0 : 3) + comp;
+  endfunction
+
   // Fixed mix of the architecture, 100 jobs, every output ready 90% of cycles
-  // One batch of the architecture's fixed mix, 100 dense jobs in random order
-  function automatic void build_mix(ref dtq_tb_job mix[$]);
+  // One batch of the architecture's fixed mix, 100 dense jobs in random order.
+  // With lists, every job takes the list of its size and kind from set 2.
+  function automatic void build_mix(ref dtq_tb_job mix[$], input bit lists = 0);
     int luma[11][3] = '{
         '{2, 2, 6},
         '{3, 3, 10},
@@ -1352,17 +1362,23 @@ module dtq_tb_top;
         for (int f = 0; f < 3; f++) size[f] = c ? chroma[i][f] : luma[i][f];
         for (int k = 0; k < size[2]; k++) begin
           bit swap = (size[0] != size[1]) && k[0];
+          int log2w = swap ? size[1] : size[0];
+          int log2h = swap ? size[0] : size[1];
+          int comp = c ? 1 + k % 2 : 0;
           mix.push_back(new_job(
                         ProfileDense,
-                        swap ? size[1] : size[0],
-                        swap ? size[0] : size[1],
-                        c ? 1 + k % 2 : 0,
+                        log2w,
+                        log2h,
+                        comp,
                         $urandom_range(
                             42, 22
                         ),
                         methods[n%20],
                         0,
-                        n[0]
+                        n[0],
+                        lists ? list_id_of(log2w, log2h, comp, n[0]) : 31,
+                        0,
+                        lists ? 2 : 1
                         ));
           n++;
         end
@@ -1375,7 +1391,9 @@ module dtq_tb_top;
   // in issue order, so the output of batches two to five lies between the
   // last beats of the first and fifth batches, with the sixth queued behind
   // them. That gives the sustained figure without the fill and the drain.
-  task automatic test_throughput();
+  // With lists, set 2 holds the non-flat lists and every job of the mix takes
+  // the list of its size and kind.
+  task automatic test_throughput(bit lists = 0);
     localparam int Batches = 6;
     dtq_tb_job batch[Batches][$];
     longint coefs[Batches];
@@ -1392,14 +1410,18 @@ module dtq_tb_top;
     longint residence_min;
     longint residence_max;
     int residence_count;
-    bring_up();
-    void'(issue(ProfileDense, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
+    int set_id = lists ? 2 : 1;
+    string kind = lists ? " with scaling lists" : "";
+    if (lists && !lists_present)
+      dtq_tb_log::error("table_image_b10_lists.hex not found, no list image to run");
+    bring_up(set_id, lists ? 11 : 10);
+    void'(issue(ProfileDense, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, set_id));
     env.wait_idle(20000);
     env.set_ready(ReadyNinety);
     total = 0;
     for (int b = 0; b < Batches; b++) begin
       dtq_tb_job mix[$];
-      build_mix(mix);
+      build_mix(mix, lists);
       batch[b] = mix;
       coefs[b] = 0;
       foreach (batch[b][i]) begin
@@ -1434,8 +1456,8 @@ module dtq_tb_top;
     end
     overall = real'(total) / real'(finish - start + 1);
     $display(
-        "MEASURE: throughput sustained, batches two to five of six of the fixed mix, %0d coefficients in %0d cycles, %.3f coefficients per cycle (target 4.0)",
-        measured, last_beat[4] - last_beat[0], sustained);
+        "MEASURE: throughput%s sustained, batches two to five of six of the fixed mix, %0d coefficients in %0d cycles, %.3f coefficients per cycle (target 4.0)",
+        kind, measured, last_beat[4] - last_beat[0], sustained);
     $display(
         "MEASURE: throughput of the slowest single batch, batch %0d, %.3f coefficients per cycle (target 4.0)",
         lowest_batch, lowest);
@@ -1765,6 +1787,7 @@ module dtq_tb_top;
       "reset_outputs_quiet":     test_reset_outputs_quiet();
       "quality":                 test_quality();
       "throughput":              test_throughput();
+      "throughput_lists":        test_throughput(1);
       "latency":                 test_latency();
       default:                   dtq_tb_log::error($sformatf("unknown test %s", name));
     endcase

@@ -42,20 +42,10 @@ module dtq_coef_buf
     input  logic      [NumLaneSlots-1:0] tile_ready_i,
     output dtq_tile_t [NumLaneSlots-1:0] tile_o,
 
-    // Weight port
-    output logic                                     wt_req_valid_o,
-    input  logic                                     wt_req_ready_i,
-    output dtq_wt_req_t                              wt_req_o,
-    input  logic                                     wt_resp_valid_i,
-    input  logic        [TileCoefs-1:0][WeightW-1:0] wt_resp_i,
-
     // Events
     output logic tid_mismatch_o,
     output logic len_error_o
 );
-
-  localparam int unsigned OrderDepth = NumLaneSlots * ReaderDepth;
-  localparam int unsigned OrderW = LaneW + 1;
 
   // ---------------------------------------------------------------------------
   // Writer and page list
@@ -247,86 +237,6 @@ module dtq_coef_buf
   end
 
   // ---------------------------------------------------------------------------
-  // Weight port
-  // ---------------------------------------------------------------------------
-  logic        [NumLanes-1:0] wt_valid;
-  logic        [NumLanes-1:0] wt_slot;
-  dtq_wt_req_t [NumLanes-1:0] wt_req;
-  logic        [NumLanes-1:0] wt_grant;
-  logic                       wt_any;
-  logic        [   LaneW-1:0] wt_pick;
-  logic        [   LaneW-1:0] wt_sel;
-  logic        [   LaneW-1:0] wt_sel_q;
-  logic                       wt_lock_q;
-  logic        [   LaneW-1:0] wt_rr_q;
-  logic                       order_ready;
-  logic                       order_valid;
-  logic        [  OrderW-1:0] order_head;
-  logic                       wt_fire;
-
-  always_comb begin
-    wt_any  = 1'b0;
-    wt_pick = '0;
-    for (int k = NumLanes - 1; k >= 0; k--) begin
-      if (wt_valid[k] && (32'(k) > 32'(wt_rr_q))) begin
-        wt_any  = 1'b1;
-        wt_pick = LaneW'(k);
-      end
-    end
-    if (!wt_any) begin
-      for (int k = NumLanes - 1; k >= 0; k--) begin
-        if (wt_valid[k]) begin
-          wt_any  = 1'b1;
-          wt_pick = LaneW'(k);
-        end
-      end
-    end
-  end
-
-  // The choice is held while the port stalls to keep the request stable
-  assign wt_sel         = wt_lock_q ? wt_sel_q : wt_pick;
-  assign wt_req_valid_o = wt_valid[wt_sel] && order_ready;
-  assign wt_req_o       = wt_req[wt_sel];
-  assign wt_fire        = wt_req_valid_o && wt_req_ready_i;
-
-  always_comb begin
-    wt_grant = '0;
-    wt_grant[wt_sel] = wt_fire;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wt_lock_q <= 1'b0;
-      wt_sel_q  <= '0;
-      wt_rr_q   <= '0;
-    end else begin
-      wt_lock_q <= wt_req_valid_o && !wt_req_ready_i;
-      wt_sel_q  <= wt_sel;
-      if (wt_fire) begin
-        wt_rr_q <= wt_sel;
-      end
-    end
-  end
-
-  dtq_fifo #(
-      .Depth(OrderDepth),
-      .Width(OrderW)
-  ) u_order (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (wt_fire),
-      .in_ready_o (order_ready),
-      .in_data_i  ({wt_sel, wt_slot[wt_sel]}),
-      .out_valid_o(order_valid),
-      .out_ready_i(wt_resp_valid_i),
-      .out_data_o (order_head),
-      // Occupancy is bounded by credits, so the count is left open
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // ---------------------------------------------------------------------------
   // Readers
   // ---------------------------------------------------------------------------
   for (genvar l = 0; l < NumLanes; l++) begin : g_reader
@@ -361,13 +271,6 @@ module dtq_coef_buf
         .bank_resp_valid_i(resp_valid),
         .bank_resp_tile_i (resp_tile),
         .bank_resp_sumsq_i(resp_sumsq),
-        .wt_valid_o       (wt_valid[l]),
-        .wt_slot_o        (wt_slot[l]),
-        .wt_req_o         (wt_req[l]),
-        .wt_grant_i       (wt_grant[l]),
-        .wt_resp_valid_i  (wt_resp_valid_i && order_valid && (32'(order_head[OrderW-1:1]) == l)),
-        .wt_resp_slot_i   (order_head[0]),
-        .wt_resp_i        (wt_resp_i),
         .tile_valid_o     (tile_valid_o[NumSlots*l+:NumSlots]),
         .tile_ready_i     (tile_ready_i[NumSlots*l+:NumSlots]),
         .tile_o           (tile_o[NumSlots*l+:NumSlots]),
@@ -380,13 +283,10 @@ module dtq_coef_buf
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `DTQ_ASSERT(ResponseOrdered, wt_resp_valid_i |-> order_valid)
   `DTQ_ASSERT(OneGrantPerReader, $countones(rd_grant) == $countones(bank_grant))
-  `DTQ_ASSERT_HANDSHAKE(WeightHandshake, wt_req_valid_o, wt_req_ready_i, wt_req_o)
   `DTQ_ASSERT_KNOWN(TreadyKnown, coef_tready_o)
   `DTQ_ASSERT_KNOWN(RdReadyKnown, rd_req_ready_o)
   `DTQ_ASSERT_KNOWN(TileValidKnown, tile_valid_o)
-  `DTQ_ASSERT_KNOWN(WeightValidKnown, wt_req_valid_o)
   `DTQ_COVER(ReaderBlockedByWriter, wr_valid && (rd_valid != '0) && (rd_grant == '0))
 
 endmodule

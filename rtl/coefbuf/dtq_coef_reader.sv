@@ -27,15 +27,6 @@ module dtq_coef_reader
     input  logic [    TileW-1:0] bank_resp_tile_i,
     input  logic [   SumSqW-1:0] bank_resp_sumsq_i,
 
-    // Weights
-    output logic                                     wt_valid_o,
-    output logic                                     wt_slot_o,
-    output dtq_wt_req_t                              wt_req_o,
-    input  logic                                     wt_grant_i,
-    input  logic                                     wt_resp_valid_i,
-    input  logic                                     wt_resp_slot_i,
-    input  logic        [TileCoefs-1:0][WeightW-1:0] wt_resp_i,
-
     // Tiles per slot
     output logic      [NumSlots-1:0] tile_valid_o,
     input  logic      [NumSlots-1:0] tile_ready_i,
@@ -47,21 +38,17 @@ module dtq_coef_reader
     input  logic              free_ready_i
 );
 
-  logic                                      alive_q;
-  logic        [NumSlots-1:0]                idle;
-  logic        [NumSlots-1:0]                start;
-  logic        [NumSlots-1:0]                rd_valid;
-  logic        [NumSlots-1:0][CoefBankW-1:0] rd_bank;
-  logic        [NumSlots-1:0][ CoefRowW-1:0] rd_row;
-  logic        [NumSlots-1:0]                rd_grant;
-  logic        [NumSlots-1:0]                resp_valid;
-  logic        [NumSlots-1:0]                wt_valid;
-  dtq_wt_req_t [NumSlots-1:0]                wt_req;
-  logic        [NumSlots-1:0]                wt_grant;
-  logic        [NumSlots-1:0]                wt_resp_valid;
-  logic        [NumSlots-1:0]                free_valid;
-  logic        [NumSlots-1:0][   JobIdW-1:0] free_job;
-  logic        [NumSlots-1:0]                free_ready;
+  logic                               alive_q;
+  logic [NumSlots-1:0]                idle;
+  logic [NumSlots-1:0]                start;
+  logic [NumSlots-1:0]                rd_valid;
+  logic [NumSlots-1:0][CoefBankW-1:0] rd_bank;
+  logic [NumSlots-1:0][ CoefRowW-1:0] rd_row;
+  logic [NumSlots-1:0]                rd_grant;
+  logic [NumSlots-1:0]                resp_valid;
+  logic [NumSlots-1:0]                free_valid;
+  logic [NumSlots-1:0][   JobIdW-1:0] free_job;
+  logic [NumSlots-1:0]                free_ready;
 
   // ---------------------------------------------------------------------------
   // Request accept
@@ -80,10 +67,6 @@ module dtq_coef_reader
   logic bank_prefer_q;
   logic bank_sel;
   logic bank_resp_slot_q;
-  logic wt_prefer_q;
-  logic wt_lock_q;
-  logic wt_sel_q;
-  logic wt_sel;
 
   // Round robin between the slots for the SRAM
   assign bank_sel     = (rd_valid[1] && (bank_prefer_q || !rd_valid[0]));
@@ -97,24 +80,6 @@ module dtq_coef_reader
     rd_grant[bank_sel] = bank_grant_i;
   end
 
-  // The weight choice is held until granted to keep the request stable
-  always_comb begin
-    if (wt_lock_q) begin
-      wt_sel = wt_sel_q;
-    end else begin
-      wt_sel = (wt_valid[1] && (wt_prefer_q || !wt_valid[0]));
-    end
-  end
-
-  assign wt_valid_o = wt_valid[wt_sel];
-  assign wt_slot_o  = wt_sel;
-  assign wt_req_o   = wt_req[wt_sel];
-
-  always_comb begin
-    wt_grant = '0;
-    wt_grant[wt_sel] = wt_grant_i;
-  end
-
   // Free requests, slot 0 first
   assign free_valid_o = |free_valid;
   assign free_job_o   = free_valid[0] ? free_job[0] : free_job[1];
@@ -125,19 +90,11 @@ module dtq_coef_reader
       alive_q          <= 1'b0;
       bank_prefer_q    <= 1'b0;
       bank_resp_slot_q <= 1'b0;
-      wt_prefer_q      <= 1'b0;
-      wt_lock_q        <= 1'b0;
-      wt_sel_q         <= 1'b0;
     end else begin
       alive_q <= 1'b1;
       if (bank_grant_i) begin
         bank_prefer_q    <= !bank_sel;
         bank_resp_slot_q <= bank_sel;
-      end
-      wt_lock_q <= wt_valid_o && !wt_grant_i;
-      wt_sel_q  <= wt_sel;
-      if (wt_grant_i) begin
-        wt_prefer_q <= !wt_sel;
       end
     end
   end
@@ -145,8 +102,6 @@ module dtq_coef_reader
   always_comb begin
     resp_valid = '0;
     resp_valid[bank_resp_slot_q] = bank_resp_valid_i;
-    wt_resp_valid = '0;
-    wt_resp_valid[wt_resp_slot_i] = wt_resp_valid_i;
   end
 
   // ---------------------------------------------------------------------------
@@ -154,30 +109,25 @@ module dtq_coef_reader
   // ---------------------------------------------------------------------------
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot
     dtq_coef_walker u_walker (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .start_i        (start[s]),
-        .req_i          (rd_req_i),
-        .pages_i        (page_table_i[rd_req_i.job]),
-        .idle_o         (idle[s]),
-        .rd_valid_o     (rd_valid[s]),
-        .rd_bank_o      (rd_bank[s]),
-        .rd_row_o       (rd_row[s]),
-        .rd_grant_i     (rd_grant[s]),
-        .resp_valid_i   (resp_valid[s]),
-        .resp_tile_i    (bank_resp_tile_i),
-        .resp_sumsq_i   (bank_resp_sumsq_i),
-        .wt_valid_o     (wt_valid[s]),
-        .wt_req_o       (wt_req[s]),
-        .wt_grant_i     (wt_grant[s]),
-        .wt_resp_valid_i(wt_resp_valid[s]),
-        .wt_resp_i      (wt_resp_i),
-        .tile_valid_o   (tile_valid_o[s]),
-        .tile_ready_i   (tile_ready_i[s]),
-        .tile_o         (tile_o[s]),
-        .free_valid_o   (free_valid[s]),
-        .free_job_o     (free_job[s]),
-        .free_ready_i   (free_ready[s])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .start_i     (start[s]),
+        .req_i       (rd_req_i),
+        .pages_i     (page_table_i[rd_req_i.job]),
+        .idle_o      (idle[s]),
+        .rd_valid_o  (rd_valid[s]),
+        .rd_bank_o   (rd_bank[s]),
+        .rd_row_o    (rd_row[s]),
+        .rd_grant_i  (rd_grant[s]),
+        .resp_valid_i(resp_valid[s]),
+        .resp_tile_i (bank_resp_tile_i),
+        .resp_sumsq_i(bank_resp_sumsq_i),
+        .tile_valid_o(tile_valid_o[s]),
+        .tile_ready_i(tile_ready_i[s]),
+        .tile_o      (tile_o[s]),
+        .free_valid_o(free_valid[s]),
+        .free_job_o  (free_job[s]),
+        .free_ready_i(free_ready[s])
     );
   end
 
@@ -185,7 +135,6 @@ module dtq_coef_reader
   // Assertions
   // ---------------------------------------------------------------------------
   `DTQ_ASSERT_HANDSHAKE(RdReqHandshake, rd_req_valid_i, rd_req_ready_o, rd_req_i)
-  `DTQ_ASSERT_HANDSHAKE(WeightHandshake, wt_valid_o, wt_grant_i, wt_req_o)
   `DTQ_ASSERT(GrantOnRequest, bank_grant_i |-> bank_valid_o)
   `DTQ_ASSERT_KNOWN(ReqReadyKnown, rd_req_ready_o)
   `DTQ_COVER(BothSlotsRead, rd_valid == 2'b11)

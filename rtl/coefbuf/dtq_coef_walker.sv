@@ -28,13 +28,6 @@ module dtq_coef_walker
     input  logic [    TileW-1:0] resp_tile_i,
     input  logic [   SumSqW-1:0] resp_sumsq_i,
 
-    // Weights
-    output logic                                     wt_valid_o,
-    output dtq_wt_req_t                              wt_req_o,
-    input  logic                                     wt_grant_i,
-    input  logic                                     wt_resp_valid_i,
-    input  logic        [TileCoefs-1:0][WeightW-1:0] wt_resp_i,
-
     // Tiles
     output logic      tile_valid_o,
     input  logic      tile_ready_i,
@@ -128,23 +121,21 @@ module dtq_coef_walker
   // ---------------------------------------------------------------------------
   // Walk control
   // ---------------------------------------------------------------------------
-  logic               [     CgIdxW:0]              start_count;
-  logic               [   CgIdxW-1:0]              start_top;
-  logic               [          1:0]              start_lw;
-  logic               [          1:0]              start_lh;
-  logic                                            start_forward;
-  logic                                            start_sum;
-  logic               [   CgIdxW-1:0]              raster;
-  logic                                            credit;
-  logic                                            sum_done;
-  logic                                            tile_done;
-  logic                                            push_empty;
-  logic                                            pop;
-  logic                                            entry_valid;
-  logic                                            entry_ready;
-  dtq_coef_rd_entry_t                              entry_head;
-  logic                                            weight_valid;
-  logic               [TileCoefs-1:0][WeightW-1:0] weight_head;
+  logic               [  CgIdxW:0] start_count;
+  logic               [CgIdxW-1:0] start_top;
+  logic               [       1:0] start_lw;
+  logic               [       1:0] start_lh;
+  logic                            start_forward;
+  logic                            start_sum;
+  logic               [CgIdxW-1:0] raster;
+  logic                            credit;
+  logic                            sum_done;
+  logic                            tile_done;
+  logic                            push_empty;
+  logic                            pop;
+  logic                            entry_valid;
+  logic                            entry_ready;
+  dtq_coef_rd_entry_t              entry_head;
 
   assign start_lw    = cg_log(req_i.hdr.cgs_w);
   assign start_lh    = cg_log(req_i.hdr.cgs_h);
@@ -156,28 +147,16 @@ module dtq_coef_walker
   assign sum_done  = info_q.any_sig ? (scan_q == info_q.last_cg + 1'b1) : (scan_q == '0);
   assign tile_done = forward_q ? (scan_q == top_q) : (scan_q == '0);
 
-  assign rd_valid_o = (state_q == WalkSum) || (state_q == WalkRead);
+  assign rd_valid_o = (state_q == WalkSum) || ((state_q == WalkRead) && credit);
   // The bank is offset by the page so that runs of one-tile blocks spread
   assign rd_bank_o  = raster[1:0] ^ pages_q[raster[5:4]][1:0];
   assign rd_row_o   = {pages_q[raster[5:4]], raster[3:2]};
-  assign wt_valid_o = (state_q == WalkWeight) && credit;
   assign push_empty = (state_q == WalkEmpty);
 
   // Transform skip walks the whole region forward and reads no tile for its sum alone
   always_comb begin
     start_forward = req_i.hdr.ts && req_i.info.any_sig;
     start_sum     = !req_i.info.any_sig || (!req_i.hdr.ts && (req_i.info.last_cg < start_top));
-  end
-
-  always_comb begin
-    wt_req_o            = '0;
-    wt_req_o.bank       = hdr_q.bank;
-    wt_req_o.scaling_id = hdr_q.scaling_id;
-    wt_req_o.ts         = hdr_q.ts;
-    wt_req_o.log2w      = hdr_q.log2w;
-    wt_req_o.log2h      = hdr_q.log2h;
-    wt_req_o.cg_x       = x_q;
-    wt_req_o.cg_y       = y_q;
   end
 
   assign idle_o       = (state_q == WalkIdle);
@@ -215,7 +194,7 @@ module dtq_coef_walker
             x_q       <= start_forward ? '0 : CgPosW'((1 << start_lw) - 1);
             y_q       <= start_forward ? '0 : CgPosW'((1 << start_lh) - 1);
             scan_q    <= start_forward ? '0 : start_top;
-            state_q   <= start_sum ? WalkSum : WalkWeight;
+            state_q   <= start_sum ? WalkSum : WalkRead;
           end
         end
 
@@ -225,14 +204,8 @@ module dtq_coef_walker
             y_q    <= prev_y;
             scan_q <= scan_q - 1'b1;
             if (sum_done) begin
-              state_q <= info_q.any_sig ? WalkWeight : WalkEmpty;
+              state_q <= info_q.any_sig ? WalkRead : WalkEmpty;
             end
-          end
-        end
-
-        WalkWeight: begin
-          if (wt_grant_i) begin
-            state_q <= WalkRead;
           end
         end
 
@@ -242,10 +215,9 @@ module dtq_coef_walker
             if (tile_done) begin
               state_q <= WalkFree;
             end else begin
-              x_q     <= forward_q ? next_x : prev_x;
-              y_q     <= forward_q ? next_y : prev_y;
-              scan_q  <= forward_q ? scan_q + 1'b1 : scan_q - 1'b1;
-              state_q <= WalkWeight;
+              x_q    <= forward_q ? next_x : prev_x;
+              y_q    <= forward_q ? next_y : prev_y;
+              scan_q <= forward_q ? scan_q + 1'b1 : scan_q - 1'b1;
             end
           end
         end
@@ -290,8 +262,8 @@ module dtq_coef_walker
       end else if (resp_valid_i && pend_sum_q) begin
         skipped_q <= skipped_q + SkipW'(resp_sumsq_i);
       end
-      inflight_q <= inflight_q + InflightW'(wt_valid_o && wt_grant_i) + InflightW'(push_empty) -
-          InflightW'(pop);
+      inflight_q <= inflight_q + InflightW'((state_q == WalkRead) && rd_grant_i)
+          + InflightW'(push_empty) - InflightW'(pop);
     end
   end
 
@@ -305,24 +277,22 @@ module dtq_coef_walker
   end
 
   // ---------------------------------------------------------------------------
-  // Tile and weight queues
+  // Tile queue
   // ---------------------------------------------------------------------------
   dtq_coef_rd_entry_t entry_in;
   logic               entry_push;
 
   always_comb begin
-    entry_in.cg_scan  = pend_scan_q;
-    entry_in.cg_x     = pend_x_q;
-    entry_in.cg_y     = pend_y_q;
-    entry_in.first    = pend_first_q;
-    entry_in.last     = pend_last_q;
-    entry_in.weighted = 1'b1;
-    entry_in.coef     = resp_tile_i;
+    entry_in.cg_scan = pend_scan_q;
+    entry_in.cg_x    = pend_x_q;
+    entry_in.cg_y    = pend_y_q;
+    entry_in.first   = pend_first_q;
+    entry_in.last    = pend_last_q;
+    entry_in.coef    = resp_tile_i;
     if (push_empty) begin
-      entry_in          = '0;
-      entry_in.first    = 1'b1;
-      entry_in.last     = 1'b1;
-      entry_in.weighted = 1'b0;
+      entry_in       = '0;
+      entry_in.first = 1'b1;
+      entry_in.last  = 1'b1;
     end
   end
 
@@ -346,30 +316,10 @@ module dtq_coef_walker
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  logic weight_ready;
-
-  dtq_fifo #(
-      .Depth(ReaderDepth),
-      .Width(TileCoefs * WeightW)
-  ) u_weights (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (wt_resp_valid_i),
-      .in_ready_o (weight_ready),
-      .in_data_i  (wt_resp_i),
-      .out_valid_o(weight_valid),
-      .out_ready_i(pop && entry_head.weighted),
-      .out_data_o (weight_head),
-      // Occupancy is bounded by credits, so the count is left open
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
   // ---------------------------------------------------------------------------
   // Tile port
   // ---------------------------------------------------------------------------
-  assign tile_valid_o = entry_valid && (!entry_head.weighted || weight_valid);
+  assign tile_valid_o = entry_valid;
   assign pop          = tile_valid_o && tile_ready_i;
 
   always_comb begin
@@ -382,7 +332,6 @@ module dtq_coef_walker
     tile_o.last          = entry_head.last;
     tile_o.skipped_sumsq = entry_head.first ? skipped_q : '0;
     tile_o.coef          = entry_head.coef;
-    tile_o.weight        = entry_head.weighted ? weight_head : '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -390,11 +339,9 @@ module dtq_coef_walker
   // ---------------------------------------------------------------------------
   `DTQ_ASSERT(StartWhenIdle, start_i |-> idle_o)
   `DTQ_ASSERT(EntryNoOverflow, entry_push |-> entry_ready)
-  `DTQ_ASSERT(WeightNoOverflow, wt_resp_valid_i |-> weight_ready)
   `DTQ_ASSERT(InflightInRange, 32'(inflight_q) <= ReaderDepth)
   `DTQ_ASSERT(ResponseExpected, resp_valid_i |-> pend_q)
   `DTQ_ASSERT(GrantOnRequest, rd_grant_i |-> rd_valid_o)
-  `DTQ_ASSERT(WeightGrantOnRequest, wt_grant_i |-> wt_valid_o)
   `DTQ_ASSERT(LastCgInRegion, start_i |-> (req_i.info.last_cg <= start_top))
   `DTQ_ASSERT_HANDSHAKE(TileHandshake, tile_valid_o, tile_ready_i, tile_o)
   `DTQ_ASSERT_KNOWN(TileValidKnown, tile_valid_o)

@@ -44,10 +44,17 @@ module dtq_job_queue
     output logic [    JobIdW-1:0] cancel_free_job_o,
 
     // Dispatch to lane slots
-    output logic          [NumLaneSlots-1:0] disp_valid_o,
-    input  logic          [NumLaneSlots-1:0] disp_ready_i,
-    output dtq_dispatch_t                    disp_o,
-    input  logic          [      StageW-1:0] slot_left_i [NumLaneSlots],
+    output logic              [NumLaneSlots-1:0] disp_valid_o,
+    input  logic              [NumLaneSlots-1:0] disp_ready_i,
+    output dtq_dispatch_t                        disp_o,
+    output dtq_scaling_list_t                    disp_list_o,
+    input  logic              [      StageW-1:0] slot_left_i [NumLaneSlots],
+
+    // Scaling list read
+    output logic                    sl_rd_en_o,
+    output logic                    sl_rd_bank_o,
+    output logic              [4:0] sl_rd_id_o,
+    input  dtq_scaling_list_t       sl_rd_list_i,
 
     // Result-ring reservation
     input  logic [RingCountW-1:0] ring_free_i         [NumLanes],
@@ -130,6 +137,8 @@ module dtq_job_queue
   logic          [       LaneW-1:0] lane_q              [   NumJobs];
   logic          [   RingAddrW-1:0] ring_base_q         [   NumJobs];
   logic          [     NumJobs-1:0] jobs_held_q;
+  logic          [     NumJobs-1:0] list_flat_q;
+  logic          [             4:0] list_id_q           [   NumJobs];
 
   // Dispatch stage
   logic          [NumLaneSlots-1:0] disp_valid_q;
@@ -440,6 +449,30 @@ module dtq_job_queue
     disp_o.ring_base = disp_base_q;
   end
 
+  // Scaling list, read beside the parameters and held the same way. A flat job
+  // reads nothing and is sent weights of 16. The job's bank stays busy until it
+  // retires, so the loader cannot change the list under an offer.
+  logic              list_flat_rd_q;
+  dtq_scaling_list_t flat_list;
+
+  assign sl_rd_en_o   = !list_flat_q[params_raddr];
+  assign sl_rd_bank_o = bank_q[params_raddr];
+  assign sl_rd_id_o   = list_id_q[params_raddr];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_flat_rd_q <= 1'b1;
+    end else begin
+      list_flat_rd_q <= list_flat_q[params_raddr];
+    end
+  end
+
+  always_comb begin
+    flat_list.dc     = WeightW'(16);
+    flat_list.weight = {ListEntries{WeightW'(16)}};
+  end
+
+  assign disp_list_o          = list_flat_rd_q ? flat_list : sl_rd_list_i;
   assign disp_valid_o         = disp_valid_q;
   assign ring_reserve_valid_o = reserve_valid_q;
   assign ring_reserve_lane_o  = reserve_lane_q;
@@ -481,6 +514,19 @@ module dtq_job_queue
   assign retire_job_o = head_q;
 
   // ===========================================================================
+  // Scaling list of each entry, flat for transform skip and the ids above 27
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_flat_q <= '1;
+      for (int unsigned j = 0; j < NumJobs; j++) begin
+        list_id_q[j] <= '0;
+      end
+    end else if (admit) begin
+      list_flat_q[tail_q] <= desc_q.ts || (32'(desc_q.scaling_id) >= NumScalingLists);
+      list_id_q[tail_q]   <= desc_q.scaling_id;
+    end
+  end
+
   // Ring pointers, credits and bank counts
   // ===========================================================================
   logic [CreditSumW-1:0] credits_sum;
@@ -757,6 +803,20 @@ module dtq_job_queue
     `DTQ_ASSERT_HANDSHAKE(DispHandshake, disp_valid_o[s], disp_ready_i[s], disp_o)
   end
   `DTQ_ASSERT(DispOneSlot, $onehot0(disp_valid_o))
+  for (genvar s = 0; s < NumLaneSlots; s++) begin : g_list_assert
+    `DTQ_ASSERT_HANDSHAKE(DispListHandshake, disp_valid_o[s], disp_ready_i[s], disp_list_o)
+  end
+  // One list per dispatch: the offered job's list is read while its offer waits
+  `DTQ_ASSERT(
+      ListReadOfOffer,
+      disp_busy && !disp_fire |-> (sl_rd_en_o == !list_flat_q[disp_job_q]) && (!sl_rd_en_o || ((sl_rd_id_o == list_id_q[disp_job_q]) && (sl_rd_bank_o == bank_q[disp_job_q]))))
+  `DTQ_ASSERT(
+      ListReadOfChoice,
+      disp_choose |-> (sl_rd_en_o == !list_flat_q[disp_ptr_q]) && (!sl_rd_en_o || (sl_rd_id_o == list_id_q[disp_ptr_q])))
+  `DTQ_ASSERT(ListFlatOfOffer, disp_busy |-> (list_flat_rd_q == list_flat_q[disp_job_q]))
+  `DTQ_ASSERT(ListBankHeld, disp_busy |-> bank_busy_o[bank_q[disp_job_q]])
+  `DTQ_ASSERT(ListIdInRange, sl_rd_en_o |-> (32'(sl_rd_id_o) < NumScalingLists))
+  `DTQ_ASSERT_KNOWN(ListReadKnown, sl_rd_en_o)
   `DTQ_ASSERT(DispBlockConsumed, disp_busy |-> blk_done_q[disp_job_q])
   `DTQ_ASSERT(ReadyLowAfterReset, !init_q |-> !desc_ready_o && !cancel_ready_o)
 

@@ -21,6 +21,9 @@ module dtq_cand_gen
     output logic         in_ready_o,
     input  dtq_cand_in_t in_i,
 
+    // Scaling list of the slot and parity of the record on in_i
+    input dtq_scaling_list_t in_list_i,
+
     // Every record CandLatency cycles after it was accepted
     output logic          out_valid_o,
     output dtq_cand_rec_t out_o
@@ -54,6 +57,11 @@ module dtq_cand_gen
   localparam int unsigned CmpW = CShiftW + 2;
   localparam int unsigned IdxProdW = MagW + 1 + WaW;
   localparam logic [MagW-1:0] LevelMaxL = MagW'(LevelMax);
+  localparam int unsigned ListShiftW = 4;
+  localparam int unsigned ListIdxW = $clog2(ListSide);
+  localparam logic [4:0] FirstDcId = 5'd14;
+  localparam logic [4:0] First4x4Id = 5'd2;
+  localparam logic [4:0] First8x8Id = 5'd8;
 
   typedef enum logic [1:0] {
     ModeDz     = 2'd0,
@@ -90,6 +98,26 @@ module dtq_cand_gen
   endfunction
 
   localparam logic [NumScales*RaW-1:0] RaTable = ra_table();
+
+  // Matrix side log2 of a list id
+  function automatic logic [1:0] matrix_log2(logic [4:0] id);
+    if (id < First4x4Id) begin
+      return 2'd1;
+    end else if (id < First8x8Id) begin
+      return 2'd2;
+    end
+    return 2'd3;
+  endfunction
+
+  // Right shift of 8 * coordinate giving the matrix index, 3 + log2 size - log2 matrix
+  function automatic logic [ListShiftW-1:0] list_shift(logic [2:0] log2_size, logic [4:0] id);
+    return ListShiftW'(log2_size) + ListShiftW'(3) - ListShiftW'(matrix_log2(id));
+  endfunction
+
+  function automatic logic [ListIdxW-1:0] list_index(logic [PosW-1:0] coord,
+                                                     logic [ListShiftW-1:0] shift);
+    return ListIdxW'({coord, 3'b000} >> shift);
+  endfunction
 
   function automatic logic [3:0] scale_index(logic gamma, logic [2:0] rem_m);
     return (gamma ? 4'd6 : 4'd0) + 4'(rem_m);
@@ -272,6 +300,33 @@ module dtq_cand_gen
     end
   end
 
+  // Resampling of each entry's list. The list itself stays in the lane slot's
+  // entry and arrives beside every record, so only its flags and shifts are
+  // kept here.
+  logic [NumEntries-1:0]                 list_flat_q;
+  logic [NumEntries-1:0]                 list_dc_q;
+  logic [NumEntries-1:0][ListShiftW-1:0] list_shift_x_q;
+  logic [NumEntries-1:0][ListShiftW-1:0] list_shift_y_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_flat_q    <= '1;
+      list_dc_q      <= '0;
+      list_shift_x_q <= '0;
+      list_shift_y_q <= '0;
+    end else if (setup_go) begin
+      list_flat_q[in_entry] <= setup_i.params.hdr.ts
+          || (32'(setup_i.params.hdr.scaling_id) >= NumScalingLists);
+      list_dc_q[in_entry] <= (setup_i.params.hdr.scaling_id >= FirstDcId);
+      list_shift_x_q[in_entry] <= list_shift(
+          setup_i.params.hdr.log2w, setup_i.params.hdr.scaling_id
+      );
+      list_shift_y_q[in_entry] <= list_shift(
+          setup_i.params.hdr.log2h, setup_i.params.hdr.scaling_id
+      );
+    end
+  end
+
   // Entry state: configured, set-up in progress, next set-up step
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -295,11 +350,27 @@ module dtq_cand_gen
   // ---------------------------------------------------------------------------
   // Stage 1: magnitude and weight
   // ---------------------------------------------------------------------------
-  logic         [Stages-1:0] valid_q;
-  logic         [Stages-1:0] calc_q;
-  dtq_cand_in_t              meta_q    [Stages];
-  blk_cfg_t                  pcfg_q    [Stages];
-  entry_t                    out_entry;
+  logic         [ Stages-1:0] valid_q;
+  logic         [ Stages-1:0] calc_q;
+  dtq_cand_in_t               meta_q    [Stages];
+  blk_cfg_t                   pcfg_q    [Stages];
+  logic         [WeightW-1:0] weight_q  [Stages];
+  logic         [WeightW-1:0] in_weight;
+  entry_t                     out_entry;
+
+  // Nearest-neighbour weight of the position, the DC value at (0, 0)
+  always_comb begin
+    logic [ListIdxW-1:0] column;
+    logic [ListIdxW-1:0] row;
+    column    = list_index(in_i.pos_x, list_shift_x_q[in_entry]);
+    row       = list_index(in_i.pos_y, list_shift_y_q[in_entry]);
+    in_weight = in_list_i.weight[{row, column}];
+    if (list_flat_q[in_entry]) begin
+      in_weight = WeightW'(16);
+    end else if (list_dc_q[in_entry] && (in_i.pos_x == '0) && (in_i.pos_y == '0)) begin
+      in_weight = in_list_i.dc;
+    end
+  end
 
   assign in_ready_o = out_of_reset_q;
   assign accept     = in_valid_i && in_ready_o;
@@ -320,13 +391,15 @@ module dtq_cand_gen
   // Record fields and block constants travel with the coefficient
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      meta_q[0] <= in_i;
-      pcfg_q[0] <= cfg_q[in_entry];
+      meta_q[0]   <= in_i;
+      pcfg_q[0]   <= cfg_q[in_entry];
+      weight_q[0] <= in_i.setup ? '0 : in_weight;
     end
     for (int unsigned k = 1; k < Stages; k++) begin
       if (valid_q[k-1]) begin
-        meta_q[k] <= meta_q[k-1];
-        pcfg_q[k] <= pcfg_q[k-1];
+        meta_q[k]   <= meta_q[k-1];
+        pcfg_q[k]   <= pcfg_q[k-1];
+        weight_q[k] <= weight_q[k-1];
       end
     end
   end
@@ -346,9 +419,9 @@ module dtq_cand_gen
   logic [    WaW-1:0] s2_wa_q;
   logic [CShiftW-1:0] s2_cshift_q;
 
-  // Transform skip takes the flat weight whatever the weight port supplied
+  // Transform skip takes the flat weight whatever the list holds
   assign s1_mag    = meta_q[0].coef[CoefW-1] ? MagInW'(-meta_q[0].coef) : MagInW'(meta_q[0].coef);
-  assign s1_given  = (meta_q[0].weight == '0) ? WeightW'(1) : meta_q[0].weight;
+  assign s1_given  = (weight_q[0] == '0) ? WeightW'(1) : weight_q[0];
   assign s1_weight = pcfg_q[0].flat ? WeightW'(16) : s1_given;
   assign s1_log2w  = log2_floor8(s1_weight);
 
@@ -714,7 +787,7 @@ module dtq_cand_gen
     out_o.cg_last    = meta_q[Stages-1].cg_last;
     out_o.blk_last   = meta_q[Stages-1].blk_last;
     out_o.coef       = meta_q[Stages-1].coef;
-    out_o.weight     = meta_q[Stages-1].weight;
+    out_o.weight     = weight_q[Stages-1];
     if (meta_q[Stages-1].setup) begin
       out_o.cfg = lane_cfg_q[out_entry];
     end else begin
@@ -738,11 +811,14 @@ module dtq_cand_gen
   // Assertions
   // ---------------------------------------------------------------------------
   logic [NumEntries-1:0] in_flight;
+  logic                  list_read;
   logic                  step_next;
   logic                  entry_ready;
 
   assign step_next = (step_q[in_entry] == in_i.setup_step) && (in_i.job == lane_cfg_q[in_entry].job);
   assign entry_ready = configured_q[in_entry] && !pending_q[in_entry] && (step_q[in_entry] == 2'd0);
+
+  assign list_read = accept && !in_i.setup && !list_flat_q[in_entry];
 
   always_comb begin
     in_flight = '0;
@@ -769,7 +845,11 @@ module dtq_cand_gen
   `DTQ_COVER(VSaturated, calc_q[3] && (s4_v_wide >= (VFixW'(1) << VW)))
   `DTQ_COVER(CostSaturated, calc_q[9] && (s10_cost_q[0][0] == '1))
   `DTQ_COVER(ExactStepUp, calc_q[7] && s8_up_q[0])
-  `DTQ_COVER(FlatWeightForced, calc_q[0] && pcfg_q[0].flat && (meta_q[0].weight != 8'd16))
+  `DTQ_COVER(FlatWeightForced, accept && !in_i.setup && list_flat_q[in_entry])
+  `DTQ_ASSERT(FlatSlotWeight, calc_q[0] && pcfg_q[0].flat |-> (weight_q[0] == 8'd16))
+  `DTQ_ASSERT(ListKnownOnPosition, list_read |-> !$isunknown(in_list_i))
+  `DTQ_COVER(ListDcTaken,
+             list_read && list_dc_q[in_entry] && (in_i.pos_x == '0) && (in_i.pos_y == '0))
   `DTQ_COVER(TransformSkipDz, calc_q[9] && pcfg_q[9].flat && (pcfg_q[9].mode == ModeDz))
   `DTQ_COVER(ExactStepUpQ1, calc_q[7] && (pcfg_q[7].mode == ModeDq) && s8_up_q[1])
   `DTQ_COVER(SetupBesideOtherParity, setup_go && in_flight[{in_i.slot, !in_i.parity}])

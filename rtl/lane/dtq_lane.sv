@@ -13,10 +13,11 @@ module dtq_lane
     input logic rst_ni,
 
     // Dispatch to the two slots
-    input  logic          [NumSlots-1:0] disp_valid_i,
-    output logic          [NumSlots-1:0] disp_ready_o,
-    input  dtq_dispatch_t                disp_i,
-    output logic          [  StageW-1:0] slot_left_o [NumSlots],
+    input  logic              [NumSlots-1:0] disp_valid_i,
+    output logic              [NumSlots-1:0] disp_ready_o,
+    input  dtq_dispatch_t                    disp_i,
+    input  dtq_scaling_list_t                disp_list_i,
+    output logic              [  StageW-1:0] slot_left_o [NumSlots],
 
     // CG reader
     output logic                       rd_req_valid_o,
@@ -70,6 +71,7 @@ module dtq_lane
   logic              [     NumSlots-1:0]                                      slot_issue;
   dtq_cand_in_t      [     NumSlots-1:0]                                      slot_rec;
   dtq_dispatch_t     [     NumSlots-1:0]                                      slot_setup;
+  dtq_scaling_list_t [     NumSlots-1:0]                                      slot_list;
   logic              [     NumSlots-1:0]                                      slot_fin;
   logic              [     NumSlots-1:0][1:0]                                 entry_hit;
   logic              [     NumSlots-1:0][1:0]                                 entry_finish;
@@ -96,6 +98,7 @@ module dtq_lane
   logic                                                                       cg_in_ready;
   dtq_cand_in_t                                                               cg_in;
   dtq_dispatch_t                                                              cg_setup;
+  dtq_scaling_list_t                                                          cg_list;
   logic                                                                       cg_out_valid;
   dtq_cand_rec_t                                                              cg_out;
   logic                                                                       pos_valid;
@@ -172,6 +175,7 @@ module dtq_lane
         .disp_valid_i   (disp_valid_i[s]),
         .disp_ready_o   (disp_ready_o[s]),
         .disp_i         (disp_i),
+        .disp_list_i    (disp_list_i),
         .req_valid_o    (req_valid[s]),
         .req_o          (req[s]),
         .req_take_i     (req_take[s]),
@@ -186,6 +190,7 @@ module dtq_lane
         .issue_o        (slot_issue[s]),
         .rec_o          (slot_rec[s]),
         .setup_o        (slot_setup[s]),
+        .rec_list_o     (slot_list[s]),
         .fin_valid_i    (slot_fin[s]),
         .fin_parity_i   (fin_parity),
         .fin_job_i      (fin_job),
@@ -213,6 +218,7 @@ module dtq_lane
   assign issue          = slot_issue[issue_slot];
   assign cg_in          = slot_rec[issue_slot];
   assign cg_setup       = slot_setup[issue_slot];
+  assign cg_list        = slot_list[issue_slot];
 
   // ---------------------------------------------------------------------------
   // Traceback queue in finish order
@@ -282,6 +288,7 @@ module dtq_lane
       .in_valid_i (issue),
       .in_ready_o (cg_in_ready),
       .in_i       (cg_in),
+      .in_list_i  (cg_list),
       .out_valid_o(cg_out_valid),
       .out_o      (cg_out)
   );
@@ -512,6 +519,7 @@ module dtq_lane
 
   `DTQ_ASSERT_HANDSHAKE(RdReqHandshake, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `DTQ_ASSERT(NoReadyInReset, !out_of_reset_q |-> (disp_ready_o == '0) && (tile_ready_o == '0))
+  `DTQ_ASSERT(ListKnownAtDispatch, |(disp_valid_i & disp_ready_o) |-> !$isunknown(disp_list_i))
   `DTQ_ASSERT(BackNoOverflow, back_push |-> !back_valid_q[back_wr_q])
   `DTQ_ASSERT(BackTileOrder,
               back_tile_pop |-> back_valid_q[back_tile_q] && (res_o.job == back_job_q[back_tile_q]))

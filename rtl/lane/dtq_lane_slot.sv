@@ -14,9 +14,10 @@ module dtq_lane_slot
     input logic rst_ni,
 
     // Dispatch into the entry at the fill pointer
-    input  logic          disp_valid_i,
-    output logic          disp_ready_o,
-    input  dtq_dispatch_t disp_i,
+    input  logic              disp_valid_i,
+    output logic              disp_ready_o,
+    input  dtq_dispatch_t     disp_i,
+    input  dtq_scaling_list_t disp_list_i,
 
     // Reader request, presented on the lane's shared port
     output logic        req_valid_o,
@@ -35,10 +36,11 @@ module dtq_lane_slot
     output logic [1:0]                entry_abandon_o,
 
     // Issue turn of the slot and the record it presents
-    input  logic          turn_i,
-    output logic          issue_o,
-    output dtq_cand_in_t  rec_o,
-    output dtq_dispatch_t setup_o,
+    input  logic              turn_i,
+    output logic              issue_o,
+    output dtq_cand_in_t      rec_o,
+    output dtq_dispatch_t     setup_o,
+    output dtq_scaling_list_t rec_list_o,
 
     // Final nodes of this slot's blocks
     input logic              fin_valid_i,
@@ -88,55 +90,55 @@ module dtq_lane_slot
   // ---------------------------------------------------------------------------
   // Entry registers
   // ---------------------------------------------------------------------------
-  logic                                             out_of_reset_q;
-  logic                                             fill_q;
-  entry_state_e  [          1:0]                    state_q;
-  entry_state_e  [          1:0]                    state_d;
-  logic          [          1:0]                    run_q;
-  logic          [          1:0]                    setup_q;
-  logic          [          1:0]                    dead_q;
-  logic          [          1:0][       DrainW-1:0] drain_q;
-  logic          [          1:0][              1:0] step_q;
-  logic          [          1:0][       StageW-1:0] left_q;
-  logic          [   StageW-1:0]                    left_out_q;
-  logic          [          1:0]                    coded_q;
-  logic          [          1:0][              1:0] final_q;
-  dtq_dispatch_t [          1:0]                    disp_q;
-  logic          [          1:0][       StageW-1:0] stages_q;
-  logic          [          1:0][    BlkPagesW-1:0] pages_q;
-  logic          [          1:0][SumSqW+CgIdxW-1:0] skipped_q;
+  logic                                                 out_of_reset_q;
+  logic                                                 fill_q;
+  entry_state_e      [          1:0]                    state_q;
+  entry_state_e      [          1:0]                    state_d;
+  logic              [          1:0]                    run_q;
+  logic              [          1:0]                    setup_q;
+  logic              [          1:0]                    dead_q;
+  logic              [          1:0][       DrainW-1:0] drain_q;
+  logic              [          1:0][              1:0] step_q;
+  logic              [          1:0][       StageW-1:0] left_q;
+  logic              [   StageW-1:0]                    left_out_q;
+  logic              [          1:0]                    coded_q;
+  logic              [          1:0][              1:0] final_q;
+  dtq_dispatch_t     [          1:0]                    disp_q;
+  dtq_scaling_list_t [          1:0]                    list_q;
+  logic              [          1:0][       StageW-1:0] stages_q;
+  logic              [          1:0][    BlkPagesW-1:0] pages_q;
+  logic              [          1:0][SumSqW+CgIdxW-1:0] skipped_q;
 
   // Tile stream of the slot's reader and the tile being issued
-  logic                                             tiles_open_q;
-  logic                                             tile_own_q;
-  logic                                             tile_full_q;
-  logic                                             tile_par_q;
-  logic                                             tile_fwd_q;
-  logic          [          3:0]                    pos_q;
-  logic          [   CgIdxW-1:0]                    tile_cg_q;
-  logic          [   CgPosW-1:0]                    tile_x_q;
-  logic          [   CgPosW-1:0]                    tile_y_q;
-  logic                                             tile_first_q;
-  logic                                             tile_last_q;
-  logic          [TileCoefs-1:0][        CoefW-1:0] tile_coef_q;
-  logic          [TileCoefs-1:0][      WeightW-1:0] tile_weight_q;
+  logic                                                 tiles_open_q;
+  logic                                                 tile_own_q;
+  logic                                                 tile_full_q;
+  logic                                                 tile_par_q;
+  logic                                                 tile_fwd_q;
+  logic              [          3:0]                    pos_q;
+  logic              [   CgIdxW-1:0]                    tile_cg_q;
+  logic              [   CgPosW-1:0]                    tile_x_q;
+  logic              [   CgPosW-1:0]                    tile_y_q;
+  logic                                                 tile_first_q;
+  logic                                                 tile_last_q;
+  logic              [TileCoefs-1:0][        CoefW-1:0] tile_coef_q;
 
-  logic                                             dispatch;
-  logic          [          1:0]                    hit;
-  logic          [          1:0]                    own_open;
-  logic                                             req_par;
-  logic                                             set_par;
-  logic                                             pos_ready;
-  logic                                             setup_ready;
-  logic                                             issue_pos;
-  logic                                             issue_setup;
-  logic                                             tile_take;
-  logic                                             tile_load;
-  logic                                             tile_discard;
-  entry_state_e                                     own_state;
-  logic          [          3:0]                    tile_start;
-  logic          [          3:0]                    tile_end;
-  logic          [     CgIdxW:0]                    disp_cgs;
+  logic                                                 dispatch;
+  logic              [          1:0]                    hit;
+  logic              [          1:0]                    own_open;
+  logic                                                 req_par;
+  logic                                                 set_par;
+  logic                                                 pos_ready;
+  logic                                                 setup_ready;
+  logic                                                 issue_pos;
+  logic                                                 issue_setup;
+  logic                                                 tile_take;
+  logic                                                 tile_load;
+  logic                                                 tile_discard;
+  entry_state_e                                         own_state;
+  logic              [          3:0]                    tile_start;
+  logic              [          3:0]                    tile_end;
+  logic              [     CgIdxW:0]                    disp_cgs;
 
   assign dispatch = disp_valid_i && disp_ready_o;
   assign disp_ready_o = out_of_reset_q && (state_q[fill_q] == EntryFree);
@@ -221,7 +223,6 @@ module dtq_lane_slot
       rec_o.cg_last   = (n == tile_end);
       rec_o.blk_last  = (n == tile_end) && tile_last_q;
       rec_o.coef      = tile_coef_q[raster];
-      rec_o.weight    = tile_weight_q[raster];
     end else begin
       rec_o.parity     = set_par;
       rec_o.job        = disp_q[set_par].job;
@@ -230,7 +231,9 @@ module dtq_lane_slot
     end
   end
 
-  assign setup_o = disp_q[rec_o.parity];
+  // The entry's list is the only copy, so it is presented with every record
+  assign setup_o    = disp_q[rec_o.parity];
+  assign rec_list_o = list_q[rec_o.parity];
 
   // ---------------------------------------------------------------------------
   // Entry life
@@ -418,17 +421,17 @@ module dtq_lane_slot
   always_ff @(posedge clk_i) begin
     if (dispatch) begin
       disp_q[fill_q]   <= disp_i;
+      list_q[fill_q]   <= disp_list_i;
       stages_q[fill_q] <= StageW'({disp_cgs, 4'd0});
       pages_q[fill_q]  <= BlkPagesW'(((disp_cgs - 1'b1) >> 4) + 1'b1);
     end
     if (tile_take && tile_load) begin
-      tile_cg_q     <= tile_i.cg_scan;
-      tile_x_q      <= tile_i.cg_x;
-      tile_y_q      <= tile_i.cg_y;
-      tile_first_q  <= tile_i.first;
-      tile_last_q   <= tile_i.last;
-      tile_coef_q   <= tile_i.coef;
-      tile_weight_q <= tile_i.weight;
+      tile_cg_q    <= tile_i.cg_scan;
+      tile_x_q     <= tile_i.cg_x;
+      tile_y_q     <= tile_i.cg_y;
+      tile_first_q <= tile_i.first;
+      tile_last_q  <= tile_i.last;
+      tile_coef_q  <= tile_i.coef;
     end
     if (tile_take && tile_i.first) begin
       skipped_q[tile_own_q] <= tile_i.skipped_sumsq;

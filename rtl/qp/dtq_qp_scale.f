@@ -1,4 +1,3 @@
 +incdir+rtl/common
 rtl/dtq_pkg.sv
-rtl/qp/dtq_qp_weights.sv
 rtl/qp/dtq_qp_scale.sv

@@ -1,5 +1,5 @@
 // =============================================================================
-// dtq_qp_scale.sv : job quantizer parameters and scaling weights
+// dtq_qp_scale.sv : job quantizer parameters
 // =============================================================================
 
 `include "dtq_assert.svh"
@@ -37,21 +37,8 @@ module dtq_qp_scale
     output logic [ 6:0] lam_rd_idx_o,
     input  logic [63:0] lam_rd_data_i,
 
-    // Scaling list rows, DC and minimum weights
-    output logic               sl_rd_en_o,
-    output logic               sl_rd_bank_o,
-    output logic [        4:0] sl_rd_id_o,
-    output logic [        2:0] sl_rd_row_o,
-    input  logic [       63:0] sl_rd_data_i,
-    input  logic [WeightW-1:0] sl_dc_i     [NumBanks][NumScalingLists],
-    input  logic [WeightW-1:0] sl_min_i    [NumBanks][NumScalingLists],
-
-    // Weight port to the CG readers
-    input  logic                                     wt_req_valid_i,
-    output logic                                     wt_req_ready_o,
-    input  dtq_wt_req_t                              wt_req_i,
-    output logic                                     wt_resp_valid_o,
-    output logic        [TileCoefs-1:0][WeightW-1:0] wt_resp_o
+    // Smallest weights of the scaling lists
+    input logic [WeightW-1:0] sl_min_i[NumBanks][NumScalingLists]
 );
 
   // ---------------------------------------------------------------------------
@@ -564,25 +551,6 @@ module dtq_qp_scale
 
   assign resp_valid_o = valid_q[NumStages];
   assign resp_job_o   = s7_q.req.job;
-
-  // ---------------------------------------------------------------------------
-  // Weight port
-  // ---------------------------------------------------------------------------
-  dtq_qp_weights u_weights (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .req_valid_i (wt_req_valid_i),
-      .req_ready_o (wt_req_ready_o),
-      .req_i       (wt_req_i),
-      .resp_valid_o(wt_resp_valid_o),
-      .resp_o      (wt_resp_o),
-      .sl_rd_en_o  (sl_rd_en_o),
-      .sl_rd_bank_o(sl_rd_bank_o),
-      .sl_rd_id_o  (sl_rd_id_o),
-      .sl_rd_row_o (sl_rd_row_o),
-      .sl_rd_data_i(sl_rd_data_i),
-      .sl_dc_i     (sl_dc_i)
-  );
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -1,5 +1,5 @@
 // =============================================================================
-// dtq_table_store.sv : two table banks with QP-unit read ports
+// dtq_table_store.sv : two table banks with their read ports
 // =============================================================================
 
 `include "dtq_assert.svh"
@@ -27,15 +27,13 @@ module dtq_table_store
     input  logic [ 6:0] lam_rd_idx_i,
     output logic [63:0] lam_rd_data_o,
 
-    // Scaling list row read
-    input  logic        sl_rd_en_i,
-    input  logic        sl_rd_bank_i,
-    input  logic [ 4:0] sl_rd_id_i,
-    input  logic [ 2:0] sl_rd_row_i,
-    output logic [63:0] sl_rd_data_o,
+    // Scaling list read, one list per cycle
+    input  logic                    sl_rd_en_i,
+    input  logic                    sl_rd_bank_i,
+    input  logic              [4:0] sl_rd_id_i,
+    output dtq_scaling_list_t       sl_rd_list_o,
 
     // Flop outputs
-    output logic              [WeightW-1:0] sl_dc_o       [NumBanks][NumScalingLists],
     output logic              [WeightW-1:0] sl_min_o      [NumBanks][NumScalingLists],
     output dtq_slice_params_t               slice_params_o[NumBanks]
 );
@@ -48,7 +46,9 @@ module dtq_table_store
   localparam int unsigned BeatBytes = AxiDataW / 8;
   localparam int unsigned ChromaBeats = 5;
   localparam int unsigned LambdaRows = NumQpEntries / 2;
-  localparam int unsigned ScalingRows = NumScalingLists * 4;
+  localparam int unsigned ListWords = ListEntries * WeightW / AxiDataW;
+  localparam int unsigned ScalingRows = NumScalingLists * ListWords;
+  localparam int unsigned ListAddrW = $clog2(NumBanks * NumScalingLists);
   localparam int unsigned HalfW = AxiDataW / 2;
 
   logic wr_params;
@@ -143,18 +143,14 @@ module dtq_table_store
     end
   end
 
-  assign sl_dc_o  = sl_dc_q;
   assign sl_min_o = sl_min_q;
 
   // ---------------------------------------------------------------------------
-  // Lambda and scaling RAMs, two entries or rows per word
+  // Lambda RAMs, two entries per word
   // ---------------------------------------------------------------------------
   logic [AxiDataW-1:0] lam_word   [NumBanks];
-  logic [AxiDataW-1:0] sl_word    [NumBanks];
   logic                lam_bank_q;
   logic                lam_half_q;
-  logic                sl_bank_q;
-  logic                sl_half_q;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_ram_bank
     dtq_ram_1r1w #(
@@ -170,45 +166,62 @@ module dtq_table_store
         .raddr_i(lam_rd_idx_i[6:1]),
         .rdata_o(lam_word[b])
     );
-
-    dtq_ram_1r1w #(
-        .Depth(ScalingRows),
-        .Width(AxiDataW)
-    ) u_scaling_ram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .we_i   (wr_scaling && (tbl_wr_i.bank == 1'(b))),
-        .waddr_i(tbl_wr_i.index),
-        .wdata_i(tbl_wr_i.data),
-        .re_i   (sl_rd_en_i && (sl_rd_bank_i == 1'(b))),
-        .raddr_i({sl_rd_id_i, sl_rd_row_i[2:1]}),
-        .rdata_o(sl_word[b])
-    );
   end
 
-  // Read word selects
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lam_bank_q <= 1'b0;
       lam_half_q <= 1'b0;
-      sl_bank_q  <= 1'b0;
-      sl_half_q  <= 1'b0;
-    end else begin
-      if (lam_rd_en_i) begin
-        lam_bank_q <= lam_rd_bank_i;
-        lam_half_q <= lam_rd_idx_i[0];
-      end
-      if (sl_rd_en_i) begin
-        sl_bank_q <= sl_rd_bank_i;
-        sl_half_q <= sl_rd_row_i[0];
-      end
+    end else if (lam_rd_en_i) begin
+      lam_bank_q <= lam_rd_bank_i;
+      lam_half_q <= lam_rd_idx_i[0];
     end
   end
 
   assign lam_rd_data_o = lam_half_q ? lam_word[lam_bank_q][AxiDataW-1:HalfW]
                                     : lam_word[lam_bank_q][HalfW-1:0];
-  assign sl_rd_data_o  = sl_half_q ? sl_word[sl_bank_q][AxiDataW-1:HalfW]
-                                   : sl_word[sl_bank_q][HalfW-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Scaling list RAMs, one per word of a list
+  // ---------------------------------------------------------------------------
+  // The loader writes word 4 * id + k of a bank's list section, which lands in
+  // RAM k at address {id, bank}, so one read returns all four words of a list.
+  // The bank is the low address bit to keep the 56 entries contiguous.
+  logic [ListAddrW-1:0]               sl_waddr;
+  logic [ListAddrW-1:0]               sl_raddr;
+  logic [ListWords-1:0][AxiDataW-1:0] sl_words;
+  logic [  WeightW-1:0]               sl_dc_rd_q;
+
+  assign sl_waddr = ListAddrW'({tbl_wr_i.index[TblIndexW-1:2], tbl_wr_i.bank});
+  assign sl_raddr = ListAddrW'({sl_rd_id_i, sl_rd_bank_i});
+
+  for (genvar k = 0; k < ListWords; k++) begin : g_list_word
+    dtq_ram_1r1w #(
+        .Depth(NumBanks * NumScalingLists),
+        .Width(AxiDataW)
+    ) u_scaling_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (wr_scaling && (tbl_wr_i.index[1:0] == 2'(k))),
+        .waddr_i(sl_waddr),
+        .wdata_i(tbl_wr_i.data),
+        .re_i   (sl_rd_en_i),
+        .raddr_i(sl_raddr),
+        .rdata_o(sl_words[k])
+    );
+  end
+
+  // DC value registered beside the RAM read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sl_dc_rd_q <= '0;
+    end else if (sl_rd_en_i && (32'(sl_rd_id_i) < NumScalingLists)) begin
+      sl_dc_rd_q <= sl_dc_q[sl_rd_bank_i][sl_rd_id_i];
+    end
+  end
+
+  assign sl_rd_list_o.dc     = sl_dc_rd_q;
+  assign sl_rd_list_o.weight = sl_words;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -37,11 +37,6 @@ module dtq_coef_buf_tb;
   logic          [NumLaneSlots-1:0]              tile_valid;
   logic          [NumLaneSlots-1:0]              tile_ready = '0;
   dtq_tile_t     [NumLaneSlots-1:0]              tile;
-  logic                                          wt_req_valid;
-  logic                                          wt_req_ready = 1'b0;
-  dtq_wt_req_t                                   wt_req;
-  logic                                          wt_resp_valid = 1'b0;
-  logic          [   TileCoefs-1:0][WeightW-1:0] wt_resp = '0;
   logic                                          tid_mismatch;
   logic                                          len_error;
 
@@ -70,11 +65,6 @@ module dtq_coef_buf_tb;
       .tile_valid_o       (tile_valid),
       .tile_ready_i       (tile_ready),
       .tile_o             (tile),
-      .wt_req_valid_o     (wt_req_valid),
-      .wt_req_ready_i     (wt_req_ready),
-      .wt_req_o           (wt_req),
-      .wt_resp_valid_i    (wt_resp_valid),
-      .wt_resp_i          (wt_resp),
       .tid_mismatch_o     (tid_mismatch),
       .len_error_o        (len_error)
   );
@@ -236,11 +226,6 @@ module dtq_coef_buf_tb;
     endfunction
   endclass
 
-  function automatic logic [7:0] weight_of(input dtq_wt_req_t q, input int i);
-    return 8'(int'(q.scaling_id) * 7 + int'(q.cg_x) * 16 + int'(q.cg_y) * 4 + i +
-              (q.bank ? 100 : 0) + (q.ts ? 50 : 0));
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Monitors
   // ---------------------------------------------------------------------------
@@ -276,46 +261,6 @@ module dtq_coef_buf_tb;
       check(!coef_tready && (rd_req_ready == '0), "ready low in and right after reset");
     end
     rst_seen = !rst_n;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Weight port model
-  // ---------------------------------------------------------------------------
-  typedef struct {
-    longint due;
-    logic [TileCoefs-1:0][WeightW-1:0] w;
-  } wt_entry_t;
-
-  wt_entry_t wt_queue[$];
-  int wt_ready_pct = 70;
-  int wt_delay_min = 1;
-  int wt_delay_max = 6;
-
-  always @(negedge clk) begin
-    if (rst_n && wt_req_valid && wt_req_ready) begin
-      wt_entry_t e;
-      e.due = cycle + longint'($urandom_range(wt_delay_min, wt_delay_max));
-      if (wt_queue.size() > 0 && wt_queue[$].due > e.due) e.due = wt_queue[$].due;
-      for (int i = 0; i < 16; i++) e.w[i] = weight_of(wt_req, i);
-      wt_queue.push_back(e);
-    end
-  end
-
-  always @(posedge clk) begin
-    #1;
-    if (!rst_n) begin
-      wt_queue.delete();
-      wt_req_ready  = 1'b0;
-      wt_resp_valid = 1'b0;
-    end else begin
-      wt_req_ready  = ($urandom_range(0, 99) < wt_ready_pct);
-      wt_resp_valid = 1'b0;
-      if (wt_queue.size() > 0 && wt_queue[0].due <= cycle) begin
-        wt_resp_valid = 1'b1;
-        wt_resp       = wt_queue[0].w;
-        void'(wt_queue.pop_front());
-      end
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -477,20 +422,11 @@ module dtq_coef_buf_tb;
         read_last_cycle = cycle;
         ok = ok && (t.skipped_sumsq == ((count == 0) ? (SumSqW + CgIdxW)'(skipped) : '0));
         if (s < 0) begin
-          ok = ok && (t.cg_scan == '0) && (t.cg_x == '0) && (t.cg_y == '0) && (t.coef == '0) &&
-              (t.weight == '0);
+          ok = ok && (t.cg_scan == '0) && (t.cg_x == '0) && (t.cg_y == '0) && (t.coef == '0);
         end else begin
-          dtq_wt_req_t q;
           r = j.raster_of[s];
-          q = '0;
-          q.bank = j.bank;
-          q.scaling_id = 5'(j.scaling_id);
-          q.ts = j.ts;
-          q.cg_x = 3'(r % (1 << j.lw));
-          q.cg_y = 3'(r / (1 << j.lw));
-          ok = ok && (t.cg_scan == 6'(s)) && (t.cg_x == q.cg_x) && (t.cg_y == q.cg_y) &&
-              (t.coef == j.beat(r));
-          for (int i = 0; i < 16; i++) ok = ok && (t.weight[i] == weight_of(q, i));
+          ok = ok && (t.cg_scan == 6'(s)) && (t.cg_x == 3'(r % (1 << j.lw))) &&
+              (t.cg_y == 3'(r / (1 << j.lw))) && (t.coef == j.beat(r));
         end
         check(ok, $sformatf(
               "%s: tile %0d (scan %0d) of job %0d on lane %0d slot %0d",
@@ -602,11 +538,8 @@ module dtq_coef_buf_tb;
       run_job(j, 2, 1, "transform skip dense");
     end
 
-    // Rates are compared with every ready high and a fixed weight latency
-    ready_pct    = 100;
-    wt_ready_pct = 100;
-    wt_delay_min = 2;
-    wt_delay_max = 2;
+    // Rates are compared with every ready high
+    ready_pct = 100;
     begin
       job_c j;
       j = new_job(3, 3, 1'b0, 0);
@@ -636,10 +569,7 @@ module dtq_coef_buf_tb;
             dense_first
             ));
     end
-    ready_pct    = 70;
-    wt_ready_pct = 70;
-    wt_delay_min = 1;
-    wt_delay_max = 6;
+    ready_pct = 70;
   endtask
 
   task automatic test_skipped_sumsq();
@@ -984,7 +914,7 @@ module dtq_coef_buf_tb;
     check(credits == NumPages, "write during reads: every credit returned");
   endtask
 
-  // Reset while every reader holds tiles and weights are in flight
+  // Reset while every reader holds tiles
   task automatic test_reset_in_reads();
     job_c jobs[NumLanes];
     job_c j;
@@ -1009,7 +939,7 @@ module dtq_coef_buf_tb;
     abort_reads = 1'b0;
     check(reads_cut == NumLanes, $sformatf(
           "reset in reads: %0d of %0d reads cut", reads_cut, NumLanes));
-    check((tile_valid == '0) && !wt_req_valid && !blk_done_valid && !pages_freed_valid,
+    check((tile_valid == '0) && !blk_done_valid && !pages_freed_valid,
           "reset in reads: outputs idle after reset");
     next_id = 0;
     for (int l = 0; l < NumLanes; l += 2) begin

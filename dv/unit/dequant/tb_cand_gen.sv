@@ -9,14 +9,15 @@ module tb_cand_gen;
 
   localparam int CandLatency = 10;
 
-  logic          clk;
-  logic          rst_n;
-  dtq_dispatch_t setup;
-  logic          in_valid;
-  logic          in_ready;
-  dtq_cand_in_t  in_coef;
-  logic          out_valid;
-  dtq_cand_rec_t out_rec;
+  logic              clk;
+  logic              rst_n;
+  dtq_dispatch_t     setup;
+  logic              in_valid;
+  logic              in_ready;
+  dtq_cand_in_t      in_coef;
+  dtq_scaling_list_t in_list;
+  logic              out_valid;
+  dtq_cand_rec_t     out_rec;
 
   dtq_cand_gen dut (
       .clk_i      (clk),
@@ -25,6 +26,7 @@ module tb_cand_gen;
       .in_valid_i (in_valid),
       .in_ready_o (in_ready),
       .in_i       (in_coef),
+      .in_list_i  (in_list),
       .out_valid_o(out_valid),
       .out_o      (out_rec)
   );
@@ -67,10 +69,26 @@ module tb_cand_gen;
     return fb;
   endfunction
 
-  // Weight of a position: 16 for transform skip, a weight of 0 counts as 1
-  function automatic longint unsigned weight_ref(dtq_dispatch_t d, dtq_cand_in_t c);
-    if (d.params.hdr.ts) return 16;
-    return (c.weight == 0) ? 1 : longint'(c.weight);
+  // List weight of a position: 16 for transform skip and id 31, else the matrix entry at
+  // (x * 2^ls / 2^lw, y * 2^ls / 2^lh), with the DC value at (0, 0) for ids 14 to 27
+  function automatic int list_weight_ref(dtq_dispatch_t d, dtq_scaling_list_t l,
+                                         dtq_cand_in_t c);
+    int id, ls, column, row;
+    id = int'(d.params.hdr.scaling_id);
+    if (d.params.hdr.ts || id >= 28) return 16;
+    ls = (id < 2) ? 1 : ((id < 8) ? 2 : 3);
+    if (id >= 14 && c.pos_x == 0 && c.pos_y == 0) return int'(l.dc);
+    column = (int'(c.pos_x) << ls) >> d.params.hdr.log2w;
+    row    = (int'(c.pos_y) << ls) >> d.params.hdr.log2h;
+    return int'(l.weight[8*row+column]);
+  endfunction
+
+  // A weight of 0 counts as 1
+  function automatic longint unsigned weight_ref(dtq_dispatch_t d, dtq_scaling_list_t l,
+                                                 dtq_cand_in_t c);
+    int w;
+    w = list_weight_ref(d, l, c);
+    return (w == 0) ? 1 : longint'(w);
   endfunction
 
   // Effective method: transform skip is never DQ, and its DQ and SDH jobs run as RDOQ
@@ -80,7 +98,8 @@ module tb_cand_gen;
     return d.params.q.dq ? 2 : 1;
   endfunction
 
-  function automatic dtq_cand_rec_t reference(dtq_dispatch_t d, dtq_cand_in_t c);
+  function automatic dtq_cand_rec_t reference(dtq_dispatch_t d, dtq_scaling_list_t l,
+                                              dtq_cand_in_t c);
     dtq_cand_rec_t r;
     longint unsigned mag, w, sw, m_recip, v, wn, sp, d2, dc, levels[2][2], recon[2][2];
     longint unsigned num, den;
@@ -100,12 +119,12 @@ module tb_cand_gen;
     r.cg_last    = c.cg_last;
     r.blk_last   = c.blk_last;
     r.coef       = c.coef;
-    r.weight     = c.weight;
+    r.weight     = 8'(list_weight_ref(d, l, c));
     fb           = cost_point_ref(d);
     g            = d.params.q.gamma;
     mq           = d.params.q.rem_m;
     mag          = (c.coef < 0) ? longint'(-int'(c.coef)) : longint'(c.coef);
-    w            = weight_ref(d, c);
+    w            = weight_ref(d, l, c);
     sw           = floor_log2(w);
     m_recip      = (((64'd1 << (19 + sw)) / w) * ((64'd1 << 24) / level_scale[g][mq])) >> 14;
     sv           = 17 + int'(sw) + int'(d.params.q.shift_p) - int'(d.params.q.bd_shift);
@@ -202,7 +221,6 @@ module tb_cand_gen;
     r.cg_last        = c.cg_last;
     r.blk_last       = c.blk_last;
     r.coef           = c.coef;
-    r.weight         = c.weight;
     r.cfg.job        = d.job;
     r.cfg.bank       = d.params.hdr.bank;
     r.cfg.chroma     = (d.params.hdr.comp != CompY);
@@ -218,12 +236,12 @@ module tb_cand_gen;
   endfunction
 
   // Coarse check of v against |c| / Delta in real numbers
-  function automatic bit v_close(dtq_dispatch_t d, dtq_cand_in_t c);
+  function automatic bit v_close(dtq_dispatch_t d, dtq_scaling_list_t l, dtq_cand_in_t c);
     real step, ideal;
     longint unsigned v, mag, w, sw, m_recip;
     int sv;
     mag = (c.coef < 0) ? longint'(-int'(c.coef)) : longint'(c.coef);
-    w = weight_ref(d, c);
+    w = weight_ref(d, l, c);
     step = real'(w) * real'(level_scale[d.params.q.gamma][d.params.q.rem_m]) *
         $pow(2.0, real'(int'(d.params.q.shift_p) - int'(d.params.q.bd_shift)));
     ideal = real'(mag) / step;
@@ -296,9 +314,9 @@ module tb_cand_gen;
         tc = turnover_q.pop_front();
         check_hand(hand.pop_front());
         if (out_rec !== e || (cycle - ic) != CandLatency) begin
-          $display("FAIL %s slot %0d parity %0d job %0d step %0d coef %0d weight %0d latency %0d",
+          $display("FAIL %s slot %0d parity %0d job %0d step %0d coef %0d weight %0d/%0d latency %0d",
                    e.setup ? "set-up" : "position", e.slot, e.parity, e.job, e.setup_step,
-                   $signed(e.coef), e.weight, cycle - ic);
+                   $signed(e.coef), out_rec.weight, e.weight, cycle - ic);
           $display("  header got %h exp %h", {out_rec.slot, out_rec.parity, out_rec.job,
                                               out_rec.setup, out_rec.setup_step, out_rec.blk_first,
                                               out_rec.blk_last}, {
@@ -332,9 +350,10 @@ module tb_cand_gen;
   // record of its own block.
   typedef struct {
     dtq_cand_in_t  c;
-    dtq_dispatch_t d;
-    hand_t         h;
-    bit            turnover;
+    dtq_dispatch_t     d;
+    dtq_scaling_list_t l;
+    hand_t             h;
+    bit                turnover;
   } item_t;
 
   item_t queue       [NumSlots] [$];
@@ -361,6 +380,7 @@ module tb_cand_gen;
     d.params.hdr.comp = dtq_comp_e'($urandom % 3);
     d.params.hdr.bank = 1'($urandom);
     d.params.hdr.method = method;
+    d.params.hdr.scaling_id = (($urandom % 4) == 0) ? ScalingFlat : 5'($urandom % 28);
     d.params.q.dq = (method == MethodDq) && !ts;
     qpq = qp + int'(d.params.q.dq);
     size_sum = log2w + log2h;
@@ -406,17 +426,35 @@ module tb_cand_gen;
     return d;
   endfunction
 
-  function automatic dtq_cand_in_t random_coef(dtq_dispatch_t d, int kind);
+  // Scaling list with about one weight in 32 set to 0
+  function automatic dtq_scaling_list_t random_list();
+    dtq_scaling_list_t l;
+    for (int e = 0; e < ListEntries; e++) begin
+      l.weight[e] = (($urandom % 32) == 0) ? 8'd0 : 8'(1 + $urandom % 255);
+    end
+    l.dc = (($urandom % 16) == 0) ? 8'd0 : 8'(1 + $urandom % 255);
+    return l;
+  endfunction
+
+  // Positions inside the coded region of the block, (0, 0) one time in eight
+  function automatic dtq_cand_in_t random_coef(dtq_dispatch_t d, dtq_scaling_list_t l, int kind);
     dtq_cand_in_t c;
     int           value;
+    int           width;
+    int           height;
+    width      = 1 << ((d.params.hdr.log2w > 5) ? 5 : d.params.hdr.log2w);
+    height     = 1 << ((d.params.hdr.log2h > 5) ? 5 : d.params.hdr.log2h);
     c          = '0;
     c.job      = d.job;
     c.scan_pos = 10'($urandom);
-    c.pos_x    = 5'($urandom);
-    c.pos_y    = 5'($urandom);
+    c.pos_x    = 5'($urandom % width);
+    c.pos_y    = 5'($urandom % height);
+    if (($urandom % 8) == 0) begin
+      c.pos_x = '0;
+      c.pos_y = '0;
+    end
     c.cg_first = 1'($urandom);
     c.cg_last  = 1'($urandom);
-    c.weight   = ($urandom % 3 == 0) ? 8'd16 : 8'($urandom);
     case (kind)
       0: value = int'($urandom % 129) - 64;
       1: value = int'($urandom % 4097) - 2048;
@@ -427,7 +465,7 @@ module tb_cand_gen;
         longint unsigned step2;
         int e1;
         e1 = int'(d.params.q.bd_shift) - int'(d.params.q.shift_p) + 1;
-        step2 = longint'(weight_ref(d, c)) *
+        step2 = longint'(weight_ref(d, l, c)) *
             longint'(level_scale[d.params.q.gamma][d.params.q.rem_m]);
         step2 = longint'($urandom % 64 + 1) * step2;
         step2 = (e1 >= 0) ? (step2 >> e1) : (step2 << (-e1));
@@ -443,7 +481,7 @@ module tb_cand_gen;
   function automatic item_t setup_item(int slot, bit parity, dtq_dispatch_t d, int step);
     item_t it;
     it              = '{default: '0};
-    it.c            = random_coef(d, int'($urandom % 4));
+    it.c            = random_coef(d, random_list(), int'($urandom % 4));
     it.c.slot       = 1'(slot);
     it.c.parity     = parity;
     it.c.setup      = 1'b1;
@@ -461,6 +499,8 @@ module tb_cand_gen;
     bit parity;
     item_t it;
     item_t steps[SetupSteps];
+    dtq_scaling_list_t list;
+    list = random_list();
     parity = next_parity[slot];
     next_parity[slot] = !parity;
     for (int step = 0; step < SetupSteps; step++) begin
@@ -478,12 +518,13 @@ module tb_cand_gen;
     pos_count[slot] = positions;
     for (int n = 0; n < positions; n++) begin
       it             = '{default: '0};
-      it.c           = random_coef(d, int'($urandom % 5));
+      it.c           = random_coef(d, list, int'($urandom % 5));
       it.c.slot      = 1'(slot);
       it.c.parity    = parity;
       it.c.blk_first = (n == 0);
       it.c.blk_last  = (n == positions - 1);
       it.d           = d;
+      it.l           = list;
       it.turnover    = turnover;
       queue[slot].push_back(it);
     end
@@ -495,18 +536,22 @@ module tb_cand_gen;
     return d;
   endfunction
 
+  // The list of the record's entry comes beside each position only, so set-up
+  // records and idle cycles see another list
   task automatic issue(item_t it);
     in_valid = 1'b1;
     in_coef  = it.c;
     // Only step 0 samples the dispatch record; other records see noise
     setup    = (it.c.setup && it.c.setup_step == 2'd0) ? it.d : noise();
-    expected.push_back(it.c.setup ? setup_reference(it.d, it.c) : reference(it.d, it.c));
+    in_list  = it.c.setup ? random_list() : it.l;
+    expected.push_back(it.c.setup ? setup_reference(it.d, it.c) : reference(it.d, it.l, it.c));
     issue_cycle.push_back(cycle);
     hand.push_back(it.h);
     turnover_q.push_back(it.turnover);
     if (!it.c.setup && it.d.params.hdr.ts) ts_records++;
-    if (!it.c.setup && !v_close(it.d, it.c)) begin
-      $display("FAIL v off its definition, coef %0d weight %0d", $signed(it.c.coef), it.c.weight);
+    if (!it.c.setup && !v_close(it.d, it.l, it.c)) begin
+      $display("FAIL v off its definition, coef %0d weight %0d", $signed(it.c.coef),
+               weight_ref(it.d, it.l, it.c));
       failed++;
     end
   endtask
@@ -548,6 +593,7 @@ module tb_cand_gen;
       end else begin
         in_valid = 1'b0;
         setup    = noise();
+        in_list  = random_list();
       end
     end
     @(negedge clk);
@@ -556,7 +602,7 @@ module tb_cand_gen;
   endtask
 
   // Transform skip at qP 16: p = 2, m = 4, bd = 10, so the step is
-  // 16 * 64 * 2^(2 - 10) = 4 and x = |c| / 4 whatever weight the port gives
+  // 16 * 64 * 2^(2 - 10) = 4 and x = |c| / 4 whatever weight the list holds
   task automatic directed_ts();
     dtq_dispatch_t d;
     dtq_method_e methods[5] = '{MethodDz, MethodDz, MethodSdh, MethodDq, MethodRdoq};
@@ -582,13 +628,15 @@ module tb_cand_gen;
       d.params.q.rem_m     = 3'd4;
       d.params.q.bd_shift  = 4'd10;
       d.params.q.dz_offset = 9'(offsets[m]);
+      d.params.hdr.scaling_id = 5'd20;
       add_block(0, d, 3);
       add_block(1, d, 2);
       for (int k = 0; k < 5; k++) begin
         item_t it;
         it                         = queue[k%2][SetupSteps+k/2];
         it.c.coef                  = 16'(coefs[k]);
-        it.c.weight                = (k % 2) ? 8'd200 : 8'd16;
+        it.l.weight                = {ListEntries{8'((k % 2) ? 200 : 16)}};
+        it.l.dc                    = 8'd200;
         it.h.active                = 1'b1;
         it.h.level                 = '{'{want[m][k][0], want[m][k][1]}, '{0, 0}};
         it.h.zero_ok               = 1'(want[m][k][2]);
@@ -637,6 +685,7 @@ module tb_cand_gen;
     setup           = '0;
     in_valid        = 1'b0;
     in_coef         = '0;
+    in_list         = '0;
     rst_n           = 1'b0;
     repeat (3) @(posedge clk);
     @(negedge clk);

@@ -52,6 +52,11 @@ module dtq_jobq_tb;
   logic              [NumLaneSlots-1:0] disp_valid;
   logic              [NumLaneSlots-1:0] disp_ready;
   dtq_dispatch_t                        disp;
+  dtq_scaling_list_t                    disp_list;
+  logic                                 sl_rd_en;
+  logic                                 sl_rd_bank;
+  logic              [             4:0] sl_rd_id;
+  dtq_scaling_list_t                    sl_rd_list;
   logic              [      StageW-1:0] slot_left          [NumLaneSlots];
   logic              [  RingCountW-1:0] ring_free          [    NumLanes];
   logic              [   RingAddrW-1:0] ring_base          [    NumLanes];
@@ -105,7 +110,12 @@ module dtq_jobq_tb;
       .disp_valid_o        (disp_valid),
       .disp_ready_i        (disp_ready),
       .disp_o              (disp),
+      .disp_list_o         (disp_list),
       .slot_left_i         (slot_left),
+      .sl_rd_en_o          (sl_rd_en),
+      .sl_rd_bank_o        (sl_rd_bank),
+      .sl_rd_id_o          (sl_rd_id),
+      .sl_rd_list_i        (sl_rd_list),
       .ring_free_i         (ring_free),
       .ring_base_i         (ring_base),
       .ring_reserve_valid_o(ring_reserve_valid),
@@ -362,12 +372,38 @@ module dtq_jobq_tb;
     d.qp          = 7'(qp);
     d.intra       = tag[0];
     d.ts          = 1'b0;
-    d.scaling_id  = ScalingFlat;
+    d.scaling_id  = (tag % 3 == 0) ? ScalingFlat : 5'(tag % 28);
     d.method      = 3'(MethodDq);
     d.slice_start = slice_start;
     d.table_set   = SetIdW'(set_id);
     return d;
   endfunction
+
+  // ===========================================================================
+  // Scaling list store stand-in, one read per cycle, one cycle of latency
+  // ===========================================================================
+  function automatic dtq_scaling_list_t list_content(input bit bank, input int id);
+    dtq_scaling_list_t l;
+    for (int e = 0; e < ListEntries; e++) l.weight[e] = 8'(1 + id * 7 + e + (bank ? 90 : 0));
+    l.dc = 8'(200 + id + (bank ? 30 : 0));
+    return l;
+  endfunction
+
+  // Flat for transform skip and the ids above 27, weight and DC value 16
+  function automatic dtq_scaling_list_t list_expected(input int j);
+    dtq_scaling_list_t l;
+    if (m_desc[j].ts || m_desc[j].scaling_id >= 28) begin
+      l.weight = {ListEntries{8'd16}};
+      l.dc     = 8'd16;
+      return l;
+    end
+    return list_content(m_bank[j], int'(m_desc[j].scaling_id));
+  endfunction
+
+  always @(posedge clk) begin
+    if (sl_rd_en) sl_rd_list <= list_content(sl_rd_bank, int'(sl_rd_id));
+    else sl_rd_list <= 'x;
+  end
 
   function automatic dtq_job_t make_params(input int job, input dtq_desc_t d, input bit bank);
     dtq_job_t p;
@@ -942,11 +978,14 @@ module dtq_jobq_tb;
       check(m_blkdone[j] && m_bound[j] && m_status[j] != StatusLenError,
             "dispatch of a loaded valid job");
       check(disp.params == m_params[j], "dispatch parameters from the store");
+      check(disp_list == list_expected(j), $sformatf(
+            "dispatch scaling list of job %0d, id %0d", j, m_desc[j].scaling_id));
       check(disp.info == m_info[j], "dispatch block summary");
     end
     for (int s = 0; s < NumLaneSlots; s++) begin
       if (disp_valid[s] && disp_ready[s]) begin
         j = int'(disp.job);
+        check(disp_list == list_expected(j), "scaling list at the transfer");
         if (m_abandon_exp[j] && !m_abandon_got[j]) deferred_seen++;
         m_disp[j]         = 1;
         m_lane[j]         = s / NumSlots;

@@ -38,6 +38,7 @@ module dtq_lane_tb;
   logic             [NumSlots-1:0] disp_valid;
   logic             [NumSlots-1:0] disp_ready;
   dtq_dispatch_t                   disp;
+  dtq_scaling_list_t               disp_list;
   logic                            rd_req_valid;
   logic                            rd_req_ready;
   dtq_rd_req_t                     rd_req;
@@ -67,6 +68,7 @@ module dtq_lane_tb;
       .disp_valid_i   (disp_valid),
       .disp_ready_o   (disp_ready),
       .disp_i         (disp),
+      .disp_list_i    (disp_list),
       .rd_req_valid_o (rd_req_valid),
       .rd_req_ready_i (rd_req_ready),
       .rd_req_o       (rd_req),
@@ -308,7 +310,9 @@ module dtq_lane_tb;
   } plan_e;
 
   class lane_blk_c extends blk_c;
-    dtq_dispatch_t disp;
+    dtq_dispatch_t     disp;
+    dtq_scaling_list_t list;
+    int                list_id;
     int            slot             = -1;
     int            parity           = -1;
     int            slot_index;
@@ -370,6 +374,7 @@ module dtq_lane_tb;
   int        aband_traceback;
   int        aband_results;
   int        ts_done;
+  int        list_checked;
   int        total_nz;
   bit        allow_abandon;
   bit        drained;
@@ -465,10 +470,31 @@ module dtq_lane_tb;
       d.params.q.bd_shift = 4'd10;
     end
     b.ts              = ts;
+
+    // Half the blocks take a random list; flat ones are sent weights of 16 as the job queue does
+    b.list_id = ($urandom_range(0, 1) == 0) ? 31 : $urandom_range(0, 27);
+    d.params.hdr.scaling_id = 5'(b.list_id);
+    if (ts || b.list_id == 31) begin
+      b.list.weight = {ListEntries{8'd16}};
+      b.list.dc     = 8'd16;
+    end else begin
+      for (int e = 0; e < ListEntries; e++) b.list.weight[e] = 8'($urandom_range(1, 255));
+      b.list.dc = 8'($urandom_range(1, 255));
+    end
+
     b.disp            = d;
     b.positions       = b.empty ? 0 : ts ? 16 * b.num_cg : 16 * (b.last_cg + 1);
     next_gp[b.serial] = ts ? 0 : 16 * b.last_cg + 15;
     return b;
+  endfunction
+
+  // Weight of a position by the specification's nearest-neighbour rule
+  function automatic int list_weight_ref(lane_blk_c b, int x, int y);
+    int ls;
+    if (b.ts || b.list_id >= 28) return 16;
+    ls = (b.list_id < 2) ? 1 : ((b.list_id < 8) ? 2 : 3);
+    if (b.list_id >= 14 && x == 0 && y == 0) return int'(b.list.dc);
+    return int'(b.list.weight[8*((y<<ls)>>b.log2h)+((x<<ls)>>b.log2w)]);
   endfunction
 
   // Abandon about one block in eight, at a phase drawn here and met later
@@ -675,6 +701,10 @@ module dtq_lane_tb;
     b.dzero[gp] = longint'(r.dist_zero);
     b.qzero[gp] = int'($signed(r.qerr_zero));
     b.weight[gp] = int'(r.weight);
+    check(int'(r.weight) == list_weight_ref(b, int'(r.pos_x), int'(r.pos_y)), $sformatf(
+          "job %0d pos %0d,%0d list %0d weight %0d, expected %0d", r.job, r.pos_x, r.pos_y,
+          b.list_id, r.weight, list_weight_ref(b, int'(r.pos_x), int'(r.pos_y))));
+    list_checked++;
     for (int p = 0; p < 2; p++) begin
       b.cv[gp][p]  = r.cand[0][p].valid;
       b.cl[gp][p]  = int'(r.cand[0][p].level);
@@ -885,8 +915,7 @@ module dtq_lane_tb;
       tile[s].cg_y    = '0;
     end else begin
       for (int n = 0; n < 16; n++) begin
-        tile[s].coef[4*ScanY[n]+ScanX[n]]   = CoefW'(b.coef[16*c+n]);
-        tile[s].weight[4*ScanY[n]+ScanX[n]] = WeightW'(16);
+        tile[s].coef[4*ScanY[n]+ScanX[n]] = CoefW'(b.coef[16*c+n]);
       end
     end
     tile_valid[s] = 1'b1;
@@ -1059,6 +1088,7 @@ module dtq_lane_tb;
     id_next = (job + 1) % NumJobs;
     bind_job(pending[0], job);
     disp          = pending[0].disp;
+    disp_list     = pending[0].list;
     disp_valid[s] = 1'b1;
   endtask
 
@@ -1297,6 +1327,8 @@ module dtq_lane_tb;
     rst_n           = 1'b0;
     disp_valid      = '0;
     disp            = '0;
+    disp_list       = '0;
+    list_checked    = 0;
     rd_req_ready    = 1'b0;
     tile_valid      = '0;
     tile            = '0;
@@ -1479,6 +1511,8 @@ module dtq_lane_tb;
           jobs_held);
     end
 `endif
+    $display("%0d candidate weights checked against the scaling list", list_checked);
+    check(list_checked > 1000, $sformatf("%0d candidate weights checked", list_checked));
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

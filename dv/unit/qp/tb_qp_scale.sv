@@ -35,18 +35,7 @@ module tb_qp_scale;
   logic                                           lam_rd_bank;
   logic              [          6:0]              lam_rd_idx;
   logic              [         63:0]              lam_rd_data;
-  logic                                           sl_rd_en;
-  logic                                           sl_rd_bank;
-  logic              [          4:0]              sl_rd_id;
-  logic              [          2:0]              sl_rd_row;
-  logic              [         63:0]              sl_rd_data;
-  logic              [  WeightW-1:0]              sl_dc         [NumBanks] [NumScalingLists];
   logic              [  WeightW-1:0]              sl_min        [NumBanks] [NumScalingLists];
-  logic                                           wt_req_valid;
-  logic                                           wt_req_ready;
-  dtq_wt_req_t                                    wt_req;
-  logic                                           wt_resp_valid;
-  logic              [TileCoefs-1:0][WeightW-1:0] wt_resp;
 
   dtq_qp_scale dut (
       .clk_i          (clk),
@@ -70,18 +59,7 @@ module tb_qp_scale;
       .lam_rd_bank_o  (lam_rd_bank),
       .lam_rd_idx_o   (lam_rd_idx),
       .lam_rd_data_i  (lam_rd_data),
-      .sl_rd_en_o     (sl_rd_en),
-      .sl_rd_bank_o   (sl_rd_bank),
-      .sl_rd_id_o     (sl_rd_id),
-      .sl_rd_row_o    (sl_rd_row),
-      .sl_rd_data_i   (sl_rd_data),
-      .sl_dc_i        (sl_dc),
-      .sl_min_i       (sl_min),
-      .wt_req_valid_i (wt_req_valid),
-      .wt_req_ready_o (wt_req_ready),
-      .wt_req_i       (wt_req),
-      .wt_resp_valid_o(wt_resp_valid),
-      .wt_resp_o      (wt_resp)
+      .sl_min_i       (sl_min)
   );
 
   // ---------------------------------------------------------------------------
@@ -90,7 +68,6 @@ module tb_qp_scale;
   int     chroma_tab[NumBanks][              2] [NumQpIdx];
   longint kappa_tab [NumBanks][       NumQpIdx];
   longint ikappa_tab[NumBanks][       NumQpIdx];
-  int     list_tab  [NumBanks][NumScalingLists] [       8] [8];
 
   always_ff @(posedge clk) begin
     if (cqp_rd_en) begin
@@ -104,13 +81,6 @@ module tb_qp_scale;
       };
     end else begin
       lam_rd_data <= 'x;
-    end
-    if (sl_rd_en) begin
-      for (int i = 0; i < 8; i++) begin
-        sl_rd_data[8*i+:8] <= 8'(list_tab[sl_rd_bank][sl_rd_id][sl_rd_row][i]);
-      end
-    end else begin
-      sl_rd_data <= 'x;
     end
   end
 
@@ -349,50 +319,6 @@ module tb_qp_scale;
   end
 
   // ---------------------------------------------------------------------------
-  // Weight port checker
-  // ---------------------------------------------------------------------------
-  dtq_wt_req_t wt_pending [$];
-  int          wt_checked;
-
-  function automatic int ref_weight(dtq_wt_req_t r, int x, int y);
-    int ls, i, j;
-    if (r.ts || r.scaling_id >= 28) return 16;
-    ls = (r.scaling_id < 2) ? 1 : ((r.scaling_id < 8) ? 2 : 3);
-    if (r.scaling_id >= 14 && x == 0 && y == 0) return sl_dc[r.bank][r.scaling_id];
-    i = (x << ls) >> r.log2w;
-    j = (y << ls) >> r.log2h;
-    return list_tab[r.bank][r.scaling_id][j][i];
-  endfunction
-
-  always @(posedge clk) begin
-    if (rst_n && wt_req_valid && wt_req_ready) begin
-      wt_pending.push_back(wt_req);
-    end
-    if (rst_n && wt_resp_valid) begin
-      dtq_wt_req_t r;
-      bit          ok;
-      ok = 1'b1;
-      if (wt_pending.size() == 0) begin
-        ok = 1'b0;
-      end else begin
-        r = wt_pending.pop_front();
-        for (int y = 0; y < 4; y++) begin
-          for (int x = 0; x < 4; x++) begin
-            if (int'(wt_resp[4*y+x]) != ref_weight(r, 4 * r.cg_x + x, 4 * r.cg_y + y)) ok = 1'b0;
-          end
-        end
-      end
-      if (ok) begin
-        passed++;
-      end else begin
-        $display("FAIL weight response id %0d cg %0d,%0d", r.scaling_id, r.cg_x, r.cg_y);
-        failed++;
-      end
-      wt_checked++;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
   task automatic issue(dtq_desc_t d, int bank, int job);
@@ -551,8 +477,6 @@ module tb_qp_scale;
     passed = 0;
     failed = 0;
     req_valid = 1'b0;
-    wt_req_valid = 1'b0;
-    wt_req = '0;
     req_desc = '0;
     req_bank = 1'b0;
     req_job = '0;
@@ -582,14 +506,6 @@ module tb_qp_scale;
       ikappa_tab[b][5] = 64'd65536;
       ikappa_tab[b][6] = 64'd0;
       for (int id = 0; id < NumScalingLists; id++) begin
-        int mn;
-        mn = 255;
-        for (int j = 0; j < 8; j++) begin
-          for (int i = 0; i < 8; i++) begin
-            list_tab[b][id][j][i] = 1 + int'($urandom % 255);
-          end
-        end
-        sl_dc[b][id]  = 8'(1 + $urandom % 255);
         sl_min[b][id] = 8'(1 + $urandom % 40);
       end
     end
@@ -640,8 +556,8 @@ module tb_qp_scale;
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
     #0.1;
-    if (wt_req_ready !== 1'b0 || resp_valid !== 1'b0 || wt_resp_valid !== 1'b0) begin
-      $display("FAIL ready or valid in the first cycle after reset");
+    if (resp_valid !== 1'b0) begin
+      $display("FAIL valid in the first cycle after reset");
       failed++;
     end
     for (int n = 0; n < 50; n++) begin
@@ -652,68 +568,9 @@ module tb_qp_scale;
     idle();
     repeat (RespLatency + 2) @(posedge clk);
 
-    // Weight port: random requests with random gaps
-    for (int n = 0; n < 1500; n++) begin
-      dtq_wt_req_t w;
-      w.bank       = 1'($urandom);
-      w.scaling_id = (($urandom % 3) == 0) ? 5'd31 : 5'($urandom % 28);
-      w.ts         = ($urandom % 8) == 0;
-      w.log2w      = 3'(2 + $urandom % 5);
-      w.log2h      = 3'(2 + $urandom % 5);
-      w.cg_x       = 3'($urandom % ((w.log2w >= 5) ? 8 : (1 << (w.log2w - 2))));
-      w.cg_y       = 3'($urandom % ((w.log2h >= 5) ? 8 : (1 << (w.log2h - 2))));
-      @(negedge clk);
-      wt_req_valid = 1'b1;
-      wt_req       = w;
-      #0.1;
-      while (!wt_req_ready) begin
-        @(negedge clk);
-        #0.1;
-      end
-      @(posedge clk);
-      #0.1 wt_req_valid = 1'b0;
-      if ($urandom % 2) repeat ($urandom % 3) @(posedge clk);
-    end
-    // Reset with a list request in progress
-    @(negedge clk);
-    wt_req_valid      = 1'b1;
-    wt_req.scaling_id = 5'd20;
-    wt_req.ts         = 1'b0;
-    #0.1;
-    while (!wt_req_ready) begin
-      @(negedge clk);
-      #0.1;
-    end
-    @(posedge clk);
-    #0.1 wt_req_valid = 1'b0;
-    @(negedge clk);
-    rst_n = 1'b0;
-    wt_pending.delete();
-    @(negedge clk);
-    rst_n = 1'b1;
-    for (int n = 0; n < 200; n++) begin
-      dtq_wt_req_t w;
-      w.bank       = 1'($urandom);
-      w.scaling_id = (($urandom % 3) == 0) ? 5'd31 : 5'($urandom % 28);
-      w.ts         = 1'b0;
-      w.log2w      = 3'(2 + $urandom % 5);
-      w.log2h      = 3'(2 + $urandom % 5);
-      w.cg_x       = 3'($urandom % ((w.log2w >= 5) ? 8 : (1 << (w.log2w - 2))));
-      w.cg_y       = 3'($urandom % ((w.log2h >= 5) ? 8 : (1 << (w.log2h - 2))));
-      @(negedge clk);
-      wt_req_valid = 1'b1;
-      wt_req       = w;
-      #0.1;
-      while (!wt_req_ready) begin
-        @(negedge clk);
-        #0.1;
-      end
-      @(posedge clk);
-      #0.1 wt_req_valid = 1'b0;
-    end
     repeat (10) @(posedge clk);
-    if (pending.size() != 0 || wt_pending.size() != 0) begin
-      $display("FAIL %0d job and %0d weight responses missing", pending.size(), wt_pending.size());
+    if (pending.size() != 0) begin
+      $display("FAIL %0d job responses missing", pending.size());
       failed++;
     end
     $display("transform-skip responses %0d, worked-value checks %0d", ts_checked, literal_checked);

@@ -93,9 +93,7 @@ module dtq_tables_tb;
   logic                      sl_en = 1'b0;
   logic                      sl_bank = 1'b0;
   logic              [  4:0] sl_id = '0;
-  logic              [  2:0] sl_row = '0;
-  logic              [ 63:0] sl_data;
-  logic              [  7:0] sl_dc               [NumBanks] [NumScalingLists];
+  dtq_scaling_list_t         sl_list;
   logic              [  7:0] sl_min              [NumBanks] [NumScalingLists];
   dtq_slice_params_t         slice_params        [NumBanks];
 
@@ -205,9 +203,7 @@ module dtq_tables_tb;
       .sl_rd_en_i    (sl_en),
       .sl_rd_bank_i  (sl_bank),
       .sl_rd_id_i    (sl_id),
-      .sl_rd_row_i   (sl_row),
-      .sl_rd_data_o  (sl_data),
-      .sl_dc_o       (sl_dc),
+      .sl_rd_list_o  (sl_list),
       .sl_min_o      (sl_min),
       .slice_params_o(slice_params)
   );
@@ -536,27 +532,23 @@ module dtq_tables_tb;
     end
     check(errors == 0, $sformatf("lambda and chroma QP readback, %0d errors", errors));
 
+    // Whole lists, one read per cycle, each list on the output the cycle after its read
     errors = 0;
-    for (int s = 0; s < 28; s++) begin
-      for (int y = 0; y < 8; y++) begin
-        logic [63:0] expected;
-        for (int x = 0; x < 8; x++) begin
-          expected[8*x+:8] = exp_weight[s][8*y+x];
+    for (int s = 0; s <= 28; s++) begin
+      @(posedge clk);
+      #1;
+      if (s > 0) begin
+        for (int e = 0; e < 64; e++) begin
+          if (sl_list.weight[e] != exp_weight[s-1][e]) errors++;
         end
-        @(posedge clk);
-        #1;
-        sl_en   = 1'b1;
-        sl_bank = bank;
-        sl_id   = 5'(s);
-        sl_row  = 3'(y);
-        @(posedge clk);
-        #1;
-        sl_en = 1'b0;
-        if (sl_data != expected) errors++;
+        if (sl_list.dc != exp_dc[s-1]) errors++;
+        if (sl_min[bank][s-1] != exp_min[s-1]) errors++;
       end
-      if (sl_dc[bank][s] != exp_dc[s]) errors++;
-      if (sl_min[bank][s] != exp_min[s]) errors++;
+      sl_en   = (s < 28);
+      sl_bank = bank;
+      sl_id   = 5'(s % 28);
     end
+    sl_en = 1'b0;
     check(errors == 0, $sformatf("scaling list readback, %0d errors", errors));
 
     errors = 0;
