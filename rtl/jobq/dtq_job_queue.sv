@@ -449,6 +449,19 @@ module dtq_job_queue
     disp_o.ring_base = disp_base_q;
   end
 
+  // Scaling list of each entry, flat for transform skip and the ids above 27
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_flat_q <= '1;
+      for (int unsigned j = 0; j < NumJobs; j++) begin
+        list_id_q[j] <= '0;
+      end
+    end else if (admit) begin
+      list_flat_q[tail_q] <= desc_q.ts || (32'(desc_q.scaling_id) >= NumScalingLists);
+      list_id_q[tail_q]   <= desc_q.scaling_id;
+    end
+  end
+
   // Scaling list, read beside the parameters and held the same way. A flat job
   // reads nothing and is sent weights of 16. The job's bank stays busy until it
   // retires, so the loader cannot change the list under an offer.
@@ -514,19 +527,6 @@ module dtq_job_queue
   assign retire_job_o = head_q;
 
   // ===========================================================================
-  // Scaling list of each entry, flat for transform skip and the ids above 27
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      list_flat_q <= '1;
-      for (int unsigned j = 0; j < NumJobs; j++) begin
-        list_id_q[j] <= '0;
-      end
-    end else if (admit) begin
-      list_flat_q[tail_q] <= desc_q.ts || (32'(desc_q.scaling_id) >= NumScalingLists);
-      list_id_q[tail_q]   <= desc_q.scaling_id;
-    end
-  end
-
   // Ring pointers, credits and bank counts
   // ===========================================================================
   logic [CreditSumW-1:0] credits_sum;
