@@ -10,8 +10,9 @@ SystemVerilog for one 400 MHz clock on ASAP7.
 
 ```
  descriptors ---> [job queue + dispatcher] <--- cancels        APB4 <--> [registers + table loader] ---> AXI4 read
-                        |        |                                          | two table banks
- coefficients ---> [coefficient buffer + CG readers] <-- [QP + scaling]     | rate rows (broadcast)
+                        |        ^                                          | two table banks
+                        |    [QP + scaling]                                 | rate rows (broadcast)
+ coefficients ---> [coefficient buffer + CG readers]                        |
  (AXI4-Stream)          |                                                   v
                         +---> lane 0..5: [candidate generator] -> [ACS loop + rate estimator]
                         |                -> [survivor pages] -> [traceback] -> [group decision + SDH]
@@ -79,11 +80,11 @@ beside each. The targets are the requirements' figures.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Sustained throughput on the fixed mix, every output ready on 90% of cycles, batches two to five of six | at least 4.0 coefficients per cycle | 3.936 (scalar-only variant 3.925), slowest single batch 3.559; missed | `make test`, tests `throughput` and `throughput_scalar` |
+| Sustained throughput on the fixed mix, every output ready on 90% of cycles, batches two to five of six | at least 4.0 coefficients per cycle | 3.936 (scalar-only variant 3.925, scaling-list variant 3.885), slowest single batch 3.559; missed | `make test`, tests `throughput`, `throughput_scalar` and `throughput_lists` |
 | Latency of a dense 16x16 block into an idle lane, first input beat to last level | at most 720 cycles | 658 (DQ), 657 (DZ, RDOQ, SDH) | `make test`, tests `latency` and `latency_scalar` |
 | Double-precision J within 0.1% of a double-precision trellis | 99% of 10,000 blocks | 99.88% (9,298 of 9,309 blocks of DQ, RDOQ and SDH; 11 misses printed) | `make quality` |
 | Post-synthesis setup slack at 400 MHz, ASAP7 slow corner, ideal clock | at least 0 | `dtq_trellis` +177.9 ps, `dtq_rate_est` +45.5 ps, `dtq_job_queue` +145.6 ps, `dtq_acct_tile` +442.7 ps, `dtq_qp_scale` +426.1 ps; the whole `dtq_top` did not fit this machine (below) | `make synth DESIGN_NAME=<module>` |
-| Top-level tests against the reference model | all pass | 64 passed, 0 failed, 2 known issues failing (throughput) | `make test` |
+| Top-level tests against the reference model | all pass | 64 passed, 0 failed, 3 known issues failing (throughput) | `make test` |
 | Unit testbenches | all pass | 10 of 10 pass | `make test` |
 | Mutants (30 deliberate one-line faults) | every one killed, at most two waived | 28 killed, 1 proved equivalent by eqy (m24), 1 waived (m33) | `make mutants` |
 
@@ -114,11 +115,15 @@ Each line gives a known issue and its reason. Tests marked `known` in
 `dv/tests.list` run in every CI pass and do not fail it.
 
 - Throughput: 3.936 coefficients per cycle against 4.0 (tests `throughput`,
-  `throughput_scalar`). A lane slot still runs one block at a time and waits
-  about 30 cycles for its loop to drain before starting the next, and a
-  dense 32x32 job stays longer than the 32-job window allows.
-- Scaling-list weights: the weight port serves one CG every four cycles for
-  scaling-list jobs on small blocks, below six lanes' peak demand.
+  `throughput_scalar`, `throughput_lists`). A lane slot still runs one block
+  at a time and waits about 30 cycles for its loop to drain before starting
+  the next, and a dense 32x32 job stays longer than the 32-job window allows.
+- Throughput with scaling lists: 3.885 coefficients per cycle against 4.0
+  (test `throughput_lists`, the fixed mix with a list on every job). The
+  lists travel with the dispatch and cost no cycles. Run with the seed of
+  `throughput` (`+seed=28`), the list variant takes the same 29,268 cycles
+  for batches two to five and gives 3.936, so the lower figure comes from
+  the job order of its own seed.
 - Quality: the double-precision trellis and the C model come from one reading
   of the specification. Misses gather at a small cost binary point (large
   coefficients below about QP 10), which the random mix holds few of.
