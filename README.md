@@ -80,7 +80,7 @@ beside each. The targets are the requirements' figures.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Sustained throughput on the fixed mix, every output ready on 90% of cycles, batches two to five of six | at least 4.0 coefficients per cycle | 3.936 (scalar-only variant 3.925, scaling-list variant 3.885), slowest single batch 3.559; missed | `make test`, tests `throughput`, `throughput_scalar` and `throughput_lists` |
+| Sustained throughput on the fixed mix, every output ready on 90% of cycles, batches two to five of six | at least 4.0 coefficients per cycle | 3.943 (scalar-only variant 3.947, scaling-list variant 3.920), slowest single batch 3.558; missed | `make test`, tests `throughput`, `throughput_scalar` and `throughput_lists` |
 | Latency of a dense 16x16 block into an idle lane, first input beat to last level | at most 720 cycles | 658 (DQ), 657 (DZ, RDOQ, SDH) | `make test`, tests `latency` and `latency_scalar` |
 | Double-precision J within 0.1% of a double-precision trellis | 99% of 10,000 blocks | 99.88% (9,298 of 9,309 blocks of DQ, RDOQ and SDH; 11 misses printed) | `make quality` |
 | Post-synthesis setup slack at 400 MHz, ASAP7 slow corner, ideal clock | at least 0 | `dtq_trellis` +177.9 ps, `dtq_rate_est` +45.5 ps, `dtq_job_queue` +145.6 ps, `dtq_acct_tile` +442.7 ps, `dtq_qp_scale` +426.1 ps; the whole `dtq_top` did not fit this machine (below) | `make synth DESIGN_NAME=<module>` |
@@ -114,15 +114,15 @@ unit, and no layout (`make pnr`) has been run.
 Each line gives a known issue and its reason. Tests marked `known` in
 `dv/tests.list` run in every CI pass and do not fail it.
 
-- Throughput: 3.936 coefficients per cycle against 4.0 (tests `throughput`,
+- Throughput: 3.943 coefficients per cycle against 4.0 (tests `throughput`,
   `throughput_scalar`, `throughput_lists`). A lane slot still runs one block
   at a time and waits about 30 cycles for its loop to drain before starting
   the next, and a dense 32x32 job stays longer than the 32-job window allows.
-- Throughput with scaling lists: 3.885 coefficients per cycle against 4.0
+- Throughput with scaling lists: 3.920 coefficients per cycle against 4.0
   (test `throughput_lists`, the fixed mix with a list on every job). The
   lists travel with the dispatch and cost no cycles. Run with the seed of
-  `throughput` (`+seed=28`), the list variant takes the same 29,268 cycles
-  for batches two to five and gives 3.936, so the lower figure comes from
+  `throughput` (`+seed=28`), the list variant takes the same 29,217 cycles
+  for batches two to five and gives 3.943, so the lower figure comes from
   the job order of its own seed.
 - Quality: the double-precision trellis and the C model come from one reading
   of the specification. Misses gather at a small cost binary point (large
