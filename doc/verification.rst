@@ -418,6 +418,8 @@ The tests are listed below.
      - The fixed mix with a scaling list on every job
    * - ``throughput``
      - The fixed mix (section Measurements)
+   * - ``throughput_lists``
+     - The fixed mix with a scaling list on every job (section Measurements)
    * - ``latency``
      - A dense 16x16 job of each method into an idle lane
    * - ``quality``
@@ -698,6 +700,14 @@ purpose: ``issue`` and ``cg_in`` (a record entering the candidate generator,
 with its slot, parity, job and set-up or first and last position flags) and
 ``tb_job_valid``, ``tb_job_ready`` and ``tb_job`` (a finished block handed to
 the traceback). Every other check uses the ports.
+
+The list variant ``throughput_lists`` runs the same mix on the 10-bit image
+with non-flat scaling lists (``table_image_b10_lists.hex``, set 2). Every job
+takes the list of its size, component and intra or inter kind: ids 2 to 7
+for 4x4, 8 to 13 for 8x8, 14 to 19 for 16x16, 20 to 25 for 32x32 (each group
+intra Y, Cb, Cr, then inter Y, Cb, Cr), and 26 (intra) or 27 (inter) for a
+block whose larger side is 64, where the size is that larger side. It is held
+to the same target and fails when the list image is missing.
 
 Quality Run
 ===========

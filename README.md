@@ -10,8 +10,9 @@ SystemVerilog for one 400 MHz clock on ASAP7.
 
 ```
  descriptors ---> [job queue + dispatcher] <--- cancels        APB4 <--> [registers + table loader] ---> AXI4 read
-                        |        |                                          | two table banks
- coefficients ---> [coefficient buffer + CG readers] <-- [QP + scaling]     | rate rows (broadcast)
+                        |        ^                                          | two table banks
+                        |    [QP + scaling]                                 | rate rows (broadcast)
+ coefficients ---> [coefficient buffer + CG readers]                        |
  (AXI4-Stream)          |                                                   v
                         +---> lane 0..5: [candidate generator] -> [ACS loop + rate estimator]
                         |                -> [survivor pages] -> [traceback] -> [group decision + SDH]
@@ -128,8 +129,6 @@ Each line gives a known issue and its reason. Tests marked `known` in
   after the previous block's last position. The design spends three set-up
   turns, because the rate estimator reads three block rows on the rate RAM's
   single read port.
-- Scaling-list weights: the weight port serves one CG every four cycles for
-  scaling-list jobs on small blocks, below six lanes' peak demand.
 - Quality: the double-precision trellis and the C model come from one reading
   of the specification. Misses gather at a small cost binary point (large
   coefficients below about QP 10), which the random mix holds few of.
