@@ -87,7 +87,7 @@ beside each. The targets are the requirements' figures.
 | Post-synthesis setup slack at 400 MHz, ASAP7 slow corner, ideal clock | at least 0 | `dtq_trellis` +157.4 ps, `dtq_rate_est` +142.7 ps, `dtq_cand_gen` +860.6 ps, `dtq_job_queue` +145.6 ps, `dtq_acct_tile` +442.7 ps, `dtq_qp_scale` +426.1 ps; the whole `dtq_top` did not fit this machine (below) | `make synth DESIGN_NAME=<module>` |
 | Top-level tests against the reference model | all pass | 70 passed, 0 failed, 4 known issues failing (three throughput tests, `chain_small`) | `make test` |
 | Unit testbenches | all pass | 10 of 10 pass | `make test` |
-| Mutants (27 deliberate one-line faults) | every one killed, at most two waived | 25 killed, 1 proved equivalent by eqy (m24), 1 waived (m33) | `make mutants` |
+| Mutants (25 deliberate one-line faults) | every one killed, at most two waived | 23 killed, 1 proved equivalent by eqy (m24), 1 waived (m33) | `make mutants` |
 
 The throughput tests run six shuffled batches of the fixed mix back to back
 and divide the coefficients of batches two to five by the cycles between the
