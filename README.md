@@ -111,8 +111,11 @@ Synthesis of the whole `dtq_top` was run twice and did not complete. The
 hierarchical flow spent about 30 minutes in each of its two resource-sharing
 passes and was ended by the memory limit in technology mapping after 89
 minutes. The flat flow without resource sharing reached 22 GB in technology
-mapping after 68 minutes and was stopped. Synthesis was therefore run unit by
-unit, and no layout (`make pnr`) has been run.
+mapping after 68 minutes and was stopped. A top with two lanes
+(`make synth SYNTH_LANES=2 SYNTH_HIERARCHICAL=0 SYNTH_ARGS='-noabc -noshare'`)
+ran for 93 minutes and was ended by the memory limit at 16.4 GB while its
+netlist was being handed to ABC, with other builds running. Synthesis was
+therefore run unit by unit, and no layout (`make pnr`) has been run.
 
 ## Known issues
 
@@ -133,8 +136,9 @@ Each line gives a known issue and its reason. Tests marked `known` in
   of the specification. Misses gather at a small cost binary point (large
   coefficients below about QP 10), which the random mix holds few of.
 - Synthesis: the whole `dtq_top` does not fit this machine's 24 GB in the
-  flow (see above). Neither a reduced configuration of the top nor a whole
-  lane has been synthesized.
+  flow, and the top with two lanes did not finish either (see above). The
+  lane alone has not been synthesized, so there are no cell, area or macro
+  counts and no worst endpoints of the whole design.
 - Not yet built: the coverage and formal targets, the layout run and the
   gate-level simulation from X.
 - The unit testbenches were written by the designers of their units, from the
