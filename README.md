@@ -81,7 +81,7 @@ beside each. The targets are the requirements' figures.
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Sustained throughput on the fixed mix, every output ready on 90% of cycles, batches two to five of six | at least 4.0 coefficients per cycle | 3.943 (scalar-only variant 3.947), slowest single batch 3.558; missed | `make test`, tests `throughput` and `throughput_scalar` |
-| The same with a scaling list on every job | at least 4.0 coefficients per cycle | 3.749, slowest single batch 3.577; missed | `make test`, test `throughput_lists` |
+| The same with a scaling list on every job | at least 4.0 coefficients per cycle | 3.757, slowest single batch 3.580; missed | `make test`, test `throughput_lists` |
 | Latency of a dense 16x16 block into an idle lane, first input beat to last level | at most 720 cycles | 653 to 654 for every method | `make test`, tests `latency` and `latency_scalar` |
 | Double-precision J within 0.1% of a double-precision trellis | 99% of 10,000 blocks | 99.88% (9,298 of 9,309 blocks of DQ, RDOQ and SDH; 11 misses printed) | `make quality` |
 | Post-synthesis setup slack at 400 MHz, ASAP7 slow corner, ideal clock | at least 0 | `dtq_trellis` +157.4 ps, `dtq_rate_est` +142.7 ps, `dtq_cand_gen` +860.6 ps, `dtq_job_queue` +145.6 ps, `dtq_acct_tile` +442.7 ps, `dtq_qp_scale` +426.1 ps; the whole `dtq_top` did not fit this machine (below) | `make synth DESIGN_NAME=<module>` |
