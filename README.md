@@ -131,7 +131,10 @@ Each line gives a known issue and its reason. Tests marked `known` in
 - Set-up turns: `chain_small` holds a slot's next block to two issue turns
   after the previous block's last position. The design spends three set-up
   turns, because the rate estimator reads three block rows on the rate RAM's
-  single read port.
+  single read port. The test also fails to reach its case on this design:
+  the dispatcher spreads the chain over idle slots, so no pair of chain jobs
+  ran back to back in one slot, and the test must load the other lanes
+  first.
 - Quality: the double-precision trellis and the C model come from one reading
   of the specification. Misses gather at a small cost binary point (large
   coefficients below about QP 10), which the random mix holds few of.
