@@ -12,6 +12,7 @@ rtl/tables/dtq_table_store.sv
 rtl/qp/dtq_qp_scale.sv
 rtl/jobq/dtq_cancel_match.sv
 rtl/jobq/dtq_desc_check.sv
+rtl/jobq/dtq_job_dispatch.sv
 rtl/jobq/dtq_job_queue.sv
 rtl/coefbuf/dtq_coef_buf.sv
 rtl/coefbuf/dtq_coef_pages.sv

@@ -96,91 +96,76 @@ module dtq_job_queue
   localparam int unsigned RingCntW = JobIdW + 1;
   localparam int unsigned TilesW = CgIdxW + 1;
   localparam int unsigned CreditSumW = PageCountW + 1;
-  localparam int unsigned JobW = $bits(dtq_job_t);
 
   // ===========================================================================
   // State
   // ===========================================================================
-  logic                             init_q;
+  logic                           init_q;
 
   // Ring pointers and shared counters
-  logic          [      JobIdW-1:0] head_q;
-  logic          [      JobIdW-1:0] tail_q;
-  logic          [      JobIdW-1:0] ann_ptr_q;
-  logic          [      JobIdW-1:0] blk_ptr_q;
-  logic          [      JobIdW-1:0] disp_ptr_q;
-  logic          [    RingCntW-1:0] count_q;
-  logic          [  PageCountW-1:0] credits_q;
-  logic                             active_bank_q;
-  logic          [    RingCntW-1:0] bank_count_q        [  NumBanks];
+  logic          [    JobIdW-1:0] head_q;
+  logic          [    JobIdW-1:0] tail_q;
+  logic          [    JobIdW-1:0] ann_ptr_q;
+  logic          [    JobIdW-1:0] blk_ptr_q;
+  logic          [    JobIdW-1:0] disp_ptr_q;
+  logic          [  RingCntW-1:0] count_q;
+  logic          [PageCountW-1:0] credits_q;
+  logic                           active_bank_q;
+  logic          [  RingCntW-1:0] bank_count_q        [  NumBanks];
 
   // Ring entries
-  logic          [     NumJobs-1:0] valid_q;
-  logic          [     NumJobs-1:0] bound_q;
-  logic          [     NumJobs-1:0] bank_q;
-  logic          [     NumJobs-1:0] params_q;
-  logic          [     NumJobs-1:0] blk_done_q;
-  logic          [     NumJobs-1:0] announced_q;
-  logic          [     NumJobs-1:0] issued_q;
-  logic          [     NumJobs-1:0] dispatched_q;
-  logic          [     NumJobs-1:0] committed_q;
-  logic          [     NumJobs-1:0] abandon_q;
-  logic          [     NumJobs-1:0] done_q              [NumStreams];
-  dtq_status_e                      status_q            [   NumJobs];
-  logic          [        TagW-1:0] tag_q               [   NumJobs];
-  logic          [        CgPosW:0] cgs_w_q             [   NumJobs];
-  logic          [        CgPosW:0] cgs_h_q             [   NumJobs];
-  logic          [      TilesW-1:0] tiles_q             [   NumJobs];
-  logic          [  PageCountW-1:0] pages_q             [   NumJobs];
-  logic          [       CoefW-1:0] zero_thr_q          [   NumJobs];
-  dtq_blk_info_t                    info_q              [   NumJobs];
-  logic          [       LaneW-1:0] lane_q              [   NumJobs];
-  logic          [   RingAddrW-1:0] ring_base_q         [   NumJobs];
-  logic          [     NumJobs-1:0] jobs_held_q;
-  logic          [     NumJobs-1:0] list_flat_q;
-  logic          [             4:0] list_id_q           [   NumJobs];
-
-  // Dispatch stage
-  logic          [NumLaneSlots-1:0] disp_valid_q;
-  logic          [      JobIdW-1:0] disp_job_q;
-  dtq_blk_info_t                    disp_info_q;
-  logic          [   RingAddrW-1:0] disp_base_q;
-  logic          [       LaneW-1:0] disp_lane_q;
-  logic          [      TilesW-1:0] disp_tiles_q;
-  logic                             reserve_valid_q;
-  logic          [       LaneW-1:0] reserve_lane_q;
-  logic          [      TilesW-1:0] reserve_tiles_q;
-  logic          [  RingCountW-1:0] pend_tiles_q        [  NumLanes];
+  logic          [   NumJobs-1:0] valid_q;
+  logic          [   NumJobs-1:0] bound_q;
+  logic          [   NumJobs-1:0] bank_q;
+  logic          [   NumJobs-1:0] params_q;
+  logic          [   NumJobs-1:0] blk_done_q;
+  logic          [   NumJobs-1:0] announced_q;
+  logic          [   NumJobs-1:0] issued_q;
+  logic          [   NumJobs-1:0] dispatched_q;
+  logic          [   NumJobs-1:0] committed_q;
+  logic          [   NumJobs-1:0] abandon_q;
+  logic          [   NumJobs-1:0] done_q              [NumStreams];
+  dtq_status_e                    status_q            [   NumJobs];
+  logic          [      TagW-1:0] tag_q               [   NumJobs];
+  logic          [      CgPosW:0] cgs_w_q             [   NumJobs];
+  logic          [      CgPosW:0] cgs_h_q             [   NumJobs];
+  logic          [    TilesW-1:0] tiles_q             [   NumJobs];
+  logic          [PageCountW-1:0] pages_q             [   NumJobs];
+  logic          [     CoefW-1:0] zero_thr_q          [   NumJobs];
+  dtq_blk_info_t                  info_q              [   NumJobs];
+  logic          [     LaneW-1:0] lane_q              [   NumJobs];
+  logic          [ RingAddrW-1:0] ring_base_q         [   NumJobs];
+  logic          [   NumJobs-1:0] jobs_held_q;
 
   // Requests and events
-  logic                             qp_req_valid_q;
-  logic          [      JobIdW-1:0] qp_req_job_q;
-  dtq_desc_t                        qp_req_desc_q;
-  logic                             qp_req_bank_q;
-  logic                             cancel_free_valid_q;
-  logic          [      JobIdW-1:0] cancel_free_job_q;
-  logic                             self_return_valid_q;
-  logic          [  PageCountW-1:0] self_return_pages_q;
-  logic                             cancel_drop_q;
-  logic                             job_error_q;
+  logic                           qp_req_valid_q;
+  logic          [    JobIdW-1:0] qp_req_job_q;
+  dtq_desc_t                      qp_req_desc_q;
+  logic                           qp_req_bank_q;
+  logic                           cancel_free_valid_q;
+  logic          [    JobIdW-1:0] cancel_free_job_q;
+  logic                           self_return_valid_q;
+  logic          [PageCountW-1:0] self_return_pages_q;
+  logic                           cancel_drop_q;
+  logic                           job_error_q;
 
   // ===========================================================================
   // Descriptor check and admission
   // ===========================================================================
-  logic                             desc_full;
-  dtq_desc_t                        desc_q;
-  logic                             chk_wait;
-  logic                             chk_bank;
-  logic                             chk_swap;
-  dtq_status_e                      chk_status;
-  logic          [        CgPosW:0] chk_cgs_w;
-  logic          [        CgPosW:0] chk_cgs_h;
-  logic          [      TilesW-1:0] chk_tiles;
-  logic          [  PageCountW-1:0] chk_pages;
-  logic                             ring_full;
-  logic                             admit;
-  logic                             admit_ok;
-  logic                             desc_fire;
+  logic                           desc_full;
+  dtq_desc_t                      desc_q;
+  logic                           chk_wait;
+  logic                           chk_bank;
+  logic                           chk_swap;
+  dtq_status_e                    chk_status;
+  logic          [      CgPosW:0] chk_cgs_w;
+  logic          [      CgPosW:0] chk_cgs_h;
+  logic          [    TilesW-1:0] chk_tiles;
+  logic          [PageCountW-1:0] chk_pages;
+  logic                           ring_full;
+  logic                           admit;
+  logic                           admit_ok;
+  logic                           desc_fire;
 
   // The tag search runs in the cycle a descriptor is taken, the other checks in
   // the cycle it is admitted
@@ -282,214 +267,63 @@ module dtq_job_queue
   // ===========================================================================
   // Dispatch
   // ===========================================================================
-  localparam int unsigned KeyW = StageW + RingCountW;
-
-  logic                    disp_busy;
-  logic                    disp_fire;
-  logic                    disp_open;
-  logic                    disp_pass;
-  logic                    disp_cand;
-  logic                    disp_choose;
-  logic [      TilesW-1:0] cand_tiles;
-  logic [  RingCountW-1:0] lane_free    [    NumLanes];
-  logic [   RingAddrW-1:0] lane_base    [    NumLanes];
-  logic [  RingCountW-1:0] pend_base    [    NumLanes];
-  logic [  RingCountW-1:0] pend_tiles_d [    NumLanes];
-  logic [        KeyW-1:0] slot_key     [NumLaneSlots];
-  logic [NumLaneSlots-1:0] slot_beaten  [NumLaneSlots];
-  logic [NumLaneSlots-1:0] slot_ok;
-  logic [NumLaneSlots-1:0] slot_sel;
-  logic                    slot_found;
-  logic [    NumLanes-1:0] lane_hot;
-  logic [       LaneW-1:0] lane_sel;
-  logic [   RingAddrW-1:0] base_sel;
-  logic [      JobIdW-1:0] params_raddr;
-  logic [        JobW-1:0] params_rdata;
-
-  assign disp_busy = |disp_valid_q;
-  assign disp_fire = |(disp_valid_q & disp_ready_i);
-  assign disp_open = !disp_busy || disp_fire;
+  logic                          disp_busy;
+  logic                          disp_fire;
+  logic                          disp_pass;
+  logic                          disp_cand;
+  logic                          disp_choose;
+  logic          [   TilesW-1:0] cand_tiles;
+  dtq_blk_info_t                 cand_info;
+  logic          [   JobIdW-1:0] disp_job;
+  logic          [    LaneW-1:0] disp_lane;
+  logic          [RingAddrW-1:0] disp_base;
 
   // Error, length-error and cancelled jobs are passed over in order
   assign disp_pass = valid_q[disp_ptr_q] && !issued_q[disp_ptr_q]
                   && (status_q[disp_ptr_q] != StatusOk);
 
-  // The next job is chosen in the cycle the offer register empties
+  // Oldest unissued job, once its block is consumed
   assign disp_cand = valid_q[disp_ptr_q] && !issued_q[disp_ptr_q] && (status_q[disp_ptr_q] == StatusOk)
-                  && blk_done_q[disp_ptr_q] && disp_open;
+                  && blk_done_q[disp_ptr_q];
   assign cand_tiles = tiles_q[disp_ptr_q];
+  assign cand_info = info_q[disp_ptr_q];
 
-  // Ring space
-  // A reservation shows in ring_free_i and ring_base_i only from the cycle after
-  // its pulse, so the tiles of jobs chosen but not yet shown are held per lane
-  // and taken off here.
-  always_comb begin
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      lane_free[l] = ring_free_i[l] - pend_tiles_q[l];
-      lane_base[l] = ring_base_i[l] + RingAddrW'(pend_tiles_q[l]);
-    end
-  end
-
-  // Eligible slots, the slot taking the offer of this cycle excluded
-  always_comb begin
-    for (int unsigned s = 0; s < NumLaneSlots; s++) begin
-      slot_ok[s]  = disp_ready_i[s] && !disp_valid_q[s]
-                 && (lane_free[s/NumSlots] >= RingCountW'(cand_tiles));
-      slot_key[s] = {slot_left_i[s], ~lane_free[s/NumSlots]};
-    end
-  end
-
-  // Slot choice
-  // Fewest positions left, then the most ring space, then the lower index. Every
-  // pair of slots is compared at once, so the path is one compare deep.
-  always_comb begin
-    logic lower_wins;
-    for (int unsigned a = 0; a < NumLaneSlots; a++) begin
-      slot_beaten[a] = '0;
-    end
-    for (int unsigned a = 0; a < NumLaneSlots; a++) begin
-      for (int unsigned b = a + 1; b < NumLaneSlots; b++) begin
-        lower_wins        = (slot_key[a] <= slot_key[b]);
-        slot_beaten[b][a] = slot_ok[a] && lower_wins;
-        slot_beaten[a][b] = slot_ok[b] && !lower_wins;
-      end
-    end
-    for (int unsigned a = 0; a < NumLaneSlots; a++) begin
-      slot_sel[a] = slot_ok[a] && !(|slot_beaten[a]);
-    end
-  end
-
-  assign slot_found = |slot_ok;
-
-  always_comb begin
-    lane_sel = '0;
-    base_sel = '0;
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      lane_hot[l] = |slot_sel[l*NumSlots+:NumSlots];
-      lane_sel    = lane_sel | (lane_hot[l] ? LaneW'(l) : '0);
-      base_sel    = base_sel | (lane_hot[l] ? lane_base[l] : '0);
-    end
-  end
-
-  assign disp_choose = disp_cand && slot_found;
-
-  // Pending reservations: added at the choice, dropped in the cycle of the pulse
-  always_comb begin
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      pend_base[l] = pend_tiles_q[l];
-      if (reserve_valid_q && (reserve_lane_q == LaneW'(l))) begin
-        pend_base[l] = pend_tiles_q[l] - RingCountW'(reserve_tiles_q);
-      end
-      pend_tiles_d[l] = (disp_choose && lane_hot[l]) ? pend_base[l] + RingCountW'(cand_tiles)
-                                                      : pend_base[l];
-    end
-  end
-
-  // Parameter store, read in the cycle of the choice. While an offer waits, the
-  // offered job is read again, so disp_o stays stable.
-  assign params_raddr = (disp_busy && !disp_fire) ? disp_job_q : disp_ptr_q;
-
-  dtq_ram_1r1w #(
-      .Depth(NumJobs),
-      .Width(JobW)
-  ) u_params (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (qp_resp_valid_i),
-      .waddr_i(qp_resp_job_i),
-      .wdata_i(qp_resp_i),
-      .re_i   (1'b1),
-      .raddr_i(params_raddr),
-      .rdata_o(params_rdata)
+  dtq_job_dispatch u_dispatch (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .cand_valid_i        (disp_cand),
+      .cand_job_i          (disp_ptr_q),
+      .cand_tiles_i        (cand_tiles),
+      .cand_info_i         (cand_info),
+      .choose_o            (disp_choose),
+      .busy_o              (disp_busy),
+      .fire_o              (disp_fire),
+      .offer_job_o         (disp_job),
+      .offer_lane_o        (disp_lane),
+      .offer_base_o        (disp_base),
+      .qp_resp_valid_i     (qp_resp_valid_i),
+      .qp_resp_job_i       (qp_resp_job_i),
+      .qp_resp_i           (qp_resp_i),
+      .admit_i             (admit),
+      .admit_job_i         (tail_q),
+      .admit_ts_i          (desc_q.ts),
+      .admit_list_id_i     (desc_q.scaling_id),
+      .job_bank_i          (bank_q),
+      .disp_valid_o        (disp_valid_o),
+      .disp_ready_i        (disp_ready_i),
+      .disp_o              (disp_o),
+      .disp_list_o         (disp_list_o),
+      .slot_left_i         (slot_left_i),
+      .sl_rd_en_o          (sl_rd_en_o),
+      .sl_rd_bank_o        (sl_rd_bank_o),
+      .sl_rd_id_o          (sl_rd_id_o),
+      .sl_rd_list_i        (sl_rd_list_i),
+      .ring_free_i         (ring_free_i),
+      .ring_base_i         (ring_base_i),
+      .ring_reserve_valid_o(ring_reserve_valid_o),
+      .ring_reserve_lane_o (ring_reserve_lane_o),
+      .ring_reserve_tiles_o(ring_reserve_tiles_o)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      disp_ptr_q      <= '0;
-      disp_valid_q    <= '0;
-      disp_job_q      <= '0;
-      disp_info_q     <= '0;
-      disp_base_q     <= '0;
-      disp_lane_q     <= '0;
-      disp_tiles_q    <= '0;
-      reserve_valid_q <= 1'b0;
-      reserve_lane_q  <= '0;
-      reserve_tiles_q <= '0;
-      for (int unsigned l = 0; l < NumLanes; l++) begin
-        pend_tiles_q[l] <= '0;
-      end
-    end else begin
-      disp_ptr_q      <= disp_ptr_q + JobIdW'(disp_choose || disp_pass);
-      reserve_valid_q <= disp_fire;
-      if (disp_fire) begin
-        reserve_lane_q  <= disp_lane_q;
-        reserve_tiles_q <= disp_tiles_q;
-      end
-      if (disp_choose) begin
-        disp_valid_q <= slot_sel;
-        disp_job_q   <= disp_ptr_q;
-        disp_info_q  <= info_q[disp_ptr_q];
-        disp_base_q  <= base_sel;
-        disp_lane_q  <= lane_sel;
-        disp_tiles_q <= cand_tiles;
-      end else if (disp_fire) begin
-        disp_valid_q <= '0;
-      end
-      for (int unsigned l = 0; l < NumLanes; l++) begin
-        pend_tiles_q[l] <= pend_tiles_d[l];
-      end
-    end
-  end
-
-  always_comb begin
-    disp_o           = '0;
-    disp_o.job       = disp_job_q;
-    disp_o.params    = params_rdata;
-    disp_o.info      = disp_info_q;
-    disp_o.ring_base = disp_base_q;
-  end
-
-  // Scaling list of each entry, flat for transform skip and the ids above 27
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      list_flat_q <= '1;
-      for (int unsigned j = 0; j < NumJobs; j++) begin
-        list_id_q[j] <= '0;
-      end
-    end else if (admit) begin
-      list_flat_q[tail_q] <= desc_q.ts || (32'(desc_q.scaling_id) >= NumScalingLists);
-      list_id_q[tail_q]   <= desc_q.scaling_id;
-    end
-  end
-
-  // Scaling list, read beside the parameters and held the same way. A flat job
-  // reads nothing and is sent weights of 16. The job's bank stays busy until it
-  // retires, so the loader cannot change the list under an offer.
-  logic              list_flat_rd_q;
-  dtq_scaling_list_t flat_list;
-
-  assign sl_rd_en_o   = !list_flat_q[params_raddr];
-  assign sl_rd_bank_o = bank_q[params_raddr];
-  assign sl_rd_id_o   = list_id_q[params_raddr];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      list_flat_rd_q <= 1'b1;
-    end else begin
-      list_flat_rd_q <= list_flat_q[params_raddr];
-    end
-  end
-
-  always_comb begin
-    flat_list.dc     = WeightW'(16);
-    flat_list.weight = {ListEntries{WeightW'(16)}};
-  end
-
-  assign disp_list_o          = list_flat_rd_q ? flat_list : sl_rd_list_i;
-  assign disp_valid_o         = disp_valid_q;
-  assign ring_reserve_valid_o = reserve_valid_q;
-  assign ring_reserve_lane_o  = reserve_lane_q;
-  assign ring_reserve_tiles_o = RingCountW'(reserve_tiles_q);
 
   // ===========================================================================
   // Abandon broadcast
@@ -499,7 +333,7 @@ module dtq_job_queue
 
   always_comb begin
     for (int unsigned j = 0; j < NumJobs; j++) begin
-      abandon_ready[j] = abandon_q[j] && !(disp_busy && (disp_job_q == JobIdW'(j)));
+      abandon_ready[j] = abandon_q[j] && !(disp_busy && (disp_job == JobIdW'(j)));
     end
   end
 
@@ -521,7 +355,7 @@ module dtq_job_queue
 
   assign retire = valid_q[head_q] && done_q[0][head_q] && done_q[1][head_q] && done_q[2][head_q]
                && blk_done_q[head_q] && !jobs_held_q[head_q] && !abandon_q[head_q]
-               && !(disp_busy && (disp_job_q == head_q));
+               && !(disp_busy && (disp_job == head_q));
 
   assign retire_valid_o = retire;
   assign retire_job_o = head_q;
@@ -542,6 +376,7 @@ module dtq_job_queue
       tail_q        <= '0;
       ann_ptr_q     <= '0;
       blk_ptr_q     <= '0;
+      disp_ptr_q    <= '0;
       count_q       <= '0;
       credits_q     <= PageCountW'(NumPages);
       active_bank_q <= 1'b0;
@@ -553,6 +388,7 @@ module dtq_job_queue
       head_q    <= head_q + JobIdW'(retire);
       ann_ptr_q <= ann_ptr_q + JobIdW'(blk_job_valid_o);
       blk_ptr_q <= blk_ptr_q + JobIdW'(blk_fire);
+      disp_ptr_q <= disp_ptr_q + JobIdW'(disp_choose || disp_pass);
       count_q   <= count_q + RingCntW'(admit) - RingCntW'(retire);
       credits_q <= PageCountW'(credits_sum);
       if (admit && chk_swap) begin
@@ -678,10 +514,10 @@ module dtq_job_queue
           if ((disp_choose || disp_pass) && (disp_ptr_q == JobIdW'(j))) begin
             issued_q[j] <= 1'b1;
           end
-          if (disp_fire && (disp_job_q == JobIdW'(j))) begin
+          if (disp_fire && (disp_job == JobIdW'(j))) begin
             dispatched_q[j] <= 1'b1;
-            lane_q[j]       <= disp_lane_q;
-            ring_base_q[j]  <= disp_base_q;
+            lane_q[j]       <= disp_lane;
+            ring_base_q[j]  <= disp_base;
           end
 
           // Abandon pending until broadcast
@@ -766,58 +602,24 @@ module dtq_job_queue
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  logic [   JobIdW-1:0] ann_offset;
-  logic [   JobIdW-1:0] blk_offset;
-  logic [   JobIdW-1:0] disp_offset;
-  logic [   JobIdW-1:0] disp_prev;
-  logic [ RingCntW-1:0] bank_total;
-  logic [RingAddrW-1:0] reserve_base_q;
-  logic [ NumLanes-1:0] pend_nonzero;
+  logic [  JobIdW-1:0] ann_offset;
+  logic [  JobIdW-1:0] blk_offset;
+  logic [  JobIdW-1:0] disp_offset;
+  logic [  JobIdW-1:0] disp_prev;
+  logic [RingCntW-1:0] bank_total;
 
   assign ann_offset  = ann_ptr_q - head_q;
   assign blk_offset  = blk_ptr_q - head_q;
   assign disp_offset = disp_ptr_q - head_q;
   assign disp_prev   = disp_ptr_q - JobIdW'(1);
   assign bank_total  = bank_count_q[0] + bank_count_q[1];
-
-  always_comb begin
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      pend_nonzero[l] = (pend_tiles_q[l] != '0);
-    end
-  end
-
-  // Base of the reservation raised in this cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reserve_base_q <= '0;
-    end else if (disp_fire) begin
-      reserve_base_q <= disp_base_q;
-    end
-  end
 `endif
 
   // Handshakes
   `DTQ_ASSERT_HANDSHAKE(DescInHandshake, desc_valid_i, desc_ready_o, desc_i)
   `DTQ_ASSERT_HANDSHAKE(CancelInHandshake, cancel_valid_i, cancel_ready_o, cancel_tag_i)
-  for (genvar s = 0; s < NumLaneSlots; s++) begin : g_disp_assert
-    `DTQ_ASSERT_HANDSHAKE(DispHandshake, disp_valid_o[s], disp_ready_i[s], disp_o)
-  end
-  `DTQ_ASSERT(DispOneSlot, $onehot0(disp_valid_o))
-  for (genvar s = 0; s < NumLaneSlots; s++) begin : g_list_assert
-    `DTQ_ASSERT_HANDSHAKE(DispListHandshake, disp_valid_o[s], disp_ready_i[s], disp_list_o)
-  end
-  // One list per dispatch: the offered job's list is read while its offer waits
-  `DTQ_ASSERT(
-      ListReadOfOffer,
-      disp_busy && !disp_fire |-> (sl_rd_en_o == !list_flat_q[disp_job_q]) && (!sl_rd_en_o || ((sl_rd_id_o == list_id_q[disp_job_q]) && (sl_rd_bank_o == bank_q[disp_job_q]))))
-  `DTQ_ASSERT(
-      ListReadOfChoice,
-      disp_choose |-> (sl_rd_en_o == !list_flat_q[disp_ptr_q]) && (!sl_rd_en_o || (sl_rd_id_o == list_id_q[disp_ptr_q])))
-  `DTQ_ASSERT(ListFlatOfOffer, disp_busy |-> (list_flat_rd_q == list_flat_q[disp_job_q]))
-  `DTQ_ASSERT(ListBankHeld, disp_busy |-> bank_busy_o[bank_q[disp_job_q]])
-  `DTQ_ASSERT(ListIdInRange, sl_rd_en_o |-> (32'(sl_rd_id_o) < NumScalingLists))
-  `DTQ_ASSERT_KNOWN(ListReadKnown, sl_rd_en_o)
-  `DTQ_ASSERT(DispBlockConsumed, disp_busy |-> blk_done_q[disp_job_q])
+  `DTQ_ASSERT(ListBankHeld, disp_busy |-> bank_busy_o[bank_q[disp_job]])
+  `DTQ_ASSERT(DispBlockConsumed, disp_busy |-> blk_done_q[disp_job])
   `DTQ_ASSERT(ReadyLowAfterReset, !init_q |-> !desc_ready_o && !cancel_ready_o)
 
   // Ring pointers
@@ -829,9 +631,8 @@ module dtq_job_queue
   `DTQ_ASSERT(BlkPointerInRing, RingCntW'(blk_offset) <= count_q)
   `DTQ_ASSERT(DispPointerInRing, RingCntW'(disp_offset) <= count_q)
   `DTQ_ASSERT(AnnPointerInRing, RingCntW'(ann_offset) <= count_q)
-  `DTQ_ASSERT(
-      DispFromPointer,
-      disp_busy |-> valid_q[disp_job_q] && issued_q[disp_job_q] && !dispatched_q[disp_job_q])
+  `DTQ_ASSERT(DispFromPointer,
+              disp_busy |-> valid_q[disp_job] && issued_q[disp_job] && !dispatched_q[disp_job])
   `DTQ_ASSERT(RetireOnlyConsumed, retire |-> blk_done_q[head_q] && !jobs_held_q[head_q])
 
   // Descriptor register
@@ -840,9 +641,6 @@ module dtq_job_queue
   // Dispatch order and rate: the issued jobs are a prefix of the ring that ends
   // at the dispatch pointer, and one job is chosen or passed over per cycle
   `DTQ_ASSERT(DispChooseOrPass, !(disp_choose && disp_pass))
-  `DTQ_ASSERT(DispOnePerCycle, $onehot0(disp_valid_o & disp_ready_i))
-  `DTQ_ASSERT(DispChoiceOneSlot, disp_choose |-> $onehot(slot_sel) && ((slot_sel & ~slot_ok) == '0))
-  `DTQ_ASSERT(DispNotToOfferedSlot, disp_choose |-> ((slot_sel & disp_valid_q) == '0))
   // With the ring full and every job issued the pointer has wrapped onto the head
   `DTQ_ASSERT(DispPointerUnissued,
               (disp_ptr_q != tail_q) |-> valid_q[disp_ptr_q] && !issued_q[disp_ptr_q])
@@ -853,16 +651,8 @@ module dtq_job_queue
                 valid_q[j] && issued_q[j] && (JobIdW'(j) != head_q) |-> issued_q[JobIdW'(j-1)])
   end
 
-  // Result-ring reservations: one per job, at the ring's base, never beyond its
-  // free space even with several jobs chosen for one lane in a row
-  `DTQ_ASSERT(ReserveOnce, disp_fire |-> !dispatched_q[disp_job_q])
-  `DTQ_ASSERT(ReserveFits,
-              ring_reserve_valid_o |-> ring_reserve_tiles_o <= ring_free_i[ring_reserve_lane_o])
-  `DTQ_ASSERT(ReserveAtBase,
-              ring_reserve_valid_o |-> ring_base_i[ring_reserve_lane_o] == reserve_base_q)
-  for (genvar l = 0; l < NumLanes; l++) begin : g_ring_assert
-    `DTQ_ASSERT(PendingFits, pend_tiles_q[l] <= ring_free_i[l])
-  end
+  // Result-ring reservations: one per job
+  `DTQ_ASSERT(ReserveOnce, disp_fire |-> !dispatched_q[disp_job])
 
   // Block pairing
   `DTQ_ASSERT(
@@ -896,11 +686,8 @@ module dtq_job_queue
   `DTQ_COVER(CoverSliceWait, desc_full && chk_wait)
   `DTQ_COVER(CoverCancelHit, cancel_hit)
   `DTQ_COVER(CoverCancelLost, cancel_fire && |(commit_i & valid_q & ~committed_q))
-  `DTQ_COVER(CoverAbandonDeferred, |abandon_q && disp_busy && abandon_q[disp_job_q])
+  `DTQ_COVER(CoverAbandonDeferred, |abandon_q && disp_busy && abandon_q[disp_job])
   `DTQ_COVER(CoverCreditStall, desc_full && !ring_full && !chk_wait && !admit)
   `DTQ_COVER(CoverDescBackToBack, desc_fire && admit)
-  `DTQ_COVER(CoverDispBackToBack, disp_fire && disp_choose)
-  `DTQ_COVER(CoverDispOfferHeld, disp_busy && !disp_fire)
-  `DTQ_COVER(CoverPendingSameLane, disp_choose && |(lane_hot & pend_nonzero))
 
 endmodule
