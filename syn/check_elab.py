@@ -2,12 +2,15 @@
 # =============================================================================
 # check_elab.py : verdict on the elaboration log and reports
 # =============================================================================
-"""Fails unless the Yosys elaboration shows no latch, loop, undriven or
-multiply driven net. A missing or unparsed report is a failure."""
+"""Usage: check_elab.py LOG. Splits the reports that elab.ys prints into the
+log out into files beside it, then fails unless they show no latch, loop,
+undriven or multiply driven net. A missing or unparsed report is a failure."""
 
 import pathlib
 import re
 import sys
+
+REPORTS = {"latches": "latches.txt", "check": "check.txt", "memories": "memories.il"}
 
 
 def fail(message):
@@ -15,7 +18,21 @@ def fail(message):
     sys.exit(1)
 
 
+def split_report(log, name):
+    begin = f"elab report begin: {name}\n"
+    end = f"elab report end: {name}\n"
+    if log.count(begin) != 1 or log.count(end) != 1:
+        fail(f"report '{name}' missing or repeated in the log")
+    start = log.index(begin) + len(begin)
+    stop = log.index(end)
+    if stop < start:
+        fail(f"report '{name}' unparsed")
+    return log[start:stop]
+
+
 def main():
+    if len(sys.argv) != 2:
+        fail("usage: check_elab.py LOG")
     log_path = pathlib.Path(sys.argv[1])
     report_dir = log_path.parent
     if not log_path.is_file():
@@ -24,26 +41,27 @@ def main():
     if "End of script." not in log:
         fail("Yosys did not finish the script")
 
-    latches = report_dir / "latches.txt"
-    check = report_dir / "check.txt"
-    memories = report_dir / "memories.il"
-    for report in (latches, check, memories):
-        if not report.is_file():
-            fail(f"missing report {report}")
+    # Reports beside the log
+    reports = {}
+    for name, file_name in REPORTS.items():
+        reports[name] = split_report(log, name)
+        (report_dir / file_name).write_text(reports[name])
 
-    latch_cells = [line for line in latches.read_text().splitlines()
+    latch_cells = [line.strip() for line in reports["latches"].splitlines()
                    if line.strip() and not line.startswith("#")]
     if latch_cells:
         fail("latches or SR cells inferred:\n  " + "\n  ".join(latch_cells))
 
+    # The memory dump holds source names, so it is left out of this search
+    searched = log.replace(reports["memories"], "")
     for pattern in (r"Latch inferred", r"combinational loop",
                     r"logic loop", r"multiple conflicting drivers"):
-        if re.search(pattern, log, re.IGNORECASE):
+        if re.search(pattern, searched, re.IGNORECASE):
             fail(f"log reports '{pattern}'")
 
     # Arrays above 4,096 bits must sit inside a RAM wrapper
     loose = []
-    for block in memories.read_text().split("cell $mem_v2")[1:]:
+    for block in reports["memories"].split("cell $mem_v2")[1:]:
         memid = re.search(r'parameter \\MEMID "([^"]*)"', block)
         width = re.search(r"parameter \\WIDTH (\d+)", block)
         size = re.search(r"parameter \\SIZE (\d+)", block)
@@ -55,13 +73,12 @@ def main():
     if loose:
         fail("arrays above 4,096 bits outside a RAM wrapper:\n  " + "\n  ".join(loose))
 
-    text = check.read_text()
-    match = re.search(r"Found and reported (\d+) problems", text)
+    match = re.search(r"Found and reported (\d+) problems", reports["check"])
     if not match:
         fail("no problem count in the check report")
     problems = int(match.group(1))
     if problems:
-        fail(f"check found {problems} problems:\n{text}")
+        fail(f"check found {problems} problems:\n{reports['check']}")
 
     print("elab: PASS (no latch, loop, undriven or multiply driven net, "
           "no unwrapped array above 4,096 bits)")
