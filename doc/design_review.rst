@@ -283,11 +283,13 @@ unit test directories under ``dv/unit``.
        the previous job of that parity, sets no drop bit, and the block's
        first positions write survivor stages.
      - medium
-     - The loop compares the job id at every stage and also drops a block
-       whose first set-up record names a job abandoned in the last 16
-       cycles, which covers the 13-cycle path from the lane to the loop.
+     - The lane keeps a dead bit per job id, set by every abandon and
+       cleared when the id is next dispatched to the lane. The loop drops
+       every record of a job whose bit is set, whatever its path latency,
+       and compares the job id at every later stage.
      - ``dtq_trellis_tb`` (abandons at every stage, including set-up records
-       after their job's abandon).
+       after their job's abandon), ``dtq_lane_tb`` (abandoned ids dispatched
+       again as soon as the lane releases them).
    * - 25
      - A slot whose only block waits for survivor pages reports no
        positions left, so a 4x4 is sent behind it and waits about 2,100

@@ -601,9 +601,17 @@ returns to the pool once the traceback has read its last row. An entry's
 pages are owed to the traceback from the cycle its block is handed over, and
 every page is freed exactly once, by the traceback's read or by the abandon.
 
-An abandon removes the job from the lane as follows. The loop drops every
-record, survivor write and final node of the job, including records that
-entered it just before the abandon. An entry that holds the job stops
+An abandon removes the job from the lane as follows. The lane keeps a dead
+bit for each job id. An abandon sets the bit of its job, and a dispatch of
+that id to the lane clears it. The loop drops every record of a job whose
+bit is set or whose abandon arrives in that cycle. Set-up records and
+positions are dropped as they enter the loop, however long they took to
+reach it, and stage results, survivor writes and final nodes are dropped in
+the stage that holds them at the abandon. A set-up record of a dead job
+therefore never starts its entry. The job queue never abandons a job in the
+cycle it is dispatched, and it reuses an id only after the earlier job
+retired, which waits for ``jobs_held_o``. No record of the earlier job is
+then left in the lane when the bit clears. An entry that holds the job stops
 issuing, discards the reader's remaining tiles of its block, drains and
 returns its pages. A queued entry leaves the queue at once and returns its
 pages. The other entry of the slot carries another job and is not affected.

@@ -138,6 +138,9 @@ module dtq_lane
   logic                                                                       gd_tile_valid;
   logic                                                                       gd_tile_ready;
   dtq_cg_tile_t                                                               gd_tile;
+  logic              [      NumJobs-1:0]                                      dead_q;
+  logic              [      NumJobs-1:0]                                      dead_set;
+  logic              [      NumJobs-1:0]                                      dead_clear;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -219,6 +222,33 @@ module dtq_lane
   assign cg_in          = slot_rec[issue_slot];
   assign cg_setup       = slot_setup[issue_slot];
   assign cg_list        = slot_list[issue_slot];
+
+  // ---------------------------------------------------------------------------
+  // Abandoned jobs
+  // ---------------------------------------------------------------------------
+  // A job's bit is set by its abandon and cleared when its id is next
+  // dispatched here. Every abandon sets it, because a record of a job can only
+  // meet the bit after the job's dispatch to this lane. An id is dispatched
+  // again only after its job retired, which waits for jobs_held_o, so no
+  // record of the earlier job is left when the bit clears.
+  always_comb begin
+    dead_set   = '0;
+    dead_clear = '0;
+    if (abandon_valid_i) begin
+      dead_set[abandon_job_i] = 1'b1;
+    end
+    if ((disp_valid_i & disp_ready_o) != '0) begin
+      dead_clear[disp_i.job] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dead_q <= '0;
+    end else begin
+      dead_q <= (dead_q & ~dead_clear) | dead_set;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Traceback queue in finish order
@@ -309,6 +339,7 @@ module dtq_lane
       .rst_ni         (rst_ni),
       .abandon_valid_i(abandon_valid_i),
       .abandon_job_i  (abandon_job_i),
+      .dead_jobs_i    (dead_q),
       .phase_o        (phase),
       .busy_o         (tr_busy),
       .pos_valid_i    (pos_valid),
@@ -533,6 +564,10 @@ module dtq_lane
   `DTQ_ASSERT(JobsHeldCoverEntries, jobs_covered)
   `DTQ_ASSERT(FinishOfKnownSlot, fin_valid |-> !$isunknown({fin_slot, fin_parity, fin_job}))
   `DTQ_ASSERT(PagesFreeWhenIdle, lane_idle |-> sv_free_pages == '1)
+  `DTQ_ASSERT(
+      NoAbandonAtDispatch,
+      |(disp_valid_i & disp_ready_o) |-> !(abandon_valid_i && (abandon_job_i == disp_i.job)))
+  `DTQ_ASSERT(DispatchOfFreeJob, |(disp_valid_i & disp_ready_o) |-> !jobs_held_o[disp_i.job])
   `DTQ_COVER(TwoFinishedInQueue, $countones(queued) >= 2)
   `DTQ_COVER(SetupWhileOtherRuns, issue && cg_in.setup && (slot_left_o[!issue_slot] != '0))
 

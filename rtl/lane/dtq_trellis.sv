@@ -7,17 +7,14 @@
 module dtq_trellis
   import dtq_pkg::*;
   import dtq_tpl_pkg::*;
-#(
-    // Cycles from a record's issue into the candidate generator to the loop,
-    // or more
-    parameter int unsigned AbandonWindow = 16
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
-    // Slot control
+    // Slot control, and the jobs abandoned since their dispatch to the lane
     input  logic                abandon_valid_i,
     input  logic [  JobIdW-1:0] abandon_job_i,
+    input  logic [ NumJobs-1:0] dead_jobs_i,
     output logic                phase_o,
     output logic [NumSlots-1:0] busy_o,
 
@@ -80,13 +77,12 @@ module dtq_trellis
   (* keep *)logic          [NumPhaseCopies-1:0]                                    phase_q;
   (* keep *)logic          [   NumWrCopies-1:0]                                    wr_slot_q;
 
-  // Configuration, presence and drop bit of each entry, and both parities of
-  // the configuration of the slot that takes stage 1 in the next cycle. The
+  // Configuration and presence of each entry, and both parities of the
+  // configuration of the slot that takes stage 1 in the next cycle. The
   // region size is only read at a CG's last position, whose block is the one
   // of the slot's previous position, so it is taken a cycle early from there.
   dtq_lane_cfg_t [    NumEntries-1:0]                                    cfg_q;
   logic          [    NumEntries-1:0]                                    present_q;
-  logic          [    NumEntries-1:0]                                    drop_q;
   dtq_lane_cfg_t [               1:0]                                    cfg_next_q;
   logic          [      NumSlots-1:0]                                    run_parity_q;
   logic          [          CgPosW:0]                                    cgs_w_next_q;
@@ -122,6 +118,11 @@ module dtq_trellis
     return abandon_valid_i && (abandon_job_i == job);
   endfunction
 
+  // A job abandoned in an earlier cycle or in this one
+  function automatic logic job_dead(input logic [JobIdW-1:0] job);
+    return dead_jobs_i[job] || abandon_hit(job);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Stage 1: edge costs and template base
   // ---------------------------------------------------------------------------
@@ -129,6 +130,7 @@ module dtq_trellis
   dtq_lane_cfg_t                                        s1_cfg;
   logic                                                 s1_setup;
   logic                                                 s1_pos;
+  logic                                                 s1_dead;
   logic                                                 s1_first;
   logic                                                 s1_dq;
   logic                                                 s1_ts;
@@ -144,15 +146,16 @@ module dtq_trellis
   logic                                                 s1_ts_any_coded;
 
   // A set-up record only writes its entry's configuration. A position of a
-  // dropped entry, or of the job abandoned in this cycle, goes no further.
+  // dead job goes no further, however long it took to reach the loop.
   assign s1_entry = entry_of(s1_slot, pos_i.hdr.parity);
   assign s1_cfg   = cfg_next_q[pos_i.hdr.parity];
   assign s1_setup = pos_valid_i && pos_i.hdr.setup;
   assign s1_pos   = pos_valid_i && !pos_i.hdr.setup;
+  assign s1_dead  = job_dead(pos_i.hdr.job);
   assign s1_first = pos_i.hdr.blk_first;
   assign s1_dq    = s1_cfg.dq;
   assign s1_ts    = s1_cfg.ts;
-  assign s1_take  = s1_pos && !drop_q[s1_entry] && !abandon_hit(pos_i.hdr.job);
+  assign s1_take  = s1_pos && !s1_dead;
 
   dtq_trellis_edge u_edge (
       .clk_i         (clk_i),
@@ -345,7 +348,7 @@ module dtq_trellis
       .end_ctx_o  (end_ctx)
   );
 
-  // Entries started by a set-up and entries dropped by an abandon
+  // Entries started by a set-up and present entries hit by an abandon
   logic [NumEntries-1:0] setup_start;
   logic [NumEntries-1:0] drop_set;
 
@@ -382,38 +385,12 @@ module dtq_trellis
   // ---------------------------------------------------------------------------
   // Entries
   // ---------------------------------------------------------------------------
-  // A set-up issued just before its job is abandoned reaches the loop after
-  // the abandon, so step 0 also matches the abandons of the last cycles.
-  logic [AbandonWindow-1:0]             recent_valid_q;
-  logic [AbandonWindow-1:0][JobIdW-1:0] recent_job_q;
-  logic                                 recent_hit;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      recent_valid_q <= '0;
-      recent_job_q   <= '0;
-    end else begin
-      recent_valid_q <= {recent_valid_q[AbandonWindow-2:0], abandon_valid_i};
-      recent_job_q   <= {recent_job_q[AbandonWindow-2:0], abandon_job_i};
-    end
-  end
-
-  always_comb begin
-    recent_hit = abandon_hit(pos_i.hdr.job);
-    for (int i = 0; i < AbandonWindow; i++) begin
-      if (recent_valid_q[i] && (recent_job_q[i] == pos_i.hdr.job)) begin
-        recent_hit = 1'b1;
-      end
-    end
-  end
-
-  // Step 0 of a set-up starts the entry's block. An abandon drops the entry
-  // that holds the job, or the one whose step 0 names it.
-
+  // Step 0 of a live set-up starts the entry's block. A set-up of a dead job
+  // leaves the entry absent, so the records behind it are dropped by job.
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
       setup_start[e] = s1_setup && (pos_i.hdr.setup_step == 2'd0) && (s1_entry == entry_t'(e));
-      drop_set[e] = (abandon_hit(cfg_q[e].job) && present_q[e]) || (recent_hit && setup_start[e]);
+      drop_set[e] = present_q[e] && abandon_hit(cfg_q[e].job);
     end
   end
 
@@ -421,7 +398,6 @@ module dtq_trellis
     if (!rst_ni) begin
       cfg_q        <= '0;
       present_q    <= '0;
-      drop_q       <= '0;
       cfg_next_q   <= '0;
       run_parity_q <= '0;
       cgs_w_next_q <= '0;
@@ -441,13 +417,12 @@ module dtq_trellis
       if (s2_take && s1_q.pos.hdr.blk_last) begin
         present_q[entry_of(wr_slot_q[WrCtrl], s1_q.pos.hdr.parity)] <= 1'b0;
       end
-      for (int s = 0; s < NumEntries; s++) begin
-        if (setup_start[s]) begin
-          present_q[s] <= 1'b1;
-          drop_q[s]    <= 1'b0;
+      for (int e = 0; e < NumEntries; e++) begin
+        if (setup_start[e]) begin
+          present_q[e] <= !s1_dead;
         end
-        if (drop_set[s]) begin
-          drop_q[s] <= 1'b1;
+        if (drop_set[e]) begin
+          present_q[e] <= 1'b0;
         end
       end
     end
@@ -693,6 +668,17 @@ module dtq_trellis
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  logic present_dead;
+
+  always_comb begin
+    present_dead = 1'b0;
+    for (int e = 0; e < NumEntries; e++) begin
+      if (present_q[e] && dead_jobs_i[cfg_q[e].job]) begin
+        present_dead = 1'b1;
+      end
+    end
+  end
+
   `DTQ_ASSERT(PhaseCopiesAgree, phase_q == {NumPhaseCopies{phase_q[PhaseCtrl]}})
   `DTQ_ASSERT(WrSlotCopiesAgree, !s1_valid_q || wr_slot_q == {NumWrCopies{s1_q.slot}})
   `DTQ_ASSERT(PosOnSlotPhase, pos_valid_i |-> (pos_i.hdr.slot == s1_slot))
@@ -701,10 +687,10 @@ module dtq_trellis
               s1_pos && pos_i.hdr.cg_last |-> pos_i.hdr.parity == run_parity_q[s1_slot])
   `DTQ_ASSERT(SetupStepInRange, s1_setup |-> pos_i.hdr.setup_step < 2'(SetupSteps))
   `DTQ_ASSERT(SetupJobMatches, s1_setup |-> pos_i.cfg.job == pos_i.hdr.job)
-  `DTQ_ASSERT(PosOfPresentEntry, s1_pos |-> present_q[s1_entry] || drop_q[s1_entry])
+  `DTQ_ASSERT(PosOfPresentEntry, s1_take |-> present_q[s1_entry])
   `DTQ_ASSERT(PosJobOfEntry, s1_take |-> pos_i.hdr.job == cfg_q[s1_entry].job)
-  `DTQ_ASSERT(SetupAfterFinalNode,
-              setup_start[s1_entry] |-> !present_q[s1_entry] || drop_q[s1_entry])
+  `DTQ_ASSERT(SetupAfterFinalNode, setup_start[s1_entry] |-> !present_q[s1_entry])
+  `DTQ_ASSERT(PresentJobsLive, !present_dead)
   `DTQ_ASSERT(SomePathAlive, s2_take |-> (new_reach != '0) || s1_q.uu_valid)
   `DTQ_ASSERT(ScalarOneState, s1_valid_q && !s1_q.dq |-> new_reach[NumCodedStates-1:1] == '0)
   `DTQ_ASSERT(TsNoUncodedState, s1_valid_q && s1_q.ts |-> !s1_q.uu_valid && (win_kind != EdgeFirst))

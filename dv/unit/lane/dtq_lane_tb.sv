@@ -334,7 +334,9 @@ module dtq_lane_tb;
   lane_blk_c by_job          [ NumJobs];
   bit        id_taken        [ NumJobs];
   time       id_free_at      [ NumJobs];
+  time       id_abandoned_at [ NumJobs];
   int        id_next;
+  int        reuse_ids       [       $];
   lane_blk_c live            [       $];
   lane_blk_c slot_blocks     [NumSlots] [     $];
   lane_blk_c rd_order        [NumSlots] [     $];
@@ -358,6 +360,8 @@ module dtq_lane_tb;
   int        n_late;
   int        n_blind;
   int        n_two_in_slot;
+  int        n_reused;
+  time       reuse_gap_min;
   int        aband_phase     [       6];
   int        aband_older;
   int        aband_younger;
@@ -986,9 +990,11 @@ module dtq_lane_tb;
     n_abandoned++;
     last_end_time = $time;
     drop_live(b);
-    id_taken[b.job]   = 1'b0;
-    id_free_at[b.job] = $time + IdQuarantine * Period;
-    abandon_valid     = 1'b1;
+    id_taken[b.job]        = 1'b0;
+    id_free_at[b.job]      = $time + IdQuarantine * Period;
+    id_abandoned_at[b.job] = $time;
+    reuse_ids.push_back(b.job);
+    abandon_valid          = 1'b1;
     abandon_job       = JobIdW'(b.job);
   endtask
 
@@ -1056,6 +1062,20 @@ module dtq_lane_tb;
       s = ready_slots[$urandom_range(0, ready_slots.size()-1)];
     end
     job = -1;
+    // Half the time an abandoned id goes out again as soon as it is free
+    if (reuse_ids.size() > 0 && $urandom_range(0, 1) == 0) begin
+      int j;
+      j = reuse_ids[0];
+      if (id_taken[j]) begin
+        void'(reuse_ids.pop_front());
+      end else if (!jobs_held[j] && $time >= id_free_at[j] &&
+                   !(abandon_valid && int'(abandon_job) == j)) begin
+        void'(reuse_ids.pop_front());
+        job = j;
+        n_reused++;
+        if ($time - id_abandoned_at[j] < reuse_gap_min) reuse_gap_min = $time - id_abandoned_at[j];
+      end
+    end
     for (int k = 0; k < NumJobs && job < 0; k++) begin
       int j;
       j = (id_next + k) % NumJobs;
@@ -1276,6 +1296,7 @@ module dtq_lane_tb;
     res_order.delete();
     done_order.delete();
     late_pool.delete();
+    reuse_ids.delete();
     for (int s = 0; s < NumSlots; s++) begin
       slot_blocks[s].delete();
       rd_order[s].delete();
@@ -1327,6 +1348,8 @@ module dtq_lane_tb;
     n_late          = 0;
     n_blind         = 0;
     n_two_in_slot   = 0;
+    n_reused        = 0;
+    reuse_gap_min   = '1;
     aband_older     = 0;
     aband_younger   = 0;
     aband_alone     = 0;
@@ -1344,8 +1367,9 @@ module dtq_lane_tb;
     end
     for (int j = 0; j < NumJobs; j++) begin
       by_job[j]     = null;
-      id_taken[j]   = 1'b0;
-      id_free_at[j] = 0;
+      id_taken[j]        = 1'b0;
+      id_free_at[j]      = 0;
+      id_abandoned_at[j] = 0;
     end
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -1476,6 +1500,9 @@ module dtq_lane_tb;
     $display("%0d results of abandoned blocks after the abandon", aband_results);
     $display("%0d dispatches into a slot that still held a block, %0d offers to a busy slot",
              n_two_in_slot, n_blind);
+    $display("%0d abandoned ids dispatched again as soon as free, %0d cycles after the abandon at least",
+             n_reused, reuse_gap_min / Period);
+    check(n_reused > 0, $sformatf("%0d abandoned ids dispatched again", n_reused));
     $display("%0d per-cycle invariant failures", invariant_fails);
     $display("%0d candidate weights checked against the scaling list", list_checked);
     check(list_checked > 1000, $sformatf("%0d candidate weights checked", list_checked));

@@ -58,6 +58,8 @@ module dtq_trellis_tb;
   dtq_blk_hdr_t                                                               tb_hdr;
   logic                                                                       abandon_valid;
   logic              [       JobIdW-1:0]                                      abandon_job;
+  logic              [      NumJobs-1:0]                                      dead_jobs;
+  logic              [      NumJobs-1:0]                                      dispatched;
   logic                                                                       beat_valid;
   logic                                                                       beat_ready;
   dtq_decided_beat_t                                                          beat;
@@ -80,6 +82,7 @@ module dtq_trellis_tb;
       .rst_ni         (rst_n),
       .abandon_valid_i(abandon_valid),
       .abandon_job_i  (abandon_job),
+      .dead_jobs_i    (dead_jobs),
       .phase_o        (phase),
       .busy_o         (busy),
       .pos_valid_i    (pos_valid),
@@ -146,6 +149,18 @@ module dtq_trellis_tb;
   initial begin
     clk = 1'b0;
     forever #HalfPeriod clk = !clk;
+  end
+
+  // Jobs abandoned since their dispatch, kept as the lane keeps them
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dead_jobs <= '0;
+    end else begin
+      for (int j = 0; j < NumJobs; j++) begin
+        if (abandon_valid && abandon_job == JobIdW'(j)) dead_jobs[j] <= 1'b1;
+        else if (dispatched[j]) dead_jobs[j] <= 1'b0;
+      end
+    end
   end
 
   // ===========================================================================
@@ -564,7 +579,7 @@ module dtq_trellis_tb;
   // job's abandon, a stage 2 and a final node of the abandoned job
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_trellis.setup_start != '0 && u_trellis.recent_hit) cover_setup_after_abandon++;
+      if (u_trellis.setup_start != '0 && u_trellis.s1_dead) cover_setup_after_abandon++;
       if (u_trellis.s1_valid_q && !u_trellis.s2_keep) cover_stage_dropped++;
       if (u_trellis.fin_pending_q && abandon_valid && abandon_job == u_trellis.fin_job_q)
         cover_final_dropped++;
@@ -810,6 +825,7 @@ module dtq_trellis_tb;
     tb_hdr        = '0;
     abandon_valid = 1'b0;
     abandon_job   = '0;
+    dispatched    = '0;
     beat_ready    = 1'b0;
     idle          = 1'b0;
     next_blk      = 0;
@@ -860,6 +876,7 @@ module dtq_trellis_tb;
       job_valid     = 1'b0;
       alloc_req     = '0;
       abandon_valid = 1'b0;
+      dispatched    = '0;
       ent_freed     = '{default: '0};
       beat_ready    = ($urandom_range(0, 3) != 0);
 
@@ -955,6 +972,7 @@ module dtq_trellis_tb;
           next_blk++;
           b.started = 1'b1;
           b.age = 0;
+          dispatched[b.job] = 1'b1;
           started_count++;
           if (b.ts) ts_count++;
           cover_parity_blocks[s][p]++;
