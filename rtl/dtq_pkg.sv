@@ -149,6 +149,13 @@ package dtq_pkg;
     logic              bank;
   } dtq_job_hdr_t;
 
+  // Flags the lane derives from a job header (dtq_job_flags)
+  typedef struct packed {
+    logic              chroma;
+    logic              sdh;
+    logic              dq;
+  } dtq_job_flags_t;
+
   // ---------------------------------------------------------------------------
   // Quantizer parameters of a job, filled by the QP and scaling unit
   // ---------------------------------------------------------------------------
@@ -703,6 +710,17 @@ package dtq_pkg;
     logic [CgPosW:0]                    cgs_w;
     logic [CgPosW:0]                    cgs_h;
   } dtq_tb_job_t;
+
+  // Chroma, SDH and DQ flags of a job from its descriptor fields. Transform-skip
+  // jobs are scalar, so neither SDH nor DQ is set for them.
+  function automatic dtq_job_flags_t dtq_job_flags(input dtq_method_e method,
+                                                   input dtq_comp_e comp, input logic ts);
+    dtq_job_flags_t flags;
+    flags.chroma = (comp != CompY);
+    flags.sdh    = (method == MethodSdh) && !ts;
+    flags.dq     = (method == MethodDq) && !ts;
+    return flags;
+  endfunction
 
   // Golomb-Rice remainder length in bits, prefix cutoff 5 then Exp-Golomb
   function automatic logic [5:0] dtq_rem_len(input logic [MagW-1:0] rem,

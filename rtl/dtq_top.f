@@ -2,6 +2,7 @@
 rtl/dtq_pkg.sv
 rtl/lane/dtq_group_pkg.sv
 rtl/lane/dtq_tpl_pkg.sv
+rtl/lane/dtq_cand_pkg.sv
 rtl/common/dtq_fifo.sv
 rtl/common/dtq_ram_1r1w.sv
 rtl/common/dtq_ram_1rw.sv
@@ -19,6 +20,7 @@ rtl/coefbuf/dtq_coef_pages.sv
 rtl/coefbuf/dtq_coef_reader.sv
 rtl/coefbuf/dtq_coef_walker.sv
 rtl/coefbuf/dtq_coef_writer.sv
+rtl/lane/dtq_cand_setup.sv
 rtl/lane/dtq_cand_gen.sv
 rtl/lane/dtq_dequant.sv
 rtl/lane/dtq_group_cost.sv

@@ -6,15 +6,14 @@
 
 module dtq_cand_gen
   import dtq_pkg::*;
+  import dtq_cand_pkg::*;
+  import dtq_group_pkg::log2_floor8;
 (
     input logic clk_i,
     input logic rst_ni,
 
-    // Dispatch record of the slot and parity of a set-up record on in_i. The
-    // ring base of the dispatch record is not needed here.
-    /* verilator lint_off UNUSEDSIGNAL */
+    // Dispatch record of the slot and parity of a set-up record on in_i
     input dtq_dispatch_t setup_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Set-up records and coefficients in issue order, both slots interleaved
     input  logic         in_valid_i,
@@ -33,9 +32,7 @@ module dtq_cand_gen
   // Widths and constant tables
   // ---------------------------------------------------------------------------
   localparam int unsigned CandLatency = 10;
-  localparam int unsigned NumScales = 12;
   localparam int unsigned RwW = 20;
-  localparam int unsigned RaW = 19;
   localparam int unsigned MagInW = CoefW;
   localparam int unsigned RecipW = 24;
   localparam int unsigned VFixW = MagInW + RecipW;
@@ -48,46 +45,13 @@ module dtq_cand_gen
   localparam int unsigned ProdW = D2W + SpW;
   localparam int unsigned SqMagW = 2 * MagInW;
   localparam int unsigned D0W = SqMagW - 1 + 16;
-  localparam int unsigned FbMax = 24;
-  localparam int unsigned RateFbShift = 8;
-  localparam int unsigned ScaleW = 7;
   localparam int unsigned WaW = WeightW + ScaleW;
   localparam int unsigned CShiftW = MagInW + 24;
   localparam int unsigned CorrW = WaW + 10;
   localparam int unsigned CmpW = CShiftW + 2;
   localparam int unsigned IdxProdW = MagW + 1 + WaW;
   localparam logic [MagW-1:0] LevelMaxL = MagW'(LevelMax);
-  localparam int unsigned ListShiftW = 4;
   localparam int unsigned ListIdxW = $clog2(ListSide);
-  localparam logic [4:0] FirstDcId = 5'd14;
-  localparam logic [4:0] First4x4Id = 5'd2;
-  localparam logic [4:0] First8x8Id = 5'd8;
-
-  typedef enum logic [1:0] {
-    ModeDz     = 2'd0,
-    ModeScalar = 2'd1,
-    ModeDq     = 2'd2
-  } mode_e;
-
-  function automatic int unsigned level_scale(logic [3:0] idx);
-    int unsigned table_a[NumScales] = '{40, 45, 51, 57, 64, 72, 57, 64, 72, 80, 90, 102};
-    return table_a[idx];
-  endfunction
-
-  function automatic logic [2:0] log2_floor8(logic [WeightW-1:0] value);
-    log2_floor8 = '0;
-    for (int unsigned i = 0; i < WeightW; i++) begin
-      if (value[i]) begin
-        log2_floor8 = 3'(i);
-      end
-    end
-  endfunction
-
-  function automatic logic [NumScales*RaW-1:0] ra_table();
-    for (int unsigned i = 0; i < NumScales; i++) begin
-      ra_table[i*RaW+:RaW] = RaW'((64'd1 << 24) / 64'(level_scale(4'(i))));
-    end
-  endfunction
 
   function automatic logic [256*RwW-1:0] rw_table();
     longint unsigned weight;
@@ -97,32 +61,12 @@ module dtq_cand_gen
     end
   endfunction
 
-  localparam logic [NumScales*RaW-1:0] RaTable = ra_table();
-
-  // Matrix side log2 of a list id
-  function automatic logic [1:0] matrix_log2(logic [4:0] id);
-    if (id < First4x4Id) begin
-      return 2'd1;
-    end else if (id < First8x8Id) begin
-      return 2'd2;
-    end
-    return 2'd3;
-  endfunction
-
-  // Right shift of 8 * coordinate giving the matrix index, 3 + log2 size - log2 matrix
-  function automatic logic [ListShiftW-1:0] list_shift(logic [2:0] log2_size, logic [4:0] id);
-    return ListShiftW'(log2_size) + ListShiftW'(3) - ListShiftW'(matrix_log2(id));
-  endfunction
+  localparam logic [256*RwW-1:0] RwTable = rw_table();
 
   function automatic logic [ListIdxW-1:0] list_index(logic [PosW-1:0] coord,
                                                      logic [ListShiftW-1:0] shift);
     return ListIdxW'({coord, 3'b000} >> shift);
   endfunction
-
-  function automatic logic [3:0] scale_index(logic gamma, logic [2:0] rem_m);
-    return (gamma ? 4'd6 : 4'd0) + 4'(rem_m);
-  endfunction
-  localparam logic [256*RwW-1:0] RwTable = rw_table();
 
   // Saturating shift into the 48-bit cost domain
   function automatic logic [CostW-1:0] shl48(logic [63:0] value, logic signed [9:0] shift);
@@ -149,225 +93,54 @@ module dtq_cand_gen
 
   typedef logic [EntryW-1:0] entry_t;
 
-  typedef struct packed {
-    mode_e             mode;
-    logic              flat;
-    logic [RaW-1:0]    recip_a;
-    logic [ScaleW-1:0] scale_a;
-    logic [4:0]        exact_shift;
-    logic signed [6:0] v_shift;
-    logic [8:0]        dz_offset;
-    logic [15:0]       il_mant;
-    logic signed [9:0] zero_shift;
-    logic [15:0]       ds_mant;
-    logic signed [9:0] dist_shift;
-  } blk_cfg_t;
+  logic                         out_of_reset_q;
+  logic                         accept;
+  entry_t                       in_entry;
+  cand_cfg_t                    in_cfg;
+  cand_list_cfg_t               in_list;
+  dtq_lane_cfg_t                out_cfg;
 
-  function automatic logic [4:0] bit_length(logic [MagW-1:0] value);
-    bit_length = '0;
-    for (int unsigned i = 0; i < MagW; i++) begin
-      if (value[i]) begin
-        bit_length = 5'(i + 1);
-      end
-    end
-  endfunction
-
-  logic                                out_of_reset_q;
-  logic                                accept;
-  logic                                setup_go;
-  entry_t                              in_entry;
-  logic                                setup_valid_q;
-  entry_t                              setup_entry_q;
-  dtq_lane_cfg_t                       setup_lane_q;
-  mode_e                               setup_mode_q;
-  logic                                setup_flat_q;
-  logic          [       RaW-1:0]      setup_recip_q;
-  logic          [    ScaleW-1:0]      setup_scale_q;
-  logic signed   [           6:0]      setup_exact_shift_q;
-  logic signed   [           6:0]      setup_v_shift_q;
-  logic          [           8:0]      setup_dz_q;
-  logic          [          15:0]      setup_il_mant_q;
-  logic signed   [           9:0]      setup_il_exp_q;
-  logic          [          15:0]      setup_ds_mant_q;
-  logic signed   [           9:0]      setup_ds_exp_q;
-  logic          [           4:0]      setup_mag_bits_q;
-  logic          [           3:0]      setup_region_q;
-  logic signed   [           9:0]      setup_fb_raw;
-  logic          [CostPointW-1:0]      setup_fb;
-  logic                                point_valid_q;
-  entry_t                              point_entry_q;
-  logic          [CostPointW-1:0]      point_fb_q;
-  logic signed   [           9:0]      point_il_exp_q;
-  logic signed   [           9:0]      point_ds_exp_q;
-  blk_cfg_t                            cfg_q               [NumEntries];
-  dtq_lane_cfg_t                       lane_cfg_q          [NumEntries];
-  logic          [NumEntries-1:0]      configured_q;
-  logic          [NumEntries-1:0]      pending_q;
-  logic          [NumEntries-1:0][1:0] step_q;
+  // Records in flight, and the block constants that travel with them
+  logic           [ Stages-1:0] valid_q;
+  logic           [ Stages-1:0] calc_q;
+  dtq_cand_in_t                 meta_q         [Stages];
+  cand_cfg_t                    pcfg_q         [Stages];
+  logic           [WeightW-1:0] weight_q       [Stages];
 
   assign in_entry = {in_i.slot, in_i.parity};
-  assign setup_go = accept && in_i.setup && (in_i.setup_step == 2'd0);
 
-  // Set-up stage 1: sample the dispatch record on step 0
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      setup_valid_q <= 1'b0;
-      point_valid_q <= 1'b0;
-    end else begin
-      setup_valid_q <= setup_go;
-      point_valid_q <= setup_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    logic [2:0] region_w;
-    logic [2:0] region_h;
-    if (setup_go) begin
-      region_w = (setup_i.params.hdr.log2w > 3'd5) ? 3'd5 : setup_i.params.hdr.log2w;
-      region_h = (setup_i.params.hdr.log2h > 3'd5) ? 3'd5 : setup_i.params.hdr.log2h;
-      setup_entry_q <= in_entry;
-      setup_lane_q.job <= setup_i.job;
-      setup_lane_q.bank <= setup_i.params.hdr.bank;
-      setup_lane_q.chroma <= (setup_i.params.hdr.comp != CompY);
-      setup_lane_q.ts <= setup_i.params.hdr.ts;
-      setup_lane_q.sdh <= (setup_i.params.hdr.method == MethodSdh) && !setup_i.params.hdr.ts;
-      setup_lane_q.dq <= (setup_i.params.hdr.method == MethodDq) && !setup_i.params.hdr.ts;
-      setup_lane_q.log2w <= setup_i.params.hdr.log2w;
-      setup_lane_q.log2h <= setup_i.params.hdr.log2h;
-      setup_lane_q.cgs_w <= setup_i.params.hdr.cgs_w;
-      setup_lane_q.cgs_h <= setup_i.params.hdr.cgs_h;
-      setup_lane_q.rate_shift <= '0;
-      setup_mode_q     <= (setup_i.params.hdr.method == MethodDz) ? ModeDz :
-                          (setup_i.params.q.dq ? ModeDq : ModeScalar);
-      setup_flat_q <= setup_i.params.hdr.ts;
-      setup_recip_q <= RaTable[32'(scale_index(
-          setup_i.params.q.gamma, setup_i.params.q.rem_m
-      ))*RaW+:RaW];
-      setup_scale_q <= ScaleW'(level_scale(
-          scale_index(setup_i.params.q.gamma, setup_i.params.q.rem_m)
-      ));
-      setup_exact_shift_q <= 7'sd10 + 7'(signed'({3'b0, setup_i.params.q.bd_shift})) -
-                             7'(signed'({3'b0, setup_i.params.q.shift_p}));
-      setup_v_shift_q  <= 7'sd17 + 7'(signed'({3'b0, setup_i.params.q.shift_p})) -
-                          7'(signed'({3'b0, setup_i.params.q.bd_shift}));
-      setup_dz_q <= setup_i.params.q.dz_offset;
-      setup_il_mant_q <= setup_i.params.q.inv_lambda_mant;
-      setup_il_exp_q <= 10'(setup_i.params.q.inv_lambda_exp);
-      setup_ds_mant_q <= setup_i.params.q.dist_scale_mant;
-      setup_ds_exp_q <= 10'(setup_i.params.q.dist_scale_exp);
-      setup_mag_bits_q <= bit_length(setup_i.info.max_mag);
-      setup_region_q <= 4'(region_w) + 4'(region_h);
-    end
-  end
-
-  // Set-up stage 2: cost point, fb = Clip3(0, 24, 29 - lr - 2 lm - inv_lambda_exp)
-  assign setup_fb_raw = 10'sd29 - 10'(signed'({6'b0, setup_region_q})) -
-                        10'(signed'({5'b0, setup_mag_bits_q})) * 10'sd2 - setup_il_exp_q;
-  assign setup_fb     = (setup_fb_raw < 10'sd0) ? '0 :
-                        (setup_fb_raw > 10'(FbMax)) ? CostPointW'(FbMax) :
-                        CostPointW'(setup_fb_raw);
-
-  always_ff @(posedge clk_i) begin
-    if (setup_valid_q) begin
-      point_entry_q  <= setup_entry_q;
-      point_fb_q     <= setup_fb;
-      point_il_exp_q <= setup_il_exp_q;
-      point_ds_exp_q <= setup_ds_exp_q;
-    end
-  end
-
-  // Entry writes: the fields without the cost point after stage 1, the rest
-  // after stage 2
-  always_ff @(posedge clk_i) begin
-    if (setup_valid_q) begin
-      lane_cfg_q[setup_entry_q]        <= setup_lane_q;
-      cfg_q[setup_entry_q].mode        <= setup_mode_q;
-      cfg_q[setup_entry_q].flat        <= setup_flat_q;
-      cfg_q[setup_entry_q].recip_a     <= setup_recip_q;
-      cfg_q[setup_entry_q].scale_a     <= setup_scale_q;
-      cfg_q[setup_entry_q].exact_shift <= 5'(setup_exact_shift_q);
-      cfg_q[setup_entry_q].v_shift     <= setup_v_shift_q;
-      cfg_q[setup_entry_q].dz_offset   <= setup_dz_q;
-      cfg_q[setup_entry_q].il_mant     <= setup_il_mant_q;
-      cfg_q[setup_entry_q].ds_mant     <= setup_ds_mant_q;
-    end
-    if (point_valid_q) begin
-      lane_cfg_q[point_entry_q].rate_shift <=
-          signed'({1'b0, point_fb_q}) - RateShiftW'(RateFbShift);
-      cfg_q[point_entry_q].zero_shift <= point_il_exp_q + 10'(signed'({5'b0, point_fb_q}));
-      cfg_q[point_entry_q].dist_shift <=
-          point_ds_exp_q + 10'(signed'({5'b0, point_fb_q})) - 10'sd10;
-    end
-  end
-
-  // Resampling of each entry's list. The list itself stays in the lane slot's
-  // entry and arrives beside every record, so only its flags and shifts are
-  // kept here.
-  logic [NumEntries-1:0]                 list_flat_q;
-  logic [NumEntries-1:0]                 list_dc_q;
-  logic [NumEntries-1:0][ListShiftW-1:0] list_shift_x_q;
-  logic [NumEntries-1:0][ListShiftW-1:0] list_shift_y_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      list_flat_q    <= '1;
-      list_dc_q      <= '0;
-      list_shift_x_q <= '0;
-      list_shift_y_q <= '0;
-    end else if (setup_go) begin
-      list_flat_q[in_entry] <= setup_i.params.hdr.ts
-          || (32'(setup_i.params.hdr.scaling_id) >= NumScalingLists);
-      list_dc_q[in_entry] <= (setup_i.params.hdr.scaling_id >= FirstDcId);
-      list_shift_x_q[in_entry] <= list_shift(
-          setup_i.params.hdr.log2w, setup_i.params.hdr.scaling_id
-      );
-      list_shift_y_q[in_entry] <= list_shift(
-          setup_i.params.hdr.log2h, setup_i.params.hdr.scaling_id
-      );
-    end
-  end
-
-  // Entry state: configured, set-up in progress, next set-up step
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      configured_q <= '0;
-      pending_q    <= '0;
-      step_q       <= '0;
-    end else begin
-      if (accept && in_i.setup) begin
-        step_q[in_entry] <= (in_i.setup_step == 2'(SetupSteps - 1)) ? 2'd0 : in_i.setup_step + 2'd1;
-      end
-      if (setup_go) begin
-        pending_q[in_entry] <= 1'b1;
-      end
-      if (point_valid_q) begin
-        pending_q[point_entry_q]    <= 1'b0;
-        configured_q[point_entry_q] <= 1'b1;
-      end
-    end
-  end
+  dtq_cand_setup u_setup (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (accept),
+      .in_slot_i   (in_i.slot),
+      .in_parity_i (in_i.parity),
+      .in_job_i    (in_i.job),
+      .in_setup_i  (in_i.setup),
+      .in_step_i   (in_i.setup_step),
+      .setup_i     (setup_i),
+      .cfg_o       (in_cfg),
+      .list_o      (in_list),
+      .out_slot_i  (meta_q[Stages-1].slot),
+      .out_parity_i(meta_q[Stages-1].parity),
+      .lane_cfg_o  (out_cfg)
+  );
 
   // ---------------------------------------------------------------------------
   // Stage 1: magnitude and weight
   // ---------------------------------------------------------------------------
-  logic         [ Stages-1:0] valid_q;
-  logic         [ Stages-1:0] calc_q;
-  dtq_cand_in_t               meta_q    [Stages];
-  blk_cfg_t                   pcfg_q    [Stages];
-  logic         [WeightW-1:0] weight_q  [Stages];
-  logic         [WeightW-1:0] in_weight;
-  entry_t                     out_entry;
+  logic [WeightW-1:0] in_weight;
 
   // Nearest-neighbour weight of the position, the DC value at (0, 0)
   always_comb begin
     logic [ListIdxW-1:0] column;
     logic [ListIdxW-1:0] row;
-    column    = list_index(in_i.pos_x, list_shift_x_q[in_entry]);
-    row       = list_index(in_i.pos_y, list_shift_y_q[in_entry]);
+    column    = list_index(in_i.pos_x, in_list.shift_x);
+    row       = list_index(in_i.pos_y, in_list.shift_y);
     in_weight = in_list_i.weight[{row, column}];
-    if (list_flat_q[in_entry]) begin
+    if (in_list.flat) begin
       in_weight = WeightW'(16);
-    end else if (list_dc_q[in_entry] && (in_i.pos_x == '0) && (in_i.pos_y == '0)) begin
+    end else if (in_list.dc && (in_i.pos_x == '0) && (in_i.pos_y == '0)) begin
       in_weight = in_list_i.dc;
     end
   end
@@ -392,7 +165,7 @@ module dtq_cand_gen
   always_ff @(posedge clk_i) begin
     if (accept) begin
       meta_q[0]   <= in_i;
-      pcfg_q[0]   <= cfg_q[in_entry];
+      pcfg_q[0]   <= in_cfg;
       weight_q[0] <= in_i.setup ? '0 : in_weight;
     end
     for (int unsigned k = 1; k < Stages; k++) begin
@@ -770,8 +543,6 @@ module dtq_cand_gen
   // ---------------------------------------------------------------------------
   // A set-up record takes its configuration from the entry, which no later
   // set-up can overwrite while a record of the entry is in flight
-  assign out_entry = {meta_q[Stages-1].slot, meta_q[Stages-1].parity};
-
   always_comb begin
     out_o            = '0;
     out_o.slot       = meta_q[Stages-1].slot;
@@ -789,7 +560,7 @@ module dtq_cand_gen
     out_o.coef       = meta_q[Stages-1].coef;
     out_o.weight     = weight_q[Stages-1];
     if (meta_q[Stages-1].setup) begin
-      out_o.cfg = lane_cfg_q[out_entry];
+      out_o.cfg = out_cfg;
     end else begin
       out_o.dist_zero = s10_dist_zero_q;
       out_o.qerr_zero = s10_qerr_zero_q;
@@ -812,13 +583,10 @@ module dtq_cand_gen
   // ---------------------------------------------------------------------------
   logic [NumEntries-1:0] in_flight;
   logic                  list_read;
-  logic                  step_next;
-  logic                  entry_ready;
+  logic                  setup_go;
 
-  assign step_next = (step_q[in_entry] == in_i.setup_step) && (in_i.job == lane_cfg_q[in_entry].job);
-  assign entry_ready = configured_q[in_entry] && !pending_q[in_entry] && (step_q[in_entry] == 2'd0);
-
-  assign list_read = accept && !in_i.setup && !list_flat_q[in_entry];
+  assign setup_go  = accept && in_i.setup && (in_i.setup_step == 2'd0);
+  assign list_read = accept && !in_i.setup && !in_list.flat;
 
   always_comb begin
     in_flight = '0;
@@ -831,25 +599,16 @@ module dtq_cand_gen
 
   `DTQ_ASSERT_KNOWN(OutValidKnown, out_valid_o)
   `DTQ_ASSERT_KNOWN(InValidKnown, in_valid_i)
-  `DTQ_ASSERT(TransformSkipNeverDq, setup_go && setup_i.params.hdr.ts |-> !setup_i.params.q.dq)
-  `DTQ_ASSERT(SetupOfRecordJob, setup_go |-> (setup_i.job == in_i.job))
-  `DTQ_ASSERT(SetupStepInRange, accept && in_i.setup |-> (in_i.setup_step < 2'(SetupSteps)))
-  `DTQ_ASSERT(SetupStepsInOrder, accept && in_i.setup && (in_i.setup_step != 2'd0) |-> step_next)
   `DTQ_ASSERT(SetupAfterEntryDrained, setup_go |-> !in_flight[in_entry])
   `DTQ_ASSERT(SetupNotFirst, accept && in_i.setup |-> !in_i.blk_first)
-  `DTQ_ASSERT(PositionAfterSetup, accept && !in_i.setup |-> entry_ready)
-  `DTQ_ASSERT(PositionOfEntryJob, accept && !in_i.setup |-> (in_i.job == lane_cfg_q[in_entry].job))
   `DTQ_ASSERT(VShiftInRange, calc_q[3] |-> (s4_v_shift >= 8'sd4) && (s4_v_shift <= 8'sd31))
-  `DTQ_ASSERT(ExactShiftInRange,
-              setup_valid_q |-> (setup_exact_shift_q >= 7'sd3) && (setup_exact_shift_q <= 7'sd23))
   `DTQ_COVER(VSaturated, calc_q[3] && (s4_v_wide >= (VFixW'(1) << VW)))
   `DTQ_COVER(CostSaturated, calc_q[9] && (s10_cost_q[0][0] == '1))
   `DTQ_COVER(ExactStepUp, calc_q[7] && s8_up_q[0])
-  `DTQ_COVER(FlatWeightForced, accept && !in_i.setup && list_flat_q[in_entry])
+  `DTQ_COVER(FlatWeightForced, accept && !in_i.setup && in_list.flat)
   `DTQ_ASSERT(FlatSlotWeight, calc_q[0] && pcfg_q[0].flat |-> (weight_q[0] == 8'd16))
   `DTQ_ASSERT(ListKnownOnPosition, list_read |-> !$isunknown(in_list_i))
-  `DTQ_COVER(ListDcTaken,
-             list_read && list_dc_q[in_entry] && (in_i.pos_x == '0) && (in_i.pos_y == '0))
+  `DTQ_COVER(ListDcTaken, list_read && in_list.dc && (in_i.pos_x == '0) && (in_i.pos_y == '0))
   `DTQ_COVER(TransformSkipDz, calc_q[9] && pcfg_q[9].flat && (pcfg_q[9].mode == ModeDz))
   `DTQ_COVER(ExactStepUpQ1, calc_q[7] && (pcfg_q[7].mode == ModeDq) && s8_up_q[1])
   `DTQ_COVER(SetupBesideOtherParity, setup_go && in_flight[{in_i.slot, !in_i.parity}])

@@ -442,13 +442,19 @@ module dtq_lane_slot
   // Finished block to the traceback
   // ---------------------------------------------------------------------------
   always_comb begin
+    // Only the DQ flag goes to the traceback
+    /* verilator lint_off UNUSEDSIGNAL */
+    dtq_job_flags_t flags;
+    /* verilator lint_on UNUSEDSIGNAL */
     for (int p = 0; p < 2; p++) begin
+      flags = dtq_job_flags(disp_q[p].params.hdr.method, disp_q[p].params.hdr.comp,
+                            disp_q[p].params.hdr.ts);
       tb_job_o[p] = '0;
       tb_job_o[p].job = disp_q[p].job;
       tb_job_o[p].empty = !disp_q[p].info.any_sig;
       tb_job_o[p].final_coded = coded_q[p];
       tb_job_o[p].final_state = final_q[p];
-      tb_job_o[p].dq = (disp_q[p].params.hdr.method == MethodDq) && !disp_q[p].params.hdr.ts;
+      tb_job_o[p].dq = flags.dq;
       tb_job_o[p].stages = stages_q[p];
       tb_job_o[p].num_pages = disp_q[p].info.any_sig ? pages_q[p] : '0;
       tb_job_o[p].cgs_w = disp_q[p].params.hdr.cgs_w;

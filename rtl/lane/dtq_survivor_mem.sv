@@ -57,21 +57,15 @@ module dtq_survivor_mem
   logic [  SurvPages-1:0]                                 owed_q;
   logic [  SurvPages-1:0]                                 owed_d;
   logic [ NumEntries-1:0][MaxJobPages-1:0][SurvPageW-1:0] pages_q;
-  logic [ NumEntries-1:0]                                 req;
-  logic [ NumEntries-1:0][  BlkPagesW-1:0]                count;
-  logic [ NumEntries-1:0]                                 release_entry;
-  logic [ NumEntries-1:0]                                 abandon_entry;
   logic [ FreeCountW-1:0]                                 free_count;
   logic [     EntryW-1:0]                                 rr_q;
   logic [     EntryW-1:0]                                 gnt_entry;
+  logic                                                   gnt_slot;
+  logic                                                   gnt_par;
+  logic [  BlkPagesW-1:0]                                 gnt_count;
   logic                                                   gnt_valid;
   logic [MaxJobPages-1:0][  SurvPageW-1:0]                pick;
   logic [  SurvPages-1:0]                                 pick_mask;
-
-  assign req           = alloc_req_i;
-  assign count         = alloc_count_i;
-  assign release_entry = entry_release_i;
-  assign abandon_entry = entry_abandon_i;
 
   always_comb begin
     free_count = '0;
@@ -89,12 +83,15 @@ module dtq_survivor_mem
     for (int k = 0; k < NumEntries; k++) begin
       logic [EntryW-1:0] e;
       e = rr_q + EntryW'(k);
-      if (!found && req[e]) begin
+      if (!found && alloc_req_i[e[EntryW-1:1]][e[0]]) begin
         found     = 1'b1;
         gnt_entry = e;
       end
     end
-    gnt_valid = found && (free_count >= FreeCountW'(count[gnt_entry]));
+    gnt_slot  = gnt_entry[EntryW-1:1];
+    gnt_par   = gnt_entry[0];
+    gnt_count = alloc_count_i[gnt_slot][gnt_par];
+    gnt_valid = found && (free_count >= FreeCountW'(gnt_count));
   end
 
   // Lowest free pages, one priority encoder per page of the block
@@ -112,7 +109,7 @@ module dtq_survivor_mem
           pick[i] = SurvPageW'(p);
         end
       end
-      if (found && (i < 32'(count[gnt_entry]))) begin
+      if (found && (i < 32'(gnt_count))) begin
         avail[pick[i]]     = 1'b0;
         pick_mask[pick[i]] = 1'b1;
       end
@@ -128,9 +125,9 @@ module dtq_survivor_mem
       owed_d = owed_d & ~free_mask_i;
     end
     for (int e = 0; e < NumEntries; e++) begin
-      if (abandon_entry[e]) begin
+      if (entry_abandon_i[e/2][e%2]) begin
         free_d = free_d | writing_q[e];
-      end else if (release_entry[e]) begin
+      end else if (entry_release_i[e/2][e%2]) begin
         owed_d = owed_d | writing_q[e];
       end
     end
@@ -148,7 +145,7 @@ module dtq_survivor_mem
       rr_q      <= '0;
     end else begin
       for (int e = 0; e < NumEntries; e++) begin
-        if (abandon_entry[e] || release_entry[e]) begin
+        if (entry_abandon_i[e/2][e%2] || entry_release_i[e/2][e%2]) begin
           writing_q[e] <= '0;
         end
       end
@@ -261,12 +258,14 @@ module dtq_survivor_mem
       !writing_overlap && ((writing_any & owed_q) == '0) && (((writing_any | owed_q) & free_q) == '0))
   `DTQ_ASSERT(NoPageLost, (free_q | owed_q | writing_any) == '1)
   `DTQ_ASSERT(AllFreeWhenIdle, idle_i |-> free_q == '1)
-  `DTQ_ASSERT(AllocInRange,
-              req[gnt_entry] |-> (count[gnt_entry] != '0) && (32'(count[gnt_entry]) <= MaxJobPages))
-  `DTQ_ASSERT(NoRequestWhileWriting, req[gnt_entry] |-> writing_q[gnt_entry] == '0)
-  `DTQ_ASSERT(ReleaseOrAbandon, (release_entry & abandon_entry) == '0)
-  `DTQ_ASSERT(NoGrantToLeaving,
-              gnt_valid |-> !release_entry[gnt_entry] && !abandon_entry[gnt_entry])
+  `DTQ_ASSERT(
+      AllocInRange,
+      alloc_req_i[gnt_slot][gnt_par] |-> (gnt_count != '0) && (32'(gnt_count) <= MaxJobPages))
+  `DTQ_ASSERT(NoRequestWhileWriting, alloc_req_i[gnt_slot][gnt_par] |-> writing_q[gnt_entry] == '0)
+  `DTQ_ASSERT(ReleaseOrAbandon, (entry_release_i & entry_abandon_i) == '0)
+  `DTQ_ASSERT(
+      NoGrantToLeaving,
+      gnt_valid |-> !entry_release_i[gnt_slot][gnt_par] && !entry_abandon_i[gnt_slot][gnt_par])
   `DTQ_ASSERT_KNOWN(GrantKnown, alloc_gnt_o)
 
 endmodule

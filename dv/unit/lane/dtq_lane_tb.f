@@ -3,8 +3,10 @@
 rtl/dtq_pkg.sv
 rtl/lane/dtq_group_pkg.sv
 rtl/lane/dtq_tpl_pkg.sv
+rtl/lane/dtq_cand_pkg.sv
 rtl/common/dtq_fifo.sv
 rtl/common/dtq_ram_1r1w.sv
+rtl/lane/dtq_cand_setup.sv
 rtl/lane/dtq_cand_gen.sv
 rtl/lane/dtq_rate_est.sv
 rtl/lane/dtq_trellis_rec.sv
