@@ -320,9 +320,15 @@ unit test directories under ``dv/unit``.
      - The set-up takes three issue turns per block, because the rate
        estimator reads three block rows on its single RAM read port.
      - low
-     - Accepted. It costs about 300 cycles per 100 jobs of the fixed mix
-       against about 1,500 for the previous drain between blocks.
-     - Top-level test ``chain_small`` (bound of two turns, a known issue).
+     - The rate estimator keeps the last-prefix and group-flag entries of
+       both banks in registers, written with the rate rows, and reads them by
+       bank, component and size. A block has one set-up record, and its first
+       position can enter on the slot's second turn after the previous
+       block's last position.
+     - ``dtq_lane_tb`` (a chain of dense 4x4 blocks in one slot, bound of
+       two turns); top-level test ``chain_small`` (same bound, a known issue);
+       ``tb_cand_gen`` and ``dtq_trellis_tb`` with one set-up record per
+       block.
    * - 29
      - A slot whose two entries both hold finished blocks behind another
        slot's 32x32 traceback takes no dispatch for up to 190 cycles.

@@ -153,8 +153,8 @@ chooses the job, one list per cycle, and sends it beside the dispatch record.
 A flat job reads nothing and is sent 16 in every entry. The lane holds the
 list once, in the block entry of the slot, from the dispatch until the entry
 is free again, and drives the list of the record's entry beside every record
-it issues. On set-up step 0 the candidate generator keeps, per slot and
-parity, the flat flag, the DC flag (ids 14 to 27) and the shifts
+it issues. On a block's set-up record the candidate generator keeps, per slot
+and parity, the flat flag, the DC flag (ids 14 to 27) and the shifts
 ``3 + lw - ls`` and ``3 + lh - ls``. For each
 coefficient it takes the matrix column ``floor(8 * x / 2^(3 + lw - ls))`` and
 row likewise, selects the grid entry ``8 * row + column`` (or the DC value at
@@ -360,11 +360,11 @@ Candidate Record
 
 The candidate generator answers every record with one ``dtq_cand_rec_t``
 exactly 10 cycles after it takes it, and it never stalls. Its per-block
-registers are held per slot and block parity. Step 0 of a block's set-up
-records writes them from the job's dispatch record at least six cycles before
-the block's first coefficient, and a set-up never affects records of the
-other parity (section Block Turnover of the trellis specification). Invalid
-candidate entries have every field 0.
+registers are held per slot and block parity. A block's set-up record writes
+them from the job's dispatch record, and the block's first coefficient may
+follow it two cycles later, on the slot's next issue turn. A set-up never
+affects records of the other parity (section Block Turnover of the trellis
+specification). Invalid candidate entries have every field 0.
 The record's fields are listed in the table below.
 
 .. list-table:: Candidate record

@@ -395,6 +395,15 @@ A last-prefix row holds entry 10(L - 2) + g for log2 size L (2 to 6) and group
 index g (0 to 9), 50 entries in all. The group-flag row holds csbf[ctx][v] of
 luma in entry 2ctx + v and of chroma in entry 4 + 2ctx + v.
 
+The rate estimator of each lane writes rows 10 to 14 into its rate RAM and,
+in the same cycle and from the same data, into registers of the row's bank.
+These registers hold the group-flag entries 0 to 7 and, of each last-prefix
+row, the 38 entries that a position can reach (g below 4, 6, 8, 10 and 10
+for L = 2 to 6). Positions read these entries from the registers and never
+from rows 10 to 14 of the RAM. The registers need no copy per block,
+because rate rows are not rewritten while a job of their bank is in flight
+(section Output Unit Interface Rules of the accounting specification).
+
 A transform-skip row holds the entries below.
 
 .. list-table:: Transform-skip row
@@ -556,8 +565,8 @@ The life of an entry is given in the table below.
      - Takes ceil(stages / 256) survivor pages of 256 stages and waits while
        too few are free.
    * - Setup
-     - Sends the three set-up records of the block on the slot's issue turns
-       that the running block leaves free, which is normally the turns just
+     - Sends the block's set-up record on the first of the slot's issue turns
+       that the running block leaves free, which is normally the turn just
        after its last position.
    * - Run
      - Issues the block's positions. The first carries ``blk_first``.
@@ -574,20 +583,22 @@ The life of an entry is given in the table below.
        and waits 21 cycles for its last record to leave the loop, then
        returns its pages and becomes free.
 
-A set-up record carries the slot, the parity and the job, and step 0, 1 or 2.
-Step 0 makes the candidate generator sample the dispatch record into its
-registers for that slot and parity, and every step reaches the rate
-estimator and the loop with the latency of a position, carrying the block's
-configuration (``dtq_lane_cfg_t``). The rate estimator writes its
-configuration at step 0 and reads the block's last-x, last-y and group-flag
-rows of the rate RAM at steps 0, 1 and 2, in the cycles that a set-up record
-leaves free on the RAM's read port. The loop writes its configuration and
-otherwise treats a set-up record as an empty turn, so the slot's running
-state is not disturbed. Every position record carries its slot and parity,
-and every unit reads the configuration of that pair. A set-up therefore
-costs three issue turns of its slot (six cycles), and the first position of
-a block enters in the slot's fourth turn after the previous block's last
-position when its tile and pages are ready.
+A block has a single set-up record (SetupSteps = 1), which carries the slot,
+the parity, the job and step 0. It makes the candidate generator sample the
+dispatch record into its registers for that slot and parity, and it reaches
+the rate estimator and the loop with the latency of a position, carrying the
+block's configuration (``dtq_lane_cfg_t``). The rate estimator and the loop
+write their configuration from it. The rate estimator does not read its RAM
+for a set-up record, because every position reads the last-prefix and
+group-flag entries of its block's bank, component and size from registers
+(section `Rate RAM Layout`_). The loop otherwise treats a set-up record as an
+empty turn, so the slot's running state is not disturbed. Every position
+record carries its slot and parity, and every unit reads the configuration of
+that pair. A set-up therefore costs one issue turn of its slot (two cycles),
+and the first position of a block enters in the slot's second turn after the
+previous block's last position when its tile and pages are ready. Every unit
+must accept that first position on the slot's next turn after the set-up
+record, two cycles later.
 
 The loop starts a block on its first position by forcing the source costs:
 the uncoded state at zero and every coded state unreachable, or, for

@@ -268,7 +268,7 @@ package dtq_pkg;
   localparam int unsigned QErrW      = 16;
   localparam int unsigned CostPointW = 5;
   localparam int unsigned RateShiftW = CostPointW + 1;
-  localparam int unsigned SetupSteps = 3;
+  localparam int unsigned SetupSteps = 1;
 
   // Block set-up of the candidate generator, rate estimator and loop, carried
   // in band by the set-up records and held per slot and block parity

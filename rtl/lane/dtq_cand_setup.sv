@@ -7,6 +7,7 @@
 module dtq_cand_setup
   import dtq_pkg::*;
   import dtq_cand_pkg::*;
+  import dtq_group_pkg::bit_length;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -81,15 +82,6 @@ module dtq_cand_setup
     return ListShiftW'(log2_size) + ListShiftW'(3) - ListShiftW'(matrix_log2(id));
   endfunction
 
-  function automatic logic [4:0] bit_length(logic [MagW-1:0] value);
-    bit_length = '0;
-    for (int unsigned i = 0; i < MagW; i++) begin
-      if (value[i]) begin
-        bit_length = 5'(i + 1);
-      end
-    end
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Block set-up, held per slot and block parity
   // ---------------------------------------------------------------------------
@@ -115,11 +107,6 @@ module dtq_cand_setup
   logic           [           3:0]      setup_region_q;
   logic signed    [           9:0]      setup_fb_raw;
   logic           [CostPointW-1:0]      setup_fb;
-  logic                                 point_valid_q;
-  entry_t                               point_entry_q;
-  logic           [CostPointW-1:0]      point_fb_q;
-  logic signed    [           9:0]      point_il_exp_q;
-  logic signed    [           9:0]      point_ds_exp_q;
   cand_cfg_t                            cfg_q               [NumEntries];
   dtq_lane_cfg_t                        lane_cfg_q          [NumEntries];
   logic           [NumEntries-1:0]      configured_q;
@@ -137,10 +124,8 @@ module dtq_cand_setup
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       setup_valid_q <= 1'b0;
-      point_valid_q <= 1'b0;
     end else begin
       setup_valid_q <= setup_go;
-      point_valid_q <= setup_valid_q;
     end
   end
 
@@ -185,24 +170,15 @@ module dtq_cand_setup
     end
   end
 
-  // Set-up stage 2: cost point, fb = Clip3(0, 24, 29 - lr - 2 lm - inv_lambda_exp)
+  // Cost point, fb = Clip3(0, 24, 29 - lr - 2 lm - inv_lambda_exp)
   assign setup_fb_raw = 10'sd29 - 10'(signed'({6'b0, setup_region_q})) -
                         10'(signed'({5'b0, setup_mag_bits_q})) * 10'sd2 - setup_il_exp_q;
   assign setup_fb     = (setup_fb_raw < 10'sd0) ? '0 :
                         (setup_fb_raw > 10'(FbMax)) ? CostPointW'(FbMax) :
                         CostPointW'(setup_fb_raw);
 
-  always_ff @(posedge clk_i) begin
-    if (setup_valid_q) begin
-      point_entry_q  <= setup_entry_q;
-      point_fb_q     <= setup_fb;
-      point_il_exp_q <= setup_il_exp_q;
-      point_ds_exp_q <= setup_ds_exp_q;
-    end
-  end
-
-  // Entry writes: the fields without the cost point after stage 1, the rest
-  // after stage 2
+  // Entry writes after stage 1, so the block's first coefficient can follow
+  // its set-up record on the slot's next turn
   always_ff @(posedge clk_i) begin
     if (setup_valid_q) begin
       lane_cfg_q[setup_entry_q]        <= setup_lane_q;
@@ -216,12 +192,12 @@ module dtq_cand_setup
       cfg_q[setup_entry_q].il_mant     <= setup_il_mant_q;
       cfg_q[setup_entry_q].ds_mant     <= setup_ds_mant_q;
     end
-    if (point_valid_q) begin
-      lane_cfg_q[point_entry_q].rate_shift <=
-          signed'({1'b0, point_fb_q}) - RateShiftW'(RateFbShift);
-      cfg_q[point_entry_q].zero_shift <= point_il_exp_q + 10'(signed'({5'b0, point_fb_q}));
-      cfg_q[point_entry_q].dist_shift <=
-          point_ds_exp_q + 10'(signed'({5'b0, point_fb_q})) - 10'sd10;
+
+    // Fields of the cost point
+    if (setup_valid_q) begin
+      lane_cfg_q[setup_entry_q].rate_shift <= signed'({1'b0, setup_fb}) - RateShiftW'(RateFbShift);
+      cfg_q[setup_entry_q].zero_shift <= setup_il_exp_q + 10'(signed'({5'b0, setup_fb}));
+      cfg_q[setup_entry_q].dist_shift <= setup_ds_exp_q + 10'(signed'({5'b0, setup_fb})) - 10'sd10;
     end
   end
 
@@ -265,9 +241,9 @@ module dtq_cand_setup
       if (setup_go) begin
         pending_q[in_entry] <= 1'b1;
       end
-      if (point_valid_q) begin
-        pending_q[point_entry_q]    <= 1'b0;
-        configured_q[point_entry_q] <= 1'b1;
+      if (setup_valid_q) begin
+        pending_q[setup_entry_q]    <= 1'b0;
+        configured_q[setup_entry_q] <= 1'b1;
       end
     end
   end

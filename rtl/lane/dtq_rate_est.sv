@@ -84,33 +84,67 @@ module dtq_rate_est
   assign row_entry = ram_rdata[RateEntries*RateW-1:0];
 
   // ---------------------------------------------------------------------------
-  // Block configuration and block rows, per slot and block parity
+  // Last-prefix and group-flag entries, per bank
+  // ---------------------------------------------------------------------------
+  // Rows 10 to 14 are also written into registers, so a block reads these
+  // entries by bank, component and size and its set-up needs no RAM read. A
+  // size keeps only the group indices its positions can reach.
+  localparam int unsigned NumSizes = 5;
+  localparam int unsigned NumLastRows = 4;
+  localparam int unsigned LastHeld = 38;
+  localparam int unsigned NumFlagEntries = 8;
+  localparam int unsigned SizeGroups[NumSizes] = '{4, 6, 8, 10, 10};
+  localparam int unsigned SizeBase[NumSizes] = '{0, 4, 10, 18, 28};
+
+  entry_t [   NumBanks-1:0][   NumLastRows-1:0][LastHeld-1:0] last_copy_q;
+  entry_t [   NumBanks-1:0][NumFlagEntries-1:0]               flag_copy_q;
+  entry_t [RateEntries-1:0]                                   wr_entry;
+  logic                                                       last_we;
+  logic                                                       flag_we;
+  logic   [            1:0]                                   last_row;
+
+  assign wr_entry = rate_wr_i.data[RateEntries*RateW-1:0];
+  assign last_we = rate_wr_valid_i && (rate_wr_i.row >= RateRowAddrW'(RateRowLast))
+      && (rate_wr_i.row < RateRowAddrW'(RateRowFlags));
+  assign flag_we = rate_wr_valid_i && (rate_wr_i.row == RateRowAddrW'(RateRowFlags));
+  assign last_row = 2'(rate_wr_i.row - RateRowAddrW'(RateRowLast));
+
+  always_ff @(posedge clk_i) begin
+    if (last_we) begin
+      for (int l = 0; l < NumSizes; l++) begin
+        for (int g = 0; g < NumLastGroups; g++) begin
+          if (g < SizeGroups[l]) begin
+            last_copy_q[rate_wr_i.bank][last_row][SizeBase[l]+g] <= wr_entry[NumLastGroups*l+g];
+          end
+        end
+      end
+    end
+    if (flag_we) begin
+      flag_copy_q[rate_wr_i.bank] <= wr_entry[NumFlagEntries-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Block configuration, per slot and block parity
   // ---------------------------------------------------------------------------
   localparam int unsigned NumBlks = 2 * NumSlots;
   localparam int unsigned BlkW = $clog2(NumBlks);
 
   typedef logic [BlkW-1:0] blk_t;
 
-  dtq_lane_cfg_t                                          cfg_q        [NumBlks];
-  logic          [CostPointW-1:0]                         point_q      [NumBlks];
-  entry_t        [   NumBlks-1:0][NumLastGroups-1:0]      last_x_q;
-  entry_t        [   NumBlks-1:0][              1:0][1:0] csbf_q;
-  entry_t        [   NumBlks-1:0][NumLastGroups-1:0]      last_y_q;
-  logic          [   NumBlks-1:0]                         rows_ready_q;
-  logic          [   NumBlks-1:0][              1:0]      step_q;
-  blk_t                                                   blk_a;
-  logic                                                   setup_a;
-  logic                                                   cfg_write;
-  logic                                                   setup_bank;
-  logic                                                   setup_chroma;
+  dtq_lane_cfg_t                       cfg_q     [NumBlks];
+  logic          [CostPointW-1:0]      point_q   [NumBlks];
+  logic          [   NumBlks-1:0]      set_up_q;
+  logic          [   NumBlks-1:0][1:0] step_q;
+  blk_t                                blk_a;
+  logic                                setup_a;
+  logic                                cfg_write;
+  logic                                blk_end_a;
 
-  assign blk_a        = {cand_i.slot, cand_i.parity};
-  assign setup_a      = cand_valid_i && cand_i.setup;
-  assign cfg_write    = setup_a && (cand_i.setup_step == 2'd0);
-
-  // Step 0 brings the configuration, steps 1 and 2 read it back from the entry
-  assign setup_bank   = (cand_i.setup_step == 2'd0) ? cand_i.cfg.bank : cfg_q[blk_a].bank;
-  assign setup_chroma = (cand_i.setup_step == 2'd0) ? cand_i.cfg.chroma : cfg_q[blk_a].chroma;
+  assign blk_a     = {cand_i.slot, cand_i.parity};
+  assign setup_a   = cand_valid_i && cand_i.setup;
+  assign cfg_write = setup_a && (cand_i.setup_step == 2'd0);
+  assign blk_end_a = cand_valid_i && !cand_i.setup && cand_i.blk_last;
 
   always_ff @(posedge clk_i) begin
     if (cfg_write) begin
@@ -119,11 +153,21 @@ module dtq_rate_est
     end
   end
 
+  // An entry is set up from its step 0 until its block's last position
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_q <= '0;
-    end else if (setup_a) begin
-      step_q[blk_a] <= (cand_i.setup_step == 2'(SetupSteps - 1)) ? 2'd0 : cand_i.setup_step + 2'd1;
+      set_up_q <= '0;
+      step_q   <= '0;
+    end else begin
+      if (setup_a) begin
+        step_q[blk_a] <= (cand_i.setup_step == 2'(SetupSteps - 1)) ? 2'd0 : cand_i.setup_step + 2'd1;
+      end
+      if (cfg_write) begin
+        set_up_q[blk_a] <= 1'b1;
+      end
+      if (blk_end_a) begin
+        set_up_q[blk_a] <= 1'b0;
+      end
     end
   end
 
@@ -140,6 +184,8 @@ module dtq_rate_est
   logic [1:0][QErrW-1:0]            qerr_a;
   logic [1:0][      1:0][CostW-1:0] dist_a;
   logic                             swap_a;
+  logic [3:0]                       group_x;
+  logic [3:0]                       group_y;
 
   assign bank_a   = cfg_q[blk_a].bank;
   assign dq_a     = cfg_q[blk_a].dq;
@@ -154,16 +200,28 @@ module dtq_rate_est
     end
   end
 
-  // A set-up record has no candidate, so its cycle reads a block row
+  // A set-up record has no candidate and reads nothing
+  assign ram_re    = cand_valid_i && !cand_i.setup;
+  assign ram_raddr = {bank_a, row_a};
+
+  // Last-prefix entries of the block's width and height, then the group of
+  // the position
+  entry_t [NumLastGroups-1:0] last_x_a;
+  entry_t [NumLastGroups-1:0] last_y_a;
+
   always_comb begin
-    ram_re    = cand_valid_i;
-    ram_raddr = {bank_a, row_a};
-    if (cand_i.setup) begin
-      ram_raddr = {
-        setup_bank, RateRowLast + 4'({setup_chroma, 1'b0}) + 4'(cand_i.setup_step == 2'd1)
-      };
-      if (cand_i.setup_step == 2'd2) begin
-        ram_raddr = {setup_bank, RateRowFlags};
+    last_x_a = '0;
+    last_y_a = '0;
+    for (int l = 0; l < NumSizes; l++) begin
+      for (int g = 0; g < NumLastGroups; g++) begin
+        if (g < SizeGroups[l]) begin
+          if (cfg_q[blk_a].log2w == 3'(l + 2)) begin
+            last_x_a[g] = last_copy_q[bank_a][{chroma_a, 1'b0}][SizeBase[l]+g];
+          end
+          if (cfg_q[blk_a].log2h == 3'(l + 2)) begin
+            last_y_a[g] = last_copy_q[bank_a][{chroma_a, 1'b1}][SizeBase[l]+g];
+          end
+        end
       end
     end
   end
@@ -219,9 +277,10 @@ module dtq_rate_est
   stage_a_t a_q;
   logic     a_valid_q;
 
+  assign group_x = dtq_last_group(cand_i.pos_x);
+  assign group_y = dtq_last_group(cand_i.pos_y);
+
   always_comb begin
-    logic [3:0] group_x;
-    logic [3:0] group_y;
     a_d                = '0;
     a_d.hdr.slot       = cand_i.slot;
     a_d.hdr.parity     = cand_i.parity;
@@ -268,14 +327,12 @@ module dtq_rate_est
     end
 
     // Block values of the record's entry, so stage B reads no entry
-    group_x    = dtq_last_group(cand_i.pos_x);
-    group_y    = dtq_last_group(cand_i.pos_y);
     a_d.suffix = 4'(dtq_last_suffix(group_x)) + 4'(dtq_last_suffix(group_y));
     a_d.cfg    = cand_i.cfg;
     a_d.point  = point_q[blk_a];
-    a_d.last_x = last_x_q[blk_a][group_x];
-    a_d.last_y = last_y_q[blk_a][group_y];
-    a_d.csbf   = csbf_q[blk_a];
+    a_d.last_x = last_x_a[group_x];
+    a_d.last_y = last_y_a[group_y];
+    a_d.csbf   = flag_copy_q[bank_a][{chroma_a, 2'b00}+:4];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -289,44 +346,6 @@ module dtq_rate_est
   always_ff @(posedge clk_i) begin
     if (cand_valid_i) begin
       a_q <= a_d;
-    end
-  end
-
-  // Block rows, one per set-up step, ready once the group-flag row is written
-  blk_t blk_b;
-
-  assign blk_b = {a_q.hdr.slot, a_q.hdr.parity};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rows_ready_q <= '0;
-    end else begin
-      if (a_valid_q && a_q.hdr.setup && (a_q.hdr.setup_step == 2'd2)) begin
-        rows_ready_q[blk_b] <= 1'b1;
-      end
-      if (cfg_write) begin
-        rows_ready_q[blk_a] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (a_valid_q && a_q.hdr.setup) begin
-      for (int g = 0; g < NumLastGroups; g++) begin
-        if (a_q.hdr.setup_step == 2'd0) begin
-          last_x_q[blk_b][g] <= row_entry[10*(32'(cfg_q[blk_b].log2w)-2)+g];
-        end
-        if (a_q.hdr.setup_step == 2'd1) begin
-          last_y_q[blk_b][g] <= row_entry[10*(32'(cfg_q[blk_b].log2h)-2)+g];
-        end
-      end
-      if (a_q.hdr.setup_step == 2'd2) begin
-        for (int c = 0; c < 2; c++) begin
-          for (int v = 0; v < 2; v++) begin
-            csbf_q[blk_b][c][v] <= row_entry[(cfg_q[blk_b].chroma?4 : 0)+2*c+v];
-          end
-        end
-      end
     end
   end
 
@@ -590,12 +609,15 @@ module dtq_rate_est
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  blk_t               blk_b;
   logic [NumBlks-1:0] in_flight;
   logic               step_next;
   logic               point_ok;
   logic               size_ok;
   logic               other_running;
+  logic               setup_last_turn;
 
+  assign blk_b = {a_q.hdr.slot, a_q.hdr.parity};
   assign step_next = (step_q[blk_a] == cand_i.setup_step) && (cand_i.cfg == cfg_q[blk_a]);
   assign point_ok = (int'(cand_i.cfg.rate_shift) >= -int'(RateFracW))
       && (int'(cand_i.cfg.rate_shift) <= 24 - int'(RateFracW));
@@ -603,6 +625,10 @@ module dtq_rate_est
       && (cand_i.cfg.log2h >= 3'd2) && (cand_i.cfg.log2h <= 3'd6);
   assign other_running = b_valid_q && !b_q.a.hdr.setup && (b_q.a.hdr.slot == cand_i.slot)
       && (b_q.a.hdr.parity != cand_i.parity);
+
+  // Set-up of the entry on the slot's previous turn
+  assign setup_last_turn = b_valid_q && b_q.a.hdr.setup
+      && ({b_q.a.hdr.slot, b_q.a.hdr.parity} == blk_a);
 
   always_comb begin
     in_flight = '0;
@@ -614,14 +640,16 @@ module dtq_rate_est
     end
   end
 
-  `DTQ_ASSERT(CandAfterSetup, cand_valid_i && !cand_i.setup |-> rows_ready_q[blk_a])
+  `DTQ_ASSERT(CandAfterSetup, cand_valid_i && !cand_i.setup |-> set_up_q[blk_a])
   `DTQ_ASSERT(CandOfEntryJob, cand_valid_i && !cand_i.setup |-> (cand_i.job == cfg_q[blk_a].job))
   `DTQ_ASSERT(SetupAfterEntryDrained, cfg_write |-> !in_flight[blk_a])
   `DTQ_ASSERT(SetupJobMatches, cfg_write |-> (cand_i.cfg.job == cand_i.job))
+  `DTQ_ASSERT(SetupStepInRange, setup_a |-> (cand_i.setup_step < 2'(SetupSteps)))
   `DTQ_ASSERT(SetupStepsInOrder, setup_a && (cand_i.setup_step != 2'd0) |-> step_next)
   `DTQ_ASSERT(CostPointInRange, cfg_write |-> point_ok)
   `DTQ_ASSERT(LastRowSize, cfg_write |-> size_ok)
   `DTQ_ASSERT_KNOWN(PosValidKnown, pos_valid_o)
   `DTQ_COVER(SetupBesideRunningBlock, cfg_write && other_running)
+  `DTQ_COVER(FirstPositionNextTurn, cand_valid_i && cand_i.blk_first && setup_last_turn)
 
 endmodule

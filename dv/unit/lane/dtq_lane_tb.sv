@@ -25,6 +25,12 @@ module dtq_lane_tb;
   // ring never reuses an id that soon
   localparam int IdQuarantine = 8;
 
+  // Issue turns of a slot from a block's last position to the next block's
+  // first, when that block's tile and pages are ready, and the blocks of the
+  // chain that measures it
+  localparam int TurnBound = 2;
+  localparam int NumChain = 12;
+
   // ===========================================================================
   // Design under test
   // ===========================================================================
@@ -327,6 +333,8 @@ module dtq_lane_tb;
     time           handoff_time;
     time           last_issue_time;
     time           done_time;
+    bit            tile_shown;
+    time           tile_time;
   endclass
 
   lane_blk_c pending         [       $];
@@ -372,6 +380,10 @@ module dtq_lane_tb;
   int        list_checked;
   int        total_nz;
   bit        allow_abandon;
+  bit        turn_check;
+  lane_blk_c turn_prev       [NumSlots];
+  int        turn_checked;
+  int        turn_worst;
   bit        drained;
   time       last_end_time;
 
@@ -537,6 +549,28 @@ module dtq_lane_tb;
   // ===========================================================================
   // Loop entry and traceback hand-off
   // ===========================================================================
+  // A block whose tile was offered before the previous block of its slot
+  // issued its last position enters within TurnBound turns of that position.
+  // Only the chain of dense 4x4 blocks in an otherwise idle lane is checked,
+  // because there the pages of the next block are always free.
+  task automatic check_turns(lane_blk_c b);
+    lane_blk_c prev;
+    int        turns;
+    prev = turn_prev[b.slot];
+    if (!turn_check || prev == null || !b.tile_shown) return;
+    if (prev.abandoned || b.tile_time + Period > prev.last_issue_time) return;
+    turns = int'(($time - prev.last_issue_time) / (2 * Period));
+    turn_checked++;
+    if (turns > turn_worst) turn_worst = turns;
+    check(turns <= TurnBound, $sformatf(
+          "job %0d first position %0d turns after the last position of job %0d, bound %0d",
+          b.job,
+          turns,
+          prev.job,
+          TurnBound
+          ));
+  endtask
+
   always @(posedge clk) begin
     if (rst_n && u_lane.issue) on_issue(u_lane.cg_in);
   end
@@ -577,6 +611,7 @@ module dtq_lane_tb;
             r.blk_first,
             b.setup_steps
             ));
+      check_turns(b);
     end else begin
       invariant(!r.blk_first, $sformatf("job %0d blk_first past its first position", r.job));
     end
@@ -589,6 +624,7 @@ module dtq_lane_tb;
             "job %0d blk_last after %0d of %0d positions", r.job, b.issued, b.positions));
       b.last_issued     = 1'b1;
       b.last_issue_time = $time;
+      turn_prev[b.slot] = b;
       finish_order.push_back(b);
     end
   endtask
@@ -879,9 +915,9 @@ module dtq_lane_tb;
   bit rd_busy[NumSlots];
 
   task automatic present_tile(int s);
-    blk_c b;
-    int   c;
-    bit   forward;
+    lane_blk_c b;
+    int        c;
+    bit        forward;
     b                     = by_job[rd_job[s]];
     forward               = b.ts && !b.empty;
     c                     = b.empty ? 0 : forward ? rd_next[s] : b.last_cg - rd_next[s];
@@ -903,6 +939,10 @@ module dtq_lane_tb;
       end
     end
     tile_valid[s] = 1'b1;
+    if (!b.tile_shown) begin
+      b.tile_shown = 1'b1;
+      b.tile_time  = $time;
+    end
   endtask
 
   task automatic on_read_request();
@@ -1338,6 +1378,9 @@ module dtq_lane_tb;
     res_ready       = 1'b0;
     done_ready      = 1'b0;
     allow_abandon   = 1'b1;
+    turn_check      = 1'b0;
+    turn_checked    = 0;
+    turn_worst      = 0;
     bp_fixed        = 1'b0;
     bp_left         = 0;
     id_next         = 0;
@@ -1469,6 +1512,23 @@ module dtq_lane_tb;
                  latency);
       end
     end
+
+    // A chain of dense 4x4 blocks in slot 0 of an idle lane
+    turn_check = 1'b1;
+    for (int s = 0; s < NumSlots; s++) turn_prev[s] = null;
+    for (int i = 0; i < NumChain; i++) begin
+      pending.push_back(make_block(1, 1'b0, i % 4));
+      pending_slot.push_back(0);
+    end
+    run_traffic(0, 100000);
+    turn_check = 1'b0;
+    $display("4x4 chain: %0d block changes with the next tile offered, largest gap %0d turns",
+             turn_checked, turn_worst);
+    check(turn_checked >= NumChain / 2, $sformatf(
+          "%0d of %0d block changes of the 4x4 chain had the next tile offered",
+          turn_checked,
+          NumChain - 1
+          ));
 
     repeat (300) @(negedge clk);
     check(jobs_held == '0, "no job held at the end");

@@ -124,17 +124,18 @@ Each line gives a known issue and its reason. Tests marked `known` in
 
 - Throughput: 3.943 coefficients per cycle against 4.0 (tests `throughput`,
   `throughput_scalar`, `throughput_lists`). Each lane slot now holds two
-  blocks and starts the next one three set-up turns after the previous one's
-  last position, but a dense 32x32 job still stays longer than the 32-job
-  window allows, so slots run out of jobs. The traceback still runs at four
+  blocks, but a dense 32x32 job still stays longer than the 32-job window
+  allows, so slots run out of jobs. The traceback still runs at four
   positions per cycle and the accountant after the last tile is unchanged.
+  The figure was measured with three set-up turns per block. A block now
+  takes one set-up turn, and the figure has not been measured again.
 - Set-up turns: `chain_small` holds a slot's next block to two issue turns
-  after the previous block's last position. The design spends three set-up
-  turns, because the rate estimator reads three block rows on the rate RAM's
-  single read port. The test also fails to reach its case on this design:
-  the dispatcher spreads the chain over idle slots, so no pair of chain jobs
-  ran back to back in one slot, and the test must load the other lanes
-  first.
+  after the previous block's last position. A block now takes one set-up
+  turn, so its first position can enter on the second turn, but
+  `chain_small` has not been run on this design. The test also failed to
+  reach its case: the dispatcher spreads the chain over idle slots, so no
+  pair of chain jobs ran back to back in one slot, and the test must load
+  the other lanes first.
 - Quality: the double-precision trellis and the C model come from one reading
   of the specification. Misses gather at a small cost binary point (large
   coefficients below about QP 10), which the random mix holds few of.
