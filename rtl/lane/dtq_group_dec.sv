@@ -79,9 +79,15 @@ module dtq_group_dec
   );
 
   always_comb begin
+    // Only the SDH flag travels with the beats
+    /* verilator lint_off UNUSEDSIGNAL */
+    dtq_job_flags_t flags;
+    /* verilator lint_on UNUSEDSIGNAL */
+    flags = dtq_job_flags(hdr_i.disp.params.hdr.method, hdr_i.disp.params.hdr.comp,
+                          hdr_i.disp.params.hdr.ts);
     in_meta = job_meta_q;
     if (expect_first_q) begin
-      in_meta.sdh = (hdr_i.disp.params.hdr.method == MethodSdh) && !hdr_i.disp.params.hdr.ts;
+      in_meta.sdh = flags.sdh;
       in_meta.ds_mant = hdr_i.disp.params.q.dist_scale_mant;
       in_meta.dist_shift = 10'(hdr_i.disp.params.q.dist_scale_exp) +
                            10'(signed'({5'b0, in_fb})) - 10'sd10;

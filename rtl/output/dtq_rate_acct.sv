@@ -181,30 +181,30 @@ module dtq_rate_acct
   // ===========================================================================
   // Block control
   // ===========================================================================
-  dtq_blk_done_t                  act_q;
-  logic          [ RingAddrW-1:0] base_q;
-  logic          [  LoadIdxW-1:0] load_idx_q;
-  logic                           load_ret_q;
-  logic          [  LoadIdxW-1:0] load_ret_idx_q;
-  logic          [    CgPosW-1:0] cg_x_q;
-  logic          [    CgPosW-1:0] cg_y_q;
-  logic                           first_q;
-  logic                           last_cost_due_q;
-  logic          [RateTotalW-1:0] rate_q;
-  logic                           act_abandon;
-  logic                           issue;
-  logic                           issue_last;
-  logic                           ts;
-  logic          [    CgPosW-1:0] next_x;
-  logic          [    CgPosW-1:0] next_y;
-  logic                           out_valid;
-  logic                           out_last;
-  logic          [RateTotalW-1:0] out_rate;
-  logic          [RateTotalW-1:0] last_cost;
-  logic                           chroma;
-  logic                           run_start;
+  dtq_blk_done_t                   act_q;
+  logic           [ RingAddrW-1:0] base_q;
+  logic           [  LoadIdxW-1:0] load_idx_q;
+  logic                            load_ret_q;
+  logic           [  LoadIdxW-1:0] load_ret_idx_q;
+  logic           [    CgPosW-1:0] cg_x_q;
+  logic           [    CgPosW-1:0] cg_y_q;
+  logic                            first_q;
+  logic                            last_cost_due_q;
+  logic           [RateTotalW-1:0] rate_q;
+  logic                            act_abandon;
+  logic                            issue;
+  logic                            issue_last;
+  logic                            ts;
+  logic           [    CgPosW-1:0] next_x;
+  logic           [    CgPosW-1:0] next_y;
+  logic                            out_valid;
+  logic                            out_last;
+  logic           [RateTotalW-1:0] out_rate;
+  logic           [RateTotalW-1:0] last_cost;
+  dtq_job_flags_t                  flags;
+  logic                            run_start;
 
-  assign chroma = (act_q.hdr.comp != CompY);
+  assign flags = dtq_job_flags(act_q.hdr.method, act_q.hdr.comp, act_q.hdr.ts);
   assign act_abandon = (state_q != AcctIdle) && abandon_valid_i && (abandon_job_i == act_q.job);
   assign rd_req_o = (state_q == AcctRun) && !act_abandon;
   assign rd_addr_o = base_q + RingAddrW'(cg_y_q) * RingAddrW'(act_q.hdr.cgs_w) + RingAddrW'(cg_x_q);
@@ -251,17 +251,17 @@ module dtq_rate_acct
     logic [RowIdxW-1:0] row;
     unique case (load_idx_q)
       3'd0: row = RowIdxW'(RowGroupFlags);
-      3'd1: row = chroma ? RowIdxW'(RowLastXChroma) : RowIdxW'(RowLastXLuma);
-      3'd2: row = chroma ? RowIdxW'(RowLastYChroma) : RowIdxW'(RowLastYLuma);
+      3'd1: row = flags.chroma ? RowIdxW'(RowLastXChroma) : RowIdxW'(RowLastXLuma);
+      3'd2: row = flags.chroma ? RowIdxW'(RowLastYChroma) : RowIdxW'(RowLastYLuma);
       3'd3: begin
         if (ts) begin
-          row = chroma ? RowIdxW'(RowTsChroma) : RowIdxW'(RowTsLuma);
+          row = flags.chroma ? RowIdxW'(RowTsChroma) : RowIdxW'(RowTsLuma);
         end else begin
-          row = chroma ? RowIdxW'(RowCoefChroma) : RowIdxW'(RowCoefLuma);
+          row = flags.chroma ? RowIdxW'(RowCoefChroma) : RowIdxW'(RowCoefLuma);
         end
       end
       default:
-      row = (chroma ? RowIdxW'(RowCoefChroma) : RowIdxW'(RowCoefLuma)) +
+      row = (flags.chroma ? RowIdxW'(RowCoefChroma) : RowIdxW'(RowCoefLuma)) +
           RowIdxW'(load_idx_q - 3'd3);
     endcase
     copy_raddr = {act_q.hdr.bank, row};
@@ -365,7 +365,7 @@ module dtq_rate_acct
       unique case (load_ret_idx_q)
         3'd0: begin
           for (int unsigned i = 0; i < 4; i++) begin
-            csbf_q[i] <= copy_rdata[RateW*(i+(chroma?4 : 0))+:RateW];
+            csbf_q[i] <= copy_rdata[RateW*(i+(flags.chroma?4 : 0))+:RateW];
           end
         end
         3'd1: begin
@@ -420,8 +420,8 @@ module dtq_rate_acct
       .start_i       (pend_take),
       .flush_i       (act_abandon),
       .ts_i          (ts),
-      .dq_i          ((act_q.hdr.method == MethodDq) && !act_q.hdr.ts),
-      .sdh_i         ((act_q.hdr.method == MethodSdh) && !act_q.hdr.ts),
+      .dq_i          (flags.dq),
+      .sdh_i         (flags.sdh),
       .coef_row_i    (coef_row_q),
       .csbf_i        (csbf_q),
       .in_valid_i    (ret_valid_q),

@@ -313,7 +313,17 @@ module dtq_qp_scale
   end
 
   assign s3_ts = s3_q.req.desc.ts;
-  assign s3_dq = (s3_q.req.desc.method == MethodDq) && !s3_ts;
+
+  always_comb begin
+    // Only the DQ flag is needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    dtq_job_flags_t flags;
+    /* verilator lint_on UNUSEDSIGNAL */
+    flags =
+        dtq_job_flags(dtq_method_e'(s3_q.req.desc.method), dtq_comp_e'(s3_q.req.desc.comp), s3_ts);
+    s3_dq = flags.dq;
+  end
+
   assign s3_qpq = s3_q.qp + 7'(s3_dq);
   assign s3_p = div6(s3_q.qp);
   assign s3_m = 3'(s3_q.qp - 7'(s3_p) * 7'd6);
