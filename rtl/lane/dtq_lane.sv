@@ -323,11 +323,31 @@ module dtq_lane
       .out_o      (cg_out)
   );
 
+  // Rate rows are broadcast to every lane and accountant, so each takes them
+  // through its own register. A row lands a cycle later, long before a job of
+  // its bank can read it.
+  logic         rate_wr_valid_q;
+  dtq_rate_wr_t rate_wr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rate_wr_valid_q <= 1'b0;
+    end else begin
+      rate_wr_valid_q <= rate_wr_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rate_wr_valid_i) begin
+      rate_wr_q <= rate_wr_i;
+    end
+  end
+
   dtq_rate_est u_rate_est (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .rate_wr_valid_i(rate_wr_valid_i),
-      .rate_wr_i      (rate_wr_i),
+      .rate_wr_valid_i(rate_wr_valid_q),
+      .rate_wr_i      (rate_wr_q),
       .cand_valid_i   (cg_out_valid),
       .cand_i         (cg_out),
       .pos_valid_o    (pos_valid),

@@ -154,6 +154,24 @@ module dtq_output
         .rec_rdata_o      (rec_rdata[l])
     );
 
+    // Each accountant takes the rate-row broadcast through its own register
+    logic         rate_wr_valid_q;
+    dtq_rate_wr_t rate_wr_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rate_wr_valid_q <= 1'b0;
+      end else begin
+        rate_wr_valid_q <= rate_wr_valid_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rate_wr_valid_i) begin
+        rate_wr_q <= rate_wr_i;
+      end
+    end
+
     dtq_rate_acct u_acct (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
@@ -161,8 +179,8 @@ module dtq_output
         .done_ready_o   (done_ready_o[l]),
         .done_i         (done_i[l]),
         .job_info_i     (job_info_i),
-        .rate_wr_valid_i(rate_wr_valid_i),
-        .rate_wr_i      (rate_wr_i),
+        .rate_wr_valid_i(rate_wr_valid_q),
+        .rate_wr_i      (rate_wr_q),
         .abandon_valid_i(abandon_valid_i),
         .abandon_job_i  (abandon_job_i),
         .rd_req_o       (acct_req[l]),
