@@ -408,14 +408,17 @@ The tests are listed below.
      - A dense 32x32 into an idle block. A ``NOTE`` line gives the cycles
        from the descriptor to each step of the job (section Measurements).
    * - ``chain_small``
-     - Chains of 4x4 and 4x8 jobs into one lane. A slot's next block, once
-       dispatched with its data in, must enter the loop within two of the
-       slot's issue turns after the previous block's last position.
+     - In each of four waves a 32x32 takes one slot, eleven more take the
+       other slots 800 cycles later and 16x16 jobs fill their second
+       entries, so a chain of nine 4x4 and 4x8 jobs has the first slot to
+       itself. Every back-to-back pair whose next block was dispatched with
+       its data in at least 12 cycles before the previous block's last
+       position, while every other slot holds two blocks, must enter the
+       loop within two of the slot's issue turns. The test fails with fewer
+       than 20 pairs checked.
    * - ``desc_back_to_back``
      - Runs of 20 and 16 descriptors on consecutive cycles, which must be
        taken one per cycle.
-   * - ``throughput_lists``
-     - The fixed mix with a scaling list on every job
    * - ``throughput``
      - The fixed mix (section Measurements)
    * - ``throughput_lists``
@@ -689,17 +692,28 @@ two to five, the rate of all six from the first descriptor to the last beat
 with the cycle of the last coefficient beat accepted (the fill and drain),
 and the residence of the dense 32x32 jobs of batches two to five, from the
 transfer of the descriptor to the transfer of the metric beat (mean, least
-and most). The scalar variant ``throughput_scalar`` runs the same sizes, QPs
+and most). Further ``NOTE`` lines break the cycles of batches two to five
+down. Every slot's issue turns are counted by what the slot did with them (a
+position, a set-up record, a block waiting, only blocks past their last
+position, or no block). A turn with no block is charged to the nearest
+upstream cause: both entries holding finished blocks, a block in but not yet
+dispatched, a block still coming in while the window is full, a block still
+coming in while it is not, a descriptor not taken, or nothing to send. The
+window occupancy (accepted less completed jobs), the share of cycles at 32,
+the mean residence of every job size and the parts of a dense 32x32 job's
+residence complete the breakdown. The scalar variant ``throughput_scalar`` runs the same sizes, QPs
 and order with the DQ jobs spread over DZ, RDOQ and SDH, and it is held to
 the same target. It is not the figure of the requirements. The variant
 ``throughput_lists`` runs the fixed mix with one of the 28 scaling lists of
 the table set on every job, and it is held to the same target.
 
-The tests probe four names inside each lane, which the design keeps for that
+The tests probe names inside each lane, which the design keeps for that
 purpose: ``issue`` and ``cg_in`` (a record entering the candidate generator,
-with its slot, parity, job and set-up or first and last position flags) and
+with its slot, parity, job and set-up or first and last position flags),
 ``tb_job_valid``, ``tb_job_ready`` and ``tb_job`` (a finished block handed to
-the traceback). Every other check uses the ports.
+the traceback), ``entry_busy`` (the busy block entries of each slot) and
+``slot_left_o`` (positions left in each slot). Every other check uses the
+ports.
 
 The list variant ``throughput_lists`` runs the same mix on the 10-bit image
 with non-flat scaling lists (``table_image_b10_lists.hex``, set 2). Every job

@@ -230,6 +230,7 @@ package dtq_tb_pkg;
     int                        slot;
     int                        parity;
     int                        positions;
+    longint                    dispatch_cycle;
     longint                    first_setup_cycle;
     longint                    first_pos_cycle;
     longint                    blk_first_cycle;
@@ -269,6 +270,7 @@ package dtq_tb_pkg;
       slot = -1;
       parity = -1;
       positions = 0;
+      dispatch_cycle = -1;
       first_setup_cycle = -1;
       first_pos_cycle = -1;
       blk_first_cycle = -1;
@@ -1583,6 +1585,40 @@ package dtq_tb_pkg;
   // Follows the records entering each lane's candidate generator and the
   // blocks handed to its traceback. A block has finished once its last
   // position has entered the loop, and waits until its traceback hand-off.
+  typedef enum int {
+    TurnPosition,
+    TurnSetup,
+    TurnWaiting,
+    TurnFinished,
+    TurnEmpty,
+    TurnCauses
+  } dtq_tb_turn_e;
+
+  typedef enum int {
+    IdleEntriesHeld,
+    IdleBlockIn,
+    IdleInputWindowFull,
+    IdleInput,
+    IdleWindowFull,
+    IdleDescStalled,
+    IdleSourceEmpty,
+    IdleSourceBusy,
+    IdleCauses
+  } dtq_tb_idle_e;
+
+  // One cycle of a watched lane slot: its issue turn or a record it issued
+  typedef struct {
+    longint     cycle;
+    bit         turn;
+    bit         issued;
+    bit         setup;
+    bit         blk_first;
+    bit         blk_last;
+    int         job;
+    logic [1:0] busy;
+    longint     left;
+  } dtq_tb_turn_t;
+
   class dtq_tb_probe;
     virtual dtq_tb_if vif;
     dtq_tb_scoreboard sb;
@@ -1604,6 +1640,38 @@ package dtq_tb_pkg;
     int wait_most[NumLanes][NumSlots];
     string wait_text[NumLanes][NumSlots];
 
+    // Job window as the ports see it: descriptors accepted, blocks input and
+    // metric beats completed. A dispatch is a block entry turning busy, and
+    // the cycle of the last one of each entry is kept for the job whose
+    // records follow.
+    longint jobs_accepted = 0;
+    longint jobs_input = 0;
+    longint jobs_completed = 0;
+    longint jobs_dispatched = 0;
+    logic [1:0] busy_q[NumLanes][NumSlots];
+    longint dispatch_at[NumLanes][NumSlots][2];
+
+    // Turns and records of one watched slot, and the runs of cycles in which
+    // some other slot of the design had a free block entry
+    int watch_lane = -1;
+    int watch_slot = -1;
+    dtq_tb_turn_t watch_log[$];
+    longint open_first[$];
+    longint open_last[$];
+
+    // Issue turns of each slot by cause, counted while breakdown_on is set.
+    // The slot of a lane whose turn a cycle is follows from the parity of
+    // the cycle, fixed by the first record the lane issues.
+    bit breakdown_on = 0;
+    int turn_phase[NumLanes];
+    longint phase_misses = 0;
+    longint turns[NumLanes][NumSlots][TurnCauses];
+    longint idle_cause[2][IdleCauses];
+    longint window_cycles = 0;
+    longint window_sum = 0;
+    longint window_full_cycles = 0;
+    longint window_most = 0;
+
     function new(virtual dtq_tb_if v, dtq_tb_scoreboard s);
       vif = v;
       sb  = s;
@@ -1619,8 +1687,27 @@ package dtq_tb_pkg;
           wait_first[l][s] = -1;
           wait_most[l][s] = 0;
           wait_text[l][s] = "";
+          busy_q[l][s] = 2'b00;
+          dispatch_at[l][s][0] = -1;
+          dispatch_at[l][s][1] = -1;
         end
       end
+      jobs_accepted = 0;
+      jobs_input = 0;
+      jobs_completed = 0;
+      jobs_dispatched = 0;
+      breakdown_on = 0;
+      phase_misses = 0;
+      window_cycles = 0;
+      window_sum = 0;
+      window_full_cycles = 0;
+      window_most = 0;
+      watch_log = {};
+      open_first = {};
+      open_last = {};
+      foreach (turn_phase[l]) turn_phase[l] = -1;
+      foreach (turns[l, s, c]) turns[l][s][c] = 0;
+      foreach (idle_cause[k, c]) idle_cause[k][c] = 0;
     endfunction
 
     // Sampled after the drivers of the falling edge, so each value is the
@@ -1634,6 +1721,22 @@ package dtq_tb_pkg;
     endtask
 
     function void sample(longint cycle);
+      for (int l = 0; l < NumLanes; l++)
+        for (int s = 0; s < NumSlots; s++) begin
+          for (int p = 0; p < 2; p++)
+            if (vif.lane_busy[l][s][p] === 1'b1 && busy_q[l][s][p] !== 1'b1) begin
+              dispatch_at[l][s][p] = cycle;
+              jobs_dispatched++;
+            end
+          busy_q[l][s] = vif.lane_busy[l][s];
+        end
+      if (watch_lane >= 0) watch(cycle);
+      if (breakdown_on) count_turns(cycle);
+      if (vif.desc_valid === 1'b1 && vif.desc_ready === 1'b1) jobs_accepted++;
+      if (vif.coef_tvalid === 1'b1 && vif.coef_tready === 1'b1 && vif.coef_tlast === 1'b1)
+        jobs_input++;
+      if (vif.met_tvalid === 1'b1 && vif.met_tready === 1'b1 && vif.met_tlast === 1'b1)
+        jobs_completed++;
       for (int l = 0; l < NumLanes; l++) begin
         if (vif.lane_issue[l] === 1'b1) record(l, vif.lane_cg_in[l], cycle);
         if (vif.lane_tb_valid[l] === 1'b1 && vif.lane_tb_ready[l] === 1'b1)
@@ -1666,10 +1769,13 @@ package dtq_tb_pkg;
       dtq_tb_job job = sb.job_of_id(int'(rec.job));
       int slot = int'(rec.slot);
       records++;
+      if (turn_phase[lane] < 0) turn_phase[lane] = int'((longint'(slot) + cycle) % 2);
       if (job == null) begin
         unknown_ids++;
         return;
       end
+      if (job.first_setup_cycle < 0 && job.first_pos_cycle < 0)
+        job.dispatch_cycle = dispatch_at[lane][slot][int'(rec.parity)];
       if (rec.setup) begin
         setup_seen = 1;
         if (job.first_setup_cycle < 0) job.first_setup_cycle = cycle;
@@ -1707,6 +1813,79 @@ package dtq_tb_pkg;
             finished[lane][s].delete(i);
             break;
           end
+    endfunction
+
+    // One issue turn per lane in every cycle, given to the slot whose turn it
+    // is. A turn with nothing to issue is charged to the first upstream cause
+    // that holds in that cycle, in the order of dtq_tb_idle_e.
+    function void count_turns(longint cycle);
+      longint in_window = jobs_accepted - jobs_completed;
+      window_cycles++;
+      window_sum += in_window;
+      if (in_window >= NumJobs) window_full_cycles++;
+      if (in_window > window_most) window_most = in_window;
+      for (int l = 0; l < NumLanes; l++) begin
+        int s;
+        dtq_tb_turn_e cause;
+        if (turn_phase[l] < 0) continue;
+        s = int'((cycle + longint'(turn_phase[l])) % 2);
+        if (vif.lane_issue[l] === 1'b1 && int'(vif.lane_cg_in[l].slot) != s) phase_misses++;
+        if (vif.lane_issue[l] === 1'b1 && int'(vif.lane_cg_in[l].slot) == s)
+          cause = vif.lane_cg_in[l].setup ? TurnSetup : TurnPosition;
+        else if (vif.lane_busy[l][s] == 2'b00) cause = TurnEmpty;
+        else if (vif.lane_left[l][s] != '0) cause = TurnWaiting;
+        else cause = TurnFinished;
+        turns[l][s][cause]++;
+        if (cause == TurnEmpty || cause == TurnFinished)
+          idle_cause[cause == TurnFinished][idle_upstream(in_window, vif.lane_busy[l][s])]++;
+      end
+    endfunction
+
+    // Nearest cause first: a job the dispatcher holds would fill the slot
+    // before a descriptor still outside the window could
+    function dtq_tb_idle_e idle_upstream(longint in_window, logic [1:0] busy);
+      longint blocks_in = jobs_input < jobs_accepted ? jobs_input : jobs_accepted;
+      if (busy == 2'b11) return IdleEntriesHeld;
+      if (blocks_in > jobs_dispatched) return IdleBlockIn;
+      if (jobs_accepted > jobs_dispatched)
+        return in_window >= NumJobs ? IdleInputWindowFull : IdleInput;
+      if (in_window >= NumJobs) return IdleWindowFull;
+      if (vif.desc_valid === 1'b1 && vif.desc_ready !== 1'b1) return IdleDescStalled;
+      if (vif.desc_valid !== 1'b1 && vif.coef_tvalid !== 1'b1) return IdleSourceEmpty;
+      return IdleSourceBusy;
+    endfunction
+
+    // Log the watched slot's turns and records
+    function void watch(longint cycle);
+      int l = watch_lane;
+      int s = watch_slot;
+      dtq_tb_turn_t t;
+      t.cycle = cycle;
+      t.turn = turn_phase[l] >= 0 && int'((cycle + longint'(turn_phase[l])) % 2) == s;
+      t.issued = vif.lane_issue[l] === 1'b1 && int'(vif.lane_cg_in[l].slot) == s;
+      t.setup = t.issued && vif.lane_cg_in[l].setup;
+      t.blk_first = t.issued && vif.lane_cg_in[l].blk_first;
+      t.blk_last = t.issued && vif.lane_cg_in[l].blk_last;
+      t.job = t.issued ? int'(vif.lane_cg_in[l].job) : -1;
+      t.busy = vif.lane_busy[l][s];
+      t.left = longint'(vif.lane_left[l][s]);
+      if (t.turn || t.issued) watch_log.push_back(t);
+      for (int ol = 0; ol < NumLanes; ol++)
+        for (int os = 0; os < NumSlots; os++)
+          if ((ol != l || os != s) && vif.lane_busy[ol][os] !== 2'b11) begin
+            if (open_last.size() > 0 && open_last[$] == cycle - 1) open_last[$] = cycle;
+            else begin
+              open_first.push_back(cycle);
+              open_last.push_back(cycle);
+            end
+            return;
+          end
+    endfunction
+
+    // Every other slot held two blocks in each cycle from a to b
+    function bit others_full(longint a, longint b);
+      foreach (open_first[i]) if (open_first[i] <= b && open_last[i] >= a) return 0;
+      return 1;
     endfunction
 
     // First position of a block: the record with blk_first where the design

@@ -89,6 +89,10 @@ module dtq_tb_top;
     assign tb_if.lane_tb_valid[l] = dut.g_lane[l].u_lane.tb_job_valid;
     assign tb_if.lane_tb_ready[l] = dut.g_lane[l].u_lane.tb_job_ready;
     assign tb_if.lane_tb_job[l]   = dut.g_lane[l].u_lane.tb_job;
+    for (genvar s = 0; s < NumSlots; s++) begin : g_slot
+      assign tb_if.lane_busy[l][s] = dut.g_lane[l].u_lane.entry_busy[s];
+      assign tb_if.lane_left[l][s] = dut.g_lane[l].u_lane.slot_left_o[s];
+    end
   end
 
   // ===========================================================================
@@ -1384,6 +1388,176 @@ module dtq_tb_top;
     mix.shuffle();
   endfunction
 
+  // Where the cycles of batches two to five go: issue turns of each slot by
+  // cause, the upstream cause of a turn with nothing to issue, the parts of a
+  // dense 32x32 job's residence, and the mean residence against the window
+  function automatic string percent(longint part, longint whole);
+    return $sformatf("%.1f%%", whole > 0 ? 100.0 * real'(part) / real'(whole) : 0.0);
+  endfunction
+
+  task automatic report_breakdown(dtq_tb_job jobs[$]);
+    localparam int Parts = 7;
+    string turn_names[TurnCauses] = '{
+        "position issued",
+        "set-up issued",
+        "nothing issued, a block with positions left (request, tile or pages)",
+        "nothing issued, every block held is past its last position (loop or traceback queue)",
+        "nothing issued, both entries free"
+    };
+    string idle_names[IdleCauses] = '{
+        "both entries hold blocks past their last position",
+        "a block input and not yet dispatched (dispatch latency, in-order dispatch or ring space)",
+        "every block input dispatched, an accepted job's block still coming in, window full",
+        "every block input dispatched, an accepted job's block still coming in, window not full",
+        "every job dispatched and the 32-job window full",
+        "window not full and the descriptor port not ready",
+        "every job dispatched and the source with nothing to send",
+        "every job dispatched and the source transferring"
+    };
+    string part_names[Parts] = '{
+        "descriptor to last input beat",
+        "last input beat to dispatch",
+        "dispatch to first set-up",
+        "first set-up to first position",
+        "loop, first to last position",
+        "last position to traceback hand-off",
+        "hand-off to metric beat"
+    };
+    longint total[TurnCauses];
+    longint turns_all = 0;
+    longint part_sum[Parts];
+    longint part_min[Parts];
+    longint part_max[Parts];
+    longint residence_sum = 0;
+    longint size_sum[int];
+    int size_count[int];
+    int dense = 0;
+    int count = 0;
+    real mean;
+    real occupancy;
+    string text;
+
+    // Issue turns per slot
+    foreach (total[c]) total[c] = 0;
+    for (int l = 0; l < NumLanes; l++)
+      for (int s = 0; s < NumSlots; s++) begin
+        longint slot_turns = 0;
+        foreach (total[c]) slot_turns += env.probe.turns[l][s][c];
+        text = "";
+        foreach (total[c]) begin
+          total[c] += env.probe.turns[l][s][c];
+          text = {text, $sformatf(" %s", percent(env.probe.turns[l][s][c], slot_turns))};
+        end
+        turns_all += slot_turns;
+        $display("NOTE: breakdown, %s, %0d turns: position, set-up, positions left, past last position, both entries free%s",
+                 slot_name(l, s), slot_turns, text);
+      end
+    foreach (total[c]) begin
+      real least = 100.0;
+      real most = 0.0;
+      for (int l = 0; l < NumLanes; l++)
+        for (int s = 0; s < NumSlots; s++) begin
+          longint slot_turns = 0;
+          real share;
+          foreach (total[k]) slot_turns += env.probe.turns[l][s][k];
+          share = slot_turns > 0 ? 100.0 * real'(env.probe.turns[l][s][c]) / real'(slot_turns) : 0.0;
+          if (share < least) least = share;
+          if (share > most) most = share;
+        end
+      $display("NOTE: breakdown, all 12 slots, %s: %s of %0d turns, slots from %.1f%% to %.1f%%",
+               turn_names[c], percent(total[c], turns_all), turns_all, least, most);
+    end
+    $display("NOTE: breakdown, %0d records issued off their slot's turn by cycle parity (the turn counts are exact only at 0)",
+             env.probe.phase_misses);
+
+    // Upstream cause of the turns with nothing to issue
+    for (int k = 0; k < 2; k++) begin
+      longint idle_all = 0;
+      string what;
+      if (k == 0) what = "both entries free";
+      else what = "only blocks past their last position";
+      foreach (idle_names[c]) idle_all += env.probe.idle_cause[k][c];
+      text = "";
+      foreach (idle_names[c])
+        if (env.probe.idle_cause[k][c] != 0)
+          text = {text, $sformatf(", %s %s", idle_names[c],
+                                  percent(env.probe.idle_cause[k][c], idle_all))};
+      $display("NOTE: breakdown, first upstream cause of the %0d turns with %s%s", idle_all, what,
+               text);
+    end
+    $display("NOTE: breakdown, since reset: %0d descriptors accepted, %0d blocks input, %0d dispatches seen as block entries turning busy",
+             env.probe.jobs_accepted, env.probe.jobs_input, env.probe.jobs_dispatched);
+    occupancy = env.probe.window_cycles > 0 ?
+        real'(env.probe.window_sum) / real'(env.probe.window_cycles) : 0.0;
+    $display("NOTE: breakdown, job window over %0d cycles, counted as descriptors accepted less metric beats: mean %.2f jobs, most %0d, 32 or more in %s of cycles (33 is a 33rd descriptor waiting in the input register)",
+             env.probe.window_cycles, occupancy, env.probe.window_most,
+             percent(env.probe.window_full_cycles, env.probe.window_cycles));
+
+    // Residence parts of the dense 32x32 jobs
+    foreach (part_sum[i]) begin
+      part_sum[i] = 0;
+      part_min[i] = 0;
+      part_max[i] = 0;
+    end
+    foreach (jobs[i]) begin
+      dtq_tb_job job = jobs[i];
+      longint marks[Parts+1];
+      int size;
+      if (job.met_cycle < 0 || job.accept_cycle < 0) continue;
+      residence_sum += job.met_cycle - job.accept_cycle;
+      count++;
+      size = 8 * int'(job.desc.log2w) + int'(job.desc.log2h);
+      if (!size_sum.exists(size)) begin
+        size_sum[size] = 0;
+        size_count[size] = 0;
+      end
+      size_sum[size] += job.met_cycle - job.accept_cycle;
+      size_count[size]++;
+      if (!job.dense_32x32()) continue;
+      marks = '{job.accept_cycle, job.last_coef_cycle, job.dispatch_cycle,
+                job.first_setup_cycle >= 0 ? job.first_setup_cycle : env.probe.first_position(job),
+                env.probe.first_position(job), job.last_pos_cycle, job.tb_push_cycle,
+                job.met_cycle};
+      if (marks[1] < 0 || marks[2] < 0 || marks[4] < 0 || marks[5] < 0 || marks[6] < 0) begin
+        $display("NOTE: breakdown, %s left out, its input, dispatch, loop or hand-off not seen on the probes",
+                 job.name());
+        continue;
+      end
+      for (int p = 0; p < Parts; p++) begin
+        longint part = marks[p+1] - marks[p];
+        if (dense == 0 || part < part_min[p]) part_min[p] = part;
+        if (dense == 0 || part > part_max[p]) part_max[p] = part;
+        part_sum[p] += part;
+      end
+      dense++;
+    end
+    if (dense > 0)
+      for (int p = 0; p < Parts; p++)
+        $display("NOTE: breakdown, dense 32x32 residence over %0d jobs, %s: mean %.1f, least %0d, most %0d cycles",
+                 dense, part_names[p], real'(part_sum[p]) / real'(dense), part_min[p],
+                 part_max[p]);
+    if (count == 0) return;
+
+    // Mean residence by size. By Little's law a size's share of the
+    // job-cycles is its share of the window.
+    foreach (size_sum[k])
+      $display("NOTE: breakdown, residence of the %0dx%0d jobs (%0d jobs): mean %.1f cycles, %s of the window's job-cycles",
+               1 << (k / 8), 1 << (k % 8), size_count[k],
+               real'(size_sum[k]) / real'(size_count[k]), percent(size_sum[k], residence_sum));
+
+    // The window holds 32 jobs, and by Little's law the jobs held on average
+    // equal the job rate times the mean residence. The mix averages 288
+    // coefficients a job, so 4.0 a cycle is one job every 72 cycles, and 32
+    // jobs held allow a mean residence of at most 32 x 72 = 2,304 cycles.
+    mean = real'(residence_sum) / real'(count);
+    $display("NOTE: breakdown, mean residence of all %0d jobs of batches two to five, descriptor to metric beat: %.1f cycles against 32 x 72 = 2,304 at 4.0; a full window of 32 jobs then bounds throughput at 32 x 288 / %.1f = %.3f coefficients per cycle",
+             count, mean, mean, 32.0 * 288.0 / mean);
+    if (env.probe.window_cycles > 0)
+      $display("NOTE: breakdown, Little's law check: %0d jobs in %0d cycles times %.1f cycles mean residence gives %.2f jobs held, measured %.2f",
+               count, env.probe.window_cycles, mean,
+               real'(count) / real'(env.probe.window_cycles) * mean, occupancy);
+  endtask
+
   // Six batches back to back, every output ready 90% of cycles. Streams are
   // in issue order, so the output of batches two to five lies between the
   // last beats of the first and fifth batches, with the sixth queued behind
@@ -1405,6 +1579,7 @@ module dtq_tb_top;
     longint residence_min;
     longint residence_max;
     int residence_count;
+    dtq_tb_job measured_jobs[$];
     string label = lists ? ", every job with a non-flat scaling list" : "";
     if (lists) begin
       if (!lists_present) begin
@@ -1440,6 +1615,14 @@ module dtq_tb_top;
     end
     while (batch[0][0].accept_cycle < 0 && tb_if.cycle < max_cycles) @(negedge clk);
     start = batch[0][0].accept_cycle;
+
+    // Turn counts cover batches two to five, from the first batch's last beat
+    // to the fifth's, to within a cycle at each end. A job is complete at its
+    // last beat over the three streams, the batch's last beat for its last job.
+    while (!batch[0][$].completed && tb_if.cycle < max_cycles) @(negedge clk);
+    env.probe.breakdown_on = 1;
+    while (!batch[4][$].completed && tb_if.cycle < max_cycles) @(negedge clk);
+    env.probe.breakdown_on = 0;
     env.wait_idle(1500000);
     finish = 0;
     foreach (env.sinks[i])
@@ -1493,6 +1676,10 @@ module dtq_tb_top;
           "NOTE: residence of a dense 32x32 job, descriptor acceptance to its metric beat, over %0d jobs of batches two to five: mean %0d, least %0d, most %0d cycles",
           residence_count, residence_sum / residence_count, residence_min, residence_max);
 
+    measured_jobs = {};
+    for (int b = 1; b <= 4; b++) foreach (batch[b][i]) measured_jobs.push_back(batch[b][i]);
+    report_breakdown(measured_jobs);
+
     foreach (coefs[b])
       if (coefs[b] != 28800)
         dtq_tb_log::error($sformatf("batch %0d holds %0d coefficients, not 28,800", b + 1,
@@ -1508,10 +1695,10 @@ module dtq_tb_top;
   // Block turnover tests
   // ===========================================================================
   // A slot must start its next block within TurnBound of its own issue turns
-  // after the last position of the block before it. Dispatch is not visible
-  // at the probes, so a block counts as dispatched and loaded when its last
-  // input beat was accepted at least DispatchMargin cycles before that last
-  // position, which covers the writer, the dispatch choice and the offer.
+  // after the last position of the block before it, once that block has been
+  // dispatched with its data in. A dispatch shows as its block entry turning
+  // busy, which needs the block consumed, and it must come DispatchMargin
+  // cycles before the last position to leave time for the tile request.
   localparam int TurnBound = 2;
   localparam int DispatchMargin = 12;
   localparam int MethodCycle[4] = '{MethodDq, MethodSdh, MethodRdoq, MethodDz};
@@ -1923,66 +2110,168 @@ module dtq_tb_top;
              marks[8] - marks[7]);
   endtask
 
-  // Gaps between consecutive chain blocks of each slot, in the slot's issue turns
-  task automatic report_gaps(string name);
-    int checked = 0;
-    longint worst = -1;
-    longint worst_all = -1;
-    string worst_text = "none";
-    for (int l = 0; l < NumLanes; l++)
-      for (int s = 0; s < NumSlots; s++)
-        for (int i = 1; i < env.probe.started[l][s].size(); i++) begin
-          dtq_tb_job prev = env.probe.started[l][s][i-1];
-          dtq_tb_job next = env.probe.started[l][s][i];
-          longint a = prev.last_pos_cycle;
-          longint b = env.probe.first_position(next);
-          longint turns;
-          if (prev.group != ChainGroup || next.group != ChainGroup || a < 0 || b < 0) continue;
-          turns = (b - a + 1) / 2;
-          if (turns > worst_all) worst_all = turns;
-          if (next.last_coef_cycle < 0 || next.last_coef_cycle + DispatchMargin > a) continue;
-          checked++;
-          if (turns > worst) begin
-            worst = turns;
-            worst_text = $sformatf("%s after %s in %s, last position at %0d, first position at %0d",
-                                   next.name(), prev.name(), slot_name(l, s), a, b);
-          end
-        end
-    $display("NOTE: %s: %s", name, env.probe.first_rule());
-    $display("NOTE: %s: a block counts as dispatched and loaded when its last input beat was taken at least %0d cycles before the last position of the block before it in its slot",
-             name, DispatchMargin);
-    $display("NOTE: %s: %0d block changes with the next block dispatched and loaded, largest gap %0d turns (%s); largest over every chain block change %0d turns; bound %0d turns",
-             name, checked, worst, worst_text, worst_all, TurnBound);
-    if (checked == 0)
-      dtq_tb_log::error($sformatf(
-                        "%s: no block change found with the next block already dispatched and loaded",
-                        name));
-    else if (worst > TurnBound)
-      dtq_tb_log::error($sformatf("%s: next block entered %0d turns after the last position, bound %0d",
-                                  name, worst, TurnBound));
-  endtask
+  // ---------------------------------------------------------------------------
+  // Chains of 4x4 and 4x8 jobs in one slot while the other eleven hold two
+  // blocks each. A 32x32 takes the first slot, and ChainLead cycles later
+  // eleven more take the others. The first chain job then goes to the second
+  // entry of the first slot, which frees first, and eleven 16x16 jobs fill the
+  // second entries of the others, so the chain has that slot alone until the
+  // later 32x32 jobs end. The second entries take 16x16 jobs because the 64
+  // pages of the coefficient buffer hold at most 16 blocks of 32x32. A wave
+  // stops at ChainJobs because the 23 jobs around the chain hold the rest of
+  // the 32-job window until their loops end.
+  // ---------------------------------------------------------------------------
+  localparam int ChainLead = 800;
+  localparam int ChainJobs = 9;
+  localparam int ChainWaves = 4;
+  localparam int ChainPairsLeast = 20;
 
-  // Long chains of 4x4 and 4x8 jobs in the slot left free, in two waves,
-  // because the 32-job ring holds 21 chain jobs behind the eleven long jobs
+  // Turns and records of the watched slot from cycle a to cycle b
+  function automatic string slot_trace(longint a, longint b);
+    string text = "";
+    foreach (env.probe.watch_log[i]) begin
+      dtq_tb_turn_t t = env.probe.watch_log[i];
+      dtq_tb_job job;
+      string what;
+      if (t.cycle < a || t.cycle > b) continue;
+      if (!t.issued) begin
+        text = {text, $sformatf("\n  cycle %0d: turn, nothing issued, entries busy %b, %0d positions left",
+                                t.cycle, t.busy, t.left)};
+        continue;
+      end
+      job = env.sb.job_of_id(t.job);
+      if (t.setup) what = "set-up";
+      else what = "position";
+      if (!t.turn) what = {"off-turn ", what};
+      if (job != null) what = {what, $sformatf(" record of tag %0d", job.desc.tag)};
+      else what = {what, $sformatf(" record of job id %0d", t.job)};
+      if (t.blk_first) what = {what, ", blk_first"};
+      if (t.blk_last) what = {what, ", blk_last"};
+      text = {text, $sformatf("\n  cycle %0d: %s", t.cycle, what)};
+    end
+    return text;
+  endfunction
+
   task automatic test_chain_small();
+    string gap_names[5] = '{"1 turn", "2 turns", "3 turns", "4 turns", "more than 4"};
+    int gaps[5] = '{0, 0, 0, 0, 0};
+    int checked = 0;
+    int pairs = 0;
     int count = 0;
+    longint worst = -1;
+    string failure = "";
+    string text = "";
     bring_up();
     env.set_ready(ReadyNinety);
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
-    for (int wave = 0; wave < 2; wave++) begin
+
+    for (int wave = 0; wave < ChainWaves; wave++) begin
+      dtq_tb_job first;
+      dtq_tb_job longs[$];
+      dtq_tb_job fills[$];
       dtq_tb_job chain[$];
-      for (int i = 0; i < 21; i++)
-        chain.push_back(new_job(ProfileDense, 2, (i % 3 == 2) ? 3 : 2, (i % 4 == 3) ? 1 : 0,
-                                27 + (i % 9), MethodCycle[i%4], 0, 1'(i % 2)));
-      run_chain(chain, 1, 31);
+      dtq_tb_job started[$];
+      int group = ChainGroup + 1 + wave;
+      int lane;
+      int slot;
+      int outside = 0;
+
+      // Layout: one 32x32 ahead, eleven behind it, then the first chain job
+      // and the second entries of the other slots
+      first = issue(ProfileDense, 5, 5, 0, 26 + wave, MethodCycle[wave%4], 0, 1'(wave % 2));
+      wait_started(first, 4000);
+      if (first.lane < 0) return;
+      lane = first.lane;
+      slot = first.slot;
+      env.probe.watch_log = {};
+      env.probe.open_first = {};
+      env.probe.open_last = {};
+      env.probe.watch_slot = slot;
+      env.probe.watch_lane = lane;
+      wait_cycles(ChainLead);
+      issue_long(11, longs);
+      for (int i = 0; i < ChainJobs; i++) begin
+        int n = ChainJobs * wave + i;
+        chain.push_back(new_job(ProfileDense, 2, (n % 3 == 2) ? 3 : 2, (n % 4 == 3) ? 1 : 0,
+                                27 + n % 9, MethodCycle[n%4], 0, 1'(n % 2)));
+        chain[i].group = group;
+      end
+      env.issuer.push(chain[0]);
+      for (int i = 0; i < 11; i++)
+        fills.push_back(issue(ProfileDense, 4, 4, 0, 28 + i % 10, MethodCycle[(i+1)%4], 0,
+                              1'(i % 2)));
+      for (int i = 1; i < ChainJobs; i++) env.issuer.push(chain[i]);
+      env.wait_idle(400000);
+      env.probe.watch_lane = -1;
       count += chain.size();
-      $display("NOTE: chain_small wave %0d: %0d of %0d consecutive pairs ran back to back in one slot",
-               wave, adjacent_pairs(chain), chain.size() - 1);
+
+      foreach (chain[i])
+        if (chain[i].lane != lane || chain[i].slot != slot) begin
+          string where = "no loop";
+          if (chain[i].lane >= 0) where = slot_name(chain[i].lane, chain[i].slot);
+          outside++;
+          dtq_tb_log::error($sformatf("chain_small wave %0d: %s ran in %s, not in %s", wave,
+                                      chain[i].name(), where, slot_name(lane, slot)));
+        end
+
+      // Consecutive blocks of the slot that are both chain jobs of this wave
+      started = env.probe.started[lane][slot];
+      for (int i = 1; i < started.size(); i++) begin
+        dtq_tb_job prev = started[i-1];
+        dtq_tb_job next = started[i];
+        longint a = prev.last_pos_cycle;
+        longint b = env.probe.first_position(next);
+        longint turns;
+        bit loaded;
+        bit full;
+        int bin;
+        string line;
+        if (prev.group != group || next.group != group || a < 0 || b < 0) continue;
+        pairs++;
+        turns = (b - a + 1) / 2;
+        loaded = next.dispatch_cycle >= 0 && next.dispatch_cycle + DispatchMargin <= a;
+        full = env.probe.others_full(a, b);
+        line = $sformatf("%s after %s in %s: last position at %0d, next first position at %0d, gap %0d turns, next dispatched at %0d",
+                         next.name(), prev.name(), slot_name(lane, slot), a, b, turns,
+                         next.dispatch_cycle);
+        if (!loaded) begin
+          $display("NOTE: chain_small wave %0d pair not checked, next block dispatched too late: %s",
+                   wave, line);
+          continue;
+        end
+        if (!full) begin
+          $display("NOTE: chain_small wave %0d pair not checked, another slot had a free entry: %s",
+                   wave, line);
+          continue;
+        end
+        checked++;
+        bin = turns <= 1 ? 0 : (turns >= 5 ? 4 : int'(turns) - 1);
+        gaps[bin]++;
+        if (turns > worst) worst = turns;
+        $display("NOTE: chain_small wave %0d pair checked: %s", wave, line);
+        if (turns > TurnBound && failure == "")
+          failure = $sformatf("%s; the slot's turns and records in between:%s", line,
+                              slot_trace(a + 1, b));
+      end
+      $display("NOTE: chain_small wave %0d: %s in %s, %0d chain jobs, %0d outside the slot",
+               wave, first.name(), slot_name(lane, slot), chain.size(), outside);
     end
-    report_gaps("chain_small");
+
+    foreach (gaps[k]) text = {text, $sformatf(", %s %0d", gap_names[k], gaps[k])};
+    $display("NOTE: chain_small: %s", env.probe.first_rule());
+    $display("NOTE: chain_small: a pair is checked when the next block's entry turned busy at least %0d cycles before the previous block's last position and every other slot held two blocks from that position to the next first position",
+             DispatchMargin);
+    $display("NOTE: chain_small: %0d chain pairs back to back in the slot, %0d checked, gaps%s; bound %0d turns",
+             pairs, checked, text, TurnBound);
     $display("NOTE: chain_small: %0d 4x4 and 4x8 jobs in chains, every job compared with the model",
              count);
+    if (checked < ChainPairsLeast)
+      dtq_tb_log::error($sformatf("chain_small: only %0d pairs checked, at least %0d needed",
+                                  checked, ChainPairsLeast));
+    if (failure != "")
+      dtq_tb_log::error($sformatf("chain_small: gap of %0d turns above the bound of %0d, first: %s",
+                                  worst, TurnBound, failure));
   endtask
 
   // A run of descriptors on consecutive cycles while the design has room
