@@ -329,19 +329,16 @@ module dtq_lane
   logic         rate_wr_valid_q;
   dtq_rate_wr_t rate_wr_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rate_wr_valid_q <= 1'b0;
-    end else begin
-      rate_wr_valid_q <= rate_wr_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rate_wr_valid_i) begin
-      rate_wr_q <= rate_wr_i;
-    end
-  end
+  dtq_pipe_reg #(
+      .T(dtq_rate_wr_t)
+  ) u_rate_wr_reg (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(rate_wr_valid_i),
+      .data_i (rate_wr_i),
+      .valid_o(rate_wr_valid_q),
+      .data_o (rate_wr_q)
+  );
 
   dtq_rate_est u_rate_est (
       .clk_i          (clk_i),
