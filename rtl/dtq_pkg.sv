@@ -38,6 +38,8 @@ package dtq_pkg;
   localparam int unsigned ScanPosW       = 10;
   localparam int unsigned PosW           = 5;
   localparam int unsigned CgPosW         = 3;
+  localparam int unsigned CgCoordW       = 2;
+  localparam int unsigned CgCoefIdxW     = 4;
   localparam int unsigned LevelMax       = 32767;
 
   // ---------------------------------------------------------------------------
@@ -80,6 +82,85 @@ package dtq_pkg;
   localparam int unsigned AxiDataW       = 128;
   localparam int unsigned AxiIdW         = 4;
   localparam int unsigned AxiLenW        = 8;
+
+  // ---------------------------------------------------------------------------
+  // Diagonal scan inside a CG
+  // ---------------------------------------------------------------------------
+  // By scan index: x, y and raster index 4 * y + x
+  localparam logic [CgCoordW-1:0] CgScanX[TileCoefs] = '{
+    2'd0,
+    2'd0,
+    2'd1,
+    2'd0,
+    2'd1,
+    2'd2,
+    2'd0,
+    2'd1,
+    2'd2,
+    2'd3,
+    2'd1,
+    2'd2,
+    2'd3,
+    2'd2,
+    2'd3,
+    2'd3
+  };
+  localparam logic [CgCoordW-1:0] CgScanY[TileCoefs] = '{
+    2'd0,
+    2'd1,
+    2'd0,
+    2'd2,
+    2'd1,
+    2'd0,
+    2'd3,
+    2'd2,
+    2'd1,
+    2'd0,
+    2'd3,
+    2'd2,
+    2'd1,
+    2'd3,
+    2'd2,
+    2'd3
+  };
+  localparam logic [CgCoefIdxW-1:0] CgScanRaster[TileCoefs] = '{
+    4'd0,
+    4'd4,
+    4'd1,
+    4'd8,
+    4'd5,
+    4'd2,
+    4'd12,
+    4'd9,
+    4'd6,
+    4'd3,
+    4'd13,
+    4'd10,
+    4'd7,
+    4'd14,
+    4'd11,
+    4'd15
+  };
+
+  // By raster index: scan index
+  localparam logic [CgCoefIdxW-1:0] CgRasterScan[TileCoefs] = '{
+    4'd0,
+    4'd2,
+    4'd5,
+    4'd9,
+    4'd1,
+    4'd4,
+    4'd8,
+    4'd12,
+    4'd3,
+    4'd7,
+    4'd11,
+    4'd14,
+    4'd6,
+    4'd10,
+    4'd13,
+    4'd15
+  };
 
   // ---------------------------------------------------------------------------
   // Enumerations

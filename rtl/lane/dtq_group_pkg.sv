@@ -82,28 +82,8 @@ package dtq_group_pkg;
   // ---------------------------------------------------------------------------
   // Scan and state helpers
   // ---------------------------------------------------------------------------
-  // Diagonal scan inside a CG: raster index 4 * y + x of each scan position
-  localparam logic [TileCoefs*4-1:0] ScanToRaster = {
-    4'd15,
-    4'd11,
-    4'd14,
-    4'd7,
-    4'd10,
-    4'd13,
-    4'd3,
-    4'd6,
-    4'd9,
-    4'd12,
-    4'd2,
-    4'd5,
-    4'd8,
-    4'd1,
-    4'd4,
-    4'd0
-  };
-
   function automatic logic [3:0] raster_of(logic [3:0] scan);
-    return ScanToRaster[scan*4+:4];
+    return CgScanRaster[scan];
   endfunction
 
   function automatic logic [1:0] next_dq_state(logic [1:0] state, logic parity);

@@ -72,9 +72,6 @@ module dtq_lane_slot
   // ---------------------------------------------------------------------------
   localparam int unsigned DrainW = $clog2(DrainCycles + 1);
 
-  localparam int unsigned ScanX[16] = '{0, 0, 1, 0, 1, 2, 0, 1, 2, 3, 1, 2, 3, 2, 3, 3};
-  localparam int unsigned ScanY[16] = '{0, 1, 0, 2, 1, 0, 3, 2, 1, 0, 3, 2, 1, 3, 2, 3};
-
   typedef enum logic [3:0] {
     EntryFree    = 4'd0,
     EntryRequest = 4'd1,
@@ -209,15 +206,15 @@ module dtq_lane_slot
     logic [3:0] n;
     logic [3:0] raster;
     n          = pos_q;
-    raster     = 4'(4 * ScanY[n] + ScanX[n]);
+    raster     = CgScanRaster[n];
     rec_o      = '0;
     rec_o.slot = SlotId;
     if (pos_ready) begin
       rec_o.parity    = tile_par_q;
       rec_o.job       = disp_q[tile_par_q].job;
       rec_o.scan_pos  = {tile_cg_q, n};
-      rec_o.pos_x     = {tile_x_q, 2'(ScanX[n])};
-      rec_o.pos_y     = {tile_y_q, 2'(ScanY[n])};
+      rec_o.pos_x     = {tile_x_q, CgScanX[n]};
+      rec_o.pos_y     = {tile_y_q, CgScanY[n]};
       rec_o.blk_first = tile_first_q && (n == tile_start);
       rec_o.cg_first  = (n == tile_start);
       rec_o.cg_last   = (n == tile_end);

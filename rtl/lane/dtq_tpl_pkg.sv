@@ -11,9 +11,6 @@ package dtq_tpl_pkg;
   localparam int unsigned NumSigW = 3;
   localparam int unsigned SumAbsW = 9;
 
-  localparam int unsigned ScanX[16] = '{0, 0, 1, 0, 1, 2, 0, 1, 2, 3, 1, 2, 3, 2, 3, 3};
-  localparam int unsigned ScanY[16] = '{0, 1, 0, 2, 1, 0, 3, 2, 1, 0, 3, 2, 1, 3, 2, 3};
-
   typedef logic [TplMagW-1:0] mag_t;
 
   typedef struct packed {
@@ -35,8 +32,8 @@ package dtq_tpl_pkg;
   function automatic logic [5:0] tap_src(input logic [3:0] n, input int unsigned t);
     int unsigned tx;
     int unsigned ty;
-    tx = ScanX[n] + ((t == 0 || t == 4) ? 1 : (t == 1) ? 2 : 0);
-    ty = ScanY[n] + ((t == 2 || t == 4) ? 1 : (t == 3) ? 2 : 0);
+    tx = 32'(CgScanX[n]) + ((t == 0 || t == 4) ? 1 : (t == 1) ? 2 : 0);
+    ty = 32'(CgScanY[n]) + ((t == 2 || t == 4) ? 1 : (t == 3) ? 2 : 0);
     if (tx < 4 && ty < 4) begin
       return {2'b00, 4'(4 * ty + tx)};
     end
@@ -55,7 +52,7 @@ package dtq_tpl_pkg;
     hit = 1'b0;
     if (n < 15) begin
       for (int unsigned t = 0; t < TplTaps; t++) begin
-        if (tap_src(4'(n), t) == {2'b00, 4'(4 * ScanY[n+1] + ScanX[n+1])}) begin
+        if (tap_src(4'(n), t) == {2'b00, CgScanRaster[n+1]}) begin
           hit = 1'b1;
         end
       end
@@ -64,7 +61,7 @@ package dtq_tpl_pkg;
   endfunction
 
   function automatic logic [3:0] raster_of(input logic [3:0] n);
-    return 4'(4 * ScanY[n] + ScanX[n]);
+    return CgScanRaster[n];
   endfunction
 
   function automatic tpl_sum_t tap_value(input mag_t a);
@@ -156,18 +153,18 @@ package dtq_tpl_pkg;
 
   // Left neighbour of scan index n: {halo, index}, index into the CG or halo
   function automatic logic [4:0] ts_left_src(input logic [3:0] n);
-    if (ScanX[n] == 0) begin
-      return {1'b1, 4'(ScanY[n])};
+    if (CgScanX[n] == 0) begin
+      return {1'b1, 4'(CgScanY[n])};
     end
-    return {1'b0, 4'(4 * ScanY[n] + ScanX[n] - 1)};
+    return {1'b0, CgScanRaster[n] - 4'd1};
   endfunction
 
   // Above neighbour of scan index n
   function automatic logic [4:0] ts_above_src(input logic [3:0] n);
-    if (ScanY[n] == 0) begin
-      return {1'b1, 4'(4 + ScanX[n])};
+    if (CgScanY[n] == 0) begin
+      return {1'b1, 4'(4 + CgScanX[n])};
     end
-    return {1'b0, 4'(4 * (ScanY[n] - 1) + ScanX[n])};
+    return {1'b0, CgScanRaster[n] - 4'd4};
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -52,32 +52,6 @@ module dtq_acct_tile
   localparam int unsigned TsSignBase = 16;
   localparam int unsigned TsGroupBase = 22;
 
-  // Diagonal scan inside a CG: scan index to x and y, and raster to scan index
-  localparam logic [15:0][1:0] ScanX = {
-    2'd3, 2'd3, 2'd2, 2'd3, 2'd2, 2'd1, 2'd3, 2'd2, 2'd1, 2'd0, 2'd2, 2'd1, 2'd0, 2'd1, 2'd0, 2'd0
-  };
-  localparam logic [15:0][1:0] ScanY = {
-    2'd3, 2'd2, 2'd3, 2'd1, 2'd2, 2'd3, 2'd0, 2'd1, 2'd2, 2'd3, 2'd0, 2'd1, 2'd2, 2'd0, 2'd1, 2'd0
-  };
-  localparam logic [15:0][3:0] ScanOfRaster = {
-    4'd15,
-    4'd13,
-    4'd10,
-    4'd6,
-    4'd14,
-    4'd11,
-    4'd7,
-    4'd3,
-    4'd12,
-    4'd8,
-    4'd4,
-    4'd1,
-    4'd9,
-    4'd5,
-    4'd2,
-    4'd0
-  };
-
   typedef logic [1:0][3:0][A6W-1:0] front_t;
   typedef logic [3:0][CoefW-1:0] edge_t;
 
@@ -204,15 +178,15 @@ module dtq_acct_tile
     cg_coded    = ts_i ? (cg_nonzero || ts_inferred) : (cg_nonzero || in_first_i || in_last_i);
 
     for (int unsigned r = 0; r < TileCoefs; r++) begin
-      pos_coded[r] = cg_coded && (ts_i || !in_first_i || (ScanOfRaster[r] <= in_last_scan_i));
-      pos_last[r]  = !ts_i && in_first_i && (ScanOfRaster[r] == in_last_scan_i);
+      pos_coded[r] = cg_coded && (ts_i || !in_first_i || (CgRasterScan[r] <= in_last_scan_i));
+      pos_last[r]  = !ts_i && in_first_i && (CgRasterScan[r] == in_last_scan_i);
     end
 
     // Decoding order runs from scan index 15 down to 0
     state = in_first_i ? 2'd0 : state_q;
     for (int n = TileCoefs - 1; n >= 0; n--) begin
       logic [3:0] r;
-      r            = {ScanY[n], ScanX[n]};
+      r            = CgScanRaster[n];
       pos_state[r] = state;
       if (pos_coded[r] && dq_i) begin
         state = next_state(state, mag[r][0]);
@@ -223,12 +197,12 @@ module dtq_acct_tile
     first_nz = '0;
     last_nz  = '0;
     for (int n = TileCoefs - 1; n >= 0; n--) begin
-      if (mag[{ScanY[n], ScanX[n]}] != '0) begin
+      if (mag[CgScanRaster[n]] != '0) begin
         first_nz = 4'(n);
       end
     end
     for (int unsigned n = 0; n < TileCoefs; n++) begin
-      if (mag[{ScanY[n], ScanX[n]}] != '0) begin
+      if (mag[CgScanRaster[n]] != '0) begin
         last_nz = 4'(n);
       end
     end

@@ -89,25 +89,6 @@ module dtq_rate_acct
     4'd0
   };
 
-  // Scan index inside a CG, by raster index
-  localparam logic [15:0][3:0] ScanOfRaster = {
-    4'd15,
-    4'd13,
-    4'd10,
-    4'd6,
-    4'd14,
-    4'd11,
-    4'd7,
-    4'd3,
-    4'd12,
-    4'd8,
-    4'd4,
-    4'd1,
-    4'd9,
-    4'd5,
-    4'd2,
-    4'd0
-  };
 
   typedef enum logic [2:0] {
     AcctIdle,
@@ -394,7 +375,7 @@ module dtq_rate_acct
   logic              ret_last_q;
   logic [       3:0] last_scan;
 
-  assign last_scan = ScanOfRaster[{act_q.last_y[1:0], act_q.last_x[1:0]}];
+  assign last_scan = CgRasterScan[{act_q.last_y[1:0], act_q.last_x[1:0]}];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
