@@ -71,7 +71,7 @@ front end, GCC, Python 3 and NumPy.
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net, no unwrapped array above 4,096 bits |
 | `make mutants` | Runs the mutant table against the named tests |
 | `make quality` | 10,000 seeded blocks through `dtq_top`, J of the emitted levels against the double-precision trellis (outside CI; `make test` runs a 500-block subset) |
-| `make synth` | OpenROAD flow synthesis on ASAP7 and post-synthesis timing (`DESIGN_NAME` selects a unit) |
+| `make synth` | OpenROAD flow synthesis on ASAP7 and post-synthesis timing: the lane alone, then the top with the lanes as black boxes, timed together (`DESIGN_NAME` selects a single unit instead) |
 
 ## Measured results
 
@@ -80,69 +80,94 @@ beside each. The targets are the requirements' figures.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Sustained throughput on the fixed mix, every output ready on 90% of cycles, batches two to five of six | at least 4.0 coefficients per cycle | 3.943 (scalar-only variant 3.947), slowest single batch 3.558; missed | `make test`, tests `throughput` and `throughput_scalar` |
-| The same with a scaling list on every job | at least 4.0 coefficients per cycle | 3.757, slowest single batch 3.580; missed | `make test`, test `throughput_lists` |
-| Latency of a dense 16x16 block into an idle lane, first input beat to last level | at most 720 cycles | 653 to 654 for every method | `make test`, tests `latency` and `latency_scalar` |
-| Double-precision J within 0.1% of a double-precision trellis | 99% of 10,000 blocks | 99.88% (9,298 of 9,309 blocks of DQ, RDOQ and SDH; 11 misses printed) | `make quality` |
-| Post-synthesis setup slack at 400 MHz, ASAP7 slow corner, ideal clock | at least 0 | `dtq_trellis` +157.4 ps, `dtq_rate_est` +142.7 ps, `dtq_cand_gen` +860.6 ps, `dtq_job_queue` +145.6 ps, `dtq_acct_tile` +442.7 ps, `dtq_qp_scale` +426.1 ps; the whole `dtq_top` did not fit this machine (below) | `make synth DESIGN_NAME=<module>` |
-| Top-level tests against the reference model | all pass | 70 passed, 0 failed, 4 known issues failing (three throughput tests, `chain_small`) | `make test` |
+| Sustained throughput on the fixed mix, every output ready on 90% of cycles, batches two to five of six | at least 4.0 coefficients per cycle | 3.967 (scalar-only variant 3.856), slowest single batch 3.570; missed | `make test`, tests `throughput` and `throughput_scalar` |
+| The same with a scaling list on every job | at least 4.0 coefficients per cycle | 3.747, slowest single batch 3.629; missed | `make test`, test `throughput_lists` |
+| Latency of a dense 16x16 block into an idle lane, first input beat to last level | at most 720 cycles | 649 to 650 for every method | `make test`, tests `latency` and `latency_scalar` |
+| Double-precision J within 0.1% of a double-precision trellis | 99% of 10,000 blocks | 99.88% (9,298 of 9,309 blocks of DQ, RDOQ and SDH) on the design before this tree's set-up change; this tree's 500-block subset gives 99.79% | `make quality` |
+| Post-synthesis setup slack at 400 MHz, ASAP7 slow corner, ideal clock, whole `dtq_top` with six lanes | at least 0 | -372.0 ps at the write enables of the accountants' rate-row copies (the reset tree apart, below); every other unit +303.5 ps or more; missed | `make synth` |
+| Top-level tests against the reference model | all pass | 71 passed, 0 failed, 3 known issues failing (the three throughput tests) | `make test` |
 | Unit testbenches | all pass | 10 of 10 pass | `make test` |
-| Mutants (25 deliberate one-line faults) | every one killed, at most two waived | 23 killed, 1 proved equivalent by eqy (m24), 1 waived (m33) | `make mutants` |
+| Mutants (24 deliberate one-line faults) | every one killed, at most two waived | 22 killed, 1 proved equivalent by eqy (m24), 1 waived (m33) | `make mutants` |
 
 The throughput tests run six shuffled batches of the fixed mix back to back
 and divide the coefficients of batches two to five by the cycles between the
-last beats of the first and fifth batches. A dense 32x32 job stays 2,673
-cycles on average from descriptor acceptance to its metric beat in that run,
-against the 2,304 cycles that the 32-job window allows at 4.0. In an idle
-block the test `residence_32x32` finds 64 cycles of input, 19 from the last
-input beat to the first loop position, 2,047 in the loop, 17 to the
-traceback hand-off, 32 to the first level beat, 257 of level beats and 81
-from the last level beat to the metric beat.
+last beats of the first and fifth batches. Their `NOTE` lines break those
+cycles down (test `throughput`, whose mean residence of a job is 2,334.9 cycles against the 2,304 that the 32-job window allows at 4.0).
 
-The quality target covers DQ, RDOQ and RDOQ with sign hiding, because the
-dead-zone method makes no rate-distortion decision. Its blocks cover every
-size, luma and chroma, 8 and 10 bits, the whole QP range, intra and inter,
-flat and scaling-list weights and transform skip. The double-precision
-trellis (`dv/model/dtq_float_trellis.py`) is written from the specification
-with its own table parser, and the check passes a block when its J is at most
-1.001 times the trellis's J.
+In that run the window holds 32 or more jobs in 96.5% of the cycles. Of
+the slots' issue turns, 68.1% carry a position, 0.2% a set-up record, 1.3%
+find only blocks past their last position and 30.3% find both block entries
+free (16.8% to 42.0% by slot). Of those idle turns, 90.1% fall where every
+accepted block is dispatched and the next accepted job's block is still
+streaming in with the window full, and 6.8% where a block is in but not yet
+dispatched. A dense 32x32 job spends 193 cycles on average from its
+descriptor to its last input beat, 10 to its dispatch, 19 to its first
+position, 2,046 in the loop and 398 from its last position to its metric
+beat. Because retirement is in issue order, every size stays between about
+1,700 and 2,600 cycles (4x4 jobs 2,218, 8x8 2,298, 16x16 2,190), so the
+window is held by job count more than by size.
 
-Synthesis of the whole `dtq_top` was run twice and did not complete. The
-hierarchical flow spent about 30 minutes in each of its two resource-sharing
-passes and was ended by the memory limit in technology mapping after 89
-minutes. The flat flow without resource sharing reached 22 GB in technology
-mapping after 68 minutes and was stopped. A top with two lanes
-(`make synth SYNTH_LANES=2 SYNTH_HIERARCHICAL=0 SYNTH_ARGS='-noabc -noshare'`)
-ran for 93 minutes and was ended by the memory limit at 16.4 GB while its
-netlist was being handed to ABC, with other builds running. Synthesis was
-therefore run unit by unit, and no layout (`make pnr`) has been run.
+In an idle block the test `residence_32x32` finds 64 cycles of input, 15 from the last input beat to the first loop position, 2,047 in the loop, 17 to the traceback hand-off, 32 to the first level beat, 257 of level beats and 81 from the last level beat to the metric beat.
+
+`make synth` builds the whole `dtq_top` bottom up, because six flattened
+lanes did not fit this machine's 24 GB in earlier runs. The lane is
+synthesized once on its own, the top with the six lanes as black boxes, and
+the two netlists are linked for timing at the slow corner with the project's
+constraints. The run of commit 5b7fb13 (the same logic as the tree's head)
+gives the figures below. The whole design holds 4,439,246 cells and
+707,385 um2 of cell and macro area: the top's own 971,102 cells and
+183,888 um2, and 578,024 cells and 87,250 um2 in each lane. The RAM
+wrappers map to 498 `fakeregfile_128x64` macros (50 in each lane), 4
+`fakeram7_256x256` and 8 `fakeram7_256x32`.
+
+| Unit (all six lanes folded together) | Worst setup slack | Endpoint |
+| --- | --- | --- |
+| `u_output` | -372.0 ps | write enable of an accountant's rate-row copy macro |
+| `u_lane/u_rate_est` | +303.5 ps | rate stage register |
+| `u_lane/u_survivor` | +377.8 ps | free-page count |
+| ports | +476.4 ps | `desc_ready_o` |
+| `u_lane/u_trellis` | +495.6 ps | loop stage 1 register |
+| `u_lane` (own logic) | +526.3 ps | traceback queue age matrix |
+| `u_coef_buf` | +528.2 ps | CG walker |
+| `u_lane/u_slot` | +559.1 ps | set-up state |
+| every other unit | above +561.0 ps | |
+
+The ten worst endpoints are write enables of lane 0's
+accountant copy macros, at -372.0 ps each: one gate drives the enables of all
+fourteen of the copy's macros, a fanout that the flow buffers only at placement. The first
+run of the whole design (commit d1a7b3a) failed by 4,856 ps on the rate-row
+broadcast from the table loader, whose bank and row bits drove the write
+addresses of every lane's and accountant's rate RAM through one gate. Each
+lane and accountant now takes the broadcast through its own register
+(`dtq_pipe_reg`), which removed those paths. The accountant's write enable
+was not fixed in this pass, so the figure is a miss. The reset tree is left
+out of the unit figures: the synchronizer drives every asynchronous reset
+through one inverter, so its recovery checks fail by up to 219.7 ns until
+placement builds the tree. The hold check passes with +47.7 ps.
 
 ## Known issues
 
 Each line gives a known issue and its reason. Tests marked `known` in
 `dv/tests.list` run in every CI pass and do not fail it.
 
-- Throughput: 3.943 coefficients per cycle against 4.0 (tests `throughput`,
-  `throughput_scalar`, `throughput_lists`). Each lane slot now holds two
-  blocks, but a dense 32x32 job still stays longer than the 32-job window
-  allows, so slots run out of jobs. The traceback still runs at four
-  positions per cycle and the accountant after the last tile is unchanged.
-  The figure was measured with three set-up turns per block. A block now
-  takes one set-up turn, and the figure has not been measured again.
-- Set-up turns: `chain_small` holds a slot's next block to two issue turns
-  after the previous block's last position. A block now takes one set-up
-  turn, so its first position can enter on the second turn, but
-  `chain_small` has not been run on this design. The test also failed to
-  reach its case: the dispatcher spreads the chain over idle slots, so no
-  pair of chain jobs ran back to back in one slot, and the test must load
-  the other lanes first.
+- Throughput: 3.967 coefficients per cycle against 4.0 (tests `throughput`,
+  `throughput_scalar`, `throughput_lists`). The 32-job window is full in
+  almost every cycle, and a job admitted into it must still stream its
+  coefficients in, behind the jobs ahead of it, before it can be dispatched.
+  Retirement is in issue order, so small jobs wait behind large ones and
+  every size stays about as long as a dense 32x32. The traceback still runs
+  at four positions per cycle, and the accountant still reads the tiles
+  after the last one is written.
 - Quality: the double-precision trellis and the C model come from one reading
   of the specification. Misses gather at a small cost binary point (large
   coefficients below about QP 10), which the random mix holds few of.
-- Synthesis: the whole `dtq_top` does not fit this machine's 24 GB in the
-  flow, and the top with two lanes did not finish either (see above). The
-  lane alone has not been synthesized, so there are no cell, area or macro
-  counts and no worst endpoints of the whole design.
+- Synthesis is checked before placement with an ideal clock. The reset tree
+  and the buffer trees of nets that cross into the lanes are built only by
+  placement, so the recovery checks of the reset are reported but left out
+  of the unit figures, and the run gives no wire delay. No layout
+  (`make pnr`) has been run. The lanes of the linked netlist all carry the
+  lane number 0 in the tile records, a field that only an assertion of the
+  output unit reads.
 - Not yet built: the coverage and formal targets, the layout run and the
   gate-level simulation from X.
 - The unit testbenches were written by the designers of their units, from the
@@ -150,4 +175,6 @@ Each line gives a known issue and its reason. Tests marked `known` in
   double-precision trellis were written without reading the RTL.
 - Mutant m33 (reset value of the accountant's last-position flag) is waived:
   the flag is read only in the run state, which is entered only from the load
-  state, and that state sets it, so the reset value is never seen.
+  state, and that state sets it, so the reset value is never seen. Row m22
+  left the table with its line (the loop's per-entry drop bit), and no row
+  has been drawn since for the loop's abandon by job.
