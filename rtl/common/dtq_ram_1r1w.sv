@@ -7,6 +7,8 @@
 module dtq_ram_1r1w #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 64,
+    parameter bit WriteStage = 1'b0,
+    parameter bit ReadStage = 1'b0,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
@@ -25,38 +27,112 @@ module dtq_ram_1r1w #(
   localparam bit UseMacro = 1'b0;
 `endif
 
-  if (UseMacro) begin : g_macro
-    // Tiles of 128 x 64 register-file macros
-    localparam int unsigned TileDepth = 128;
-    localparam int unsigned TileWidth = 64;
-    localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
-    localparam int unsigned Cols = (Width + TileWidth - 1) / TileWidth;
-    localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+  // Tiles of 128 x 64 register-file macros
+  localparam int unsigned TileDepth = 128;
+  localparam int unsigned TileWidth = 64;
+  localparam int unsigned Cols = UseMacro ? (Width + TileWidth - 1) / TileWidth : 1;
 
-    logic [Rows-1:0][Cols*TileWidth-1:0] row_rdata;
-    logic [Cols*TileWidth-1:0]           wdata_padded;
-    logic [RowW-1:0]                     rrow_q;
-    logic [AddrW+7:0]                    raddr_ext;
-    logic [AddrW+7:0]                    waddr_ext;
+  // ===========================================================================
+  // Write port
+  // ===========================================================================
+  logic [ Cols-1:0]            col_we;
+  logic [ Cols-1:0][AddrW-1:0] col_waddr;
+  logic [Width-1:0]            col_wdata;
 
-    assign wdata_padded = (Cols * TileWidth)'(wdata_i);
-    assign raddr_ext    = (AddrW + 8)'(raddr_i);
-    assign waddr_ext    = (AddrW + 8)'(waddr_i);
+  if (WriteStage) begin : g_write_stage
+    // The write lands one cycle late. Enable and address are held once per
+    // macro column, so no register drives more than one macro's write pins.
+    (* keep *)logic [ Cols-1:0]            we_q;
+    (* keep *)logic [ Cols-1:0][AddrW-1:0] waddr_q;
+    logic [Width-1:0]            wdata_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        we_q <= '0;
+      end else begin
+        we_q <= {Cols{we_i}};
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        waddr_q <= {Cols{waddr_i}};
+        wdata_q <= wdata_i;
+      end
+    end
+
+    assign col_we    = we_q;
+    assign col_waddr = waddr_q;
+    assign col_wdata = wdata_q;
+  end else begin : g_write_direct
+    assign col_we    = {Cols{we_i}};
+    assign col_waddr = {Cols{waddr_i}};
+    assign col_wdata = wdata_i;
+  end
+
+  // ===========================================================================
+  // Read port
+  // ===========================================================================
+  logic [Cols-1:0]            col_re;
+  logic [Cols-1:0][AddrW-1:0] col_raddr;
+
+  if (ReadStage) begin : g_read_stage
+    // The read is taken one cycle late, so data follows re_i by two cycles.
+    // Enable and address are held once per macro column.
+    (* keep *)logic [Cols-1:0]            re_q;
+    (* keep *)logic [Cols-1:0][AddrW-1:0] raddr_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        re_q <= '0;
+      end else begin
+        re_q <= {Cols{re_i}};
+      end
+    end
 
     always_ff @(posedge clk_i) begin
       if (re_i) begin
-        rrow_q <= RowW'(raddr_ext >> 7);
+        raddr_q <= {Cols{raddr_i}};
+      end
+    end
+
+    assign col_re    = re_q;
+    assign col_raddr = raddr_q;
+  end else begin : g_read_direct
+    assign col_re    = {Cols{re_i}};
+    assign col_raddr = {Cols{raddr_i}};
+  end
+
+  if (UseMacro) begin : g_macro
+    localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
+    localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+
+    logic [          Rows-1:0][Cols*TileWidth-1:0] row_rdata;
+    logic [Cols*TileWidth-1:0]                     wdata_padded;
+    logic [          RowW-1:0]                     rrow_q;
+
+    assign wdata_padded = (Cols * TileWidth)'(col_wdata);
+
+    always_ff @(posedge clk_i) begin
+      if (col_re[0]) begin
+        rrow_q <= RowW'(32'(col_raddr[0]) >> 7);
       end
     end
 
     for (genvar row = 0; row < Rows; row++) begin : g_row
       for (genvar col = 0; col < Cols; col++) begin : g_col
 `ifdef DTQ_FAKERAM
+        logic [AddrW+7:0] raddr_ext;
+        logic [AddrW+7:0] waddr_ext;
+
+        assign raddr_ext = (AddrW + 8)'(col_raddr[col]);
+        assign waddr_ext = (AddrW + 8)'(col_waddr[col]);
+
         fakeregfile_128x64 u_macro (
             .rclk     (clk_i),
             .wclk     (clk_i),
-            .ren_in   (re_i && (32'(raddr_ext >> 7) == row)),
-            .wen_in   (we_i && (32'(waddr_ext >> 7) == row)),
+            .ren_in   (col_re[col] && (32'(raddr_ext >> 7) == row)),
+            .wen_in   (col_we[col] && (32'(waddr_ext >> 7) == row)),
             .raddr_in (raddr_ext[6:0]),
             .waddr_in (waddr_ext[6:0]),
             .wdata_in (wdata_padded[col*TileWidth+:TileWidth]),
@@ -74,11 +150,11 @@ module dtq_ram_1r1w #(
     logic [Width-1:0] rdata_q;
 
     always_ff @(posedge clk_i) begin
-      if (we_i) begin
-        mem_q[waddr_i] <= wdata_i;
+      if (col_we[0]) begin
+        mem_q[col_waddr[0]] <= col_wdata;
       end
-      if (re_i) begin
-        rdata_q <= mem_q[raddr_i];
+      if (col_re[0]) begin
+        rdata_q <= mem_q[col_raddr[0]];
       end
     end
 

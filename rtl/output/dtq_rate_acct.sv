@@ -110,9 +110,14 @@ module dtq_rate_acct
   assign copy_we    = rate_wr_valid_i && (32'(rate_wr_i.row) < HeldRows);
   assign copy_waddr = {rate_wr_i.bank, rate_wr_i.row[RowIdxW-1:0]};
 
+  // Both ports are registered in the wrapper, once per macro column, because
+  // one gate cannot drive the pins of every column within the cycle. Reads
+  // are therefore presented a cycle ahead.
   dtq_ram_1r1w #(
-      .Depth(NumBanks * HeldRows),
-      .Width(RateRowW)
+      .Depth     (NumBanks * HeldRows),
+      .Width     (RateRowW),
+      .WriteStage(1'b1),
+      .ReadStage (1'b1)
   ) u_rate_copy (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -228,26 +233,40 @@ module dtq_rate_acct
   end
 
   // Row reads: group flags, last x, last y, then the four coefficient rows
-  always_comb begin
-    logic [RowIdxW-1:0] row;
-    unique case (load_idx_q)
-      3'd0: row = RowIdxW'(RowGroupFlags);
-      3'd1: row = flags.chroma ? RowIdxW'(RowLastXChroma) : RowIdxW'(RowLastXLuma);
-      3'd2: row = flags.chroma ? RowIdxW'(RowLastYChroma) : RowIdxW'(RowLastYLuma);
+  function automatic logic [RowIdxW-1:0] load_row(logic [LoadIdxW-1:0] idx, logic chroma,
+                                                  logic ts_block);
+    unique case (idx)
+      3'd0: return RowIdxW'(RowGroupFlags);
+      3'd1: return chroma ? RowIdxW'(RowLastXChroma) : RowIdxW'(RowLastXLuma);
+      3'd2: return chroma ? RowIdxW'(RowLastYChroma) : RowIdxW'(RowLastYLuma);
       3'd3: begin
-        if (ts) begin
-          row = flags.chroma ? RowIdxW'(RowTsChroma) : RowIdxW'(RowTsLuma);
-        end else begin
-          row = flags.chroma ? RowIdxW'(RowCoefChroma) : RowIdxW'(RowCoefLuma);
+        if (ts_block) begin
+          return chroma ? RowIdxW'(RowTsChroma) : RowIdxW'(RowTsLuma);
         end
+        return chroma ? RowIdxW'(RowCoefChroma) : RowIdxW'(RowCoefLuma);
       end
       default:
-      row = (flags.chroma ? RowIdxW'(RowCoefChroma) : RowIdxW'(RowCoefLuma)) +
-          RowIdxW'(load_idx_q - 3'd3);
+      return (chroma ? RowIdxW'(RowCoefChroma) : RowIdxW'(RowCoefLuma)) + RowIdxW'(idx - 3'd3);
     endcase
-    copy_raddr = {act_q.hdr.bank, row};
+  endfunction
+
+  // Read of the next cycle's load step
+  logic           load_first;
+  logic           load_next;
+  // Only the chroma flag of the pending block selects rows
+  /* verilator lint_off UNUSEDSIGNAL */
+  dtq_job_flags_t pend_flags;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pend_flags = dtq_job_flags(pend_q.hdr.method, pend_q.hdr.comp, pend_q.hdr.ts);
+  assign load_first = (state_q == AcctIdle) && pend_take && pend_q.any_nonzero;
+  assign load_next  = (state_q == AcctLoad) && !run_start && !act_abandon;
+
+  always_comb begin
+    copy_re = load_first || load_next;
+    copy_raddr = load_first ? {pend_q.hdr.bank, load_row('0, pend_flags.chroma, pend_q.hdr.ts)} :
+        {act_q.hdr.bank, load_row(load_idx_q + 1'b1, flags.chroma, ts)};
   end
-  assign copy_re = (state_q == AcctLoad);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
