@@ -8,6 +8,8 @@ module dtq_cand_setup
   import dtq_pkg::*;
   import dtq_cand_pkg::*;
   import dtq_group_pkg::bit_length;
+  import dtq_group_pkg::cost_region;
+  import dtq_group_pkg::cost_point_terms;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -40,7 +42,6 @@ module dtq_cand_setup
   // Constants
   // ---------------------------------------------------------------------------
   localparam int unsigned NumScales = 12;
-  localparam int unsigned FbMax = 24;
   localparam int unsigned RateFbShift = 8;
   localparam logic [4:0] FirstDcId = 5'd14;
   localparam logic [4:0] First4x4Id = 5'd2;
@@ -105,7 +106,6 @@ module dtq_cand_setup
   logic signed    [           9:0]      setup_ds_exp_q;
   logic           [           4:0]      setup_mag_bits_q;
   logic           [           3:0]      setup_region_q;
-  logic signed    [           9:0]      setup_fb_raw;
   logic           [CostPointW-1:0]      setup_fb;
   cand_cfg_t                            cfg_q               [NumEntries];
   dtq_lane_cfg_t                        lane_cfg_q          [NumEntries];
@@ -130,11 +130,7 @@ module dtq_cand_setup
   end
 
   always_ff @(posedge clk_i) begin
-    logic [2:0] region_w;
-    logic [2:0] region_h;
     if (setup_go) begin
-      region_w = (setup_i.params.hdr.log2w > 3'd5) ? 3'd5 : setup_i.params.hdr.log2w;
-      region_h = (setup_i.params.hdr.log2h > 3'd5) ? 3'd5 : setup_i.params.hdr.log2h;
       setup_entry_q <= in_entry;
       setup_lane_q.job <= setup_i.job;
       setup_lane_q.bank <= setup_i.params.hdr.bank;
@@ -166,16 +162,12 @@ module dtq_cand_setup
       setup_ds_mant_q <= setup_i.params.q.dist_scale_mant;
       setup_ds_exp_q <= 10'(setup_i.params.q.dist_scale_exp);
       setup_mag_bits_q <= bit_length(setup_i.info.max_mag);
-      setup_region_q <= 4'(region_w) + 4'(region_h);
+      setup_region_q <= cost_region(setup_i.params.hdr.log2w, setup_i.params.hdr.log2h);
     end
   end
 
-  // Cost point, fb = Clip3(0, 24, 29 - lr - 2 lm - inv_lambda_exp)
-  assign setup_fb_raw = 10'sd29 - 10'(signed'({6'b0, setup_region_q})) -
-                        10'(signed'({5'b0, setup_mag_bits_q})) * 10'sd2 - setup_il_exp_q;
-  assign setup_fb     = (setup_fb_raw < 10'sd0) ? '0 :
-                        (setup_fb_raw > 10'(FbMax)) ? CostPointW'(FbMax) :
-                        CostPointW'(setup_fb_raw);
+  // Cost point from the terms sampled in stage 1
+  assign setup_fb = cost_point_terms(setup_region_q, setup_mag_bits_q, setup_il_exp_q);
 
   // Entry writes after stage 1, so the block's first coefficient can follow
   // its set-up record on the slot's next turn

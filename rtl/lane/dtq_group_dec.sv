@@ -232,10 +232,10 @@ module dtq_group_dec
         for (int unsigned q = 0; q < 4; q++) begin
           if (quarter_q == 2'(q)) begin
             for (int unsigned i = 0; i < BeatItems; i++) begin
-              store_q[e].coef[raster_of(4'(4*q+i))]   <= beat_i.item[i].coef;
-              store_q[e].weight[raster_of(4'(4*q+i))] <= beat_i.item[i].weight;
-              store_q[e].level[raster_of(4'(4*q+i))]  <= beat_i.item[i].level;
-              store_q[e].state[raster_of(4'(4*q+i))]  <= beat_i.item[i].state;
+              store_q[e].coef[CgScanRaster[4'(4*q+i)]]   <= beat_i.item[i].coef;
+              store_q[e].weight[CgScanRaster[4'(4*q+i)]] <= beat_i.item[i].weight;
+              store_q[e].level[CgScanRaster[4'(4*q+i)]]  <= beat_i.item[i].level;
+              store_q[e].state[CgScanRaster[4'(4*q+i)]]  <= beat_i.item[i].state;
             end
           end
         end
@@ -265,11 +265,11 @@ module dtq_group_dec
   logic        [  PosW-1:0] blk_last_y_q;
 
   assign apply_fix = winner.valid;
-  assign apply_raster = raster_of(winner.index[MoveIdxW-1:1]);
+  assign apply_raster = CgScanRaster[winner.index[MoveIdxW-1:1]];
   assign old_level = store_q[apply_entry_q].level[apply_raster];
   assign negative     = (old_level < 0) ||
                         ((old_level == '0) && store_q[apply_entry_q].coef[apply_raster][CoefW-1]);
-  assign last_raster = raster_of(apply_meta.last_pos);
+  assign last_raster = CgScanRaster[apply_meta.last_pos];
 
   // Every allowed move keeps the last nonzero position, so only the count changes
   always_comb begin

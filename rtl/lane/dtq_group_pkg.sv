@@ -80,12 +80,8 @@ package dtq_group_pkg;
   } tree_meta_t;
 
   // ---------------------------------------------------------------------------
-  // Scan and state helpers
+  // State and bit-count helpers
   // ---------------------------------------------------------------------------
-  function automatic logic [3:0] raster_of(logic [3:0] scan);
-    return CgScanRaster[scan];
-  endfunction
-
   function automatic logic [1:0] next_dq_state(logic [1:0] state, logic parity);
     unique case ({
       state, parity
@@ -122,23 +118,34 @@ package dtq_group_pkg;
   // ---------------------------------------------------------------------------
   // Cost-domain arithmetic
   // ---------------------------------------------------------------------------
-  // Cost binary point, as in the candidate generator
-  function automatic logic [CostPointW-1:0] cost_point(logic [2:0] log2w, logic [2:0] log2h,
-                                                       logic [MagW-1:0] max_mag,
-                                                       logic signed [7:0] inv_lambda_exp);
-    logic        [2:0] region_w;
-    logic        [2:0] region_h;
-    logic signed [9:0] raw;
+  // Size term of the cost binary point, each side's log2 clipped to 5
+  function automatic logic [3:0] cost_region(logic [2:0] log2w, logic [2:0] log2h);
+    logic [2:0] region_w;
+    logic [2:0] region_h;
     region_w = (log2w > 3'd5) ? 3'd5 : log2w;
     region_h = (log2h > 3'd5) ? 3'd5 : log2h;
-    raw = 10'sd29 - 10'(signed'({7'b0, region_w})) - 10'(signed'({7'b0, region_h})) -
-          10'(signed'({5'b0, bit_length(max_mag)})) * 10'sd2 - 10'(inv_lambda_exp);
+    return 4'(region_w) + 4'(region_h);
+  endfunction
+
+  // Cost binary point from its terms, fb = Clip3(0, 24, 29 - lr - 2 lm - inv_lambda_exp)
+  function automatic logic [CostPointW-1:0] cost_point_terms(
+      logic [3:0] region, logic [4:0] mag_bits, logic signed [9:0] inv_lambda_exp);
+    logic signed [9:0] raw;
+    raw = 10'sd29 - 10'(signed'({6'b0, region})) - 10'(signed'({5'b0, mag_bits})) * 10'sd2 -
+          inv_lambda_exp;
     if (raw < 10'sd0) begin
       return '0;
     end else if (raw > 10'(FbMax)) begin
       return CostPointW'(FbMax);
     end
     return CostPointW'(raw);
+  endfunction
+
+  // Cost binary point of a block
+  function automatic logic [CostPointW-1:0] cost_point(logic [2:0] log2w, logic [2:0] log2h,
+                                                       logic [MagW-1:0] max_mag,
+                                                       logic signed [7:0] inv_lambda_exp);
+    return cost_point_terms(cost_region(log2w, log2h), bit_length(max_mag), 10'(inv_lambda_exp));
   endfunction
 
   // Signed saturating shift into the cost domain

@@ -60,10 +60,6 @@ package dtq_tpl_pkg;
     return hit;
   endfunction
 
-  function automatic logic [3:0] raster_of(input logic [3:0] n);
-    return CgScanRaster[n];
-  endfunction
-
   function automatic tpl_sum_t tap_value(input mag_t a);
     tpl_sum_t v;
     v.sum_abs1 = SumAbs1W'((a < (mag_t'(4) + mag_t'(a[0]))) ? a : (mag_t'(4) + mag_t'(a[0])));

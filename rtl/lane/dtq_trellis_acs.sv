@@ -85,7 +85,7 @@ module dtq_trellis_acs
   // Level and next-position classes of every edge
   // ---------------------------------------------------------------------------
   always_comb begin
-    cur_raster = raster_of(s1_i.pos.hdr.cg_pos);
+    cur_raster = CgScanRaster[s1_i.pos.hdr.cg_pos];
     cur_is_tap = 1'b0;
     for (int unsigned n = 0; n < 15; n++) begin
       if (s1_i.pos.hdr.cg_pos == 4'(n + 1)) begin

@@ -261,7 +261,7 @@ module dtq_trellis_ts
 
   always_ff @(posedge clk_i) begin
     if (wr_valid_i) begin
-      chain_q[wr_slot_i][raster_of(wr_cg_pos_i)] <= level;
+      chain_q[wr_slot_i][CgScanRaster[wr_cg_pos_i]] <= level;
       if (wr_cg_last_i) begin
         left_q[wr_slot_i][wr_cg_y_i] <= end_column;
         top_q[wr_slot_i][wr_cg_x_i]  <= end_row;

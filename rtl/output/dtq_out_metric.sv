@@ -363,7 +363,8 @@ module dtq_out_metric
       end
     end else begin
       for (int unsigned i = 0; i < Depth; i++) begin
-        side_q[i].cancel <= side_q[i].cancel || (abandon_valid_i && (side_q[i].job == abandon_job_i)) ||
+        side_q[i].cancel <=
+            cancel_hit(side_q[i].cancel, side_q[i].job, abandon_valid_i, abandon_job_i) ||
             (job_info_i[side_q[i].job].status == StatusCancelled);
       end
       if (push) begin
