@@ -16,13 +16,14 @@ table=dv/mutants/mutants.tsv
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
-# Candidate lines: statements with an operator the fault list can change
+# Candidate lines: statements with an operator the fault list can change. A
+# file with none, such as a package of types only, must not end the draw.
 find rtl -name '*.sv' ! -name 'dtq_pkg.sv' ! -path 'rtl/common/*' | sort |
   while read -r file; do
     grep -nE '(==|!=|<=|>=|&&|\|\||[^<>=!]<[^<=]|[^<>=]>[^>=]|\+|-|1.b[01]|~|!)' "$file" |
       grep -vE '^\s*[0-9]+:\s*(//|`|input|output|logic|localparam|parameter|typedef|import|module|end)' |
       grep -vE 'DTQ_(ASSERT|COVER)|\$error|\$display' |
-      sed "s|^|$file:|"
+      sed "s|^|$file:|" || true
   done > "$work/all"
 
 # Lines in the table already are not drawn again
