@@ -865,6 +865,7 @@ module dtq_output_tb;
   task automatic run_stall();
     int rec_before;
     int met_before;
+    int cycles = 0;
     test_base        = next_seq;
     test_jobs        = 60;
     error_pct        = 0;
@@ -886,7 +887,11 @@ module dtq_output_tb;
     check(met_beats > met_before, "stall: metrics run while levels stall");
     check(retired == 0 || lvl_ptr > test_base, "stall: no job retires before its levels");
     stall_level = 1'b0;
-    while (retired < test_jobs) @(negedge clk);
+    while (retired < test_jobs && cycles < Timeout) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(retired == test_jobs, $sformatf("stall: %0d of %0d jobs retired", retired, test_jobs));
     check(met_ptr == test_base + test_jobs, "stall: metric beats for every job");
   endtask
 
