@@ -4,7 +4,8 @@
 # =============================================================================
 # Usage: dv/mutants/run.sh [ID ...]   (all rows when no id is given)
 # A mutant is killed when its test fails (exit status, closing line or the
-# cycle watchdog). A build error is reported as such and is no kill.
+# cycle watchdog). A build error or the wall-clock limit is reported as such
+# and is no kill.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -33,8 +34,11 @@ run_one() {
     return
   fi
   make -C "$copy" -f dv/unit/unit.mk BUILD=build/unit "build/unit/$test.result" > /dev/null 2>&1
+  # Exit 124 is the wall-clock limit of unit.mk, which is no kill
   if grep -q '^PASS' "$copy/build/unit/$test.result" 2> /dev/null; then
     echo -e "$id\tsurvived\t$test"
+  elif grep -q '^FAIL .* exit 124 ' "$copy/build/unit/$test.result" 2> /dev/null; then
+    echo -e "$id\ttimeout\t$test"
   elif [ -f "$copy/build/unit/$test.result" ]; then
     echo -e "$id\tkilled\t$test"
   else
