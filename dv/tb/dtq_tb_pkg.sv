@@ -112,11 +112,13 @@ package dtq_tb_pkg;
   // Geometry and scan
   // ===========================================================================
   function automatic int region_dim(int log2);
+    /*verilator no_inline_task*/
     return (log2 >= 5) ? 32 : (1 << log2);
   endfunction
 
   // Raster indices of the coded region in forward scan order
   function automatic void scan_order(input int width, input int height, output int order[$]);
+    /*verilator no_inline_task*/
     int cgs_w = width / 4;
     int cgs_h = height / 4;
     order = {};
@@ -2067,9 +2069,12 @@ package dtq_tb_pkg;
   // ===========================================================================
   // Job and coefficient generation
   // ===========================================================================
+  // Out of line, as in the top level; fill_coefs calls the generator class
+  // verilator lint_off IMPURE
   function automatic dtq_desc_t make_desc(logic [TagW-1:0] tag, int log2w, int log2h, int comp,
                                           int qp, bit intra, bit ts, int scaling_id, int method,
                                           bit slice_start, int set_id);
+    /*verilator no_inline_task*/
     dtq_desc_t d;
     d.tag = tag;
     d.log2w = 3'(log2w);
@@ -2087,6 +2092,7 @@ package dtq_tb_pkg;
 
   // Rough scalar step of a job in coefficient units, for sizing test data
   function automatic real step_of(dtq_desc_t d, int bit_depth);
+    /*verilator no_inline_task*/
     int qp = int'(d.qp) + 6 * (bit_depth - 8);
     int sum = int'(d.log2w) + int'(d.log2h);
     int gamma = (!d.ts && sum[0]) ? 1 : 0;
@@ -2096,6 +2102,7 @@ package dtq_tb_pkg;
   endfunction
 
   function automatic shortint clamp16(real value);
+    /*verilator no_inline_task*/
     if (value > 32767.0) return 16'sd32767;
     if (value < -32768.0) return -16'sd32768;
     return shortint'($rtoi(value));
@@ -2103,12 +2110,14 @@ package dtq_tb_pkg;
 
   // Draw from a block's own stream, or from the test's stream when it has none
   function automatic int unsigned draw(dtq_tb_rng rng, int unsigned high);
+    /*verilator no_inline_task*/
     if (rng == null) return $urandom_range(high);
     return rng.range(high);
   endfunction
 
   function automatic void fill_coefs(dtq_tb_job job, dtq_tb_profile_e profile, int bit_depth,
                                      dtq_tb_rng rng = null);
+    /*verilator no_inline_task*/
     real step = step_of(job.desc, bit_depth);
     int order[$];
     scan_order(job.width, job.height, order);
@@ -2139,4 +2148,5 @@ package dtq_tb_pkg;
       job.coef[index] = clamp16(step * 2.5);
     end
   endfunction
+  // verilator lint_on IMPURE
 endpackage

@@ -225,9 +225,18 @@ module dtq_tb_top;
   string case_dir;
   bit scalar_only;
 
+  // Functions, and tasks with no event control of their own, carry
+  // no_inline_task so that each compiles as its own C++ function. Inlined, they
+  // made the test coroutine too large to compile in reasonable time. Tasks that
+  // wait on the clock stay inline, since out of line their waits would resume
+  // ahead of the drivers' waits on each edge. Verilator reports the out-of-line
+  // reads of bench variables as IMPURE.
+  // verilator lint_off IMPURE
+
   // Image of a set, copied from a generated file and given its set id. Bit
   // depth 8 and 10 select the flat images, and 11 the 10-bit image with lists.
   function automatic dtq_tb_tables make_set(int set_id, int bit_depth);
+    /*verilator no_inline_task*/
     dtq_tb_tables t = new();
     int words;
     case (bit_depth)
@@ -257,6 +266,7 @@ module dtq_tb_top;
   // Image with other slice parameters (chroma QP offsets, transform-skip minimum QP)
   function automatic dtq_tb_tables make_set_params(int set_id, int bit_depth, int cb_offset,
                                                    int cr_offset, int ts_min_qp);
+    /*verilator no_inline_task*/
     dtq_tb_tables t = make_set(set_id, bit_depth);
     t.words[9]  = 32'(cb_offset) & 32'h1F;
     t.words[10] = 32'(cr_offset) & 32'h1F;
@@ -267,6 +277,7 @@ module dtq_tb_top;
   endfunction
 
   function automatic int bit_depth_of(int set_id);
+    /*verilator no_inline_task*/
     if (env.sb.sets[set_id] != null) return env.sb.sets[set_id].bit_depth;
     return 10;
   endfunction
@@ -274,6 +285,7 @@ module dtq_tb_top;
   function automatic dtq_tb_job new_job(
       dtq_tb_profile_e profile, int log2w, int log2h, int comp, int qp, int method, bit ts = 0,
       bit intra = 1, int scaling_id = 31, bit slice_start = 0, int set_id = 1, int tag = -1);
+    /*verilator no_inline_task*/
     logic [TagW-1:0] t = (tag < 0) ? env.new_tag() : TagW'(tag);
     dtq_tb_job job;
 
@@ -292,6 +304,7 @@ module dtq_tb_top;
   function automatic dtq_tb_job issue(dtq_tb_profile_e profile, int log2w, int log2h, int comp,
                                       int qp, int method, bit ts = 0, bit intra = 1,
                                       int scaling_id = 31, bit slice_start = 0, int set_id = 1);
+    /*verilator no_inline_task*/
     dtq_tb_job job = new_job(
         profile, log2w, log2h, comp, qp, method, ts, intra, scaling_id, slice_start, set_id
     );
@@ -301,6 +314,7 @@ module dtq_tb_top;
 
   // Random legal job of a set
   function automatic dtq_tb_job random_job(int set_id, int qp_low = 22, int qp_high = 42);
+    /*verilator no_inline_task*/
     int comp = ($urandom_range(99) < 60) ? 0 : $urandom_range(2, 1);
     bit ts = $urandom_range(99) < 10;
     int limit = (comp != 0 || ts) ? 5 : 6;
@@ -354,6 +368,7 @@ module dtq_tb_top;
 
   task automatic expect_reg(logic [ApbAddrW-1:0] addr, logic [31:0] mask, logic [31:0] value,
                             string what);
+    /*verilator no_inline_task*/
     logic [31:0] data;
     env.apb.read(addr, data);
     if ((data & mask) !== (value & mask))
@@ -514,6 +529,7 @@ module dtq_tb_top;
   // Smallest QP of a component whose qP before the transform-skip clamp reaches
   // a target, so that chroma jobs meet the minimum through the chroma table
   function automatic int qp_reaching(dtq_tb_tables t, int comp, int target);
+    /*verilator no_inline_task*/
     int low = -6 * (t.bit_depth - 8);
     for (int qp = low; qp <= 63; qp++) begin
       dtq_desc_t d = make_desc(0, 2, 2, comp, qp, 1, 0, 31, MethodRdoq, 0, 0);
@@ -570,6 +586,7 @@ module dtq_tb_top;
   // CG and the zero-out of the others both run
   function automatic dtq_tb_job ts_pattern_job(int log2w, int log2h, int comp, int method,
                                                int pattern, int set_id, bit slice_start);
+    /*verilator no_inline_task*/
     dtq_tb_job job = new_job(ProfileZero, log2w, log2h, comp, 30, method, 1, 1'(pattern % 2),
                              31, slice_start, set_id);
     int bit_depth = bit_depth_of(set_id);
@@ -736,6 +753,7 @@ module dtq_tb_top;
 
   // Place nonzero values at two scan positions of CG 0 of a 4x4 block
   function automatic dtq_tb_job span_job(int first, int last, int extra_zero_value);
+    /*verilator no_inline_task*/
     int order[$];
     real step;
     dtq_tb_job job = new_job(ProfileZero, 2, 2, 0, 30, MethodSdh);
@@ -1116,6 +1134,7 @@ module dtq_tb_top;
   // The slice start has been taken into the one-entry input register, the
   // port takes no further descriptor, and the job sends nothing
   task automatic expect_waiting(dtq_tb_job job, dtq_tb_job follower, string what);
+    /*verilator no_inline_task*/
     if (job.accept_cycle < 0)
       dtq_tb_log::error($sformatf("%s: slice start not taken into the input register", what));
     if (follower.accept_cycle >= 0 || job.first_valid_cycle >= 0 || job.met_done)
@@ -1344,6 +1363,7 @@ module dtq_tb_top;
   int mix_lists[$];
 
   function automatic void build_mix(ref dtq_tb_job mix[$]);
+    /*verilator no_inline_task*/
     int luma[11][3] = '{
         '{2, 2, 6},
         '{3, 3, 10},
@@ -1392,10 +1412,12 @@ module dtq_tb_top;
   // cause, the upstream cause of a turn with nothing to issue, the parts of a
   // dense 32x32 job's residence, and the mean residence against the window
   function automatic string percent(longint part, longint whole);
+    /*verilator no_inline_task*/
     return $sformatf("%.1f%%", whole > 0 ? 100.0 * real'(part) / real'(whole) : 0.0);
   endfunction
 
   task automatic report_breakdown(dtq_tb_job jobs[$]);
+    /*verilator no_inline_task*/
     localparam int Parts = 7;
     string turn_names[TurnCauses] = '{
         "position issued",
@@ -1705,11 +1727,13 @@ module dtq_tb_top;
   localparam int ChainGroup = 1;
 
   function automatic longint now();
+    /*verilator no_inline_task*/
     return longint'(tb_if.cycle);
   endfunction
 
   // Ids of the non-flat scaling lists of a set
   function automatic void nonflat_ids(dtq_tb_tables t, ref int ids[$]);
+    /*verilator no_inline_task*/
     ids = {};
     if (t == null) return;
     for (int s = 0; s < NumScalingLists; s++) begin
@@ -1738,6 +1762,7 @@ module dtq_tb_top;
   // Dense 32x32 jobs, each of which holds its slot for about 2,048 cycles
   function automatic void issue_long(int count, ref dtq_tb_job jobs[$], input int set_id = 1,
                                      input int scaling_id = 31);
+    /*verilator no_inline_task*/
     for (int i = 0; i < count; i++)
       jobs.push_back(issue(ProfileDense, 5, 5, 0, 26 + i % 12, MethodCycle[i%4], 0, 1'(i % 2),
                            scaling_id, 0, set_id));
@@ -1745,6 +1770,7 @@ module dtq_tb_top;
 
   // 32x32 job coded in CG 0 alone: 64 result tiles, 16 loop positions
   function automatic dtq_tb_job issue_dc_only(int method);
+    /*verilator no_inline_task*/
     dtq_tb_job job = new_job(ProfileZero, 5, 5, 0, 30, method);
     job.coef[0] = clamp16(3.0 * step_of(job.desc, 10));
     env.issuer.push(job);
@@ -1752,6 +1778,7 @@ module dtq_tb_top;
   endfunction
 
   function automatic string slot_name(int lane, int slot);
+    /*verilator no_inline_task*/
     return $sformatf("lane %0d slot %0d", lane, slot);
   endfunction
 
@@ -2013,6 +2040,7 @@ module dtq_tb_top;
 
   // Consecutive chain jobs that ran one after the other in one slot
   function automatic int adjacent_pairs(ref dtq_tb_job chain[$]);
+    /*verilator no_inline_task*/
     int pairs = 0;
     for (int k = 1; k < chain.size(); k++) begin
       dtq_tb_job prev = chain[k-1];
@@ -2128,6 +2156,7 @@ module dtq_tb_top;
 
   // Turns and records of the watched slot from cycle a to cycle b
   function automatic string slot_trace(longint a, longint b);
+    /*verilator no_inline_task*/
     string text = "";
     foreach (env.probe.watch_log[i]) begin
       dtq_tb_turn_t t = env.probe.watch_log[i];
@@ -2358,6 +2387,7 @@ module dtq_tb_top;
   // ===========================================================================
   // One block of the quality run, drawn from its own seed
   function automatic dtq_tb_job quality_job(int set_id, int unsigned block_seed, bit slice_start);
+    /*verilator no_inline_task*/
     dtq_tb_rng rng = new();
     dtq_tb_tables t = env.sb.sets[set_id];
     int low = -6 * (t.bit_depth - 8);
@@ -2463,6 +2493,7 @@ module dtq_tb_top;
 
   // Checkers against the model alone, with no traffic through the design
   task automatic test_model_crosscheck();
+    /*verilator no_inline_task*/
     dtq_tb_job job;
     dtq_tb_tables sets[3];
     dtq_tb_block_t model_recon;
@@ -2560,6 +2591,7 @@ module dtq_tb_top;
   // Test selection
   // ===========================================================================
   function automatic bit has_scalar_variant(string name);
+    /*verilator no_inline_task*/
     case (name)
       "methods_random", "random_backpressure", "sizes_all", "qp_extremes", "gamma_sizes",
           "dense_32x32", "slot_sequence", "sparse_subthreshold", "full_scale", "error_then_32",
@@ -2638,6 +2670,7 @@ module dtq_tb_top;
   endtask
 
   task automatic end_test(string reason);
+    /*verilator no_inline_task*/
     env.sb.report();
     if (reason != "") dtq_tb_log::error(reason);
     $display("RESULT: test %s seed %0d, %0d errors, cycle %0d", test_name, seed,
@@ -2685,4 +2718,5 @@ module dtq_tb_top;
     join_any
   end
 
+  // verilator lint_on IMPURE
 endmodule
