@@ -419,7 +419,7 @@ package dtq_tb_pkg;
           beat++;
           if (beat == job.coef_beats) begin
             job.last_coef_cycle = longint'(vif.cycle) - 1;
-            job  = null;
+            job = null;
             busy = 0;
           end
         end
@@ -1136,7 +1136,7 @@ package dtq_tb_pkg;
       job.job_id = admitted % NumJobs;
       admitted++;
       while (by_id[job.job_id].size() > 0 && by_id[job.job_id][0].completed)
-        void'(by_id[job.job_id].pop_front());
+      void'(by_id[job.job_id].pop_front());
       by_id[job.job_id].push_back(job);
       jobs.push_back(job);
       waiting.push_back(job);
@@ -1164,8 +1164,9 @@ package dtq_tb_pkg;
     function void bind_job(dtq_tb_job job);
       int set_id = int'(job.desc.table_set);
       job.bound = 1;
-      if (bank_state[active_bank] != BankReady || bank_set[active_bank] != set_id ||
-          !use_image(set_id, bank_tables[active_bank])) begin
+      if (bank_state[active_bank] != BankReady || bank_set[active_bank] != set_id || !use_image(
+              set_id, bank_tables[active_bank]
+          )) begin
         job.exp_status = StatusTableError;
         job.model_run  = 1;
         for (int i = 0; i < MetricWords; i++) job.exp_metric[i] = 0;
@@ -1268,9 +1269,9 @@ package dtq_tb_pkg;
       if (job.completed || !job.met_done || !lvl_done || !rec_done) return;
       if (!job.bound) begin
         if (early_completions == 0)
-          dtq_tb_log::error($sformatf(
-                            "metric beat while the slice start should still wait for its set, %s",
-                            job.name()));
+          dtq_tb_log::error(
+              $sformatf(
+              "metric beat while the slice start should still wait for its set, %s", job.name()));
         early_completions++;
         return;
       end
@@ -1504,8 +1505,11 @@ package dtq_tb_pkg;
                           last / job.width,
                           job.name()
                           ));
-      if (!use_image(int'(job.desc.table_set), job.tables) ||
-          !dtq_tb_model::rate(job, int'(job.desc.table_set), job.got_level, rate)) begin
+      if (!use_image(
+              int'(job.desc.table_set), job.tables
+          ) || !dtq_tb_model::rate(
+              job, int'(job.desc.table_set), job.got_level, rate
+          )) begin
         dtq_tb_log::error($sformatf("cost check: model rate unavailable, %s", job.name()));
         return;
       end
@@ -1718,20 +1722,20 @@ package dtq_tb_pkg;
       forever begin
         @(negedge vif.clk);
         #2;
-        if (vif.rst_n === 1'b1) sample(longint'(vif.cycle));
+        if (vif.rst_n === 1'b1) sample (longint'(vif.cycle));
       end
     endtask
 
-    function void sample(longint cycle);
+    function void sample (longint cycle);
       for (int l = 0; l < NumLanes; l++)
-        for (int s = 0; s < NumSlots; s++) begin
-          for (int p = 0; p < 2; p++)
-            if (vif.lane_busy[l][s][p] === 1'b1 && busy_q[l][s][p] !== 1'b1) begin
-              dispatch_at[l][s][p] = cycle;
-              jobs_dispatched++;
-            end
-          busy_q[l][s] = vif.lane_busy[l][s];
+      for (int s = 0; s < NumSlots; s++) begin
+        for (int p = 0; p < 2; p++)
+        if (vif.lane_busy[l][s][p] === 1'b1 && busy_q[l][s][p] !== 1'b1) begin
+          dispatch_at[l][s][p] = cycle;
+          jobs_dispatched++;
         end
+        busy_q[l][s] = vif.lane_busy[l][s];
+      end
       if (watch_lane >= 0) watch(cycle);
       if (breakdown_on) count_turns(cycle);
       if (vif.desc_valid === 1'b1 && vif.desc_ready === 1'b1) jobs_accepted++;
@@ -1752,8 +1756,9 @@ package dtq_tb_pkg;
             dtq_tb_job job = finished[l][s][i];
             if (job.completed || job.cancel_sent) continue;
             n++;
-            text = {text, $sformatf(" tag %0d (last position at %0d)", job.desc.tag,
-                                    job.last_pos_cycle)};
+            text = {
+              text, $sformatf(" tag %0d (last position at %0d)", job.desc.tag, job.last_pos_cycle)
+            };
           end
           if (n >= 2) begin
             wait_cycles[l][s]++;
@@ -1810,11 +1815,11 @@ package dtq_tb_pkg;
       end
       if (job.tb_push_cycle < 0) job.tb_push_cycle = cycle;
       for (int s = 0; s < NumSlots; s++)
-        foreach (finished[lane][s][i])
-          if (finished[lane][s][i] == job) begin
-            finished[lane][s].delete(i);
-            break;
-          end
+      foreach (finished[lane][s][i])
+      if (finished[lane][s][i] == job) begin
+        finished[lane][s].delete(i);
+        break;
+      end
     endfunction
 
     // One issue turn per lane in every cycle, given to the slot whose turn it
@@ -1839,7 +1844,7 @@ package dtq_tb_pkg;
         else cause = TurnFinished;
         turns[l][s][cause]++;
         if (cause == TurnEmpty || cause == TurnFinished)
-          idle_cause[cause == TurnFinished][idle_upstream(in_window, vif.lane_busy[l][s])]++;
+          idle_cause[cause==TurnFinished][idle_upstream(in_window, vif.lane_busy[l][s])]++;
       end
     endfunction
 
@@ -1873,15 +1878,15 @@ package dtq_tb_pkg;
       t.left = longint'(vif.lane_left[l][s]);
       if (t.turn || t.issued) watch_log.push_back(t);
       for (int ol = 0; ol < NumLanes; ol++)
-        for (int os = 0; os < NumSlots; os++)
-          if ((ol != l || os != s) && vif.lane_busy[ol][os] !== 2'b11) begin
-            if (open_last.size() > 0 && open_last[$] == cycle - 1) open_last[$] = cycle;
-            else begin
-              open_first.push_back(cycle);
-              open_last.push_back(cycle);
-            end
-            return;
-          end
+      for (int os = 0; os < NumSlots; os++)
+      if ((ol != l || os != s) && vif.lane_busy[ol][os] !== 2'b11) begin
+        if (open_last.size() > 0 && open_last[$] == cycle - 1) open_last[$] = cycle;
+        else begin
+          open_first.push_back(cycle);
+          open_last.push_back(cycle);
+        end
+        return;
+      end
     endfunction
 
     // Every other slot held two blocks in each cycle from a to b
@@ -1900,7 +1905,7 @@ package dtq_tb_pkg;
     // First block of a slot whose first position is at or after a cycle
     function dtq_tb_job start_after(int lane, int slot, longint cycle);
       foreach (started[lane][slot][i])
-        if (first_position(started[lane][slot][i]) >= cycle) return started[lane][slot][i];
+      if (first_position(started[lane][slot][i]) >= cycle) return started[lane][slot][i];
       return null;
     endfunction
 
@@ -1909,10 +1914,10 @@ package dtq_tb_pkg;
       int n = 0;
       job = null;
       foreach (started[lane][slot][i])
-        if (started[lane][slot][i].last_pos_cycle < 0) begin
-          n++;
-          job = started[lane][slot][i];
-        end
+      if (started[lane][slot][i].last_pos_cycle < 0) begin
+        n++;
+        job = started[lane][slot][i];
+      end
       return n;
     endfunction
 
@@ -2040,8 +2045,8 @@ package dtq_tb_pkg;
       bit accepted;
       load_start(t, set_id, accepted, base);
       if (!accepted) begin
-        dtq_tb_log::error($sformatf("LOAD of set %0d issued while another LOAD is in progress",
-                                    set_id));
+        dtq_tb_log::error($sformatf(
+                          "LOAD of set %0d issued while another LOAD is in progress", set_id));
         result = -1;
         return;
       end

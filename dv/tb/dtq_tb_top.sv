@@ -255,8 +255,7 @@ module dtq_tb_top;
     endcase
     t.words = new[words];
     for (int i = 0; i < words; i++)
-      t.words[i] = (bit_depth == 8) ? image_b8[i] :
-          (bit_depth == 11) ? image_lists[i] : image_b10[i];
+    t.words[i] = (bit_depth == 8) ? image_b8[i] : (bit_depth == 11) ? image_lists[i] : image_b10[i];
     t.words[1] = (t.words[1] & ~32'hF00) | (32'(set_id) << 8);
     if (!t.parse()) dtq_tb_log::error("generated table image does not parse");
     t.set_id = set_id;
@@ -268,7 +267,7 @@ module dtq_tb_top;
                                                    int cr_offset, int ts_min_qp);
     /*verilator no_inline_task*/
     dtq_tb_tables t = make_set(set_id, bit_depth);
-    t.words[9]  = 32'(cb_offset) & 32'h1F;
+    t.words[9] = 32'(cb_offset) & 32'h1F;
     t.words[10] = 32'(cr_offset) & 32'h1F;
     t.words[11] = 32'(ts_min_qp) & 32'h7F;
     t.path = "";
@@ -515,13 +514,26 @@ module dtq_tb_top;
       int comp = (slice < 2) ? 0 : 1 + slice % 2;
       bit first = 1;
       for (int w = 2; w <= 5; w++)
-        for (int h = 2; h <= 5; h++)
-          for (int m = 0; m < 4; m++) begin
-            dtq_tb_profile_e profile = ((w + h + m) % 2 == 0) ? ProfileDense : ProfileRandom;
-            void'(issue(profile, w, h, (comp == 0) ? 0 : 1 + (w + m) % 2,
-                        $urandom_range(42, 22), m, 1, 1'((w + h) % 2), 31, first, set_id));
-            first = 0;
-          end
+      for (int h = 2; h <= 5; h++)
+      for (int m = 0; m < 4; m++) begin
+        dtq_tb_profile_e profile = ((w + h + m) % 2 == 0) ? ProfileDense : ProfileRandom;
+        void'(issue(
+            profile,
+            w,
+            h,
+            (comp == 0) ? 0 : 1 + (w + m) % 2,
+            $urandom_range(
+                42, 22
+            ),
+            m,
+            1,
+            1'((w + h) % 2),
+            31,
+            first,
+            set_id
+        ));
+        first = 0;
+      end
     end
     env.wait_idle(900000);
   endtask
@@ -569,8 +581,19 @@ module dtq_tb_top;
           for (int m = 0; m < 4; m++) begin
             dtq_tb_profile_e profile = (qp == low && m == 1) ? ProfileLarge :
                 (m == 2) ? ProfileRandom : ProfileDense;
-            void'(issue(profile, sizes[n%5][0], sizes[n%5][1], comp, qp, m, 1, 1'(n % 2), 31,
-                        (comp == 0 && q == 0 && m == 0), set_ids[s]));
+            void'(issue(
+                profile,
+                sizes[n%5][0],
+                sizes[n%5][1],
+                comp,
+                qp,
+                m,
+                1,
+                1'(n % 2),
+                31,
+                (comp == 0 && q == 0 && m == 0),
+                set_ids[s]
+            ));
             n++;
           end
         end
@@ -587,8 +610,9 @@ module dtq_tb_top;
   function automatic dtq_tb_job ts_pattern_job(int log2w, int log2h, int comp, int method,
                                                int pattern, int set_id, bit slice_start);
     /*verilator no_inline_task*/
-    dtq_tb_job job = new_job(ProfileZero, log2w, log2h, comp, 30, method, 1, 1'(pattern % 2),
-                             31, slice_start, set_id);
+    dtq_tb_job job = new_job(
+        ProfileZero, log2w, log2h, comp, 30, method, 1, 1'(pattern % 2), 31, slice_start, set_id
+    );
     int bit_depth = bit_depth_of(set_id);
     real step = step_of(job.desc, bit_depth);
     int order[$];
@@ -633,13 +657,13 @@ module dtq_tb_top;
     for (int set_id = 1; set_id <= 2; set_id++) begin
       bit first = 1;
       for (int w = 2; w <= 5; w++)
-        for (int h = 2; h <= 5; h++)
-          for (int pattern = 0; pattern < 7; pattern++) begin
-            env.issuer.push(ts_pattern_job(w, h, (n % 3 == 2) ? 1 + n % 2 : 0, n % 4, pattern,
-                                           set_id, first));
-            first = 0;
-            n++;
-          end
+      for (int h = 2; h <= 5; h++)
+      for (int pattern = 0; pattern < 7; pattern++) begin
+        env.issuer.push(ts_pattern_job(
+                        w, h, (n % 3 == 2) ? 1 + n % 2 : 0, n % 4, pattern, set_id, first));
+        first = 0;
+        n++;
+      end
     end
     env.wait_idle(600000);
   endtask
@@ -670,16 +694,19 @@ module dtq_tb_top;
       jobs = {};
       for (int i = 0; i < 12; i++) begin
         bit ts = round[0] ? (i % 2 == 0) : (i < 6);
-        jobs.push_back(issue(ProfileDense, 5, ts ? 5 - i % 2 : 5, i % 3 == 2, 28 + i % 5,
-                             ts ? i % 4 : MethodDq, ts));
+        jobs.push_back(
+            issue(
+            ProfileDense, 5, ts ? 5 - i % 2 : 5, i % 3 == 2, 28 + i % 5, ts ? i % 4 : MethodDq, ts
+            ));
       end
       // Block, dispatch, then two cycles per position in the loop and four
       // positions per cycle in traceback
-      loop_victim = jobs[round[0] ? 2 : 1];
-      traceback_victim = jobs[round[0] ? 4 : 3];
+      loop_victim = jobs[round[0]?2 : 1];
+      traceback_victim = jobs[round[0]?4 : 3];
       fork
         cancel_at(loop_victim, loop_victim.tiles + 25 + 2 * loop_victim.count * (round + 1) / 5);
-        cancel_at(traceback_victim, traceback_victim.tiles + 25 + 2 * traceback_victim.count +
+        cancel_at(traceback_victim,
+                  traceback_victim.tiles + 25 + 2 * traceback_victim.count +
                   traceback_victim.count / 4 * (round + 1) / 5);
       join
       wait_cycles(400);
@@ -700,18 +727,39 @@ module dtq_tb_top;
       env.apb.write(RegStatus, 32'h0008_0000);
       void'(issue(ProfileDense, 4, 4, 0, 30, MethodRdoq, 1, 1, 31, 1, old_set));
       for (int i = 0; i < 11; i++)
-        void'(issue(ProfileDense, 3 + i % 3, 5 - i % 2, i % 3, 26 + i, i % 4, i % 4 != 3,
-                    1'(i % 2), 31, 0, old_set));
+      void'(issue(
+          ProfileDense,
+          3 + i % 3,
+          5 - i % 2,
+          i % 3,
+          26 + i,
+          i % 4,
+          i % 4 != 3,
+          1'(i % 2),
+          31,
+          0,
+          old_set
+      ));
       wait_cycles(1500);
       void'(issue(ProfileDense, 4, 3, 0, 30, MethodSdh, 1, 1, 31, 1, new_set));
       for (int i = 0; i < 11; i++)
-        void'(issue(ProfileRandom, 5 - i % 3, 3 + i % 2, i % 3, 27 + i, i % 4, i % 3 != 0,
-                    1'(i % 2), 31, 0, new_set));
+      void'(issue(
+          ProfileRandom,
+          5 - i % 3,
+          3 + i % 2,
+          i % 3,
+          27 + i,
+          i % 4,
+          i % 3 != 0,
+          1'(i % 2),
+          31,
+          0,
+          new_set
+      ));
       wait_cycles(2500);
       env.set_ready(ReadyRandom, 60);
       env.wait_idle(300000);
-      expect_reg(RegStatus, 32'h0009_0000, {12'd0, 1'b1, 2'd0, 1'(round == 1), 16'd0},
-                 "swap seen");
+      expect_reg(RegStatus, 32'h0009_0000, {12'd0, 1'b1, 2'd0, 1'(round == 1), 16'd0}, "swap seen");
     end
   endtask
 
@@ -993,28 +1041,28 @@ module dtq_tb_top;
           env.src.gap_percent = 70;
           completed = env.sb.completed;
           for (int i = 0; i < 30; i++)
-            void'(issue(ProfileRandom, 2 + i % 4, 2 + (i / 2) % 4, i % 3 == 1, 20 + i, i % 4));
+          void'(issue(ProfileRandom, 2 + i % 4, 2 + (i / 2) % 4, i % 3 == 1, 20 + i, i % 4));
           while (!(env.sb.completed > completed && env.src.busy) && waited < 20000) begin
             @(negedge clk);
             waited++;
           end
         end
       endcase
-      $display("NOTE: round %0d, reset at cycle %0d: TVALID %b%b%b ARVALID %b, %0d bursts",
-               round, tb_if.cycle, tb_if.lvl_tvalid, tb_if.rec_tvalid, tb_if.met_tvalid,
-               tb_if.arvalid, env.axi.bursts);
+      $display("NOTE: round %0d, reset at cycle %0d: TVALID %b%b%b ARVALID %b, %0d bursts", round,
+               tb_if.cycle, tb_if.lvl_tvalid, tb_if.rec_tvalid, tb_if.met_tvalid, tb_if.arvalid,
+               env.axi.bursts);
       env.reset((round == 3) ? 1 : 4, round == 3);
-      env.src.gap_percent = 0;
+      env.src.gap_percent   = 0;
       env.axi.ar_ready.mode = ReadyAlways;
-      env.axi.latency_min = 4;
-      env.axi.latency_max = 12;
+      env.axi.latency_min   = 4;
+      env.axi.latency_max   = 12;
 
       // Quiet deadline something is issued
       for (int cycle = 0; cycle < 400; cycle++) begin
         @(posedge clk);
         if (tb_if.lvl_tvalid || tb_if.rec_tvalid || tb_if.met_tvalid || tb_if.arvalid) begin
-          dtq_tb_log::error($sformatf("output valid %0d cycles after reset with nothing issued",
-                                      cycle));
+          dtq_tb_log::error($sformatf(
+                            "output valid %0d cycles after reset with nothing issued", cycle));
           break;
         end
       end
@@ -1025,7 +1073,7 @@ module dtq_tb_top;
       if (result != LoadOk) dtq_tb_log::error($sformatf("reload gave %0d", result));
       void'(issue(ProfileDense, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 1));
       for (int i = 0; i < 8; i++)
-        void'(issue(ProfileRandom, 2 + i % 3, 4 - i % 3, i % 3, 24 + 2 * i, i % 4, 0, 1'(i % 2)));
+      void'(issue(ProfileRandom, 2 + i % 3, 4 - i % 3, i % 3, 24 + 2 * i, i % 4, 0, 1'(i % 2)));
       env.wait_idle(100000);
     end
   endtask
@@ -1218,7 +1266,7 @@ module dtq_tb_top;
     // 8-bit image under set 5 with an error on a rate-row beat, after a long latency
     env.axi.latency_min = 60;
     env.axi.latency_max = 90;
-    env.axi.error_addr = env.image_base + 64'h5_0000 + 16 * 170;
+    env.axi.error_addr  = env.image_base + 64'h5_0000 + 16 * 170;
     env.load_start(make_set(5, 8), 5, accepted);
     wait_cycles(40);
     expect_waiting(job, follower, "during the failing LOAD");
@@ -1230,7 +1278,7 @@ module dtq_tb_top;
     expect_waiting(job, follower, "after the failed LOAD");
 
     // The 10-bit image under set 5 succeeds, so the jobs take its tables
-    env.axi.error_addr = -1;
+    env.axi.error_addr  = -1;
     env.axi.latency_min = 4;
     env.axi.latency_max = 12;
     env.load(make_set(5, 10), 5, result);
@@ -1273,8 +1321,7 @@ module dtq_tb_top;
     if (result != LoadOk) dtq_tb_log::error($sformatf("LOAD of set 4 gave %0d", result));
     wait_cycles(300);
     expect_waiting(job, follower, "after the LOAD of set 4");
-    expect_reg(RegStatus, 32'h0001_F3F3,
-               (32'd4 << 12) | (32'd1 << 8) | (32'd2 << 4) | 32'd1,
+    expect_reg(RegStatus, 32'h0001_F3F3, (32'd4 << 12) | (32'd1 << 8) | (32'd2 << 4) | 32'd1,
                "bank 1 ready with set 4, bank 0 active with set 2");
 
     // Set 1 comes back as the 8-bit image, and the waiting jobs take it
@@ -1471,49 +1518,54 @@ module dtq_tb_top;
           text = {text, $sformatf(" %s", percent(env.probe.turns[l][s][c], slot_turns))};
         end
         turns_all += slot_turns;
-        $display("NOTE: breakdown, %s, %0d turns: position, set-up, positions left, past last position, both entries free%s",
-                 slot_name(l, s), slot_turns, text);
+        $display(
+            "NOTE: breakdown, %s, %0d turns: position, set-up, positions left, past last position, both entries free%s",
+            slot_name(l, s), slot_turns, text);
       end
     foreach (total[c]) begin
       real least = 100.0;
       real most = 0.0;
       for (int l = 0; l < NumLanes; l++)
-        for (int s = 0; s < NumSlots; s++) begin
-          longint slot_turns = 0;
-          real share;
-          foreach (total[k]) slot_turns += env.probe.turns[l][s][k];
-          share = slot_turns > 0 ? 100.0 * real'(env.probe.turns[l][s][c]) / real'(slot_turns) : 0.0;
-          if (share < least) least = share;
-          if (share > most) most = share;
-        end
+      for (int s = 0; s < NumSlots; s++) begin
+        longint slot_turns = 0;
+        real share;
+        foreach (total[k]) slot_turns += env.probe.turns[l][s][k];
+        share = slot_turns > 0 ? 100.0 * real'(env.probe.turns[l][s][c]) / real'(slot_turns) : 0.0;
+        if (share < least) least = share;
+        if (share > most) most = share;
+      end
       $display("NOTE: breakdown, all 12 slots, %s: %s of %0d turns, slots from %.1f%% to %.1f%%",
                turn_names[c], percent(total[c], turns_all), turns_all, least, most);
     end
-    $display("NOTE: breakdown, %0d records issued off their slot's turn by cycle parity (the turn counts are exact only at 0)",
-             env.probe.phase_misses);
+    $display(
+        "NOTE: breakdown, %0d records issued off their slot's turn by cycle parity (the turn counts are exact only at 0)",
+        env.probe.phase_misses);
 
     // Upstream cause of the turns with nothing to issue
     for (int k = 0; k < 2; k++) begin
       longint idle_all = 0;
-      string what;
+      string  what;
       if (k == 0) what = "both entries free";
       else what = "only blocks past their last position";
       foreach (idle_names[c]) idle_all += env.probe.idle_cause[k][c];
       text = "";
       foreach (idle_names[c])
-        if (env.probe.idle_cause[k][c] != 0)
-          text = {text, $sformatf(", %s %s", idle_names[c],
-                                  percent(env.probe.idle_cause[k][c], idle_all))};
+      if (env.probe.idle_cause[k][c] != 0)
+        text = {
+          text, $sformatf(", %s %s", idle_names[c], percent(env.probe.idle_cause[k][c], idle_all))
+        };
       $display("NOTE: breakdown, first upstream cause of the %0d turns with %s%s", idle_all, what,
                text);
     end
-    $display("NOTE: breakdown, since reset: %0d descriptors accepted, %0d blocks input, %0d dispatches seen as block entries turning busy",
-             env.probe.jobs_accepted, env.probe.jobs_input, env.probe.jobs_dispatched);
+    $display(
+        "NOTE: breakdown, since reset: %0d descriptors accepted, %0d blocks input, %0d dispatches seen as block entries turning busy",
+        env.probe.jobs_accepted, env.probe.jobs_input, env.probe.jobs_dispatched);
     occupancy = env.probe.window_cycles > 0 ?
         real'(env.probe.window_sum) / real'(env.probe.window_cycles) : 0.0;
-    $display("NOTE: breakdown, job window over %0d cycles, counted as descriptors accepted less metric beats: mean %.2f jobs, most %0d, 32 or more in %s of cycles (33 is a 33rd descriptor waiting in the input register)",
-             env.probe.window_cycles, occupancy, env.probe.window_most,
-             percent(env.probe.window_full_cycles, env.probe.window_cycles));
+    $display(
+        "NOTE: breakdown, job window over %0d cycles, counted as descriptors accepted less metric beats: mean %.2f jobs, most %0d, 32 or more in %s of cycles (33 is a 33rd descriptor waiting in the input register)",
+        env.probe.window_cycles, occupancy, env.probe.window_most, percent(
+        env.probe.window_full_cycles, env.probe.window_cycles));
 
     // Residence parts of the dense 32x32 jobs
     foreach (part_sum[i]) begin
@@ -1530,19 +1582,26 @@ module dtq_tb_top;
       count++;
       size = 8 * int'(job.desc.log2w) + int'(job.desc.log2h);
       if (!size_sum.exists(size)) begin
-        size_sum[size] = 0;
+        size_sum[size]   = 0;
         size_count[size] = 0;
       end
       size_sum[size] += job.met_cycle - job.accept_cycle;
       size_count[size]++;
       if (!job.dense_32x32()) continue;
-      marks = '{job.accept_cycle, job.last_coef_cycle, job.dispatch_cycle,
-                job.first_setup_cycle >= 0 ? job.first_setup_cycle : env.probe.first_position(job),
-                env.probe.first_position(job), job.last_pos_cycle, job.tb_push_cycle,
-                job.met_cycle};
+      marks = '{
+          job.accept_cycle,
+          job.last_coef_cycle,
+          job.dispatch_cycle,
+          job.first_setup_cycle >= 0 ? job.first_setup_cycle : env.probe.first_position(job),
+          env.probe.first_position(job),
+          job.last_pos_cycle,
+          job.tb_push_cycle,
+          job.met_cycle
+      };
       if (marks[1] < 0 || marks[2] < 0 || marks[4] < 0 || marks[5] < 0 || marks[6] < 0) begin
-        $display("NOTE: breakdown, %s left out, its input, dispatch, loop or hand-off not seen on the probes",
-                 job.name());
+        $display(
+            "NOTE: breakdown, %s left out, its input, dispatch, loop or hand-off not seen on the probes",
+            job.name());
         continue;
       end
       for (int p = 0; p < Parts; p++) begin
@@ -1555,29 +1614,47 @@ module dtq_tb_top;
     end
     if (dense > 0)
       for (int p = 0; p < Parts; p++)
-        $display("NOTE: breakdown, dense 32x32 residence over %0d jobs, %s: mean %.1f, least %0d, most %0d cycles",
-                 dense, part_names[p], real'(part_sum[p]) / real'(dense), part_min[p],
-                 part_max[p]);
+        $display(
+            "NOTE: breakdown, dense 32x32 residence over %0d jobs, %s: mean %.1f, least %0d, most %0d cycles",
+            dense,
+            part_names[p],
+            real'(part_sum[p]) / real'(dense),
+            part_min[p],
+            part_max[p]
+        );
     if (count == 0) return;
 
     // Mean residence by size. By Little's law a size's share of the
     // job-cycles is its share of the window.
     foreach (size_sum[k])
-      $display("NOTE: breakdown, residence of the %0dx%0d jobs (%0d jobs): mean %.1f cycles, %s of the window's job-cycles",
-               1 << (k / 8), 1 << (k % 8), size_count[k],
-               real'(size_sum[k]) / real'(size_count[k]), percent(size_sum[k], residence_sum));
+      $display(
+          "NOTE: breakdown, residence of the %0dx%0d jobs (%0d jobs): mean %.1f cycles, %s of the window's job-cycles",
+          1 << (k / 8),
+          1 << (k % 8),
+          size_count[k],
+          real'(size_sum[k]) / real'(size_count[k]),
+          percent(
+              size_sum[k], residence_sum
+          )
+      );
 
     // The window holds 32 jobs, and by Little's law the jobs held on average
     // equal the job rate times the mean residence. The mix averages 288
     // coefficients a job, so 4.0 a cycle is one job every 72 cycles, and 32
     // jobs held allow a mean residence of at most 32 x 72 = 2,304 cycles.
     mean = real'(residence_sum) / real'(count);
-    $display("NOTE: breakdown, mean residence of all %0d jobs of batches two to five, descriptor to metric beat: %.1f cycles against 32 x 72 = 2,304 at 4.0; a full window of 32 jobs then bounds throughput at 32 x 288 / %.1f = %.3f coefficients per cycle",
-             count, mean, mean, 32.0 * 288.0 / mean);
+    $display(
+        "NOTE: breakdown, mean residence of all %0d jobs of batches two to five, descriptor to metric beat: %.1f cycles against 32 x 72 = 2,304 at 4.0; a full window of 32 jobs then bounds throughput at 32 x 288 / %.1f = %.3f coefficients per cycle",
+        count, mean, mean, 32.0 * 288.0 / mean);
     if (env.probe.window_cycles > 0)
-      $display("NOTE: breakdown, Little's law check: %0d jobs in %0d cycles times %.1f cycles mean residence gives %.2f jobs held, measured %.2f",
-               count, env.probe.window_cycles, mean,
-               real'(count) / real'(env.probe.window_cycles) * mean, occupancy);
+      $display(
+          "NOTE: breakdown, Little's law check: %0d jobs in %0d cycles times %.1f cycles mean residence gives %.2f jobs held, measured %.2f",
+          count,
+          env.probe.window_cycles,
+          mean,
+          real'(count) / real'(env.probe.window_cycles) * mean,
+          occupancy
+      );
   endtask
 
   // Six batches back to back, every output ready 90% of cycles. Streams are
@@ -1679,9 +1756,9 @@ module dtq_tb_top;
         total, finish - start + 1, overall, env.src.last_beat_cycle - start + 1);
 
     // Residence of the dense 32x32 jobs of batches two to five
-    residence_sum = 0;
-    residence_min = 0;
-    residence_max = 0;
+    residence_sum   = 0;
+    residence_min   = 0;
+    residence_max   = 0;
     residence_count = 0;
     for (int b = 1; b <= 4; b++)
       foreach (batch[b][i]) begin
@@ -1696,7 +1773,11 @@ module dtq_tb_top;
     if (residence_count > 0)
       $display(
           "NOTE: residence of a dense 32x32 job, descriptor acceptance to its metric beat, over %0d jobs of batches two to five: mean %0d, least %0d, most %0d cycles",
-          residence_count, residence_sum / residence_count, residence_min, residence_max);
+          residence_count,
+          residence_sum / residence_count,
+          residence_min,
+          residence_max
+      );
 
     measured_jobs = {};
     for (int b = 1; b <= 4; b++) foreach (batch[b][i]) measured_jobs.push_back(batch[b][i]);
@@ -1704,13 +1785,13 @@ module dtq_tb_top;
 
     foreach (coefs[b])
       if (coefs[b] != 28800)
-        dtq_tb_log::error($sformatf("batch %0d holds %0d coefficients, not 28,800", b + 1,
-                                    coefs[b]));
+        dtq_tb_log::error($sformatf("batch %0d holds %0d coefficients, not 28,800", b + 1, coefs[b]
+                          ));
     if (sustained < 4.0)
       dtq_tb_log::error($sformatf("throughput %.3f below the target of 4.0", sustained));
     if (lowest < 4.0)
-      dtq_tb_log::error($sformatf("batch %0d at %.3f below the target of 4.0", lowest_batch,
-                                  lowest));
+      dtq_tb_log::error($sformatf("batch %0d at %.3f below the target of 4.0", lowest_batch, lowest
+                        ));
   endtask
 
   // ===========================================================================
@@ -1747,16 +1828,21 @@ module dtq_tb_top;
     longint deadline = now() + limit;
     while (job.first_pos_cycle < 0 && now() < deadline) @(negedge clk);
     if (job.first_pos_cycle < 0)
-      dtq_tb_log::error($sformatf("no position of %s entered a loop in %0d cycles", job.name(),
-                                  limit));
+      dtq_tb_log::error($sformatf(
+                        "no position of %s entered a loop in %0d cycles", job.name(), limit));
   endtask
 
   task automatic wait_positions(dtq_tb_job job, int count, int limit);
     longint deadline = now() + limit;
     while (job.positions < count && now() < deadline) @(negedge clk);
     if (job.positions < count)
-      dtq_tb_log::error($sformatf("%s issued %0d positions in %0d cycles, expected %0d",
-                                  job.name(), job.positions, limit, count));
+      dtq_tb_log::error($sformatf(
+                        "%s issued %0d positions in %0d cycles, expected %0d",
+                        job.name(),
+                        job.positions,
+                        limit,
+                        count
+                        ));
   endtask
 
   // Dense 32x32 jobs, each of which holds its slot for about 2,048 cycles
@@ -1764,8 +1850,9 @@ module dtq_tb_top;
                                      input int scaling_id = 31);
     /*verilator no_inline_task*/
     for (int i = 0; i < count; i++)
-      jobs.push_back(issue(ProfileDense, 5, 5, 0, 26 + i % 12, MethodCycle[i%4], 0, 1'(i % 2),
-                           scaling_id, 0, set_id));
+    jobs.push_back(
+        issue(
+        ProfileDense, 5, 5, 0, 26 + i % 12, MethodCycle[i%4], 0, 1'(i % 2), scaling_id, 0, set_id));
   endfunction
 
   // 32x32 job coded in CG 0 alone: 64 result tiles, 16 loop positions
@@ -1819,34 +1906,51 @@ module dtq_tb_top;
     // next job is issued once the last one has entered a loop, or after 60 cycles.
     wait_positions(big, 1024 - 80, 8000);
     for (int i = 0; i < 14; i++) begin
-      dtq_tb_job job = issue(ProfileDense, 2, 2, (i % 3 == 1) ? 1 : 0, 24 + i, MethodCycle[i%4], 0,
-                             1'(i % 2));
+      dtq_tb_job job = issue(
+          ProfileDense, 2, 2, (i % 3 == 1) ? 1 : 0, 24 + i, MethodCycle[i%4], 0, 1'(i % 2)
+      );
       longint deadline = now() + 60;
       chain.push_back(job);
       while (job.first_pos_cycle < 0 && job.first_setup_cycle < 0 && now() < deadline)
-        @(negedge clk);
+      @(negedge clk);
     end
     env.wait_idle(200000);
 
     foreach (chain[i]) if (chain[i].lane == lane && chain[i].slot == slot) in_slot++;
-    $display("NOTE: finish_queue: %s in %s, loop positions at cycles %0d to %0d, traceback hand-off at %0d; %0d of %0d 4x4 jobs ran in %s",
-             big.name(), slot_name(big.lane, big.slot), big.first_pos_cycle, big.last_pos_cycle,
-             big.tb_push_cycle, in_slot, chain.size(), slot_name(lane, slot));
+    $display(
+        "NOTE: finish_queue: %s in %s, loop positions at cycles %0d to %0d, traceback hand-off at %0d; %0d of %0d 4x4 jobs ran in %s",
+        big.name(), slot_name(big.lane, big.slot), big.first_pos_cycle, big.last_pos_cycle,
+        big.tb_push_cycle, in_slot, chain.size(), slot_name(lane, slot));
     for (int l = 0; l < NumLanes; l++)
       for (int s = 0; s < NumSlots; s++)
         if (env.probe.wait_first[l][s] >= 0)
-          $display("NOTE: finish_queue: %s held %0d finished blocks waiting for the traceback, two or more in %0d cycles, first at cycle %0d:%s",
-                   slot_name(l, s), env.probe.wait_most[l][s], env.probe.wait_cycles[l][s],
-                   env.probe.wait_first[l][s], env.probe.wait_text[l][s]);
+          $display(
+              "NOTE: finish_queue: %s held %0d finished blocks waiting for the traceback, two or more in %0d cycles, first at cycle %0d:%s",
+              slot_name(
+                  l, s
+              ),
+              env.probe.wait_most[l][s],
+              env.probe.wait_cycles[l][s],
+              env.probe.wait_first[l][s],
+              env.probe.wait_text[l][s]
+          );
     if (big.lane < 0 || big.tb_push_cycle < 0)
-      dtq_tb_log::error("finish_queue: the 32x32 was not seen in a loop or at its traceback hand-off");
+      dtq_tb_log::error(
+          "finish_queue: the 32x32 was not seen in a loop or at its traceback hand-off");
     else if (env.probe.wait_first[lane][slot] < 0)
       dtq_tb_log::error($sformatf(
                         "finish_queue: two finished blocks of %s never waited together for the traceback, so the case was not reached",
-                        slot_name(lane, slot)));
+                        slot_name(
+                            lane, slot
+                        )
+                        ));
     else
-      $display("NOTE: finish_queue checked: two blocks of %s had passed their last positions and waited together for the traceback, and every job matched the model",
-               slot_name(lane, slot));
+      $display(
+          "NOTE: finish_queue checked: two blocks of %s had passed their last positions and waited together for the traceback, and every job matched the model",
+          slot_name(
+              lane, slot
+          )
+      );
   endtask
 
   // Cancel of a 32x32 in its traceback while the other slot of
@@ -1880,12 +1984,20 @@ module dtq_tb_top;
       wait_positions(big, 1024 - 100, 8000);
       fork
         for (int i = 0; i < 10 && !done; i++) begin
-          dtq_tb_job job = issue(ProfileDense, 3, 3, (i % 3 == 2) ? 2 : 0, 25 + 2 * i,
-                                 MethodCycle[(i+round)%4], 0, 1'(i % 2));
+          dtq_tb_job job = issue(
+              ProfileDense,
+              3,
+              3,
+              (i % 3 == 2) ? 2 : 0,
+              25 + 2 * i,
+              MethodCycle[(i+round)%4],
+              0,
+              1'(i % 2)
+          );
           longint deadline = now() + 150;
           chain.push_back(job);
           while (job.first_pos_cycle < 0 && job.first_setup_cycle < 0 && now() < deadline && !done)
-            @(negedge clk);
+          @(negedge clk);
         end
         begin
           longint deadline = now() + 6000;
@@ -1902,18 +2014,27 @@ module dtq_tb_top;
           if (push >= 0 && start != null && now() < push + 230) begin
             env.issuer.cancel(big.desc.tag, big, 0, 0);
             while (!big.cancel_sent && now() < push + 300) @(negedge clk);
-            $display("NOTE: cancel_traceback_start round %0d: %s handed to the traceback at cycle %0d in %s; %s started in %s at cycle %0d; cancel taken at cycle %0d, %0d cycles into the traceback",
-                     round, big.name(), push, slot_name(big.lane, big.slot), start.name(),
-                     slot_name(lane, slot), env.probe.first_position(start), big.cancel_cycle,
-                     big.cancel_cycle - push);
+            $display(
+                "NOTE: cancel_traceback_start round %0d: %s handed to the traceback at cycle %0d in %s; %s started in %s at cycle %0d; cancel taken at cycle %0d, %0d cycles into the traceback",
+                round, big.name(), push, slot_name(big.lane, big.slot), start.name(), slot_name(
+                lane, slot), env.probe.first_position(start), big.cancel_cycle,
+                big.cancel_cycle - push);
             if (!big.cancel_sent || big.cancel_cycle >= push + 256)
-              dtq_tb_log::error($sformatf("cancel_traceback_start: cancel of %s not taken within its traceback",
-                                          big.name()));
+              dtq_tb_log::error(
+                  $sformatf(
+                  "cancel_traceback_start: cancel of %s not taken within its traceback", big.name()
+                  ));
             else cases++;
           end else begin
             dtq_tb_log::error($sformatf(
                               "cancel_traceback_start round %0d: no block started in %s during the traceback of %s (hand-off at %0d), so the case was not reached",
-                              round, slot_name(lane, slot), big.name(), push));
+                              round,
+                              slot_name(
+                                  lane, slot
+                              ),
+                              big.name(),
+                              push
+                              ));
           end
           done = 1;
         end
@@ -1926,10 +2047,16 @@ module dtq_tb_top;
                               big.lvl_beats != 0 || big.rec_beats != 0))
         dtq_tb_log::error($sformatf(
                           "cancel_traceback_start: %s ended with status %0d, %0d level and %0d recon beats",
-                          big.name(), metric.status, big.lvl_beats, big.rec_beats));
+                          big.name(),
+                          metric.status,
+                          big.lvl_beats,
+                          big.rec_beats
+                          ));
     end
     if (cases == 2)
-      $display("NOTE: cancel_traceback_start checked: two 32x32 jobs cancelled in their traceback while the other slot of the lane started a block, each completed with one cancelled metric beat, and every other job matched the model");
+      $display(
+          "NOTE: cancel_traceback_start checked: two 32x32 jobs cancelled in their traceback while the other slot of the lane started a block, each completed with one cancelled metric beat, and every other job matched the model"
+      );
   endtask
 
   // A small job must go to an idle lane, not behind a 32x32.
@@ -1969,8 +2096,8 @@ module dtq_tb_top;
       for (int l = 0; l < NumLanes; l++) begin
         free_tiles[k][l] = RingTiles;
         foreach (env.sb.jobs[i])
-          if (!env.sb.jobs[i].completed && env.sb.jobs[i].lane == l)
-            free_tiles[k][l] -= env.sb.jobs[i].tiles;
+        if (!env.sb.jobs[i].completed && env.sb.jobs[i].lane == l)
+          free_tiles[k][l] -= env.sb.jobs[i].tiles;
         for (int s = 0; s < NumSlots; s++) begin
           dtq_tb_job job;
           idle_slot[k][l][s] = env.probe.running(l, s, job) == 0;
@@ -1979,16 +2106,24 @@ module dtq_tb_top;
           any_idle |= idle_slot[k][l][s];
           any_busy |= busy[k][l][s] != null;
         end
-        lanes = {lanes, $sformatf(" lane %0d: slots %s%s, ring %0d free;", l,
-                                  idle_slot[k][l][0] ? "idle" : "busy",
-                                  idle_slot[k][l][1] ? "/idle" : "/busy", free_tiles[k][l])};
+        lanes = {
+          lanes,
+          $sformatf(
+              " lane %0d: slots %s%s, ring %0d free;",
+              l,
+              idle_slot[k][l][0] ? "idle" : "busy",
+              idle_slot[k][l][1] ? "/idle" : "/busy",
+              free_tiles[k][l]
+          )
+        };
       end
       $display("NOTE: dispatch_free_first: at the block of %s (cycle %0d):%s", quick[k].name(),
                quick[k].last_coef_cycle, lanes);
       if (!any_idle || !any_busy)
         dtq_tb_log::error($sformatf(
                           "dispatch_free_first: no idle slot beside a busy 32x32 when %s was dispatched, so the case was not reached",
-                          quick[k].name()));
+                          quick[k].name()
+                          ));
       wait_started(quick[k], 3000);
       if (quick[k].lane >= 0) begin
         $display("NOTE: dispatch_free_first: %s ran in %s, first position at cycle %0d",
@@ -1997,7 +2132,11 @@ module dtq_tb_top;
         if (any_idle && !idle_slot[k][quick[k].lane][quick[k].slot])
           dtq_tb_log::error($sformatf(
                             "dispatch_free_first: %s went to %s, which was running a block, while an idle slot was free",
-                            quick[k].name(), slot_name(quick[k].lane, quick[k].slot)));
+                            quick[k].name(),
+                            slot_name(
+                                quick[k].lane, quick[k].slot
+                            )
+                            ));
       end
     end
     env.wait_idle(200000);
@@ -2006,15 +2145,24 @@ module dtq_tb_top;
     for (int k = 0; k < 2; k++) begin
       dtq_tb_job job = quick[k];
       if (job.lane < 0) continue;
-      if (busy[k][job.lane][job.slot] != null &&
-          env.probe.first_position(job) > busy[k][job.lane][job.slot].last_pos_cycle)
+      if (busy[k][job.lane][job.slot] != null && env.probe.first_position(
+              job
+          ) > busy[k][job.lane][job.slot].last_pos_cycle)
         dtq_tb_log::error($sformatf(
                           "dispatch_free_first: %s waited behind %s in %s (first position %0d, 32x32 last position %0d)",
-                          job.name(), busy[k][job.lane][job.slot].name(),
-                          slot_name(job.lane, job.slot), env.probe.first_position(job),
-                          busy[k][job.lane][job.slot].last_pos_cycle));
+                          job.name(),
+                          busy[k][job.lane][job.slot].name(),
+                          slot_name(
+                              job.lane, job.slot
+                          ),
+                          env.probe.first_position(
+                              job
+                          ),
+                          busy[k][job.lane][job.slot].last_pos_cycle
+                          ));
     end
-    $display("NOTE: dispatch_free_first checked: each small job went to a slot that was idle when its block came in, never behind a running 32x32, and every job matched the model");
+    $display(
+        "NOTE: dispatch_free_first checked: each small job went to a slot that was idle when its block came in, never behind a running 32x32, and every job matched the model");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2047,10 +2195,10 @@ module dtq_tb_top;
       dtq_tb_job next = chain[k];
       if (prev.lane < 0 || prev.lane != next.lane || prev.slot != next.slot) continue;
       foreach (env.probe.started[prev.lane][prev.slot][i])
-        if (env.probe.started[prev.lane][prev.slot][i] == prev &&
+      if (env.probe.started[prev.lane][prev.slot][i] == prev &&
             i + 1 < env.probe.started[prev.lane][prev.slot].size() &&
             env.probe.started[prev.lane][prev.slot][i+1] == next)
-          pairs++;
+        pairs++;
     end
     return pairs;
   endfunction
@@ -2085,25 +2233,41 @@ module dtq_tb_top;
         int scaling_id = (n % 3 == 2) ? 31 : lists[(n+n/3)%lists.size()];
         int comp = (n % 5 == 3) ? 1 + (n / 5) % 2 : 0;
         dtq_tb_profile_e profile = (n % 7 == 6) ? ProfileRandom : ProfileDense;
-        chain.push_back(new_job(profile, sizes[size][0], sizes[size][1], comp, qps[n%6],
-                                MethodCycle[n%4], ts, 1'(n % 2), scaling_id, 0, 2));
+        chain.push_back(new_job(
+                        profile,
+                        sizes[size][0],
+                        sizes[size][1],
+                        comp,
+                        qps[n%6],
+                        MethodCycle[n%4],
+                        ts,
+                        1'(n % 2),
+                        scaling_id,
+                        0,
+                        2
+                        ));
       end
       run_chain(chain, 2, lists[wave%lists.size()]);
       total += chain.size() - 1;
       pairs += adjacent_pairs(chain);
       foreach (chain[k])
-        if (chain[k].lane < 0)
-          dtq_tb_log::error($sformatf("chain_alternate: %s never seen in a loop", chain[k].name()));
+      if (chain[k].lane < 0)
+        dtq_tb_log::error($sformatf("chain_alternate: %s never seen in a loop", chain[k].name()));
     end
-    $display("NOTE: chain_alternate: %0d of %0d consecutive chain pairs ran back to back in one slot",
-             pairs, total);
+    $display(
+        "NOTE: chain_alternate: %0d of %0d consecutive chain pairs ran back to back in one slot",
+        pairs, total);
     if (2 * pairs < total)
       dtq_tb_log::error($sformatf(
                         "chain_alternate: only %0d of %0d chain pairs ran back to back in one slot, so the case was not reached",
-                        pairs, total));
+                        pairs,
+                        total
+                        ));
     else
-      $display("NOTE: chain_alternate checked: %0d chain jobs alternating DQ, SDH, RDOQ and DZ, transform skip, QP and scaling list ran back to back in one slot, and every job matched the model",
-               total + 2);
+      $display(
+          "NOTE: chain_alternate checked: %0d chain jobs alternating DQ, SDH, RDOQ and DZ, transform skip, QP and scaling list ran back to back in one slot, and every job matched the model",
+          total + 2
+      );
   endtask
 
   // Residence of a dense 32x32 job in an idle design, event by event
@@ -2111,9 +2275,17 @@ module dtq_tb_top;
     dtq_tb_job job;
     longint start;
     longint marks[9];
-    string names[9] = '{"descriptor accepted", "first input beat", "last input beat",
-                        "first loop position", "last loop position", "traceback hand-off",
-                        "first level beat", "last level beat", "metric beat"};
+    string names[9] = '{
+        "descriptor accepted",
+        "first input beat",
+        "last input beat",
+        "first loop position",
+        "last loop position",
+        "traceback hand-off",
+        "first level beat",
+        "last level beat",
+        "metric beat"
+    };
     string text = "";
     bring_up();
     env.set_ready(ReadyAlways);
@@ -2122,20 +2294,29 @@ module dtq_tb_top;
     wait_cycles(100);
     job = issue(ProfileDense, 5, 5, 0, 30, MethodDq);
     env.wait_idle(20000);
-    marks = '{job.accept_cycle, job.first_coef_cycle, job.last_coef_cycle, job.first_pos_cycle,
-              job.last_pos_cycle, job.tb_push_cycle, job.first_lvl_cycle, job.last_lvl_cycle,
-              job.met_cycle};
+    marks = '{
+        job.accept_cycle,
+        job.first_coef_cycle,
+        job.last_coef_cycle,
+        job.first_pos_cycle,
+        job.last_pos_cycle,
+        job.tb_push_cycle,
+        job.first_lvl_cycle,
+        job.last_lvl_cycle,
+        job.met_cycle
+    };
     start = job.accept_cycle;
     foreach (marks[i]) begin
       if (marks[i] < 0) dtq_tb_log::error($sformatf("residence_32x32: %s not observed", names[i]));
       text = {text, $sformatf("%s %0d, ", names[i], marks[i] - start)};
     end
-    $display("NOTE: residence of a dense 32x32 DQ job in an idle design, cycles after the descriptor transfer: %smetric beat is the residence",
-             text);
-    $display("NOTE: residence_32x32 intervals: input %0d, last input beat to first loop position %0d, loop %0d, last position to traceback hand-off %0d, hand-off to first level beat %0d, level beats %0d, last level beat to metric beat %0d",
-             marks[2] - marks[1] + 1, marks[3] - marks[2], marks[4] - marks[3] + 1,
-             marks[5] - marks[4], marks[6] - marks[5], marks[7] - marks[6] + 1,
-             marks[8] - marks[7]);
+    $display(
+        "NOTE: residence of a dense 32x32 DQ job in an idle design, cycles after the descriptor transfer: %smetric beat is the residence",
+        text);
+    $display(
+        "NOTE: residence_32x32 intervals: input %0d, last input beat to first loop position %0d, loop %0d, last position to traceback hand-off %0d, hand-off to first level beat %0d, level beats %0d, last level beat to metric beat %0d",
+        marks[2] - marks[1] + 1, marks[3] - marks[2], marks[4] - marks[3] + 1, marks[5] - marks[4],
+        marks[6] - marks[5], marks[7] - marks[6] + 1, marks[8] - marks[7]);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2164,8 +2345,15 @@ module dtq_tb_top;
       string what;
       if (t.cycle < a || t.cycle > b) continue;
       if (!t.issued) begin
-        text = {text, $sformatf("\n  cycle %0d: turn, nothing issued, entries busy %b, %0d positions left",
-                                t.cycle, t.busy, t.left)};
+        text = {
+          text,
+          $sformatf(
+              "\n  cycle %0d: turn, nothing issued, entries busy %b, %0d positions left",
+              t.cycle,
+              t.busy,
+              t.left
+          )
+        };
         continue;
       end
       job = env.sb.job_of_id(t.job);
@@ -2222,27 +2410,42 @@ module dtq_tb_top;
       issue_long(11, longs);
       for (int i = 0; i < ChainJobs; i++) begin
         int n = ChainJobs * wave + i;
-        chain.push_back(new_job(ProfileDense, 2, (n % 3 == 2) ? 3 : 2, (n % 4 == 3) ? 1 : 0,
-                                27 + n % 9, MethodCycle[n%4], 0, 1'(n % 2)));
+        chain.push_back(new_job(
+                        ProfileDense,
+                        2,
+                        (n % 3 == 2) ? 3 : 2,
+                        (n % 4 == 3) ? 1 : 0,
+                        27 + n % 9,
+                        MethodCycle[n%4],
+                        0,
+                        1'(n % 2)
+                        ));
         chain[i].group = group;
       end
       env.issuer.push(chain[0]);
       for (int i = 0; i < 11; i++)
-        fills.push_back(issue(ProfileDense, 4, 4, 0, 28 + i % 10, MethodCycle[(i+1)%4], 0,
-                              1'(i % 2)));
+      fills.push_back(issue(ProfileDense, 4, 4, 0, 28 + i % 10, MethodCycle[(i+1)%4], 0, 1'(i % 2)
+                      ));
       for (int i = 1; i < ChainJobs; i++) env.issuer.push(chain[i]);
       env.wait_idle(400000);
       env.probe.watch_lane = -1;
       count += chain.size();
 
       foreach (chain[i])
-        if (chain[i].lane != lane || chain[i].slot != slot) begin
-          string where = "no loop";
-          if (chain[i].lane >= 0) where = slot_name(chain[i].lane, chain[i].slot);
-          outside++;
-          dtq_tb_log::error($sformatf("chain_small wave %0d: %s ran in %s, not in %s", wave,
-                                      chain[i].name(), where, slot_name(lane, slot)));
-        end
+      if (chain[i].lane != lane || chain[i].slot != slot) begin
+        string where = "no loop";
+        if (chain[i].lane >= 0) where = slot_name(chain[i].lane, chain[i].slot);
+        outside++;
+        dtq_tb_log::error($sformatf(
+                          "chain_small wave %0d: %s ran in %s, not in %s",
+                          wave,
+                          chain[i].name(),
+                          where,
+                          slot_name(
+                              lane, slot
+                          )
+                          ));
+      end
 
       // Consecutive blocks of the slot that are both chain jobs of this wave
       started = env.probe.started[lane][slot];
@@ -2261,12 +2464,22 @@ module dtq_tb_top;
         turns = (b - a + 1) / 2;
         loaded = next.dispatch_cycle >= 0 && next.dispatch_cycle + DispatchMargin <= a;
         full = env.probe.others_full(a, b);
-        line = $sformatf("%s after %s in %s: last position at %0d, next first position at %0d, gap %0d turns, next dispatched at %0d",
-                         next.name(), prev.name(), slot_name(lane, slot), a, b, turns,
-                         next.dispatch_cycle);
+        line = $sformatf(
+            "%s after %s in %s: last position at %0d, next first position at %0d, gap %0d turns, next dispatched at %0d",
+            next.name(),
+            prev.name(),
+            slot_name(
+                lane, slot
+            ),
+            a,
+            b,
+            turns,
+            next.dispatch_cycle
+        );
         if (!loaded) begin
-          $display("NOTE: chain_small wave %0d pair not checked, next block dispatched too late: %s",
-                   wave, line);
+          $display(
+              "NOTE: chain_small wave %0d pair not checked, next block dispatched too late: %s",
+              wave, line);
           continue;
         end
         if (!full) begin
@@ -2280,27 +2493,35 @@ module dtq_tb_top;
         if (turns > worst) worst = turns;
         $display("NOTE: chain_small wave %0d pair checked: %s", wave, line);
         if (turns > TurnBound && failure == "")
-          failure = $sformatf("%s; the slot's turns and records in between:%s", line,
-                              slot_trace(a + 1, b));
+          failure = $sformatf(
+              "%s; the slot's turns and records in between:%s", line, slot_trace(a + 1, b)
+          );
       end
-      $display("NOTE: chain_small wave %0d: %s in %s, %0d chain jobs, %0d outside the slot",
-               wave, first.name(), slot_name(lane, slot), chain.size(), outside);
+      $display("NOTE: chain_small wave %0d: %s in %s, %0d chain jobs, %0d outside the slot", wave,
+               first.name(), slot_name(lane, slot), chain.size(), outside);
     end
 
     foreach (gaps[k]) text = {text, $sformatf(", %s %0d", gap_names[k], gaps[k])};
     $display("NOTE: chain_small: %s", env.probe.first_rule());
-    $display("NOTE: chain_small: a pair is checked when the next block's entry turned busy at least %0d cycles before the previous block's last position and every other slot held two blocks from that position to the next first position",
-             DispatchMargin);
-    $display("NOTE: chain_small: %0d chain pairs back to back in the slot, %0d checked, gaps%s; bound %0d turns",
-             pairs, checked, text, TurnBound);
+    $display(
+        "NOTE: chain_small: a pair is checked when the next block's entry turned busy at least %0d cycles before the previous block's last position and every other slot held two blocks from that position to the next first position",
+        DispatchMargin);
+    $display(
+        "NOTE: chain_small: %0d chain pairs back to back in the slot, %0d checked, gaps%s; bound %0d turns",
+        pairs, checked, text, TurnBound);
     $display("NOTE: chain_small: %0d 4x4 and 4x8 jobs in chains, every job compared with the model",
              count);
     if (checked < ChainPairsLeast)
-      dtq_tb_log::error($sformatf("chain_small: only %0d pairs checked, at least %0d needed",
-                                  checked, ChainPairsLeast));
+      dtq_tb_log::error(
+          $sformatf(
+          "chain_small: only %0d pairs checked, at least %0d needed", checked, ChainPairsLeast));
     if (failure != "")
-      dtq_tb_log::error($sformatf("chain_small: gap of %0d turns above the bound of %0d, first: %s",
-                                  worst, TurnBound, failure));
+      dtq_tb_log::error($sformatf(
+                        "chain_small: gap of %0d turns above the bound of %0d, first: %s",
+                        worst,
+                        TurnBound,
+                        failure
+                        ));
   endtask
 
   // A run of descriptors on consecutive cycles while the design has room
@@ -2328,13 +2549,21 @@ module dtq_tb_top;
       if (run[i].accept_cycle != run[i-1].accept_cycle + 1)
         dtq_tb_log::error($sformatf(
                           "desc_back_to_back: %s: descriptor %0d taken at cycle %0d, the one before at %0d",
-                          what, i, run[i].accept_cycle, run[i-1].accept_cycle));
+                          what,
+                          i,
+                          run[i].accept_cycle,
+                          run[i-1].accept_cycle
+                          ));
     if (stalls > 0)
       dtq_tb_log::error($sformatf(
                         "desc_back_to_back: %s: TREADY low in %0d cycles of the run, first at %0d",
-                        what, stalls, first_stall));
-    $display("NOTE: desc_back_to_back: %s, %0d descriptors taken at cycles %0d to %0d, TREADY low in %0d cycles of the run",
-             what, run.size(), run[0].accept_cycle, run[$].accept_cycle, stalls);
+                        what,
+                        stalls,
+                        first_stall
+                        ));
+    $display(
+        "NOTE: desc_back_to_back: %s, %0d descriptors taken at cycles %0d to %0d, TREADY low in %0d cycles of the run",
+        what, run.size(), run[0].accept_cycle, run[$].accept_cycle, stalls);
   endtask
 
   task automatic test_desc_back_to_back();
@@ -2347,8 +2576,16 @@ module dtq_tb_top;
 
     // Twenty jobs of one page each, one of them an error job
     for (int i = 0; i < 20; i++)
-      run.push_back(new_job(ProfileRandom, 2 + i % 3, 2 + (i / 3) % 3, (i == 9) ? 3 : i % 3,
-                            24 + i, MethodCycle[i%4], 0, 1'(i % 2)));
+      run.push_back(new_job(
+                    ProfileRandom,
+                    2 + i % 3,
+                    2 + (i / 3) % 3,
+                    (i == 9) ? 3 : i % 3,
+                    24 + i,
+                    MethodCycle[i%4],
+                    0,
+                    1'(i % 2)
+                    ));
     check_run(run, "twenty jobs of one page, one a field error");
     env.wait_idle(200000);
     wait_cycles(20);
@@ -2359,7 +2596,8 @@ module dtq_tb_top;
       run.push_back(new_job(ProfileDense, 5, 5, 0, 26 + i % 10, MethodCycle[i%4], 0, 1'(i % 2)));
     check_run(run, "sixteen dense 32x32 jobs taking every page");
     env.wait_idle(400000);
-    $display("NOTE: desc_back_to_back checked: both runs taken one descriptor per cycle with TREADY high throughout, and every job matched the model");
+    $display(
+        "NOTE: desc_back_to_back checked: both runs taken one descriptor per cycle with TREADY high throughout, and every job matched the model");
   endtask
 
   // Dense 16x16 into an idle lane, first input beat to last level out
@@ -2422,8 +2660,21 @@ module dtq_tb_top;
     profile = (pick < 35) ? ProfileDense : (pick < 65) ? ProfileRandom : (pick < 80) ?
         ProfileSparse : (pick < 90) ? ProfileLarge : (pick < 96) ? ProfileSubThreshold :
         ProfileFullScale;
-    job = new(make_desc(env.new_tag(), log2w, log2h, comp, qp, intra, ts, scaling_id, method,
-                        slice_start, set_id));
+    job = new(
+        make_desc(
+            env.new_tag(),
+            log2w,
+            log2h,
+            comp,
+            qp,
+            intra,
+            ts,
+            scaling_id,
+            method,
+            slice_start,
+            set_id
+        )
+    );
     job.block_seed = block_seed;
     fill_coefs(job, profile, t.bit_depth, rng);
     return job;
@@ -2616,56 +2867,56 @@ module dtq_tb_top;
       end
     end
     case (base)
-      "smoke":                   test_smoke();
-      "model_crosscheck":        test_model_crosscheck();
-      "reg_access":              test_reg_access();
-      "access_after_reset":      test_access_after_reset();
-      "dz_offsets":              test_dz_offsets();
-      "methods_random":          test_methods_random();
-      "random_backpressure":     test_random_backpressure();
-      "sizes_all":               test_sizes_all();
-      "ts_sizes":                test_ts_sizes();
-      "qp_extremes":             test_qp_extremes();
-      "gamma_sizes":             test_gamma_sizes();
-      "sdh_span":                test_sdh_span();
-      "dense_32x32":             test_dense_32x32();
-      "slot_sequence":           test_slot_sequence();
-      "sparse_subthreshold":     test_sparse_subthreshold();
-      "full_scale":              test_full_scale();
-      "error_status":            test_error_status();
-      "error_then_32":           test_error_then_32();
-      "len_and_tid":             test_len_and_tid();
-      "reset_mid_block":         run_reset_mid_block(0);
-      "stale_tag_after_reset":   run_reset_mid_block(1);
-      "cancel_early":            test_cancel_early();
-      "cancel_first_valid":      test_cancel_first_valid();
-      "cancel_traceback":        test_cancel_traceback();
-      "table_two_loads":         test_table_two_loads();
-      "table_slice_before_load": test_table_slice_before_load();
-      "table_axi_error":         test_table_axi_error();
-      "table_swap_in_flight":    test_table_swap_in_flight();
-      "table_swap_back":         test_table_swap_back();
-      "table_unused_set":        test_table_unused_set();
-      "table_load_fail_waiting": test_table_load_fail_waiting();
+      "smoke":                    test_smoke();
+      "model_crosscheck":         test_model_crosscheck();
+      "reg_access":               test_reg_access();
+      "access_after_reset":       test_access_after_reset();
+      "dz_offsets":               test_dz_offsets();
+      "methods_random":           test_methods_random();
+      "random_backpressure":      test_random_backpressure();
+      "sizes_all":                test_sizes_all();
+      "ts_sizes":                 test_ts_sizes();
+      "qp_extremes":              test_qp_extremes();
+      "gamma_sizes":              test_gamma_sizes();
+      "sdh_span":                 test_sdh_span();
+      "dense_32x32":              test_dense_32x32();
+      "slot_sequence":            test_slot_sequence();
+      "sparse_subthreshold":      test_sparse_subthreshold();
+      "full_scale":               test_full_scale();
+      "error_status":             test_error_status();
+      "error_then_32":            test_error_then_32();
+      "len_and_tid":              test_len_and_tid();
+      "reset_mid_block":          run_reset_mid_block(0);
+      "stale_tag_after_reset":    run_reset_mid_block(1);
+      "cancel_early":             test_cancel_early();
+      "cancel_first_valid":       test_cancel_first_valid();
+      "cancel_traceback":         test_cancel_traceback();
+      "table_two_loads":          test_table_two_loads();
+      "table_slice_before_load":  test_table_slice_before_load();
+      "table_axi_error":          test_table_axi_error();
+      "table_swap_in_flight":     test_table_swap_in_flight();
+      "table_swap_back":          test_table_swap_back();
+      "table_unused_set":         test_table_unused_set();
+      "table_load_fail_waiting":  test_table_load_fail_waiting();
       "table_load_other_waiting": test_table_load_other_waiting();
-      "ts_sizes_all":            test_ts_sizes_all();
-      "ts_qp":                   test_ts_qp();
-      "ts_last_cg":              test_ts_last_cg();
-      "ts_cancel":               test_ts_cancel();
-      "ts_table_swap":           test_ts_table_swap();
-      "reset_outputs_quiet":     test_reset_outputs_quiet();
-      "quality":                 test_quality();
-      "throughput":              test_throughput();
-      "throughput_lists":        test_throughput(1);
-      "finish_queue":            test_finish_queue();
-      "cancel_traceback_start":  test_cancel_traceback_start();
-      "dispatch_free_first":     test_dispatch_free_first();
-      "chain_alternate":         test_chain_alternate();
-      "residence_32x32":         test_residence_32x32();
-      "chain_small":             test_chain_small();
-      "desc_back_to_back":       test_desc_back_to_back();
-      "latency":                 test_latency();
-      default:                   dtq_tb_log::error($sformatf("unknown test %s", name));
+      "ts_sizes_all":             test_ts_sizes_all();
+      "ts_qp":                    test_ts_qp();
+      "ts_last_cg":               test_ts_last_cg();
+      "ts_cancel":                test_ts_cancel();
+      "ts_table_swap":            test_ts_table_swap();
+      "reset_outputs_quiet":      test_reset_outputs_quiet();
+      "quality":                  test_quality();
+      "throughput":               test_throughput();
+      "throughput_lists":         test_throughput(1);
+      "finish_queue":             test_finish_queue();
+      "cancel_traceback_start":   test_cancel_traceback_start();
+      "dispatch_free_first":      test_dispatch_free_first();
+      "chain_alternate":          test_chain_alternate();
+      "residence_32x32":          test_residence_32x32();
+      "chain_small":              test_chain_small();
+      "desc_back_to_back":        test_desc_back_to_back();
+      "latency":                  test_latency();
+      default:                    dtq_tb_log::error($sformatf("unknown test %s", name));
     endcase
   endtask
 
