@@ -87,7 +87,7 @@ beside each. The targets are the requirements' figures.
 | Post-synthesis setup slack at 400 MHz, ASAP7 slow corner, ideal clock, whole `dtq_top` with six lanes | at least 0 | -372.0 ps at the write enables of the accountants' rate-row copies (the reset tree apart, below); every other unit +303.5 ps or more; missed | `make synth` |
 | Top-level tests against the reference model | all pass | 71 passed, 0 failed, 3 known issues failing (the three throughput tests) | `make test` |
 | Unit testbenches | all pass | 10 of 10 pass | `make test` |
-| Mutants (24 deliberate one-line faults) | every one killed, at most two waived | 22 killed, 1 proved equivalent by eqy (m24), 1 waived (m33) | `make mutants` |
+| Mutants (30 deliberate one-line faults) | every one killed, at most two waived | 28 killed, 1 proved equivalent by eqy (m24), 1 waived (m33) | `make mutants` |
 
 The throughput tests run six shuffled batches of the fixed mix back to back
 and divide the coefficients of batches two to five by the cycles between the
@@ -106,6 +106,18 @@ position, 2,046 in the loop and 398 from its last position to its metric
 beat. Because retirement is in issue order, every size stays between about
 1,700 and 2,600 cycles (4x4 jobs 2,218, 8x8 2,298, 16x16 2,190), so the
 window is held by job count more than by size.
+
+The figure depends on the seed as much as on the design. The testbench
+binary of `make test`, run on the same tree with `+test=throughput` and
+seeds 1 to 7, gave 3.892, 4.010, 3.931, 3.993, 3.739, 3.768 and 4.125, so
+nine seeds (with 28 and 128) span 3.739 to 4.125 with a mean of 3.920. The
+scalar-only variant gives exactly the figure of `throughput` at the same
+seed: it keeps the mix and its random draws and only renames the DQ jobs as
+scalar methods, and no stall in the lanes or the output unit depends on the
+method. Its 3.856 is therefore the figure of seed 128. An earlier tree gave
+3.947 at seed 128; of the changes since, only the move to one set-up record
+per block alters lane timing (a few cycles less per block), and the earlier
+tree was not rebuilt to confirm that it accounts for the whole difference.
 
 In an idle block the test `residence_32x32` finds 64 cycles of input, 15 from the last input beat to the first loop position, 2,047 in the loop, 17 to the traceback hand-off, 32 to the first level beat, 257 of level beats and 81 from the last level beat to the metric beat.
 
@@ -176,5 +188,6 @@ Each line gives a known issue and its reason. Tests marked `known` in
 - Mutant m33 (reset value of the accountant's last-position flag) is waived:
   the flag is read only in the run state, which is entered only from the load
   state, and that state sets it, so the reset value is never seen. Row m22
-  left the table with its line (the loop's per-entry drop bit), and no row
-  has been drawn since for the loop's abandon by job.
+  left the table with its line (the loop's per-entry drop bit). Rows m38 to
+  m43 were drawn to bring the table back to 30, and none of them fell on the
+  loop's drop of an abandoned job's records, so no row covers it.
