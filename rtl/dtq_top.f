@@ -5,6 +5,7 @@ rtl/lane/dtq_tpl_pkg.sv
 rtl/lane/dtq_cand_pkg.sv
 rtl/common/dtq_fifo.sv
 rtl/common/dtq_pipe_reg.sv
+rtl/common/dtq_copy_reg.sv
 rtl/common/dtq_ram_1r1w.sv
 rtl/common/dtq_ram_1rw.sv
 rtl/common/dtq_rst_sync.sv

@@ -42,27 +42,27 @@ module dtq_ram_1r1w #(
   if (WriteStage) begin : g_write_stage
     // The write lands one cycle late. Enable and address are held once per
     // macro column, so no register drives more than one macro's write pins.
-    (* keep *)logic [ Cols-1:0]            we_q;
-    (* keep *)logic [ Cols-1:0][AddrW-1:0] waddr_q;
-    logic [Width-1:0]            wdata_q;
+    logic [Width-1:0] wdata_q;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        we_q <= '0;
-      end else begin
-        we_q <= {Cols{we_i}};
-      end
+    for (genvar col = 0; col < Cols; col++) begin : g_copy
+      dtq_copy_reg #(
+          .T(logic [AddrW-1:0])
+      ) u_copy (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .valid_i(we_i),
+          .data_i (waddr_i),
+          .valid_o(col_we[col]),
+          .data_o (col_waddr[col])
+      );
     end
 
     always_ff @(posedge clk_i) begin
       if (we_i) begin
-        waddr_q <= {Cols{waddr_i}};
         wdata_q <= wdata_i;
       end
     end
 
-    assign col_we    = we_q;
-    assign col_waddr = waddr_q;
     assign col_wdata = wdata_q;
   end else begin : g_write_direct
     assign col_we    = {Cols{we_i}};
@@ -79,25 +79,18 @@ module dtq_ram_1r1w #(
   if (ReadStage) begin : g_read_stage
     // The read is taken one cycle late, so data follows re_i by two cycles.
     // Enable and address are held once per macro column.
-    (* keep *)logic [Cols-1:0]            re_q;
-    (* keep *)logic [Cols-1:0][AddrW-1:0] raddr_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        re_q <= '0;
-      end else begin
-        re_q <= {Cols{re_i}};
-      end
+    for (genvar col = 0; col < Cols; col++) begin : g_copy
+      dtq_copy_reg #(
+          .T(logic [AddrW-1:0])
+      ) u_copy (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .valid_i(re_i),
+          .data_i (raddr_i),
+          .valid_o(col_re[col]),
+          .data_o (col_raddr[col])
+      );
     end
-
-    always_ff @(posedge clk_i) begin
-      if (re_i) begin
-        raddr_q <= {Cols{raddr_i}};
-      end
-    end
-
-    assign col_re    = re_q;
-    assign col_raddr = raddr_q;
   end else begin : g_read_direct
     assign col_re    = {Cols{re_i}};
     assign col_raddr = {Cols{raddr_i}};

@@ -1,6 +1,7 @@
 +incdir+rtl/common
 rtl/dtq_pkg.sv
 rtl/common/dtq_pipe_reg.sv
+rtl/common/dtq_copy_reg.sv
 rtl/common/dtq_ram_1r1w.sv
 rtl/output/dtq_out_done.sv
 rtl/output/dtq_out_ring.sv

@@ -2,6 +2,8 @@
 +incdir+dv/unit/lane
 rtl/dtq_pkg.sv
 rtl/lane/dtq_tpl_pkg.sv
+rtl/common/dtq_pipe_reg.sv
+rtl/common/dtq_copy_reg.sv
 rtl/common/dtq_ram_1r1w.sv
 rtl/lane/dtq_rate_est.sv
 rtl/lane/dtq_trellis_rec.sv
