@@ -125,37 +125,41 @@ In an idle block the test `residence_32x32` finds 64 cycles of input, 15 from th
 lanes did not fit this machine's 24 GB in earlier runs. The lane is
 synthesized once on its own, the top with the six lanes as black boxes, and
 the two netlists are linked for timing at the slow corner with the project's
-constraints. The run of commit 5b7fb13 (the same logic as the tree's head)
-gives the figures below. The whole design holds 4,439,246 cells and
-707,385 um2 of cell and macro area: the top's own 971,102 cells and
-183,888 um2, and 578,024 cells and 87,250 um2 in each lane. The RAM
-wrappers map to 498 `fakeregfile_128x64` macros (50 in each lane), 4
-`fakeram7_256x256` and 8 `fakeram7_256x32`.
+constraints. The last whole-design run (commit b0feeea) gives the figures
+below. The whole design holds 4,465,827 cells and 710,229 um2 of cell and
+macro area: the top's own 972,111 cells and 184,330 um2, and 582,286 cells
+and 87,650 um2 in each lane. The RAM wrappers map to 498
+`fakeregfile_128x64` macros (50 in each lane), 4 `fakeram7_256x256` and 8
+`fakeram7_256x32`.
 
 | Unit (all six lanes folded together) | Worst setup slack | Endpoint |
 | --- | --- | --- |
-| `u_output` | -372.0 ps | write enable of an accountant's rate-row copy macro |
-| `u_lane/u_rate_est` | +303.5 ps | rate stage register |
-| `u_lane/u_survivor` | +377.8 ps | free-page count |
-| ports | +476.4 ps | `desc_ready_o` |
-| `u_lane/u_trellis` | +495.6 ps | loop stage 1 register |
-| `u_lane` (own logic) | +526.3 ps | traceback queue age matrix |
-| `u_coef_buf` | +528.2 ps | CG walker |
-| `u_lane/u_slot` | +559.1 ps | set-up state |
-| every other unit | above +561.0 ps | |
+| `u_output` | -590.1 ps | write enable of an accountant's rate-row copy macro |
+| `u_lane/u_survivor` | +345.1 ps | free-page count |
+| `u_lane/u_rate_est` | +367.2 ps | rate stage register |
+| `u_lane/u_traceback` | +476.7 ps | level output register |
+| `u_lane` (own logic) | +493.7 ps | traceback queue age matrix |
+| ports | +513.3 ps | `desc_ready_o` |
+| `u_lane/u_slot` | +528.2 ps | run state |
+| every other unit | above +533.6 ps | |
 
-The ten worst endpoints are write enables of lane 0's
-accountant copy macros, at -372.0 ps each: one gate drives the enables of all
-fourteen of the copy's macros, a fanout that the flow buffers only at placement. The first
-run of the whole design (commit d1a7b3a) failed by 4,856 ps on the rate-row
-broadcast from the table loader, whose bank and row bits drove the write
-addresses of every lane's and accountant's rate RAM through one gate. Each
-lane and accountant now takes the broadcast through its own register
-(`dtq_pipe_reg`), which removed those paths. The accountant's write enable
-was not fixed in this pass, so the figure is a miss. The reset tree is left
-out of the unit figures: the synchronizer drives every asynchronous reset
-through one inverter, so its recovery checks fail by up to 219.7 ns until
-placement builds the tree. The hold check passes with +47.7 ps.
+The thirty worst endpoints are write enables of the accountants' copy
+macros, all at -590.1 ps. The accountant's copy of the rate rows spans
+fourteen macros, and the first run (commit 5b7fb13, -372.0 ps) drove their
+write enables from one gate. Commit b0feeea registers the copy's write and
+read ports once per macro column in the RAM wrapper, but synthesis merged
+the copies, because every copy has the same input, and it also merged them
+across the six accountants, which all take the same broadcast. One register
+then drove 84 write enables, which is worse. The copies now sit in
+`dtq_copy_reg`, a register shell that keeps its own hierarchy so that no
+copy is merged. That change was checked on the output unit alone (below);
+the whole design was not synthesized again after it. An earlier run (commit
+d1a7b3a) failed by 4,856 ps on the rate-row broadcast from the table
+loader, which now passes a register stage at each lane and accountant.
+The reset tree is left out of the unit figures: the synchronizer drives every
+asynchronous reset through one inverter, so its recovery checks fail by up
+to 219.8 ns until placement builds the tree. The hold check passes with
++47.7 ps.
 
 ## Known issues
 
@@ -176,11 +180,16 @@ Each line gives a known issue and its reason. Tests marked `known` in
 - Synthesis is checked before placement with an ideal clock. The reset tree
   and the buffer trees of nets that cross into the lanes are built only by
   placement, so the recovery checks of the reset are reported but left out
-  of the unit figures, and the run gives no wire delay. No layout
-  (`make pnr`) has been run. The lanes of the linked netlist all carry the
+  of the unit figures, and the run gives no wire delay.
+- Layout: `make pnr DESIGN_NAME=dtq_job_queue` (27,164 cells) was run twice
+  and stopped both times in global routing with congestion, at 349
+  overflowing edges with the configuration's 40% core utilization and at 71
+  with `CORE_UTILIZATION=25 PLACE_DENSITY=0.45`. Setup timing after the
+  clock tree was met in both (+3.8 ps and +15.2 ps worst slack). The
+  congestion was not traced to its place, and no other unit was laid out. The lanes of the linked netlist all carry the
   lane number 0 in the tile records, a field that only an assertion of the
   output unit reads.
-- Not yet built: the coverage and formal targets, the layout run and the
+- Not yet built: the coverage and formal targets, a routed layout and the
   gate-level simulation from X.
 - The unit testbenches were written by the designers of their units, from the
   specification. Only the top-level testbench, the reference model and the
