@@ -84,7 +84,7 @@ beside each. The targets are the requirements' figures.
 | The same with a scaling list on every job | at least 4.0 coefficients per cycle | 3.747, slowest single batch 3.629; missed | `make test`, test `throughput_lists` |
 | Latency of a dense 16x16 block into an idle lane, first input beat to last level | at most 720 cycles | 649 to 650 for every method | `make test`, tests `latency` and `latency_scalar` |
 | Double-precision J within 0.1% of a double-precision trellis | 99% of 10,000 blocks | 99.88% (9,298 of 9,309 blocks of DQ, RDOQ and SDH; 11 misses printed) | `make quality` |
-| Post-synthesis setup slack at 400 MHz, ASAP7 slow corner, ideal clock, whole `dtq_top` with six lanes | at least 0 | -372.0 ps at the write enables of the accountants' rate-row copies (the reset tree apart, below); every other unit +303.5 ps or more; missed | `make synth` |
+| Post-synthesis setup slack at 400 MHz, ASAP7 slow corner, ideal clock, whole `dtq_top` with six lanes | at least 0 | -590.1 ps at the write enables of the accountants' rate-row copies (commit b0feeea; the reset tree apart, below); every unit outside the output unit +345.1 ps or more; the output unit alone after the fix -166.1 ps; missed | `make synth` |
 | Top-level tests against the reference model | all pass | 71 passed, 0 failed, 3 known issues failing (the three throughput tests) | `make test` |
 | Unit testbenches | all pass | 10 of 10 pass | `make test` |
 | Mutants (30 deliberate one-line faults) | every one killed, at most two waived | 28 killed, 1 proved equivalent by eqy (m24), 1 waived (m33) | `make mutants` |
@@ -152,8 +152,14 @@ the copies, because every copy has the same input, and it also merged them
 across the six accountants, which all take the same broadcast. One register
 then drove 84 write enables, which is worse. The copies now sit in
 `dtq_copy_reg`, a register shell that keeps its own hierarchy so that no
-copy is merged. That change was checked on the output unit alone (below);
-the whole design was not synthesized again after it. An earlier run (commit
+copy is merged. The output unit alone with this change (`make synth
+DESIGN_NAME=dtq_output SYNTH_HIERARCHICAL=0`, commit 2178aee, 796,201 cells)
+puts the accountants at +554.6 ps. The same run shows two paths of the
+output unit that the copy path had hidden in the whole-design figure: the
+reconstruction stream's ring read address, which one register sends to the
+macros of all six rings (-166.1 ps), and the row select of a ring's read
+data (-40.3 ps). Both are the same kind of macro fan-out and are not fixed.
+The whole design was not synthesized again after the change. An earlier run (commit
 d1a7b3a) failed by 4,856 ps on the rate-row broadcast from the table
 loader, which now passes a register stage at each lane and accountant.
 The reset tree is left out of the unit figures: the synchronizer drives every
@@ -177,6 +183,10 @@ Each line gives a known issue and its reason. Tests marked `known` in
 - Quality: the double-precision trellis and the C model come from one reading
   of the specification. Misses gather at a small cost binary point (large
   coefficients below about QP 10), which the random mix holds few of.
+- Timing: the output unit misses 400 MHz after synthesis (-166.1 ps on the
+  reconstruction stream's ring read address, -40.3 ps on a ring's read-data
+  row select, both macro fan-outs), and the whole design was last timed
+  before the rate-copy fix (-590.1 ps).
 - Synthesis is checked before placement with an ideal clock. The reset tree
   and the buffer trees of nets that cross into the lanes are built only by
   placement, so the recovery checks of the reset are reported but left out
