@@ -250,21 +250,16 @@ module dtq_rate_acct
     endcase
   endfunction
 
-  // Read of the next cycle's load step
-  logic           load_first;
-  logic           load_next;
-  // Only the chroma flag of the pending block selects rows
-  /* verilator lint_off UNUSEDSIGNAL */
-  dtq_job_flags_t pend_flags;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Read of the next cycle's load step, group flags first
+  logic load_first;
+  logic load_next;
 
-  assign pend_flags = dtq_job_flags(pend_q.hdr.method, pend_q.hdr.comp, pend_q.hdr.ts);
   assign load_first = (state_q == AcctIdle) && pend_take && pend_q.any_nonzero;
   assign load_next  = (state_q == AcctLoad) && !run_start && !act_abandon;
 
   always_comb begin
     copy_re = load_first || load_next;
-    copy_raddr = load_first ? {pend_q.hdr.bank, load_row('0, pend_flags.chroma, pend_q.hdr.ts)} :
+    copy_raddr = load_first ? {pend_q.hdr.bank, RowIdxW'(RowGroupFlags)} :
         {act_q.hdr.bank, load_row(load_idx_q + 1'b1, flags.chroma, ts)};
   end
 
