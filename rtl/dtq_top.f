@@ -40,6 +40,8 @@ rtl/lane/dtq_trellis_front.sv
 rtl/lane/dtq_trellis_rec.sv
 rtl/lane/dtq_trellis_ts.sv
 rtl/output/dtq_acct_tile.sv
+rtl/output/dtq_acct_cg.sv
+rtl/output/dtq_acct_settle.sv
 rtl/output/dtq_out_done.sv
 rtl/output/dtq_out_metric.sv
 rtl/output/dtq_out_ring.sv
