@@ -1617,7 +1617,7 @@ holes are listed below by cause.
        quantization error. No test drives these values.
    * - ``dtq_rate_acct`` 239 to 249
      - Row selection of a rate load step, in part the ``return`` arms above
-   * - ``dtq_lane_slot`` 198, ``dtq_traceback`` 467
+   * - ``dtq_lane_slot`` 198, ``dtq_traceback`` 488
      - Set-up parity with both set-up flags, and a traceback killed on its
        first beat. No test reaches these states.
 

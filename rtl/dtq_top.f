@@ -32,6 +32,7 @@ rtl/lane/dtq_lane_slot.sv
 rtl/lane/dtq_lane.sv
 rtl/lane/dtq_rate_est.sv
 rtl/lane/dtq_survivor_mem.sv
+rtl/lane/dtq_traceback_out.sv
 rtl/lane/dtq_traceback.sv
 rtl/lane/dtq_trellis.sv
 rtl/lane/dtq_trellis_acs.sv

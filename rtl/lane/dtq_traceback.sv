@@ -44,7 +44,6 @@ module dtq_traceback
   localparam int unsigned QueuePtrW = 2;
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutPtrW = 2;
-  localparam int unsigned HdrDepth = 2;
   localparam int unsigned BeatW = CgIdxW + 2;
   localparam int unsigned PairW = StageW - 4;
   localparam int unsigned ReadsW = StageW - 2;
@@ -145,48 +144,44 @@ module dtq_traceback
   // ---------------------------------------------------------------------------
   // Running block
   // ---------------------------------------------------------------------------
-  cur_t                                              cur_q;
-  logic                                              run_q;
-  logic                                              first_q;
-  logic  [     ReadsW-1:0]                           reads_left_q;
-  logic  [      PairW-1:0]                           pair_q;
-  logic  [            1:0]                           ts_phase_q;
-  logic  [MaxJobPages-1:0]                           held_q;
-  node_t                                             node_q;
-  logic                                              skip_q;
-  logic                                              ts_skip_q;
-  logic                                              cg_coded_q;
-  logic  [            1:0]                           fill_state_q;
-  logic  [      BeatW-1:0]                           beat_q;
-  logic  [      BeatW-1:0]                           total_q;
-  logic  [     CgPosW-1:0]                           walk_x_q;
-  logic  [     CgPosW-1:0]                           walk_y_q;
-  logic                                              rd_pend_q;
-  logic                                              rd_peek_q;
-  logic                                              rd_last_q;
-  logic                                              kill_run;
-  logic                                              space;
-  logic                                              space_read;
-  logic                                              hdr_space;
-  logic                                              form_data;
-  logic                                              form_fill;
-  logic                                              form;
-  logic                                              form_last;
-  logic                                              ending;
+  cur_t                    cur_q;
+  logic                    run_q;
+  logic                    first_q;
+  logic  [     ReadsW-1:0] reads_left_q;
+  logic  [      PairW-1:0] pair_q;
+  logic  [            1:0] ts_phase_q;
+  logic  [MaxJobPages-1:0] held_q;
+  node_t                   node_q;
+  logic                    skip_q;
+  logic                    ts_skip_q;
+  logic                    cg_coded_q;
+  logic  [            1:0] fill_state_q;
+  logic  [      BeatW-1:0] beat_q;
+  logic  [      BeatW-1:0] total_q;
+  logic  [     CgPosW-1:0] walk_x_q;
+  logic  [     CgPosW-1:0] walk_y_q;
+  logic                    rd_pend_q;
+  logic                    rd_peek_q;
+  logic                    rd_last_q;
+  logic                    kill_run;
+  logic                    space;
+  logic                    space_read;
+  logic                    hdr_space;
+  logic                    form_data;
+  logic                    form_fill;
+  logic                    form;
+  logic                    form_last;
+  logic                    ending;
+  logic                    form_cg_coded;
 
-  // Decode stage, then item stage, then output FIFO
-  logic                                              item_valid_q;
-  logic  [      OutPtrW:0]                           out_count_q;
-  logic  [   HdrDepth-1:0][$bits(dtq_blk_hdr_t)-1:0] hdr_q;
-  logic                                              hdr_wr_q;
-  logic                                              hdr_rd_q;
-  logic  [            1:0]                           hdr_count_q;
+  // Beats in the item stage and the output FIFO
+  logic                    item_valid;
+  logic  [      OutPtrW:0] out_count;
 
   assign kill_run = run_q && abandon_valid_i && (abandon_job_i == cur_q.job);
 
   // A read or a fill beat reaches the FIFO two cycles later, pops not counted
-  assign space = (32'(out_count_q) + 32'(rd_pend_q) + 32'(item_valid_q)) < OutDepth;
-  assign hdr_space = (32'(hdr_count_q) < HdrDepth);
+  assign space = (32'(out_count) + 32'(rd_pend_q) + 32'(item_valid)) < OutDepth;
 
   // A beat is formed from returning data, or as a zero beat once the reads
   // are done; an abandon before the first beat ends the block with none
@@ -239,7 +234,7 @@ module dtq_traceback
 
   // A block that starts as the previous one forms its last zero beat also
   // counts that beat
-  assign space_read = (32'(out_count_q) + 32'(rd_pend_q) + 32'(item_valid_q) + 32'(form_fill))
+  assign space_read = (32'(out_count) + 32'(rd_pend_q) + 32'(item_valid) + 32'(form_fill))
       < OutDepth;
   assign issue_rd = (start || (run_q && !kill_run)) && (rd_left != '0) && space_read;
   assign rd_valid_o = issue_rd;
@@ -350,6 +345,8 @@ module dtq_traceback
     skipping     = skip_now || skip_q;
     dec_cg_coded = half ? cg_coded_q : (node_q.coded && !skip_now);
   end
+
+  assign form_cg_coded = form_data && (cur_q.ts ? !ts_skip_q : dec_cg_coded);
 
   // Per item: whether the path is coded there, the node entering it and the
   // state that quantized it
@@ -473,7 +470,7 @@ module dtq_traceback
         beat_q       <= beat_q + 1'b1;
         fill_state_q <= dec_state[TbBeatItems-1];
         if (!half) begin
-          cg_coded_q <= form_data && (cur_q.ts ? !ts_skip_q : dec_cg_coded);
+          cg_coded_q <= form_cg_coded;
         end else begin
           walk_x_q <= step_x;
           walk_y_q <= step_y;
@@ -553,152 +550,47 @@ module dtq_traceback
   assign free_valid_o = (free_mask_o != '0);
 
   // ---------------------------------------------------------------------------
-  // Item stage
+  // Decided beats
   // ---------------------------------------------------------------------------
-  dtq_decided_beat_t                        item_beat_q;
-  dtq_surv_rec_t     [TbBeatItems-1:0]      item_rec_q;
-  logic                                     item_zero_q;
-  logic                                     item_dq_q;
-  logic              [TbBeatItems-1:0]      item_live_q;
-  logic              [TbBeatItems-1:0][1:0] item_enter_q;
-  logic              [TbBeatItems-1:0][1:0] item_state_q;
-  dtq_decided_beat_t                        out_beat;
+  logic [NumJobs-1:0] out_jobs_held;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      item_valid_q <= 1'b0;
-    end else begin
-      item_valid_q <= form;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (form) begin
-      item_beat_q          <= '0;
-      item_beat_q.job      <= cur_q.job;
-      item_beat_q.cg_scan  <= CgIdxW'(beat_q >> 1);
-      item_beat_q.cg_x     <= walk_x_q;
-      item_beat_q.cg_y     <= walk_y_q;
-      item_beat_q.half     <= half;
-      item_beat_q.blk_last <= form_last;
-      item_beat_q.cg_coded <= form_data && (cur_q.ts ? !ts_skip_q : dec_cg_coded);
-      item_rec_q           <= in_rec;
-      item_zero_q          <= form_fill;
-      item_dq_q            <= cur_q.dq;
-      item_live_q          <= dec_live;
-      item_enter_q         <= dec_enter;
-      item_state_q         <= dec_state;
-    end
-  end
-
-  // Signed levels: the magnitude, or its negation for a negative coefficient
-  always_comb begin
-    out_beat = item_beat_q;
-    for (int i = 0; i < TbBeatItems; i++) begin
-      dtq_surv_rec_t             rec;
-      // The spare bits of either record and the edge kind are not read
-      /* verilator lint_off UNUSEDSIGNAL */
-      dtq_surv_dq_t              dq_rec;
-      dtq_dq_choice_t            choice;
-      /* verilator lint_on UNUSEDSIGNAL */
-      logic           [     1:0] src_state;
-      logic           [MagW-1:0] base;
-      logic                      step;
-      logic                      sign;
-      rec                    = item_rec_q[i];
-      dq_rec                 = dtq_surv_dq_t'(rec);
-      src_state              = item_state_q[i];
-      choice                 = dq_rec.choice[item_enter_q[i]];
-      base                   = dq_rec.base[src_state[1]];
-      step                   = base[0] != (item_enter_q[i][1] ^ src_state[0]);
-      sign                   = item_dq_q ? dq_rec.coef[CoefW-1] : rec.coef[CoefW-1];
-      out_beat.item[i].state = item_state_q[i];
-      if (!item_zero_q) begin
-        out_beat.item[i].coef   = item_dq_q ? dq_rec.coef : rec.coef;
-        out_beat.item[i].weight = item_dq_q ? dq_rec.weight : rec.weight;
-      end
-      if (item_live_q[i] && item_dq_q) begin
-        if (choice.nz) begin
-          out_beat.item[i].level = ({1'b0, base} ^ {CoefW{sign}}) + CoefW'(sign ^ step);
-        end
-      end else if (item_live_q[i]) begin
-        out_beat.item[i].level     = ({1'b0, rec.level} ^ {CoefW{sign}}) + CoefW'(sign);
-        out_beat.item[i].qerr      = rec.qerr;
-        out_beat.item[i].rate_up   = rec.rate_up;
-        out_beat.item[i].rate_down = rec.rate_down;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Output FIFO and headers
-  // ---------------------------------------------------------------------------
-  dtq_decided_beat_t [OutDepth-1:0] out_q;
-  logic              [ OutPtrW-1:0] out_rd_q;
-  logic              [ OutPtrW-1:0] out_wr_q;
-  logic                             out_push;
-  logic                             out_pop;
-  logic                             out_first;
-  logic                             hdr_push;
-  logic                             hdr_pop;
-  logic                             hdr_unpush;
-
-  assign out_push     = item_valid_q;
-  assign beat_valid_o = (out_count_q != '0);
-  assign beat_o       = out_q[out_rd_q];
-  assign out_pop      = beat_valid_o && beat_ready_i;
-  assign out_first    = (beat_o.cg_scan == '0) && !beat_o.half;
-
-  // A block's header is held from its start until its first beat leaves. A
-  // block abandoned before its first beat takes its header back.
-  assign hdr_o        = dtq_blk_hdr_t'(hdr_q[hdr_rd_q]);
-  assign hdr_push     = start;
-  assign hdr_pop      = out_pop && out_first;
-  assign hdr_unpush   = kill_run && first_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_rd_q    <= '0;
-      out_wr_q    <= '0;
-      out_count_q <= '0;
-      hdr_wr_q    <= 1'b0;
-      hdr_rd_q    <= 1'b0;
-      hdr_count_q <= '0;
-    end else begin
-      if (out_push) begin
-        out_wr_q <= out_wr_q + 1'b1;
-      end
-      if (out_pop) begin
-        out_rd_q <= out_rd_q + 1'b1;
-      end
-      out_count_q <= out_count_q + (OutPtrW + 1)'(out_push) - (OutPtrW + 1)'(out_pop);
-      if (hdr_push) begin
-        hdr_wr_q <= !hdr_wr_q;
-      end
-      if (hdr_unpush) begin
-        hdr_wr_q <= !hdr_wr_q;
-      end
-      if (hdr_pop) begin
-        hdr_rd_q <= !hdr_rd_q;
-      end
-      hdr_count_q <= hdr_count_q + 2'(hdr_push) - 2'(hdr_pop) - 2'(hdr_unpush);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (out_push) begin
-      out_q[out_wr_q] <= out_beat;
-    end
-    if (hdr_push) begin
-      hdr_q[hdr_wr_q] <= src.hdr;
-    end
-  end
+  dtq_traceback_out #(
+      .OutDepth(OutDepth)
+  ) u_out (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .form_i         (form),
+      .form_zero_i    (form_fill),
+      .form_job_i     (cur_q.job),
+      .form_cg_scan_i (CgIdxW'(beat_q >> 1)),
+      .form_cg_x_i    (walk_x_q),
+      .form_cg_y_i    (walk_y_q),
+      .form_half_i    (half),
+      .form_last_i    (form_last),
+      .form_cg_coded_i(form_cg_coded),
+      .form_dq_i      (cur_q.dq),
+      .form_rec_i     (in_rec),
+      .form_live_i    (dec_live),
+      .form_enter_i   (dec_enter),
+      .form_state_i   (dec_state),
+      .hdr_push_i     (start),
+      .hdr_unpush_i   (kill_run && first_q),
+      .hdr_i          (src.hdr),
+      .hdr_space_o    (hdr_space),
+      .beat_valid_o   (beat_valid_o),
+      .beat_ready_i   (beat_ready_i),
+      .beat_o         (beat_o),
+      .hdr_o          (hdr_o),
+      .item_valid_o   (item_valid),
+      .out_count_o    (out_count),
+      .jobs_held_o    (out_jobs_held)
+  );
 
   // ---------------------------------------------------------------------------
   // Jobs held
   // ---------------------------------------------------------------------------
   always_comb begin
-    jobs_held_o = '0;
+    jobs_held_o = out_jobs_held;
     for (int e = 0; e < QueueDepth; e++) begin
       if (queue_valid_q[e]) begin
         jobs_held_o[queue_q[e].job.job] = 1'b1;
@@ -706,14 +598,6 @@ module dtq_traceback
     end
     if (run_q) begin
       jobs_held_o[cur_q.job] = 1'b1;
-    end
-    if (item_valid_q) begin
-      jobs_held_o[item_beat_q.job] = 1'b1;
-    end
-    for (int e = 0; e < OutDepth; e++) begin
-      if (32'(e) < 32'(out_count_q)) begin
-        jobs_held_o[out_q[OutPtrW'(32'(out_rd_q)+e)].job] = 1'b1;
-      end
     end
   end
 
@@ -729,10 +613,6 @@ module dtq_traceback
     end
   endfunction
 
-  `DTQ_ASSERT_HANDSHAKE(BeatHandshake, beat_valid_o, beat_ready_i, beat_o)
-  `DTQ_ASSERT(OutNoOverflow, out_push |-> (32'(out_count_q) < OutDepth) || out_pop)
-  `DTQ_ASSERT(HeaderOfFirstBeat, beat_valid_o && out_first |-> hdr_count_q != '0)
-  `DTQ_ASSERT(HeaderNoOverflow, hdr_push |-> hdr_space)
   `DTQ_ASSERT(OneStartSource, !(pop && pop_dead))
   `DTQ_ASSERT(StagesWhole, job_valid_i && !job_i.empty |-> job_i.stages[3:0] == '0)
   `DTQ_ASSERT(
@@ -760,7 +640,6 @@ module dtq_traceback
   `DTQ_COVER(StartAtEnding, start && ending)
   `DTQ_COVER(AbandonAfterFirstBeat, kill_run && !first_q && (beat_q != total_q))
   `DTQ_COVER(SkippedDqCg, form_data && cur_q.dq && skip_now)
-  `DTQ_ASSERT_KNOWN(BeatValidKnown, beat_valid_o)
   `DTQ_ASSERT_KNOWN(FreeValidKnown, free_valid_o)
 
 endmodule

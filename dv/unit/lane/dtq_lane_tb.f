@@ -18,6 +18,7 @@ rtl/lane/dtq_trellis_acs.sv
 rtl/lane/dtq_trellis_ts.sv
 rtl/lane/dtq_trellis.sv
 rtl/lane/dtq_survivor_mem.sv
+rtl/lane/dtq_traceback_out.sv
 rtl/lane/dtq_traceback.sv
 rtl/lane/dtq_group_cost.sv
 rtl/lane/dtq_group_tree.sv

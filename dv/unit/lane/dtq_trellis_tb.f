@@ -13,5 +13,6 @@ rtl/lane/dtq_trellis_acs.sv
 rtl/lane/dtq_trellis_ts.sv
 rtl/lane/dtq_trellis.sv
 rtl/lane/dtq_survivor_mem.sv
+rtl/lane/dtq_traceback_out.sv
 rtl/lane/dtq_traceback.sv
 dv/unit/lane/dtq_trellis_tb.sv

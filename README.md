@@ -237,8 +237,6 @@ Each line gives a known issue and its reason.
 - Quality: the double-precision trellis and the C model come from one reading
   of the specification. Misses gather at a small cost binary point (large
   coefficients below about QP 10), which the random mix holds few of.
-- `dtq_traceback.sv` holds about 630 lines of logic, past the size at which
-  the house style splits a module.
 - The unit testbenches were written by the designers of their units, from the
   specification. Only the top-level testbench, the reference model and the
   double-precision trellis were written without reading the RTL, except that
