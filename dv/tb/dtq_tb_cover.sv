@@ -341,6 +341,8 @@ module dtq_tb_cover
     cur_set           = -1;
     prev_set          = -1;
     dense_run         = 0;
+    dz_written        = 0;
+    dz_clamp_written  = 0;
     foreach (lane_last_tb[l]) lane_last_tb[l] = -1;
     foreach (slot_job[l, s]) begin
       slot_job[l][s]    = -1;

@@ -442,12 +442,15 @@ package dtq_tb_pkg;
           pause_left = job.pause_cycles;
         end
 
-        // A pause before a set beat, never while a beat is offered
+        // A pause before a set beat, never while a beat is offered. Random gaps
+        // fall before any beat of a block, the first included, and an offered
+        // beat is held until it is taken.
         if (job != null && beat == job.pause_beat && pause_left > 0 &&
             (taken || !vif.coef_tvalid)) begin
           pause_left--;
           vif.coef_tvalid = 0;
-        end else if (job != null && (vif.coef_tvalid || rng.range(99) >= gap_percent)) begin
+        end else if (job != null && ((vif.coef_tvalid && !taken) || gap_percent == 0 ||
+                                     rng.range(99) >= gap_percent)) begin
           vif.coef_tvalid = 1;
           vif.coef_tdata = job.tile(job.coef, beat);
           vif.coef_tid = job.coef_tid;
