@@ -51,6 +51,25 @@ def line_set(spec):
     return lines
 
 
+RULE = re.compile(r'(\S+)\s+"((?:[^"\\]|\\.)*)"\s+"((?:[^"\\]|\\.)*)"\s+(\S.*)')
+
+
+def anchor_range(path, start, end):
+    """Line range of one exclusion, or a reason why it does not resolve."""
+    if not os.path.exists(path):
+        return None, f"{path} does not exist"
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        text = handle.read().splitlines()
+    firsts = [n for n, line in enumerate(text, 1) if re.search(start, line)]
+    if len(firsts) != 1:
+        return None, f"start pattern {start!r} matches {len(firsts)} lines of {path}"
+    last = next((n for n, line in enumerate(text, 1)
+                 if n > firsts[0] and re.search(end, line)), None)
+    if last is None:
+        return None, f"end pattern {end!r} matches no line after {path}:{firsts[0]}"
+    return (firsts[0], last), None
+
+
 def read_exclusions(path, problems):
     lines, covers, known = [], {}, {}
     with open(path, encoding="utf-8") as handle:
@@ -59,23 +78,29 @@ def read_exclusions(path, problems):
             if not text or text.startswith("#"):
                 continue
             words = text.split(None, 2)
-            if len(words) < 3:
-                problems.append(f"{path}:{number}: exclusion without a reason")
+            if words[0] in ("cover", "known"):
+                if len(words) < 3:
+                    problems.append(f"{path}:{number}: exclusion without a reason")
+                elif words[0] == "cover":
+                    covers[words[1].upper()] = words[2]
+                else:
+                    known[words[1]] = words[2]
                 continue
-            if words[0] == "cover":
-                covers[words[1].upper()] = words[2]
-                continue
-            if words[0] == "known":
-                known[words[1]] = words[2]
-                continue
-            match = re.fullmatch(r"(\d+)(?:-(\d+))?", words[1])
+            match = RULE.fullmatch(text)
             if not match:
-                problems.append(f"{path}:{number}: bad line range {words[1]}")
+                problems.append(f"{path}:{number}: unparsed exclusion (file, two quoted "
+                                "patterns and a reason expected)")
                 continue
-            first = int(match.group(1))
-            last = int(match.group(2) or first)
-            lines.append({"file": words[0], "first": first, "last": last,
-                          "reason": words[2], "lines": 0, "branches": 0})
+            try:
+                span, error = anchor_range(match.group(1), match.group(2), match.group(3))
+            except re.error as fault:
+                span, error = None, f"bad pattern ({fault})"
+            if error:
+                problems.append(f"{path}:{number}: exclusion does not resolve, {error}")
+                continue
+            lines.append({"file": match.group(1), "first": span[0], "last": span[1],
+                          "start": match.group(2), "reason": match.group(4),
+                          "lines": 0, "branches": 0})
     return lines, covers, known
 
 
@@ -197,10 +222,12 @@ def main():
     print(f"{'total':<24} {total[0]:>6}/{total[1]:<6} {pct(total[0], total[1]):>6} "
           f"{total[2]:>6}/{total[3]:<6} {pct(total[2], total[3]):>6}")
 
-    print("\nExclusions (dv/coverage/exclusions)")
+    print(f"\nExclusions ({args.exclusions})")
     for rule in exclusions:
-        print(f"  {rule['file']} {rule['first']}-{rule['last']}: "
+        print(f"  {rule['file']} {rule['first']}-{rule['last']} ({rule['start']}): "
               f"{rule['lines']} lines, {rule['branches']} branches excluded")
+    print(f"  total: {sum(r['lines'] for r in exclusions)} lines, "
+          f"{sum(r['branches'] for r in exclusions)} branches excluded")
 
     print("\nHoles (lines and branch points never hit)")
     for path in sorted(set(holes) | set(branch_holes)):

@@ -17,14 +17,19 @@ COV_COVER_SV := dv/tb/dtq_tb_cover.sv
 COV_TB_BIN   := $(COV_BUILD)/tb/obj/dtq_tb
 COV_TB_LIST  := dv/tests.list
 COV_UNITS    := $(basename $(notdir $(sort $(wildcard dv/unit/*/*.f))))
+COV_UNIT_BIN := $(foreach unit,$(COV_UNITS),$(COV_BUILD)/unit/$(unit)/V$(unit))
+# Unit builds in parallel, two compile jobs each
+COV_UNIT_PAR ?= 4
 
-.PHONY: coverage cov-build-top cov-run-top cov-run-unit cov-report
+.PHONY: coverage cov-build-top cov-build-unit cov-run-top cov-run-unit cov-report
 
+# The unit and top-level halves run side by side, and a failure in one still
+# lets the other finish so that the report lists every missing file.
 coverage:
 	@mkdir -p $(COV_BUILD); rm -rf $(COV_DAT); mkdir -p $(COV_DAT); start=$$(date +%s); \
 	status=0; \
-	$(MAKE) -f dv/coverage/coverage.mk BUILD=$(BUILD) JOBS=$(JOBS) cov-run-unit || status=1; \
-	$(MAKE) -f dv/coverage/coverage.mk BUILD=$(BUILD) JOBS=$(JOBS) cov-run-top || status=1; \
+	$(MAKE) -k -j2 --output-sync=target -f dv/coverage/coverage.mk BUILD=$(BUILD) JOBS=$(JOBS) \
+	  cov-run-unit cov-run-top || status=1; \
 	$(MAKE) -f dv/coverage/coverage.mk BUILD=$(BUILD) JOBS=$(JOBS) cov-report || status=1; \
 	echo "coverage: wall time $$(( $$(date +%s) - start )) s at JOBS=$(JOBS)"; \
 	[ $$status -eq 0 ]
@@ -38,21 +43,26 @@ cov-build-top:
 	$(MAKE) -f dv/tb.mk TB_BUILD=$(COV_BUILD)/tb TB_JOBS=$(JOBS) \
 	  TB_EXTRA_VFLAGS="$(COV_VFLAGS) $(COV_COVER_SV)" tb-build
 
-# Every line of the list runs, known issues included, each writing its own
-# coverage file. A known issue that fails is reported and does not fail the run.
+# Every test line of the list runs, known issues included, each writing its
+# own coverage file. A known issue that fails is reported and does not fail the
+# run. The combined rate lines are left to tb-test.
+COV_TB_RUNS = awk '$$1 !~ /^\#/ && $$1 != "combined" && NF >= 2 { print $$1, $$2 }' $(COV_TB_LIST)
+
 cov-run-top: cov-build-top
 	@mkdir -p $(COV_BUILD)/logs $(COV_DAT); rm -f $(COV_BUILD)/logs/*.rc; \
-	awk '$$1 !~ /^#/ && NF >= 2 { print $$1, $$2 }' $(COV_TB_LIST) | \
-	  xargs -P $(JOBS) -L 1 sh -c 'timeout $(COV_TIMEOUT) $(COV_TB_BIN) +test=$$0 +seed=$$1 \
-	    +verilator+coverage+file+$(COV_DAT)/top.$$0.$$1.dat \
-	    > $(COV_BUILD)/logs/$$0.$$1.log 2>&1; echo $$? > $(COV_BUILD)/logs/$$0.$$1.rc'; \
+	$(COV_TB_RUNS) | \
+	  xargs -P $(JOBS) -L 1 sh -c 'start=$$(date +%s); \
+	    timeout $(COV_TIMEOUT) $(COV_TB_BIN) +test=$$0 +seed=$$1 \
+	    +verilator+rand+reset+2 +verilator+seed+$$1 +verilator+coverage+file+$(COV_DAT)/top.$$0.$$1.dat \
+	    > $(COV_BUILD)/logs/$$0.$$1.log 2>&1; echo $$? > $(COV_BUILD)/logs/$$0.$$1.rc; \
+	    echo $$(( $$(date +%s) - start )) > $(COV_BUILD)/logs/$$0.$$1.time'; \
 	pass=0; fail=0; known=0; \
 	while read -r name seed flag; do \
-	  case "$$name" in ''|\#*) continue ;; esac; \
+	  case "$$name" in ''|\#*|combined) continue ;; esac; \
 	  log=$(COV_BUILD)/logs/$$name.$$seed.log; \
 	  rc=$$(cat $(COV_BUILD)/logs/$$name.$$seed.rc 2>/dev/null || echo none); \
 	  if [ "$$rc" = 0 ] && grep -q "^PASS $$name\$$" $$log; then \
-	    pass=$$((pass + 1)); echo "coverage: PASS $$name $$seed"; \
+	    pass=$$((pass + 1)); echo "coverage: PASS $$name $$seed ($$(cat $(COV_BUILD)/logs/$$name.$$seed.time) s)"; \
 	  elif [ "$$flag" = known ]; then \
 	    known=$$((known + 1)); echo "coverage: KNOWN-ISSUE $$name $$seed (exit $$rc, log $$log)"; \
 	  else \
@@ -65,21 +75,32 @@ cov-run-top: cov-build-top
 # -----------------------------------------------------------------------------
 # Unit testbenches, built by dv/unit/unit.mk and run here for their own files
 # -----------------------------------------------------------------------------
-cov-run-unit:
-	@mkdir -p $(COV_DAT); pass=0; fail=0; \
+# A failed build keeps its old binary, so every binary that is still out of
+# date afterwards is removed rather than run
+COV_UNIT_MAKE = $(MAKE) -f dv/unit/unit.mk BUILD=$(COV_BUILD)/unit JOBS=2 \
+                UNIT_EXTRA_VFLAGS="$(COV_VFLAGS)"
+
+cov-build-unit:
+	@$(COV_UNIT_MAKE) -s -k -j$(COV_UNIT_PAR) $(COV_UNIT_BIN) || true; \
+	for bin in $(COV_UNIT_BIN); do $(COV_UNIT_MAKE) -s -q $$bin || rm -f $$bin; done
+
+# A unit whose build failed has no binary and is reported as a failure here
+cov-run-unit: cov-build-unit
+	@mkdir -p $(COV_DAT); \
+	printf '%s\n' $(COV_UNITS) | xargs -P $(JOBS) -I{} sh -c 'bin=$(COV_BUILD)/unit/{}/V{}; \
+	  if [ -x $$bin ]; then timeout $(COV_TIMEOUT) $$bin +verilator+rand+reset+2 +verilator+seed+1 \
+	    +verilator+coverage+file+$(COV_DAT)/unit.{}.dat > $(COV_BUILD)/unit/{}/run.log 2>&1; \
+	    echo $$? > $(COV_BUILD)/unit/{}/run.rc; else echo build > $(COV_BUILD)/unit/{}/run.rc; fi'; \
+	pass=0; fail=0; \
 	for unit in $(COV_UNITS); do \
-	  bin=$(COV_BUILD)/unit/$$unit/V$$unit; log=$(COV_BUILD)/unit/$$unit/run.log; \
-	  if ! $(MAKE) -s -f dv/unit/unit.mk BUILD=$(COV_BUILD)/unit JOBS=$(JOBS) \
-	         UNIT_EXTRA_VFLAGS="$(COV_VFLAGS)" $$bin; then \
-	    fail=$$((fail + 1)); echo "coverage: FAIL $$unit (build)"; continue; \
-	  fi; \
-	  set +e; timeout $(COV_TIMEOUT) $$bin +verilator+rand+reset+2 +verilator+seed+1 \
-	    +verilator+coverage+file+$(COV_DAT)/unit.$$unit.dat > $$log 2>&1; status=$$?; set -e; \
-	  closing=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -1 || true); \
-	  if [ $$status -eq 0 ] && [[ "$$closing" =~ ^[0-9]+\ passed,\ 0\ failed ]]; then \
+	  log=$(COV_BUILD)/unit/$$unit/run.log; rc=$$(cat $(COV_BUILD)/unit/$$unit/run.rc); \
+	  closing=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$log 2>/dev/null | tail -1 || true); \
+	  if [ "$$rc" = 0 ] && [[ "$$closing" =~ ^[0-9]+\ passed,\ 0\ failed ]]; then \
 	    pass=$$((pass + 1)); echo "coverage: PASS $$unit $$closing"; \
+	  elif [ "$$rc" = build ]; then \
+	    fail=$$((fail + 1)); echo "coverage: FAIL $$unit (build, log $(COV_BUILD)/unit/$$unit/build.log)"; \
 	  else \
-	    fail=$$((fail + 1)); echo "coverage: FAIL $$unit exit $$status, $${closing:-no closing line}"; \
+	    fail=$$((fail + 1)); echo "coverage: FAIL $$unit exit $$rc, $${closing:-no closing line}"; \
 	  fi; \
 	done; \
 	echo "coverage: unit testbenches $$pass passed, $$fail failed"; \
@@ -91,7 +112,7 @@ cov-run-unit:
 # The report fails on a missing coverage file, so the expected names are passed
 cov-report:
 	@expected="$(addprefix unit.,$(addsuffix .dat,$(COV_UNITS)))"; \
-	expected="$$expected $$(awk '$$1 !~ /^#/ && NF >= 2 { printf "top.%s.%s.dat ", $$1, $$2 }' $(COV_TB_LIST))"; \
+	expected="$$expected $$($(COV_TB_RUNS) | awk '{ printf "top.%s.%s.dat ", $$1, $$2 }')"; \
 	found=$$(ls $(COV_DAT)/*.dat 2>/dev/null || true); \
 	if [ -n "$$found" ]; then verilator_coverage --write $(COV_BUILD)/merged.dat $$found; \
 	  rm -rf $(COV_BUILD)/annotate; \
