@@ -3307,6 +3307,9 @@ module dtq_tb_top;
       "rate_all_zero":            test_rate_all_zero();
       "cancel_traceback_held":    test_cancel_traceback_held();
       "latency":                  test_latency();
+      "irq_clear_event":          test_irq_clear_event();
+      "cancel_tb_queued":         test_cancel_tb_queued();
+      "lambda_saturation":        test_lambda_saturation();
       default:                    dtq_tb_log::error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -3358,6 +3361,104 @@ module dtq_tb_top;
       end
     join_any
   end
+
+  // ===========================================================================
+  // Directed tests for design cover points
+  // ===========================================================================
+  // Clearing writes to IRQ_STATUS run back to back while error jobs complete,
+  // so that one of them meets a JOB_ERROR event in its cycle
+  task automatic test_irq_clear_event();
+    logic [31:0] value;
+    int started;
+    bring_up();
+    void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDz, 0, 1, 31, 1, 1));
+    env.wait_idle(20000);
+    started = env.sb.completed;
+    for (int i = 0; i < 48; i++) void'(issue(ProfileRandom, 2, 2, 0, -20, MethodDz));
+    for (int i = 0; i < 4000 && env.sb.completed < started + 48; i++)
+      env.apb.write(RegIrqStatus, 32'h1F);
+    env.wait_idle(100000);
+
+    // A later event stays pending until a write of 1 clears it
+    env.apb.write(RegIrqStatus, 32'h1F);
+    void'(issue(ProfileRandom, 2, 2, 0, -20, MethodDz));
+    env.wait_idle(20000);
+    env.apb.read(RegIrqRaw, value);
+    if (!value[4]) dtq_tb_log::error("irq_clear_event: JOB_ERROR not pending after an error job");
+    env.apb.write(RegIrqStatus, 32'h10);
+    env.apb.read(RegIrqRaw, value);
+    if (value[4]) dtq_tb_log::error("irq_clear_event: JOB_ERROR still pending after its clear");
+  endtask
+
+  // Cancels of 32x32 blocks that have left their loop while the traceback of
+  // their lane is held by stalled outputs, so the abandon finds the entry
+  // queued for the traceback. Nothing is committed behind the stalled first
+  // job, so every cancel must be honoured.
+  task automatic test_cancel_tb_queued();
+    int queued = 0;
+    bring_up();
+    void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDz, 0, 1, 31, 1, 1));
+    env.wait_idle(20000);
+    for (int round = 0; round < 4; round++) begin
+      dtq_tb_job jobs[$];
+      bit sent[$];
+      longint deadline;
+      env.set_ready(ReadyStall);
+      void'(issue(ProfileDense, 2, 2, 0, 30, MethodRdoq));
+      for (int i = 0; i < 24; i++) begin
+        jobs.push_back(issue(ProfileDense, 5, 5, 0, 30, round[0] ? MethodRdoq : MethodDq));
+        sent.push_back(0);
+      end
+      deadline = now() + 30000;
+      while (now() < deadline && queued < 6 * (round + 1)) begin
+        @(negedge clk);
+        foreach (jobs[j])
+        if (!sent[j] && jobs[j].last_pos_cycle >= 0 && jobs[j].tb_push_cycle < 0 &&
+            now() > jobs[j].last_pos_cycle + 64) begin
+          env.issuer.cancel(jobs[j].desc.tag, jobs[j], 0, 0);
+          sent[j] = 1;
+          queued++;
+        end
+      end
+      env.set_ready(ReadyNinety);
+      env.wait_idle(400000);
+      foreach (jobs[j])
+      if (sent[j]) begin
+        dtq_metric_t metric = dtq_tb_scoreboard::unpack_metric(jobs[j].got_metric);
+        if (!jobs[j].met_done || metric.status != StatusCancelled)
+          dtq_tb_log::error($sformatf(
+                            "cancel_tb_queued: %s cancelled in the traceback queue ended with status %0d",
+                            jobs[j].name(),
+                            metric.status
+                            ));
+      end
+    end
+    $display("NOTE: cancel_tb_queued: %0d blocks cancelled while queued for the traceback", queued);
+    if (queued == 0) dtq_tb_log::error("cancel_tb_queued: no block was seen queued for the traceback");
+  endtask
+
+  // A set whose kappa is the largest U8.24 value at every qP, so lambda
+  // saturates at 2^48 - 1 for every job above the lowest QPs
+  task automatic test_lambda_saturation();
+    dtq_tb_tables t = make_set(2, 10);
+    int result;
+    for (int i = 0; i < 76; i++) begin
+      t.words[12+2*i] = 32'h0001_0000;
+      t.words[13+2*i] = 32'hFFFF_FFFF;
+    end
+    t.path = "";
+    if (!t.parse()) dtq_tb_log::error("lambda_saturation: patched table image does not parse");
+    env.reset(8);
+    wait_cycles(4);
+    env.load(t, 2, result);
+    if (result != LoadOk) dtq_tb_log::error($sformatf("LOAD of set 2 gave result %0d", result));
+    env.set_ready(ReadyNinety);
+    void'(issue(ProfileRandom, 2, 2, 0, 30, MethodRdoq, 0, 1, 31, 1, 2));
+    for (int i = 0; i < 24; i++)
+    void'(issue(ProfileRandom, 2 + i % 4, 2 + (i / 4) % 4, i % 3, 20 + (43 * i) / 23, 1 + i % 3, 0,
+                i % 2, 31, 0, 2));
+    env.wait_idle(400000);
+  endtask
 
   // verilator lint_on IMPURE
 endmodule
