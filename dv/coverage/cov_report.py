@@ -278,6 +278,9 @@ def main():
     print("\nDesign cover points (rtl/, not gated)")
     for (path, name), count in sorted(design_covers.items()):
         print(f"  {os.path.splitext(os.path.basename(path))[0]:<24} {name:<30} {count} hits")
+    unhit = sorted(name for (_, name), count in design_covers.items() if count == 0)
+    print(f"coverage: design cover points hit {len(design_covers) - len(unhit)}/{len(design_covers)}"
+          + (f", not hit: {' '.join(unhit)}" if unhit else ""))
 
     # Verdict
     line_pct = 100.0 * total[0] / total[1] if total[1] else 0.0

@@ -58,6 +58,8 @@ module dtq_tb_cover
   localparam int MaxCoef = 32767;
   // Traceback of a 32x32 block at eight positions per cycle
   localparam int TracebackCycles = 128;
+  // Traceback cycles of the first survivor page at four stages per cycle
+  localparam int PageTracebackCycles = 64;
 
   localparam logic [ApbAddrW-1:0] AddrStatus     = 12'h00C;
   localparam logic [ApbAddrW-1:0] AddrIrqRaw     = 12'h018;
@@ -134,12 +136,21 @@ module dtq_tb_cover
   bit          job_before_load [Window];
   bit          job_other_load  [Window];
   bit          job_after_dz    [Window];
+  longint      job_tb_cycle    [Window];
+  int          job_in_max      [Window];
+  bit          job_in_gap      [Window];
+  bit          job_last_decides[Window];
+  bit          job_took_idle   [Window];
+  int          job_lvl_beats   [Window];
+  bit          job_cg0_coded   [Window];
+  bit          job_cancel_held [Window];
 
   int          accept_count;
   int          done_count;
   int          in_next;
   bit          in_block;
   bit          in_matched;
+  bit          gap_since_beat;
   longint      cycle;
   int          since_reset;
   bit          rst_q;
@@ -236,6 +247,11 @@ module dtq_tb_cover
     EvC40ResetBeat,
     EvC40ResetAr,
     EvC40ResetBurst,
+    EvC42LastTile,
+    EvC42LenErrorGap,
+    EvC43FollowsLastIdle,
+    EvC45ZeroRate,
+    EvC46CancelHeld,
     EvCount
   } cover_event_e;
 
@@ -306,12 +322,21 @@ module dtq_tb_cover
     x_qp_comp: cross cp_qp, cp_comp;
   endgroup
 
+  logic smp_cg0_coded;
+
+  covergroup cg_c44_cg0_flag;
+    cp_method: coverpoint smp_method {bins dz = {0}; bins rdoq = {1}; bins sdh = {2}; bins dq = {3};}
+    cp_cg0: coverpoint smp_cg0_coded {bins uncoded = {0}; bins coded = {1};}
+    x_method_cg0: cross cp_method, cp_cg0;
+  endgroup
+
   cg_c01_methods      u_cg_c01_methods = new;
   cg_c02_luma_sizes   u_cg_c02_luma_sizes = new;
   cg_c02_chroma_sizes u_cg_c02_chroma_sizes = new;
   cg_c03_ts_sizes     u_cg_c03_ts_sizes = new;
   cg_c28_status       u_cg_c28_status = new;
   cg_c34_ts_qp        u_cg_c34_ts_qp = new;
+  cg_c44_cg0_flag     u_cg_c44_cg0_flag = new;
 
   // ===========================================================================
   // Monitor
@@ -330,6 +355,7 @@ module dtq_tb_cover
     in_next           = 0;
     in_block          = 0;
     in_matched        = 0;
+    gap_since_beat    = 0;
     since_reset       = 0;
     pages_freed       = 0;
     loads_since_slice = 0;
@@ -369,6 +395,26 @@ module dtq_tb_cover
     end
   endfunction
 
+  // A slot runs a job from its loop entry to its traceback hand-off. The job
+  // and the one accepted after it are left out, so the follower of a 32x32
+  // may start first.
+  function automatic bit lane_running(int lane, int except);
+    for (int s = 0; s < NumSlots; s++) begin
+      int j = slot_job[lane][s];
+      if (j >= done_count && j != except && j != except + 1 && !job_tb_done[j%Window]) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit is_small(int index);
+    return job_desc[index%Window].log2w <= 3'd3 && job_desc[index%Window].log2h <= 3'd3;
+  endfunction
+
+  function automatic bit other_lanes_running(int lane, int except);
+    for (int l = 0; l < NumLanes; l++) if (l != lane && !lane_running(l, except)) return 0;
+    return 1;
+  endfunction
+
   // Loop entry and traceback hand-off
   function automatic void watch_lanes();
     for (int l = 0; l < NumLanes; l++) begin
@@ -382,6 +428,15 @@ module dtq_tb_cover
           job_lane[w]        = l;
           job_slot[w]        = s;
           job_after_free[w]  = pages_freed;
+          if (k > done_count && job_took_idle[(k-1)%Window] && job_lane[(k-1)%Window] == l
+              && job_slot[(k-1)%Window] != s && is_small(k))
+            hit[EvC43FollowsLastIdle] = 1;
+          if (size == {3'd5, 3'd5} && !lane_running(l, k) && other_lanes_running(l, k)) begin
+            job_took_idle[w] = 1;
+            if (k + 1 < accept_count && job_started[(k+1)%Window] && job_lane[(k+1)%Window] == l
+                && job_slot[(k+1)%Window] != s && is_small(k + 1))
+              hit[EvC43FollowsLastIdle] = 1;
+          end
           if (slot_size_2[l][s] == {3'd5, 3'd5} && slot_size_1[l][s] == {3'd2, 3'd2}
               && size == {3'd3, 3'd3})
             hit[EvC12SlotChain] = 1;
@@ -398,6 +453,7 @@ module dtq_tb_cover
               && job_slot[p%Window] != job_slot[k%Window]
               && cycle - lane_last_tb_at[l] <= TracebackCycles)
             hit[EvC11PairWaits] = 1;
+          if (!job_tb_done[k%Window]) job_tb_cycle[k%Window] = cycle;
           job_tb_done[k%Window] = 1;
           lane_last_tb[l]    = k;
           lane_last_tb_at[l] = cycle;
@@ -422,6 +478,10 @@ module dtq_tb_cover
       if (job_in_done[j%Window] && !job_started[j%Window]) job_cancel_wait[w] = 1;
     end
     if (job_started[w] && !job_tb_done[w]) job_cancel_loop[w] = 1;
+    if (k > done_count && is_32x32(k) && job_tb_done[w] && !job_out_seen[w]
+        && cycle - job_tb_cycle[w] >= PageTracebackCycles
+        && lvl_tvalid_o && !lvl_tready_i && rec_tvalid_o && !rec_tready_i && !met_fire)
+      job_cancel_held[w] = 1;
     if (job_started[w] && !job_out_seen[w]) begin
       int o = slot_job[job_lane[w]][1-job_slot[w]];
       if (o >= done_count && o != k && job_desc[o%Window].method == MethodDq
@@ -442,17 +502,26 @@ module dtq_tb_cover
         job_in_full[w]  = 1;
         job_in_diag[w]  = -1;
         job_in_count[w] = 0;
+        job_in_max[w]   = 0;
+        job_in_gap[w]   = 0;
       end
     end
     if (!in_block) return;
     if (in_matched) begin
       bit any = 0;
+      int beat_max = 0;
       int cgs_w = (job_desc[w].log2w >= 3'd5) ? 8 : (1 << (int'(job_desc[w].log2w) - 2));
       for (int i = 0; i < TileCoefs; i++) begin
         int value = int'($signed(coef_tdata_i[16*i+:16]));
         if (value != 0) any = 1;
         if (value != MaxCoef && value != -MaxCoef) job_in_full[w] = 0;
+        if (value < 0) value = -value;
+        if (value > beat_max) beat_max = value;
       end
+      if (gap_since_beat) job_in_gap[w] = 1;
+      if (coef_tlast_i && job_in_count[w] > 0)
+        job_last_decides[w] = gap_since_beat && beat_max > job_in_max[w];
+      if (beat_max > job_in_max[w]) job_in_max[w] = beat_max;
       if (any && job_in_count[w] % cgs_w + job_in_count[w] / cgs_w > job_in_diag[w])
         job_in_diag[w] = job_in_count[w] % cgs_w + job_in_count[w] / cgs_w;
       job_in_count[w]++;
@@ -491,6 +560,8 @@ module dtq_tb_cover
       if (last - first == 4) hit[EvC06Span4] = 1;
     end
     if (last >= 0) job_lvl_tiles[w]++;
+    if (job_lvl_beats[w] == 0) job_cg0_coded[w] = last >= 0;
+    job_lvl_beats[w]++;
     if (lvl_tlast_o) job_lvl_last_nz[w] = last >= 0;
   endfunction
 
@@ -522,6 +593,14 @@ module dtq_tb_cover
     job_before_load[w] = 0;
     job_other_load[w]  = 0;
     job_after_dz[w]    = dz_written;
+    job_tb_cycle[w]    = 0;
+    job_in_max[w]      = 0;
+    job_in_gap[w]      = 0;
+    job_last_decides[w] = 0;
+    job_took_idle[w]   = 0;
+    job_lvl_beats[w]   = 0;
+    job_cg0_coded[w]   = 0;
+    job_cancel_held[w] = 0;
     tag_errored[desc_i.tag]   = 0;
     tag_index[desc_i.tag]     = accept_count;
     if (int'(desc_i.table_set) == load_set) load_set_named = 1;
@@ -553,7 +632,9 @@ module dtq_tb_cover
       if (job_started[w] && d.method == MethodDq && !d.ts) pages_freed = 1;
       if (d.ts && job_cancel_dq[w] && job_cancel_loop[w]) hit[EvC36TsLoop] = 1;
       if (d.ts && job_cancel_dq[w] && job_cancel_tb[w]) hit[EvC36TsTraceback] = 1;
+      if (job_cancel_held[w]) hit[EvC46CancelHeld] = 1;
     end
+    if (met.status == StatusLenError && job_in_gap[w]) hit[EvC42LenErrorGap] = 1;
     if (met.status == StatusOk) begin
       smp_method = d.method;
       smp_chroma = d.comp != CompY;
@@ -589,6 +670,11 @@ module dtq_tb_cover
       if (job_other_load[w]) hit[EvC39OtherWaiting] = 1;
       if (job_after_dz[w] && d.method == MethodDz) hit[EvC33DzJob] = 1;
       if (d.ts && job_lvl_tiles[w] == 1 && job_lvl_last_nz[w]) hit[EvC35TsLastCg] = 1;
+      if (job_last_decides[w]) hit[EvC42LastTile] = 1;
+      if (!met.any_nonzero && met.rate == '0) hit[EvC45ZeroRate] = 1;
+      smp_cg0_coded = job_cg0_coded[w];
+      if (!d.ts && met.any_nonzero && (met.last_x >= PosW'(4) || met.last_y >= PosW'(4)))
+        u_cg_c44_cg0_flag.sample();
       if (dense && cycle - dense_last_cycle <= 400) dense_run++;
       else dense_run = 0;
       if (dense) dense_last_cycle = cycle;
@@ -657,11 +743,15 @@ module dtq_tb_cover
       end
       since_reset++;
       hit[EvC32CoefGapInBlock] = in_block && !coef_tvalid_i;
+      if (in_block && !coef_tvalid_i) gap_since_beat = 1;
       hit[EvC32CoefGapBefore]  = !in_block && !coef_tvalid_i && in_next < accept_count;
       watch_outputs();
       watch_lanes();
       if (cancel_fire) on_cancel();
-      if (coef_fire) on_coef_beat();
+      if (coef_fire) begin
+        on_coef_beat();
+        gap_since_beat = 0;
+      end
       if (lvl_fire) on_level_beat();
       if (desc_fire) on_descriptor();
       if (met_fire && done_count < accept_count) on_metric_beat();
@@ -734,6 +824,11 @@ module dtq_tb_cover
   c40_reset_beat_offered  : cover property (@(posedge clk_i) ev_q[EvC40ResetBeat]);
   c40_reset_ar_pending    : cover property (@(posedge clk_i) ev_q[EvC40ResetAr]);
   c40_reset_burst_open    : cover property (@(posedge clk_i) ev_q[EvC40ResetBurst]);
+  c42_last_tile_decides   : cover property (@(posedge clk_i) ev_q[EvC42LastTile]);
+  c42_len_error_after_gap : cover property (@(posedge clk_i) ev_q[EvC42LenErrorGap]);
+  c43_follows_last_idle   : cover property (@(posedge clk_i) ev_q[EvC43FollowsLastIdle]);
+  c45_zero_levels_rate    : cover property (@(posedge clk_i) ev_q[EvC45ZeroRate]);
+  c46_cancel_held_streams : cover property (@(posedge clk_i) ev_q[EvC46CancelHeld]);
 
 endmodule
 
