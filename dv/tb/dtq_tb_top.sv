@@ -3390,10 +3390,11 @@ module dtq_tb_top;
     if (value[4]) dtq_tb_log::error("irq_clear_event: JOB_ERROR still pending after its clear");
   endtask
 
-  // Cancels of 32x32 blocks that have left their loop while the traceback of
-  // their lane is held by stalled outputs, so the abandon finds the entry
-  // queued for the traceback. Nothing is committed behind the stalled first
-  // job, so every cancel must be honoured.
+  // Cancels of 32x32 blocks swept over the cycles between their last loop
+  // position and their traceback hand-off, about 17 cycles in an idle lane,
+  // so that some abandon finds the entry queued for the traceback. Outputs
+  // are stalled behind a first job, so nothing is committed and every cancel
+  // must be honoured.
   task automatic test_cancel_tb_queued();
     int queued = 0;
     bring_up();
@@ -3402,6 +3403,7 @@ module dtq_tb_top;
     for (int round = 0; round < 4; round++) begin
       dtq_tb_job jobs[$];
       bit sent[$];
+      int left;
       longint deadline;
       env.set_ready(ReadyStall);
       void'(issue(ProfileDense, 2, 2, 0, 30, MethodRdoq));
@@ -3409,15 +3411,16 @@ module dtq_tb_top;
         jobs.push_back(issue(ProfileDense, 5, 5, 0, 30, round[0] ? MethodRdoq : MethodDq));
         sent.push_back(0);
       end
+      left = jobs.size();
       deadline = now() + 30000;
-      while (now() < deadline && queued < 6 * (round + 1)) begin
+      while (now() < deadline && left > 0) begin
         @(negedge clk);
         foreach (jobs[j])
-        if (!sent[j] && jobs[j].last_pos_cycle >= 0 && jobs[j].tb_push_cycle < 0 &&
-            now() > jobs[j].last_pos_cycle + 64) begin
+        if (!sent[j] && jobs[j].last_pos_cycle >= 0 &&
+            now() >= jobs[j].last_pos_cycle + (j + 6 * round) % 24) begin
           env.issuer.cancel(jobs[j].desc.tag, jobs[j], 0, 0);
           sent[j] = 1;
-          queued++;
+          left--;
         end
       end
       env.set_ready(ReadyNinety);
@@ -3425,16 +3428,21 @@ module dtq_tb_top;
       foreach (jobs[j])
       if (sent[j]) begin
         dtq_metric_t metric = dtq_tb_scoreboard::unpack_metric(jobs[j].got_metric);
+        if (jobs[j].cancel_cycle >= jobs[j].last_pos_cycle &&
+            (jobs[j].tb_push_cycle < 0 || jobs[j].cancel_cycle < jobs[j].tb_push_cycle))
+          queued++;
         if (!jobs[j].met_done || metric.status != StatusCancelled)
           dtq_tb_log::error($sformatf(
-                            "cancel_tb_queued: %s cancelled in the traceback queue ended with status %0d",
+                            "cancel_tb_queued: %s cancelled after its loop ended with status %0d",
                             jobs[j].name(),
                             metric.status
                             ));
       end
     end
-    $display("NOTE: cancel_tb_queued: %0d blocks cancelled while queued for the traceback", queued);
-    if (queued == 0) dtq_tb_log::error("cancel_tb_queued: no block was seen queued for the traceback");
+    $display("NOTE: cancel_tb_queued: %0d cancels taken between the last position and the hand-off",
+             queued);
+    if (queued == 0)
+      dtq_tb_log::error("cancel_tb_queued: no cancel was taken before its traceback hand-off");
   endtask
 
   // A set whose kappa is the largest U8.24 value at every qP, so lambda
