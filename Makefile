@@ -18,7 +18,7 @@ RTL_FILES    := $(shell grep -v '^+' $(TOP_F))
         gate-smoke clean
 
 all: ci
-ci: lint test elab formal mutants
+ci: lint test elab formal mutants coverage
 
 # -----------------------------------------------------------------------------
 # Lint
