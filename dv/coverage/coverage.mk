@@ -18,7 +18,7 @@ COV_TB_BIN   := $(COV_BUILD)/tb/obj/dtq_tb
 COV_TB_LIST  := dv/tests.list
 COV_UNITS    := $(basename $(notdir $(sort $(wildcard dv/unit/*/*.f))))
 COV_UNIT_BIN := $(foreach unit,$(COV_UNITS),$(COV_BUILD)/unit/$(unit)/V$(unit))
-# Unit builds in parallel, two compile jobs each
+# Unit builds in parallel, COV_UNIT_JOBS compile jobs each
 COV_UNIT_PAR ?= 4
 
 .PHONY: coverage cov-build-top cov-build-unit cov-run-top cov-run-unit cov-report
@@ -76,9 +76,11 @@ cov-run-top: cov-build-top
 # Unit testbenches, built by dv/unit/unit.mk and run here for their own files
 # -----------------------------------------------------------------------------
 # A failed build keeps its old binary, so every binary that is still out of
-# date afterwards is removed rather than run
-COV_UNIT_MAKE = $(MAKE) -f dv/unit/unit.mk BUILD=$(COV_BUILD)/unit JOBS=2 \
-                UNIT_EXTRA_VFLAGS="$(COV_VFLAGS)"
+# date afterwards is removed rather than run. GCC 12 crashes at -Os on the
+# coverage build of the lane testbench, so its fast files are built at -O1.
+COV_UNIT_JOBS ?= 2
+COV_UNIT_MAKE = $(MAKE) -f dv/unit/unit.mk BUILD=$(COV_BUILD)/unit JOBS=$(COV_UNIT_JOBS) \
+                UNIT_EXTRA_VFLAGS="$(COV_VFLAGS) -MAKEFLAGS OPT_FAST=-O1"
 
 cov-build-unit:
 	@$(COV_UNIT_MAKE) -s -k -j$(COV_UNIT_PAR) $(COV_UNIT_BIN) || true; \
