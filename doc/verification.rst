@@ -35,8 +35,8 @@ so the design sees stable inputs at every rising edge.
    * - Transform source
      - Sends one block per accepted descriptor as CG tiles with TID, TUSER on
        the first beat and TLAST on the last. It can hold blocks back, insert
-       random gaps, send a wrong TID or a short block, and finish a block
-       across a reset.
+       random gaps before any beat of a block (the first included), send a
+       wrong TID or a short block, and finish a block across a reset.
    * - Level, reconstruction and metric sinks
      - Take beats with TREADY always high, high on 90% of cycles, high on a
        set percentage of cycles, or low. Each beat goes to the scoreboard.
@@ -1360,14 +1360,22 @@ gives the line and branch figures and the cover points met.
 Exclusions
 ----------
 
-``dv/coverage/exclusions`` holds one exclusion per line, as a file, a line
-range and the reason. Two kinds of code are excluded: logic that exists only
-for assertions (an ``ifndef SYNTHESIS`` block or a check function read only
-by an assertion), and constant functions that fill a ``localparam`` table at
-elaboration and never run in simulation. Code that no test reaches is a hole
-and is reported as such, not excluded. The report prints the lines and branch
-points that each exclusion removes, and an exclusion that no longer matches a
-coverage point fails the run, so an exclusion does not outlive its line.
+``dv/coverage/exclusions`` holds one exclusion per line, as a file, a start
+pattern, an end pattern and the reason. The range runs from the one line of
+the file that matches the start pattern to the first line after it that
+matches the end pattern, so an edit elsewhere in the file moves the range
+with its code. The start pattern names the code itself (a declaration or a
+function header), not a line number. Two kinds of code are excluded: logic
+that exists only for assertions (an ``ifndef SYNTHESIS`` block or a check
+function called only by an assertion), and constant functions that fill a
+``localparam`` table at elaboration and never run in simulation. Code that no
+test reaches is a hole and is reported as such, not excluded.
+
+The run fails when a start pattern matches no line or more than one, when an
+end pattern has no match after its start, when the file is missing (for
+example after code moved to a new module), and when a range holds no
+coverage point. The report prints the resolved range of every exclusion with
+the lines and branch points it removes, and their totals.
 
 The same file holds two further kinds of line. A ``cover`` line waives a cover
 point that cannot be written on the ports, and a ``known`` line marks a cover
@@ -1541,6 +1549,29 @@ below.
      - A reset while a beat is held by a low TREADY, while ARVALID waits for
        ARREADY, and while R beats are due, each judged on the rising edge
        before the reset because the outputs clear at once
+   * - C42
+     - ``c42_last_tile_decides``, ``c42_len_error_after_gap``
+     - Done of a block whose last beat follows a TVALID gap and holds a
+       larger magnitude than every earlier beat, and a LEN_ERROR metric of a
+       block with a TVALID gap inside it
+   * - C43
+     - ``c43_follows_last_idle``
+     - A block of at most 8x8, accepted right after a 32x32, entering the
+       other slot of the lane that the 32x32 entered while it was the only
+       lane with no block in its loop
+   * - C44
+     - ``cg_c44_cg0_flag``
+     - Done, not transform skip, with the last significant CG other than
+       CG 0, crossed by method and by whether the first level tile (CG 0)
+       holds a nonzero level
+   * - C45
+     - ``c45_zero_levels_rate``
+     - Done with no nonzero level and a rate of 0
+   * - C46
+     - ``c46_cancel_held_streams``
+     - CANCELLED metric of a 32x32 whose cancel was taken at least 64 cycles
+       after its traceback hand-off and before any of its beats, while an
+       older job held the level and reconstruction streams with TREADY low
 
 Three cover points have no property and are waived in the exclusions file.
 C7 (a fix-up raising a zero) depends on the move the design chose, which is
@@ -1551,17 +1582,12 @@ the testbench decoder without the design. C41 is the quality run, which
 Results
 -------
 
-The figures below were measured with the steps of ``make coverage`` on the
-RTL of commit 66f6c4b. The top-level list ran on the coverage build of the
-cover module of commit b5b4df1, and the unit testbenches ran on their
-coverage builds of commit a5e69f6, which has the same RTL. Their files were
-merged and reported by the ``cov-report`` step. The figures hold for that RTL
-only. The units changed after that commit
-(traceback, survivor memory, group decision, dequantizer, output unit, job
-queue, coefficient buffer and lane slot), so several exclusions no longer
-name the lines they describe. ``make coverage`` was not repeated on the
-changed units, and it stays out of ``make ci`` until those exclusions follow
-their lines and the run passes.
+The figures below were measured by one ``make coverage BUILD=<dir> JOBS=6``
+run on commit ecb61fb, with every top-level test and unit testbench built
+from the sources of that commit. Eight of the ten unit binaries were built
+before the unit builds moved to ``-O1`` (below), so they ran at ``-Os``. The
+run was made on a machine shared with synthesis and layout jobs (load
+average between 28 and 38 on 8 cores).
 
 .. list-table:: Coverage measured by make coverage
    :header-rows: 1
@@ -1572,26 +1598,25 @@ their lines and the run passes.
      - Measured
    * - Lines of ``rtl/``
      - at least 90%
-     - 98.1% (4,356 of 4,441)
+     - 98.5% (4,877 of 4,953)
    * - Branch points of ``rtl/``
      - at least 90%
-     - 96.8% (1,652 of 1,706)
+     - 97.6% (1,831 of 1,876)
    * - Cover points
      - all hit
-     - 37 of 38 cover points met, 3 waived. C32 has a known issue
-       (below).
+     - 43 of 43 cover points met, 3 waived, no known issue
    * - Excluded
      - every exclusion with a reason
-     - 90 lines and 25 branch points in 11 ranges
+     - 90 lines and 25 branch points in 15 ranges
    * - Top-level tests
      - all pass but ``known``
-     - 71 passed, 3 known issues failing (the throughput tests)
+     - 95 passed, 0 failed, no known issue
    * - Unit testbenches
      - all pass
      - 10 of 10 passed
 
-The per-module table and the full list of holes are printed by the run. The
-holes are listed below by cause.
+The per-module table, the resolved range of every exclusion and the full list
+of holes are printed by the run. The holes are listed below by cause.
 
 .. list-table:: Code not covered
    :header-rows: 1
@@ -1599,73 +1624,75 @@ holes are listed below by cause.
 
    * - Module and lines
      - Cause
-   * - ``dtq_pkg`` (827 to 879), ``dtq_tpl_pkg`` (37 to 44, 152 to 189),
-       ``dtq_rate_est`` (45 to 52), ``dtq_trellis_rec`` (58 to 62),
-       ``dtq_cand_gen`` (74 to 82), ``dtq_cand_setup`` (73 to 76),
-       ``dtq_coef_walker`` and ``dtq_coef_writer`` (``cg_log``)
+   * - ``dtq_pkg``, ``dtq_tpl_pkg``, ``dtq_rate_est``, ``dtq_trellis_rec``,
+       ``dtq_cand_gen``, ``dtq_cand_setup``, ``dtq_coef_walker`` and
+       ``dtq_coef_writer`` (``cg_log``)
      - Function arms that end in ``return``. Verilator 5.052 never counts
-       such an arm, which was shown on a small function whose first arm ran
-       and counted zero. These arms are counted as holes, not excluded.
-   * - ``dtq_coef_walker`` 241, ``dtq_out_tile_stream`` 132,
-       ``dtq_rate_acct`` 326, ``dtq_table_loader`` 167
+       such an arm, so they are counted as holes, not excluded.
+   * - ``dtq_coef_walker``, ``dtq_out_tile_stream``, ``dtq_table_loader``
      - ``default`` arms of state machines. Not shown unreachable.
-   * - ``dtq_rate_est`` 163, ``dtq_cand_setup`` 231
-     - Step counter of set-up records, whose other arm is constant while
-       ``SetupSteps`` is 1
-   * - ``dtq_qp_scale`` 230 and 460, ``dtq_cand_gen`` 426
-     - Clamp of the clipped QP above 63, saturation of lambda and of the
-       quantization error. No test drives these values.
-   * - ``dtq_rate_acct`` 239 to 249
-     - Row selection of a rate load step, in part the ``return`` arms above
-   * - ``dtq_lane_slot`` 198, ``dtq_traceback`` 467
+   * - ``dtq_qp_scale`` (clip of the QP above 63)
+     - No test drives a clipped QP above 63.
+   * - ``dtq_lane_slot``, ``dtq_traceback``
      - Set-up parity with both set-up flags, and a traceback killed on its
        first beat. No test reaches these states.
+   * - ``dtq_coef_pages_check``, ``dtq_jobq_check``
+     - One arm each of the bound checkers in ``rtl/check``, which are counted
+       with the design.
 
-The top-level tests reach every cover property except
-``c32_coef_gap_in_block``. The transform source of the testbench keeps
-TVALID high from the first beat of a block to its last, so no test leaves a
-gap inside a block, and the property is listed as a known issue. Cover point
-C4 does not see the bit depth of QP 63, which is set by the table image
-rather than at the ports, and C34 cannot see the chroma QP offsets or the
-transform-skip minimum QP of the image for the same reason.
+The directed tests ``irq_clear_event``, ``lambda_saturation`` and
+``cancel_tb_queued`` stimulate three of the cover properties that the RTL
+declares itself. These properties are printed with their hit counts and do
+not gate the run. ``CoverDispOfferHeld`` is hit only by the job queue unit
+testbench, which turns the ready of a slot off in some phases while an offer
+can be waiting. At the top level a lane slot keeps ``disp_ready_i`` high
+until it receives a job (section Dispatch of the job port), so an offer is
+expected to be taken in its first cycle there. ``EventOnClear``,
+``LambdaSaturated`` and ``AbandonQueued`` are hit by their directed tests.
+Two properties of the RTL have no hit in the run and no test aimed at them:
+``ReportWhileOffered`` (``dtq_lane_slot``) and ``LateCancel``
+(``dtq_out_metric``).
 
-The cover points that the RTL declares itself are printed with their hit
-counts and do not gate the run. Four of them had no hit in the measured run:
-``CoverDispOfferHeld`` (``dtq_job_dispatch``), ``AbandonQueued``
-(``dtq_lane_slot``), ``LambdaSaturated`` (``dtq_qp_scale``) and
-``EventOnClear`` (``dtq_regs``).
+Cover point C4 does not see the bit depth of QP 63, which is set by the table
+image rather than at the ports, and C34 cannot see the chroma QP offsets or
+the transform-skip minimum QP of the image for the same reason.
 
 Run Time
 --------
 
-The steps were timed at ``JOBS=2`` on a machine shared with other builds
-(load average near 18 on 8 cores), not as one uninterrupted run. Their times
-are listed below.
+The steps of the measured run and of the builds before it are listed below.
+Every figure is a wall time on the loaded machine described above.
 
-.. list-table:: Run time of the coverage steps at JOBS=2
+.. list-table:: Run time of the coverage steps
    :header-rows: 1
    :widths: 50 50
 
    * - Step
      - Time
-   * - Unit testbenches, 10 builds and runs
-     - 56 min, most of it beside the top-level build
-   * - Top-level coverage build
-     - 11 to 16 min (three builds, 645 s to 962 s)
-   * - Top-level list, 74 tests two at a time
-     - 407 s under load, 154 s and 171 s in later runs
-   * - Merge, annotation and report
-     - about 10 s
+   * - Unit coverage builds, four at a time, two compile jobs each
+     - 19 min for eight units, 13 min more for the lane and trellis
+       testbenches, two at a time
+   * - Top-level coverage build, ``JOBS=6``
+     - 15 min
+   * - Unit runs and the top-level list at ``JOBS=6``, side by side, with
+       merge and report
+     - 650 s (the lane unit testbench 165 s, the longest top-level test
+       148 s, the list 3,420 s of test time in all)
 
-The serial sum is about 75 to 80 minutes at two jobs. Verilator splits the
-C++ of a build into as many groups as build jobs, so at eight jobs the builds
-should take about a quarter of that time, and the whole run is estimated at 20
-to 25 minutes. This estimate was not measured.
+The unit builds and the top-level build run side by side, so a run from an
+empty build folder takes the longer of the two halves, about 25 to 30
+minutes on this machine under that load. This total was not measured in one
+piece. Beside the other targets of ``make -j4 ci`` it will take longer,
+because ``test`` builds the same testbenches without coverage and
+``mutants`` and ``formal`` run at the same time. The whole of ``make ci``
+was not run with coverage in it.
 
-The C++ compiler did not finish the first top-level coverage build in an
-hour, because the coverage set-up of the design (about 30,000 points, one per
-instance) was one function. ``--output-split-cfuncs 2000`` splits it, and the
-build then took 16 minutes.
+The C++ compiler crashes at ``-Os`` (GCC 12, internal compiler error) on the
+coverage build of the lane unit testbench, whose largest function holds about
+37,000 lines. The unit coverage builds therefore compile their fast files at
+``-O1``, as the top-level testbench does. The coverage set-up of the top
+level is split by ``--output-split-cfuncs 2000``, without which the compiler
+did not finish in an hour.
 
 The coverage run builds and runs every top-level test and every unit
 testbench with the pass rules of ``make test``, so it can take the place of
