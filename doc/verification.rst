@@ -1669,20 +1669,24 @@ Every figure is a wall time on the loaded machine described above.
 
    * - Step
      - Time
-   * - Unit coverage builds, four at a time, two compile jobs each
-     - 19 min for eight units, 13 min more for the lane and trellis
-       testbenches, two at a time
+   * - Unit coverage builds of eight units, three or four at a time, two
+       compile jobs each
+     - 19 min and 13 min in two attempts, the first cut short by the
+       compiler crash described below
+   * - Unit coverage builds of the lane and trellis testbenches, two at a
+       time, one compile job each
+     - 13 min
    * - Top-level coverage build, ``JOBS=6``
-     - 15 min
+     - 15 min, and 9 min after a change to the testbench
    * - Unit runs and the top-level list at ``JOBS=6``, side by side, with
        merge and report
      - 650 s (the lane unit testbench 165 s, the longest top-level test
        148 s, the list 3,420 s of test time in all)
 
 The unit builds and the top-level build run side by side, so a run from an
-empty build folder takes the longer of the two halves, about 25 to 30
-minutes on this machine under that load. This total was not measured in one
-piece. Beside the other targets of ``make -j4 ci`` it will take longer,
+empty build folder takes the longer of the two halves. On this machine under
+that load the unit half is the longer, and the whole run is estimated at 30
+to 45 minutes. This total was not measured in one piece. Beside the other targets of ``make -j4 ci`` it will take longer,
 because ``test`` builds the same testbenches without coverage and
 ``mutants`` and ``formal`` run at the same time. The whole of ``make ci``
 was not run with coverage in it.
