@@ -57,7 +57,9 @@ TB_RANDOM    = +verilator+rand+reset+2 +verilator+seed+$(1)
 
 # One test: make -f dv/tb.mk tb-run TEST=smoke SEED=1
 tb-run: tb-build
-	$(TB_BIN) +test=$(TEST) +seed=$(or $(SEED),1) $(call TB_RANDOM,$(or $(SEED),1))
+	$(TB_BIN) +test=$(TEST) +seed=$(or $(SEED),1) $(call TB_RANDOM,$(or $(SEED),1)) | \
+	  tee $(TB_BUILD)/$(TEST).run.log
+	grep -q "^PASS $(TEST)$$" $(TB_BUILD)/$(TEST).run.log
 
 # Combined rate of one test over its seeds, from each log's MEASURE line
 define TB_COMBINE
