@@ -34,16 +34,23 @@ module fakeregfile_128x64 (
 
 endmodule
 
-module fakeram7_256x256 (
-    input  wire         clk,
-    input  wire         ce_in,
-    input  wire         we_in,
-    input  wire [  7:0] addr_in,
-    input  wire [255:0] wd_in,
-    output reg  [255:0] rd_out
+// -----------------------------------------------------------------------------
+// One-port fakeram, shared by both sizes
+// -----------------------------------------------------------------------------
+module dtq_fakeram_core #(
+    parameter integer Words = 256,
+    parameter integer Width = 32,
+    parameter integer AddrW = $clog2(Words)
+) (
+    input  wire             clk,
+    input  wire             ce_in,
+    input  wire             we_in,
+    input  wire [AddrW-1:0] addr_in,
+    input  wire [Width-1:0] wd_in,
+    output reg  [Width-1:0] rd_out
 );
 
-  reg [255:0] mem [0:255];
+  reg [Width-1:0] mem [0:Words-1];
 
   always @(posedge clk) begin
     if (ce_in && we_in) begin
@@ -56,24 +63,48 @@ module fakeram7_256x256 (
 
 endmodule
 
+module fakeram7_256x256 (
+    input  wire         clk,
+    input  wire         ce_in,
+    input  wire         we_in,
+    input  wire [  7:0] addr_in,
+    input  wire [255:0] wd_in,
+    output wire [255:0] rd_out
+);
+
+  dtq_fakeram_core #(
+      .Words(256),
+      .Width(256)
+  ) u_core (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule
+
 module fakeram7_256x32 (
     input  wire        clk,
     input  wire        ce_in,
     input  wire        we_in,
     input  wire [ 7:0] addr_in,
     input  wire [31:0] wd_in,
-    output reg  [31:0] rd_out
+    output wire [31:0] rd_out
 );
 
-  reg [31:0] mem [0:255];
-
-  always @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end
-    if (ce_in && !we_in) begin
-      rd_out <= mem[addr_in];
-    end
-  end
+  dtq_fakeram_core #(
+      .Words(256),
+      .Width(32)
+  ) u_core (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
 
 endmodule

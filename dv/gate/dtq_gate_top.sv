@@ -2,9 +2,12 @@
 // dtq_gate_top.sv : synthesized netlist in the testbench's place of dtq_top
 // =============================================================================
 
-// The netlist's own top is renamed dtq_top_netlist by the build. The lane
-// probes of the testbench have no counterpart in a flattened netlist, so they
-// are held idle here. They feed only the testbench's measurements.
+// The testbench reads lane signals through dut.g_lane[l].u_lane, and the
+// flattened netlist has no such scopes, so this module takes the name dtq_top
+// and holds those probes idle. The port list is repeated because the netlist
+// is a second module (the build renames it dtq_top_netlist) and Verilog has
+// no way to borrow its ports. The probes feed only the testbench's
+// measurements.
 
 module dtq_top
   import dtq_pkg::*;

@@ -27,14 +27,38 @@ FAKERAM_V    := dv/gate/dtq_fakeram_models.v
 RTL_PKGS     := rtl/dtq_pkg.sv rtl/lane/dtq_group_pkg.sv rtl/lane/dtq_tpl_pkg.sv \
                 rtl/lane/dtq_cand_pkg.sv
 
-.PHONY: gate-synth gate-reset gate-reset-jobq gate-smoke
+.PHONY: gate-synth gate-synth-lane gate-synth-top gate-reset gate-reset-jobq gate-smoke
 
 # -----------------------------------------------------------------------------
 # Netlist of the reduced top, built bottom up like make synth
 # -----------------------------------------------------------------------------
-gate-synth:
-	$(MAKE) -C syn synth DESIGN_NAME=dtq_top SYNTH_LANES=$(GATE_LANES) \
-	  SYN_HOME=$(GATE_SYN) LANE_HOME=$(LANE_HOME)
+# The top step is run here rather than through syn/Makefile, so that a lane
+# netlist in LANE_HOME (from make synth, say) is read as it is. The lane is
+# synthesized into this build only when no netlist is found there.
+GATE_CORES   ?= 4
+GATE_ORFS     = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+                PROJECT_ROOT=$(CURDIR) NUM_CORES=$(GATE_CORES) SYNTH_LANES=$(GATE_LANES)
+GATE_TOP_RAW := $(GATE_SYN)/dtq_top/results/asap7/dtq_top/base/1_2_yosys.v
+
+gate-synth: gate-synth-lane gate-synth-top
+
+gate-synth-lane:
+	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
+	if [ -f $(GATE_LANE_V) ]; then \
+	  echo "gate: lane netlist $(GATE_LANE_V)"; \
+	else \
+	  $(GATE_ORFS) DESIGN_NAME=dtq_lane WORK_HOME=$(LANE_HOME) $(GATE_LANE_V); \
+	fi
+
+# The perl step drops the lane's parameter list from its instance, as the
+# linking step of syn/Makefile does, because the lane netlist is the
+# default-parameter module.
+gate-synth-top:
+	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
+	$(GATE_ORFS) DESIGN_NAME=dtq_top WORK_HOME=$(GATE_SYN)/dtq_top SYNTH_BLACKBOXES=dtq_lane \
+	  SYNTH_HIERARCHICAL=0 $(GATE_TOP_RAW)
+	perl -0pe 's/\bdtq_lane #\((?:[^()]|\([^()]*\))*\)/dtq_lane/g' $(GATE_TOP_RAW) > $(GATE_TOP_V)
+	grep -c '^ *dtq_lane ' $(GATE_TOP_V)
 
 $(GATE_TOP_V) $(GATE_LANE_V):
 	@echo "gate: missing netlist $@, run make gate-synth first"; exit 1
