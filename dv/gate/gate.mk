@@ -6,7 +6,9 @@ SHELL        := /bin/bash
 .SHELLFLAGS  := -eo pipefail -c
 GATE_BUILD   ?= build/gate
 GATE_LANES   ?= 1
-GATE_JOBS    ?= 2
+GATE_JOBS    ?= 4
+GATE_SPLIT   ?= 20000
+GATE_GROUPS  ?= 64
 GATE_TEST    ?= smoke
 GATE_SEED    ?= 1
 GATE_TIMEOUT ?= 3600
@@ -68,13 +70,16 @@ $(GATE_TOP_V) $(GATE_LANE_V):
 # -----------------------------------------------------------------------------
 gate-reset: $(GATE_TOP_V) $(GATE_LANE_V)
 	@mkdir -p $(GATE_DIR)/reset
-	iverilog -g2012 -o $(GATE_DIR)/reset/dtq_gate_reset.vvp -s dtq_gate_reset_tb \
+	/usr/bin/time -v -o $(GATE_DIR)/reset/build.time \
+	  iverilog -g2012 -o $(GATE_DIR)/reset/dtq_gate_reset.vvp -s dtq_gate_reset_tb \
 	  dv/gate/dtq_gate_reset_tb.v $(FAKERAM_V) $(GATE_TOP_V) $(GATE_LANE_V) \
 	  $(ASAP7_COMB) $(ASAP7_SEQ) > $(GATE_DIR)/reset/build.log 2>&1 || \
 	  (tail -20 $(GATE_DIR)/reset/build.log; exit 1)
-	timeout $(GATE_TIMEOUT) vvp -n $(GATE_DIR)/reset/dtq_gate_reset.vvp \
+	/usr/bin/time -v -o $(GATE_DIR)/reset/run.time \
+	  timeout $(GATE_TIMEOUT) vvp -n $(GATE_DIR)/reset/dtq_gate_reset.vvp \
 	  > $(GATE_DIR)/reset/run.log 2>&1 || (tail -20 $(GATE_DIR)/reset/run.log; exit 1)
 	grep -v '^warning: ' $(GATE_DIR)/reset/run.log | tail -20
+	grep -E 'Elapsed|Maximum resident' $(GATE_DIR)/reset/build.time $(GATE_DIR)/reset/run.time
 	grep -q '^PASS gate_reset$$' $(GATE_DIR)/reset/run.log
 
 # The job queue alone, from make synth DESIGN_NAME=dtq_job_queue, for a quick
@@ -95,10 +100,20 @@ gate-reset-jobq:
 # -----------------------------------------------------------------------------
 # One top-level test on the netlist in Verilator
 # -----------------------------------------------------------------------------
-# The flip-flops come from dtq_gate_seq_cells.v in place of the platform's
-# sequential models, whose timing-check nets Verilator leaves undriven.
+# Verilator's module inliner slows down with the square of the instances of
+# one cell type and did not get past the one-lane top's 311,628 cells in 25
+# minutes, so Yosys first flattens each netlist and its cell models into
+# plain gates. The top and the lane are flattened in two runs, with the lane
+# a black box in the first, because one run over both would need about
+# 10 GB. The combinational models are the platform's, with their UDPs and
+# specify blocks removed, and the flip-flops come from dtq_gate_seq_cells.v,
+# because the platform's own take data and clock through timing-check nets
+# that neither tool drives. Logic that reaches no port or macro is removed.
 GATE_TB      := $(GATE_DIR)/tb
 GATE_TB_BIN  := $(GATE_TB)/obj/dtq_tb
+GATE_FLAT_V  := $(GATE_TB)/dtq_top_flat.v $(GATE_TB)/dtq_lane_flat.v
+GATE_LANE_BB := $(GATE_TB)/dtq_lane_box.v
+GATE_CELLS_V := $(patsubst $(ASAP7_CELLS)/%,$(GATE_TB)/cells/%,$(ASAP7_COMB))
 GATE_MODEL_C := $(filter-out dv/model/test_%.c,$(wildcard dv/model/*.c))
 GATE_MODEL_O := $(patsubst dv/model/%.c,$(GATE_TB)/model/%.o,$(GATE_MODEL_C))
 GATE_VLTSTD   = $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
@@ -107,27 +122,65 @@ $(GATE_TB)/model/%.o: dv/model/%.c $(wildcard dv/model/*.h)
 	mkdir -p $(GATE_TB)/model
 	gcc -O2 -std=c11 -Idv/model -I$(GATE_VLTSTD) -c $< -o $@
 
-$(GATE_TB)/dtq_top_netlist.v: $(GATE_TOP_V)
-	mkdir -p $(GATE_TB)
-	sed 's/^module dtq_top(/module dtq_top_netlist(/' $< > $@
-	grep -q '^module dtq_top_netlist(' $@
+$(GATE_TB)/cells/%.v: $(ASAP7_CELLS)/%.v
+	mkdir -p $(GATE_TB)/cells
+	sed -e '/^primitive/,/^endprimitive/d' -e '/^\s*specify/,/^\s*endspecify/d' $< > $@
 
-$(GATE_TB_BIN): $(GATE_TB)/dtq_top_netlist.v $(GATE_LANE_V) $(GATE_MODEL_O) \
-                dv/gate/dtq_gate_top.sv dv/gate/dtq_gate_seq_cells.v $(FAKERAM_V)
+$(GATE_LANE_BB): $(GATE_LANE_V)
+	mkdir -p $(GATE_TB)
+	awk '/^module dtq_lane\(/ { on = 1 } on && /^(module| *input| *output)/ { print } \
+	  on && /^endmodule/ { print; exit }' $< > $@
+	grep -q '^endmodule' $@
+
+# Flatten one netlist: $(1) module, $(2) reading its netlist, $(3) final steps
+GATE_FLAT_YS  = read_verilog -lib $(FAKERAM_V); \
+                read_verilog $(GATE_CELLS_V) dv/gate/dtq_gate_seq_cells.v; \
+                $(2); hierarchy -check -top $(1); proc; \
+                attrmap -remove src -remove hdlname; setattr -mod -unset keep_hierarchy; \
+                flatten -noscopeinfo; opt_clean -purge; $(3) \
+                tee -o $(GATE_TB)/$(1)_flat_stat.txt stat; write_verilog -noattr $@
+
+GATE_FLAT_RUN = TMPDIR=/tmp /usr/bin/time -v -o $(GATE_TB)/$(1)_flat.time \
+                yosys -q -l $(GATE_TB)/$(1)_flat.log -p '$(call GATE_FLAT_YS,$(1),$(2),$(3))' \
+                > /dev/null && grep -E 'Elapsed|Maximum resident' $(GATE_TB)/$(1)_flat.time
+
+$(GATE_TB)/dtq_top_flat.v: $(GATE_TOP_V) $(GATE_LANE_BB) $(GATE_CELLS_V) \
+                           dv/gate/dtq_gate_seq_cells.v $(FAKERAM_V)
+	$(call GATE_FLAT_RUN,dtq_top,read_verilog $(GATE_TOP_V); read_verilog -lib $(GATE_LANE_BB),\
+	  rename dtq_top dtq_top_netlist;)
+
+$(GATE_TB)/dtq_lane_flat.v: $(GATE_LANE_V) $(GATE_CELLS_V) dv/gate/dtq_gate_seq_cells.v \
+                            $(FAKERAM_V)
+	$(call GATE_FLAT_RUN,dtq_lane,read_verilog $(GATE_LANE_V),)
+
+# The model is split into many small C++ files, so that the compile can run
+# in parallel without one huge translation unit, and it is compiled after
+# verilator_bin has exited, to avoid holding both in memory. Peak memory and
+# wall time of each step are kept in verilate.time and compile.time.
+$(GATE_TB_BIN): $(GATE_FLAT_V) $(GATE_MODEL_O) dv/gate/dtq_gate_top.sv $(FAKERAM_V)
 	rm -f $@
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+	/usr/bin/time -v -o $(GATE_TB)/verilate.time \
+	  verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --timescale 1ns/1ps --top-module dtq_tb_top -Irtl/common -Idv/tb -Idv/model \
-	  +define+DTQ_TB_MODEL $(GATE_DEFINES) -j $(GATE_JOBS) -CFLAGS -O1 \
-	  --Mdir $(GATE_TB)/obj -o dtq_tb \
-	  $(RTL_PKGS) dv/gate/dtq_gate_top.sv $(GATE_TB)/dtq_top_netlist.v $(GATE_LANE_V) \
-	  $(FAKERAM_V) dv/gate/dtq_gate_seq_cells.v $(ASAP7_COMB) \
+	  +define+DTQ_TB_MODEL $(GATE_DEFINES) --verilate-jobs $(GATE_JOBS) \
+	  --x-assign unique --x-initial unique \
+	  --output-split $(GATE_SPLIT) --output-split-cfuncs $(GATE_SPLIT) \
+	  --output-groups $(GATE_GROUPS) -CFLAGS -O1 --Mdir $(GATE_TB)/obj -o dtq_tb \
+	  $(RTL_PKGS) dv/gate/dtq_gate_top.sv $(GATE_FLAT_V) $(FAKERAM_V) \
 	  dv/tb/dtq_tb_if.sv dv/tb/dtq_tb_pkg.sv dv/tb/dtq_tb_top.sv $(abspath $(GATE_MODEL_O)) \
-	  > $(GATE_TB)/build.log 2>&1 || (tail -40 $(GATE_TB)/build.log; exit 1)
+	  > $(GATE_TB)/verilate.log 2>&1 || (tail -40 $(GATE_TB)/verilate.log; exit 1)
+	/usr/bin/time -v -o $(GATE_TB)/compile.time \
+	  $(MAKE) -C $(GATE_TB)/obj -f Vdtq_tb_top.mk -j $(GATE_JOBS) \
+	  > $(GATE_TB)/compile.log 2>&1 || (tail -40 $(GATE_TB)/compile.log; exit 1)
+	grep -E 'Elapsed|Maximum resident' $(GATE_TB)/verilate.time $(GATE_TB)/compile.time
 
 gate-smoke: $(GATE_TB_BIN)
 	$(MAKE) -f dv/tb.mk tb-images
-	timeout $(GATE_TIMEOUT) $(GATE_TB_BIN) +test=$(GATE_TEST) +seed=$(GATE_SEED) \
+	/usr/bin/time -v -o $(GATE_TB)/$(GATE_TEST).$(GATE_SEED).time \
+	  timeout $(GATE_TIMEOUT) $(GATE_TB_BIN) +test=$(GATE_TEST) +seed=$(GATE_SEED) \
+	  +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED) \
 	  > $(GATE_TB)/$(GATE_TEST).$(GATE_SEED).log 2>&1 || \
 	  (tail -20 $(GATE_TB)/$(GATE_TEST).$(GATE_SEED).log; exit 1)
 	tail -5 $(GATE_TB)/$(GATE_TEST).$(GATE_SEED).log
+	grep -E 'Elapsed|Maximum resident' $(GATE_TB)/$(GATE_TEST).$(GATE_SEED).time
 	grep -q '^PASS $(GATE_TEST)$$' $(GATE_TB)/$(GATE_TEST).$(GATE_SEED).log
