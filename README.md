@@ -176,9 +176,23 @@ parts are combinational and are timed only inside the loop.
 
 `make gate-reset-jobq` starts the job queue's netlist from X in Icarus
 Verilog and passes: every one of its 17 control outputs is known from the
-second reset cycle through 200 cycles after reset. The same check of the
-one-lane top (`make gate-reset`) and the `smoke` test on its netlist
-(`make gate-smoke`) have not been run.
+second reset cycle through 200 cycles after reset. `make gate-reset` makes
+the same check on the one-lane top (`SYNTH_LANES=1`), with the platform's
+cell models, and passes. Its 10 control outputs (every TVALID and TREADY,
+`desc_ready_o`, `cancel_ready_o`, `pready_o`, `m_axi_arvalid_o`,
+`m_axi_rready_o` and `irq_o`) are known from the second reset cycle through
+200 cycles after reset. The run linked the top's netlist (311,628 cells,
+lane black-boxed, from `make gate-synth`) with the lane's netlist (660,043
+cells, from the lane step of `make synth`), both synthesized from commit
+c8fcae1.
+
+The table below gives the cost of each gate-level step on this machine.
+
+| Step | Target | Wall time | Peak memory |
+| --- | --- | --- | --- |
+| Top netlist, lane black-boxed | `make gate-synth` | 21 min 17 s | 1.6 GB |
+| Icarus compile of both netlists | `make gate-reset` | 2 min 46 s | 10.0 GB |
+| Icarus run, 16 reset and 200 idle cycles | `make gate-reset` | 2 min 47 s | 3.6 GB |
 
 ## Known issues
 
