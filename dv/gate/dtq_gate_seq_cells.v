@@ -3,9 +3,10 @@
 // =============================================================================
 
 // The platform's own flip-flop models take their data and clock through the
-// delayed nets of timing checks, which Verilator leaves undriven, so the
-// gate-level testbench build uses these in their place. Only the flip-flops
-// that synthesis maps to are given; any other sequential cell stops the build.
+// delayed nets of timing checks, which Yosys and Verilator leave undriven, so
+// the netlists are flattened for the gate-level testbench with these in their
+// place. Only the flip-flops that synthesis maps to are given, and any other
+// sequential cell stops the build.
 
 module DFFHQNx1_ASAP7_75t_R (
     output reg QN,

@@ -100,15 +100,16 @@ gate-reset-jobq:
 # -----------------------------------------------------------------------------
 # One top-level test on the netlist in Verilator
 # -----------------------------------------------------------------------------
-# Verilator's module inliner slows down with the square of the instances of
-# one cell type and did not get past the one-lane top's 311,628 cells in 25
-# minutes, so Yosys first flattens each netlist and its cell models into
-# plain gates. The top and the lane are flattened in two runs, with the lane
-# a black box in the first, because one run over both would need about
-# 10 GB. The combinational models are the platform's, with their UDPs and
-# specify blocks removed, and the flip-flops come from dtq_gate_seq_cells.v,
-# because the platform's own take data and clock through timing-check nets
-# that neither tool drives. Logic that reaches no port or macro is removed.
+# Verilator stayed in its module inliner on the one-lane top's 311,628 cell
+# instances and did not get past it in 25 minutes, so Yosys first flattens
+# each netlist and its cell models into plain gates. The top and the lane
+# are flattened in two runs, with the lane a black box in the first, to keep
+# each run's memory down (4.0 GB for the one-lane top, more than 8.6 GB for
+# the lane). The combinational models are the platform's, with their UDPs
+# and specify blocks removed, and the flip-flops come from
+# dtq_gate_seq_cells.v, because the platform's own take data and clock
+# through timing-check nets that Yosys and Verilator leave undriven. Logic
+# that reaches no port or macro is removed.
 GATE_TB      := $(GATE_DIR)/tb
 GATE_TB_BIN  := $(GATE_TB)/obj/dtq_tb
 GATE_FLAT_V  := $(GATE_TB)/dtq_top_flat.v $(GATE_TB)/dtq_lane_flat.v

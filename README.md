@@ -193,6 +193,14 @@ The table below gives the cost of each gate-level step on this machine.
 | Top netlist, lane black-boxed | `make gate-synth` | 21 min 17 s | 1.6 GB |
 | Icarus compile of both netlists | `make gate-reset` | 2 min 46 s | 10.0 GB |
 | Icarus run, 16 reset and 200 idle cycles | `make gate-reset` | 2 min 47 s | 3.6 GB |
+| Yosys flattening of the top netlist | `make gate-smoke` | 2 min 33 s | 4.0 GB |
+| Yosys flattening of the lane netlist | `make gate-smoke` | stopped after 3 min | over 8.6 GB |
+
+The `smoke` test has not run on the netlist. Verilator reads the netlist
+only after Yosys has flattened it into plain gates, because its module
+inliner did not get past the top's 311,628 cell instances in 25 minutes.
+The lane's flattening step was stopped at 8.6 GB, above the 8 GB allowed for
+this build, so the Verilator model was not built.
 
 ## Known issues
 
@@ -212,8 +220,10 @@ Each line gives a known issue and its reason.
   to the port-delay model and fixed, but its global routing still
   overflowed. The loop and the rate estimator are too large to route here
   whole.
-- Gate level: only the job queue's netlist has been started from X. The
-  one-lane top has not been simulated at gate level, from X or with a test.
+- Gate level: the one-lane top has been started from X (`make gate-reset`)
+  but has not run a test. `make gate-smoke` needs more than 8 GB to flatten
+  the lane's netlist, and the Verilator model of both flattened netlists
+  has not been built. The Icarus compile of `make gate-reset` needs 10.0 GB.
 - Transform-skip traceback takes three read cycles per CG, so a 32x32
   transform-skip block's traceback can take 192 cycles and its residence
   after the loop exceeds the 200-cycle budget of a transform-coded block.
