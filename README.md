@@ -190,7 +190,7 @@ The table below gives the cost of each gate-level step on this machine.
 
 | Step | Target | Wall time | Peak memory |
 | --- | --- | --- | --- |
-| Top netlist, lane black-boxed | `make gate-synth` | 21 min 17 s | 1.6 GB |
+| Top netlist, lane black-boxed | `make gate-synth` (its `gate-synth-top` step) | 21 min 17 s | 1.6 GB |
 | Icarus compile of both netlists | `make gate-reset` | 2 min 46 s | 10.0 GB |
 | Icarus run, 16 reset and 200 idle cycles | `make gate-reset` | 2 min 47 s | 3.6 GB |
 | Yosys flattening of the top netlist | `make gate-smoke` | 2 min 33 s | 4.0 GB |
