@@ -459,6 +459,11 @@ The tests are listed below.
        the job. The test fails when the first loop position comes more than
        8 cycles after the last input beat, or the metric beat more than 200
        cycles after the last loop position (section Measurements).
+   * - ``residence_ts_32x32``
+     - A dense transform-skip 32x32 job of each method, one at a time, into
+       an idle design with every output ready. It holds the same two budgets
+       as ``residence_32x32`` and prints each job's intervals and the worst
+       exit figure. It is a known issue (section Limitations).
    * - ``chain_small``
      - In each of four waves a 32x32 takes one slot, eleven more take the
        other slots 800 cycles later and 16x16 jobs fill their second
@@ -761,6 +766,12 @@ run fails only on a scoreboard, checker or assertion error.
        job in an idle design with every output ready. These are the
        architecture's budgets for the turnover of a large job (section
        Budgets), not targets of the requirements.
+   * - Residence of a dense transform-skip 32x32
+     - the same two budgets
+     - ``make -f dv/tb.mk tb-run TEST=residence_ts_32x32``: one dense
+       transform-skip 32x32 job of each method in an idle design with every
+       output ready. The architecture gives these budgets for every dense
+       1,024-coefficient job.
    * - Quality
      - at least 99% of 10,000 blocks within 0.1%
      - ``make quality``: the test ``quality`` with 10,000 blocks, then the
@@ -984,6 +995,15 @@ The points below are not covered or are covered in part.
   assertion of the loop (``PresentJobsLive`` or ``PosOfPresentEntry``).
   ``cancel_early`` and ``cancel_traceback_start`` passed with it. No
   scoreboard comparison was shown to catch the fault on its own.
+* ``residence_ts_32x32`` misses both budgets and is listed as a known
+  issue. On seeds 51 and 52 every method gave 11 cycles from the last input
+  beat to the first loop position (budget 8) and 241 from the last loop
+  position to the metric beat (budget 200). Of the 241, 17 are to the
+  traceback hand-off, 23 to the first level beat, 197 are level beats and
+  5 lead to the metric beat. The level beats follow the traceback, which
+  takes three read cycles per transform-skip CG (192 for 64 CGs) where a
+  transform-coded CG takes two. The dense 32x32 DQ job of
+  ``residence_32x32`` gave 7 and 180 on the same build.
 * Coverage of the RTL's lines and branches, the formal proofs and the
   mutants have their own sections and targets.
 

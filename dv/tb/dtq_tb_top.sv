@@ -2411,6 +2411,72 @@ module dtq_tb_top;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Residence of dense transform-skip 32x32 jobs
+  // ---------------------------------------------------------------------------
+  // One job of each method goes into an idle design with every output ready.
+  // Every method runs the transform-skip scalar quantizer, and the figure is
+  // the worst of the four.
+  task automatic test_residence_ts_32x32();
+    int methods[4] = '{MethodDz, MethodRdoq, MethodSdh, MethodDq};
+    longint worst_exit = -1;
+    int worst_method = -1;
+    bring_up();
+    env.set_ready(ReadyAlways);
+    void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
+    env.wait_idle(20000);
+    wait_cycles(100);
+
+    foreach (methods[m]) begin
+      dtq_tb_job job = issue(ProfileDense, 5, 5, 0, 30, methods[m], 1);
+      longint entry;
+      longint exit_cycles;
+      env.wait_idle(20000);
+      if (job.last_coef_cycle < 0 || job.first_pos_cycle < 0 || job.last_pos_cycle < 0 ||
+          job.tb_push_cycle < 0 || job.first_lvl_cycle < 0 || job.last_lvl_cycle < 0 ||
+          job.met_cycle < 0) begin
+        dtq_tb_log::error($sformatf("residence_ts_32x32: method %0d job %s, a step not observed",
+                                    methods[m], job.name()));
+        continue;
+      end
+      entry = job.first_pos_cycle - job.last_coef_cycle;
+      exit_cycles = job.met_cycle - job.last_pos_cycle;
+      $display(
+          "NOTE: residence_ts_32x32 method %0d intervals: input %0d, last input beat to first loop position %0d, loop %0d, last position to traceback hand-off %0d, hand-off to first level beat %0d, level beats %0d, last level beat to metric beat %0d",
+          methods[m], job.last_coef_cycle - job.first_coef_cycle + 1, entry,
+          job.last_pos_cycle - job.first_pos_cycle + 1, job.tb_push_cycle - job.last_pos_cycle,
+          job.first_lvl_cycle - job.tb_push_cycle, job.last_lvl_cycle - job.first_lvl_cycle + 1,
+          job.met_cycle - job.last_lvl_cycle);
+      $display(
+          "MEASURE: residence_ts_32x32 method %0d, last loop position to metric beat %0d cycles (budget %0d), last input beat to first loop position %0d cycles (budget %0d), descriptor to metric beat %0d cycles",
+          methods[m], exit_cycles, ExitBudget, entry, EntryBudget,
+          job.met_cycle - job.accept_cycle);
+      if (exit_cycles > worst_exit) begin
+        worst_exit   = exit_cycles;
+        worst_method = methods[m];
+      end
+      if (entry > EntryBudget)
+        dtq_tb_log::error($sformatf(
+                          "residence_ts_32x32: method %0d first loop position %0d cycles after the last input beat, budget %0d",
+                          methods[m],
+                          entry,
+                          EntryBudget
+                          ));
+      if (exit_cycles > ExitBudget)
+        dtq_tb_log::error($sformatf(
+                          "residence_ts_32x32: method %0d metric beat %0d cycles after the last loop position, budget %0d",
+                          methods[m],
+                          exit_cycles,
+                          ExitBudget
+                          ));
+      wait_cycles(100);
+    end
+
+    $display(
+        "MEASURE: residence_ts_32x32 seed %0d, most cycles from the last loop position to the metric beat %0d (method %0d), budget %0d",
+        seed, worst_exit, worst_method, ExitBudget);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Chains of 4x4 and 4x8 jobs in one slot while the other eleven hold two
   // blocks each. A 32x32 takes the first slot, and ChainLead cycles later
   // eleven more take the others. The first chain job then goes to the second
@@ -3299,6 +3365,7 @@ module dtq_tb_top;
       "dispatch_free_first":      test_dispatch_free_first();
       "chain_alternate":          test_chain_alternate();
       "residence_32x32":          test_residence_32x32();
+      "residence_ts_32x32":       test_residence_ts_32x32();
       "chain_small":              test_chain_small();
       "desc_back_to_back":        test_desc_back_to_back();
       "dispatch_early_block":     test_dispatch_early_block();
