@@ -144,49 +144,61 @@ module dtq_traceback
   // ---------------------------------------------------------------------------
   // Running block
   // ---------------------------------------------------------------------------
-  cur_t                    cur_q;
-  logic                    run_q;
-  logic                    first_q;
-  logic  [     ReadsW-1:0] reads_left_q;
-  logic  [      PairW-1:0] pair_q;
-  logic  [            1:0] ts_phase_q;
-  logic  [MaxJobPages-1:0] held_q;
-  node_t                   node_q;
-  logic                    skip_q;
-  logic                    ts_skip_q;
-  logic                    cg_coded_q;
-  logic  [            1:0] fill_state_q;
-  logic  [      BeatW-1:0] beat_q;
-  logic  [      BeatW-1:0] total_q;
-  logic  [     CgPosW-1:0] walk_x_q;
-  logic  [     CgPosW-1:0] walk_y_q;
-  logic                    rd_pend_q;
-  logic                    rd_peek_q;
-  logic                    rd_last_q;
-  logic                    kill_run;
-  logic                    space;
-  logic                    space_read;
-  logic                    hdr_space;
-  logic                    form_data;
-  logic                    form_fill;
-  logic                    form;
-  logic                    form_last;
-  logic                    ending;
-  logic                    form_cg_coded;
+  cur_t                            cur_q;
+  logic                            run_q;
+  logic                            first_q;
+  logic          [     ReadsW-1:0] reads_left_q;
+  logic          [      PairW-1:0] pair_q;
+  logic                            ts_phase_q;
+  logic          [MaxJobPages-1:0] held_q;
+  node_t                           node_q;
+  logic                            skip_q;
+  logic                            ts_skip_q;
+  logic                            cg_coded_q;
+  logic          [            1:0] fill_state_q;
+  logic          [      BeatW-1:0] beat_q;
+  logic          [      BeatW-1:0] total_q;
+  logic          [     CgPosW-1:0] walk_x_q;
+  logic          [     CgPosW-1:0] walk_y_q;
+  logic                            rd_pend_q;
+  logic                            rd_peek_q;
+  logic                            rd_last_q;
+  dtq_surv_rec_t [TbBeatItems-1:0] upper_rec_q;
+  logic                            upper_valid_q;
+  logic                            kill_run;
+  logic                            space;
+  logic                            space_read;
+  logic                            hdr_space;
+  logic                            form_read;
+  logic                            upper_due;
+  logic                            upper_last;
+  logic                            form_upper;
+  logic                            form_data;
+  logic                            form_fill;
+  logic                            form;
+  logic                            form_last;
+  logic                            ending;
+  logic                            form_cg_coded;
 
   // Beats in the item stage and the output FIFO
-  logic                    item_valid;
-  logic  [      OutPtrW:0] out_count;
+  logic                            item_valid;
+  logic          [      OutPtrW:0] out_count;
 
   assign kill_run = run_q && abandon_valid_i && (abandon_job_i == cur_q.job);
 
   // A read or a fill beat reaches the FIFO two cycles later, pops not counted
   assign space = (32'(out_count) + 32'(rd_pend_q) + 32'(item_valid)) < OutDepth;
 
-  // A beat is formed from returning data, or as a zero beat once the reads
-  // are done; an abandon before the first beat ends the block with none
-  assign form_data = rd_pend_q && !rd_peek_q && !kill_run;
-  assign form_fill = run_q && (reads_left_q == '0) && !rd_pend_q && space && !(kill_run && first_q);
+  // A beat is formed from returning data, from the kept upper pair, or as a
+  // zero beat once the reads are done; an abandon before the first beat ends
+  // the block with none
+  assign form_read = rd_pend_q && !rd_peek_q && !kill_run;
+  assign upper_due = upper_valid_q && beat_q[0] && !kill_run;
+  assign upper_last = upper_due && (reads_left_q == '0) && !rd_pend_q && space;
+  assign form_upper = (upper_due && rd_pend_q && rd_peek_q) || upper_last;
+  assign form_data = form_read || form_upper;
+  assign form_fill = run_q && (reads_left_q == '0) && !rd_pend_q && !upper_valid_q && space
+      && !(kill_run && first_q);
   assign form = form_data || form_fill;
   assign form_last = (beat_q + 1'b1) == total_q;
   assign ending = form && form_last;
@@ -198,18 +210,20 @@ module dtq_traceback
   // Reads
   // ---------------------------------------------------------------------------
   // Reverse blocks read their pairs downwards. A transform-skip CG reads its
-  // upper pair for the skip edge, then its lower pair and the upper pair
-  // again, so its beats follow in forward order without a kept pair.
+  // upper pair first for the skip edge and keeps it, then reads its lower
+  // pair. The kept pair forms the second beat of the CG when the next upper
+  // pair returns, so that read holds the FIFO entry of that beat. The last
+  // kept pair of a block checks the FIFO itself, as a fill beat does.
   logic                                  src_ts;
   logic [     StageW-1:0]                src_stages;
   logic [     ReadsW-1:0]                rd_left;
   logic [      PairW-1:0]                rd_pair;
-  logic [            1:0]                rd_phase;
+  logic                                  rd_phase;
   logic                                  rd_ts;
   logic [MaxJobPages-1:0][SurvPageW-1:0] rd_pages;
   logic                                  issue_rd;
   logic [      PairW-1:0]                pair_next;
-  logic [            1:0]                phase_next;
+  logic                                  phase_next;
   logic                                  page_end;
   logic                                  rd_peek;
 
@@ -221,7 +235,7 @@ module dtq_traceback
       rd_ts    = src_ts;
       rd_pages = src.job.pages;
       rd_phase = '0;
-      rd_left  = src_ts ? ReadsW'((src_stages >> 3) + (src_stages >> 4)) : ReadsW'(src_stages >> 3);
+      rd_left  = ReadsW'(src_stages >> 3);
       rd_pair  = src_ts ? PairW'(1) : PairW'((src_stages >> 3) - 1'b1);
     end else begin
       rd_ts    = cur_q.ts;
@@ -232,36 +246,30 @@ module dtq_traceback
     end
   end
 
-  // A block that starts as the previous one forms its last zero beat also
-  // counts that beat
-  assign space_read = (32'(out_count) + 32'(rd_pend_q) + 32'(item_valid) + 32'(form_fill))
-      < OutDepth;
+  // A block that starts as the previous one forms its last zero or kept beat
+  // also counts that beat
+  assign space_read = (32'(out_count) + 32'(rd_pend_q) + 32'(item_valid) + 32'(form_fill)
+      + 32'(upper_last)) < OutDepth;
   assign issue_rd = (start || (run_q && !kill_run)) && (rd_left != '0) && space_read;
   assign rd_valid_o = issue_rd;
   assign rd_page_o = rd_pages[rd_pair[PairW-1:PairW-2]];
   assign rd_pair_o = rd_pair[SurvRowW-2:0];
-  assign rd_peek = rd_ts && (rd_phase == 2'd0);
+  assign rd_peek = rd_ts && !rd_phase;
 
+  // A transform-skip page frees at the lower pair of its last CG, as the
+  // upper pair is kept by then
   always_comb begin
-    phase_next = '0;
+    phase_next = 1'b0;
     if (!rd_ts) begin
       pair_next = rd_pair - 1'b1;
       page_end  = (rd_pair[SurvRowW-2:0] == '0);
+    end else if (!rd_phase) begin
+      pair_next  = rd_pair - 1'b1;
+      phase_next = 1'b1;
+      page_end   = 1'b0;
     end else begin
-      unique case (rd_phase)
-        2'd0: begin
-          pair_next  = rd_pair - 1'b1;
-          phase_next = 2'd1;
-        end
-        2'd1: begin
-          pair_next  = rd_pair + 1'b1;
-          phase_next = 2'd2;
-        end
-        default: begin
-          pair_next = rd_pair + PairW'(2);
-        end
-      endcase
-      page_end = (rd_phase == 2'd2) && ((rd_pair[SurvRowW-2:0] == '1) || (rd_left == ReadsW'(1)));
+      pair_next = rd_pair + PairW'(3);
+      page_end  = (rd_pair[SurvRowW-2:1] == '1) || (rd_left == ReadsW'(1));
     end
   end
 
@@ -348,6 +356,11 @@ module dtq_traceback
 
   assign form_cg_coded = form_data && (cur_q.ts ? !ts_skip_q : dec_cg_coded);
 
+  // Item-stage records: the kept upper pair for the second beat of a CG
+  dtq_surv_rec_t [TbBeatItems-1:0] form_rec;
+
+  assign form_rec = form_upper ? upper_rec_q : in_rec;
+
   // Per item: whether the path is coded there, the node entering it and the
   // state that quantized it
   always_comb begin
@@ -417,6 +430,7 @@ module dtq_traceback
       rd_pend_q     <= 1'b0;
       rd_peek_q     <= 1'b0;
       rd_last_q     <= 1'b0;
+      upper_valid_q <= 1'b0;
     end else begin
       // Queue
       if (push) begin
@@ -458,8 +472,12 @@ module dtq_traceback
       end
 
       // Decode
+      if (form_upper) begin
+        upper_valid_q <= 1'b0;
+      end
       if (rd_pend_q && rd_peek_q && !kill_run) begin
-        ts_skip_q <= (rd_data_i[TbBeatItems-1].edge_kind == EdgeSkip);
+        ts_skip_q     <= (rd_data_i[TbBeatItems-1].edge_kind == EdgeSkip);
+        upper_valid_q <= 1'b1;
       end
       if (form_data && !cur_q.ts) begin
         node_q <= skipping ? node_q : node[TbBeatItems];
@@ -483,8 +501,9 @@ module dtq_traceback
       // An abandoned block that has formed its first beat is completed with
       // zero beats, so that the back end never holds a partial block
       if (kill_run && !start) begin
-        reads_left_q <= '0;
-        held_q       <= '0;
+        reads_left_q  <= '0;
+        held_q        <= '0;
+        upper_valid_q <= 1'b0;
         if (first_q) begin
           run_q <= 1'b0;
         end
@@ -512,6 +531,9 @@ module dtq_traceback
   end
 
   always_ff @(posedge clk_i) begin
+    if (rd_pend_q && rd_peek_q) begin
+      upper_rec_q <= rd_data_i;
+    end
     if (push) begin
       queue_q[tail_q].job <= job_i;
       queue_q[tail_q].hdr <= hdr_i;
@@ -569,7 +591,7 @@ module dtq_traceback
       .form_last_i    (form_last),
       .form_cg_coded_i(form_cg_coded),
       .form_dq_i      (cur_q.dq),
-      .form_rec_i     (in_rec),
+      .form_rec_i     (form_rec),
       .form_live_i    (dec_live),
       .form_enter_i   (dec_enter),
       .form_state_i   (dec_state),
@@ -632,10 +654,17 @@ module dtq_traceback
   `DTQ_ASSERT(
       TsPeekEdge,
       rd_pend_q && rd_peek_q |-> (rd_data_i[TbBeatItems-1].edge_kind == EdgeCoded) || (rd_data_i[TbBeatItems-1].edge_kind == EdgeSkip))
-  `DTQ_ASSERT(TsCodedCgEdges, form_data && cur_q.ts && !ts_skip_q |-> ts_pair_coded(in_rec))
-  `DTQ_ASSERT(PeekOnlyInTs, rd_pend_q && rd_peek_q |-> cur_q.ts)
+  `DTQ_ASSERT(TsCodedCgEdges, form_data && cur_q.ts && !ts_skip_q |-> ts_pair_coded(form_rec))
+  `DTQ_ASSERT(PeekOnlyInTs, (rd_pend_q && rd_peek_q) || upper_valid_q |-> run_q && cur_q.ts)
+  `DTQ_ASSERT(UpperKeptOnce, rd_pend_q && rd_peek_q && upper_valid_q |-> form_upper || kill_run)
+  `DTQ_ASSERT(UpperNotWithRead, !(form_read && form_upper))
+  `DTQ_ASSERT(UpperFormedBeforeStart, start |-> !upper_valid_q || form_upper)
   `DTQ_ASSERT(ScalarFillStateZero, run_q && !cur_q.dq |-> fill_state_q == '0)
   `DTQ_COVER(TsSkippedCg, form_data && cur_q.ts && ts_skip_q)
+  `DTQ_COVER(UpperWithPeek, form_upper && rd_pend_q && rd_peek_q)
+  `DTQ_COVER(UpperAtBlockEnd, upper_last && form_last)
+  `DTQ_COVER(UpperWaitsForRead, upper_due && !form_upper)
+  `DTQ_COVER(AbandonWithUpperKept, kill_run && upper_valid_q)
   `DTQ_COVER(StartWithoutQueue, bypass && issue_rd)
   `DTQ_COVER(StartAtEnding, start && ending)
   `DTQ_COVER(AbandonAfterFirstBeat, kill_run && !first_q && (beat_q != total_q))
