@@ -466,9 +466,10 @@ there). The order is the same for transform-skip jobs, whose processed CGs
 cover the whole region, so no zero beats follow them. Their loop has a
 single node, so the path inside a CG depends only on the edge taken at the
 CG's last position in processing order (scan index 15). Traceback reads the
-CG's upper row pair for that edge first, then the lower pair and the upper
-pair again, and sends the two beats of the CG from the second and third
-reads.
+CG's upper row pair for that edge first and keeps it in a register, then
+reads the lower pair. The lower pair gives the first beat of the CG. The kept
+pair gives the second beat in the cycle the next CG's upper pair returns,
+or one cycle after the lower pair of the last CG of the block.
 
 The survivor memory of a lane is split into an even-row bank and an odd-row
 bank, each with one read and one write port. A survivor row holds four
@@ -477,9 +478,11 @@ eight stages of one beat. The path through the eight stages is found in the
 cycle the pair returns, from the node at the pair's upper end, by chaining
 the node maps of the stages in three levels. The levels of the beat are
 formed in the next cycle, and the beat then enters a four-beat output FIFO.
-A processed CG takes two beat cycles, a transform-skip CG three, and a zero
-beat one cycle. A page is freed in the cycle the traceback reads its last
-row pair, and the abandon rules of section `Block Turnover`_ are unchanged.
+A processed CG takes two beat cycles, and a zero beat one cycle. A page is
+freed in the cycle the traceback reads its last row pair, which for a
+transform-skip block is the lower pair of the page's last CG. An abandon
+drops a kept pair with the rest of the block, and the abandon rules of
+section `Block Turnover`_ are unchanged.
 
 The timing with a group decision that takes a beat every cycle is given
 below. A block handed over to an idle traceback starts in the cycle of the

@@ -995,15 +995,16 @@ The points below are not covered or are covered in part.
   assertion of the loop (``PresentJobsLive`` or ``PosOfPresentEntry``).
   ``cancel_early`` and ``cancel_traceback_start`` passed with it. No
   scoreboard comparison was shown to catch the fault on its own.
-* ``residence_ts_32x32`` misses both budgets and is listed as a known
-  issue. On seeds 51 and 52 every method gave 11 cycles from the last input
-  beat to the first loop position (budget 8) and 241 from the last loop
-  position to the metric beat (budget 200). Of the 241, 17 are to the
-  traceback hand-off, 23 to the first level beat, 197 are level beats and
-  5 lead to the metric beat. The level beats follow the traceback, which
-  takes three read cycles per transform-skip CG (192 for 64 CGs) where a
-  transform-coded CG takes two. The dense 32x32 DQ job of
-  ``residence_32x32`` gave 7 and 180 on the same build.
+* ``residence_ts_32x32`` misses the budget from the last input beat to the
+  first loop position and is listed as a known issue. On seeds 51 and 52
+  every method gave 180 cycles from the last loop position to the metric
+  beat (budget 200), and 10 or 11 cycles from the last input beat to the
+  first loop position (budget 8). Method 0 gave 11. The NOTE lines give 17
+  cycles to the traceback hand-off, 23 to the first level beat and 141 of
+  level beats, with the metric beat in the cycle of the last level beat.
+  Traceback reads two row pairs per transform-skip CG, as for a
+  transform-coded CG. The dense 32x32 DQ job of ``residence_32x32`` gave 7
+  and 180 on the same build.
 * Coverage of the RTL's lines and branches, the formal proofs and the
   mutants have their own sections and targets.
 

@@ -200,10 +200,10 @@ Each line gives a known issue and its reason.
   whole.
 - Gate level: only the job queue's netlist has been started from X. The
   one-lane top has not been simulated at gate level, from X or with a test.
-- Transform-skip traceback takes three read cycles per CG, so a 32x32
-  transform-skip block's traceback can take 192 cycles and its residence
-  after the loop exceeds the 200-cycle budget of a transform-coded block.
-  This was not measured.
+- A dense transform-skip 32x32 job reaches its first loop position 10 or
+  11 cycles after its last input beat, over the 8-cycle budget (test
+  `residence_ts_32x32`, a known issue). Its residence after the loop is 180
+  cycles, within the 200-cycle budget.
 - The coefficient buffer's register of the last top tile holds one tile. If
   another block ends within a few cycles before a dense block's read
   request, the first tile comes from the SRAM and that block misses the
