@@ -135,7 +135,7 @@ table below. Every unit run meets 400 MHz.
 
 | Unit | Cells | Worst setup slack | Commit |
 | --- | --- | --- | --- |
-| `dtq_traceback` | 32,871 | +151.1 ps on a port path, +855.7 ps inside | 78601cc |
+| `dtq_traceback` | 37,239 | +320.1 ps on a port path, +952.3 ps inside | 50e1047 |
 | `dtq_survivor_mem` | 7,411 with 36 `fakeregfile_128x64` | +91.7 ps at a macro write address | bcbcaf3 |
 | `dtq_group_dec` | 133,490 | +768.1 ps | edec7a4 |
 | `dtq_dequant` | 62,672 | +821.1 ps | 388568b |
