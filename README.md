@@ -135,7 +135,7 @@ table below. Every unit run meets 400 MHz.
 
 | Unit | Cells | Worst setup slack | Commit |
 | --- | --- | --- | --- |
-| `dtq_traceback` | 32,871 | +151.1 ps on a port path, +855.7 ps inside | 78601cc |
+| `dtq_traceback` | 37,239 | +320.1 ps on a port path, +952.3 ps inside | 50e1047 |
 | `dtq_survivor_mem` | 7,411 with 36 `fakeregfile_128x64` | +91.7 ps at a macro write address | bcbcaf3 |
 | `dtq_group_dec` | 133,490 | +768.1 ps | edec7a4 |
 | `dtq_dequant` | 62,672 | +821.1 ps | 388568b |
@@ -224,10 +224,10 @@ Each line gives a known issue and its reason.
   but has not run a test. `make gate-smoke` needs more than 8 GB to flatten
   the lane's netlist, and the Verilator model of both flattened netlists
   has not been built. The Icarus compile of `make gate-reset` needs 10.0 GB.
-- Transform-skip traceback takes three read cycles per CG, so a 32x32
-  transform-skip block's traceback can take 192 cycles and its residence
-  after the loop exceeds the 200-cycle budget of a transform-coded block.
-  This was not measured.
+- A dense transform-skip 32x32 job reaches its first loop position 10 or
+  11 cycles after its last input beat, over the 8-cycle budget (test
+  `residence_ts_32x32`, a known issue). Its residence after the loop is 180
+  cycles, within the 200-cycle budget.
 - The coefficient buffer's register of the last top tile holds one tile. If
   another block ends within a few cycles before a dense block's read
   request, the first tile comes from the SRAM and that block misses the
