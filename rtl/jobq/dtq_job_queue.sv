@@ -358,16 +358,39 @@ module dtq_job_queue
     end
   end
 
+  // Lowest pending job first
+  logic              abandon_pick;
+  logic [JobIdW-1:0] abandon_pick_job;
+
   always_comb begin
-    abandon_job_o = '0;
+    abandon_pick_job = '0;
     for (int j = NumJobs - 1; j >= 0; j--) begin
       if (abandon_ready[j]) begin
-        abandon_job_o = JobIdW'(j);
+        abandon_pick_job = JobIdW'(j);
       end
     end
   end
 
-  assign abandon_valid_o = |abandon_ready;
+  assign abandon_pick = |abandon_ready;
+
+  // The broadcast is registered, because it fans out to every lane and
+  // accountant, whose abandon paths are long. A picked job cannot be offered
+  // in the next cycle, since a pending abandon is never chosen for dispatch.
+  logic              abandon_valid_q;
+  logic [JobIdW-1:0] abandon_job_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abandon_valid_q <= 1'b0;
+      abandon_job_q   <= '0;
+    end else begin
+      abandon_valid_q <= abandon_pick;
+      abandon_job_q   <= abandon_pick_job;
+    end
+  end
+
+  assign abandon_valid_o = abandon_valid_q;
+  assign abandon_job_o   = abandon_job_q;
 
   // ===========================================================================
   // Retirement
@@ -376,7 +399,8 @@ module dtq_job_queue
 
   assign retire = valid_q[head_q] && done_q[0][head_q] && done_q[1][head_q] && done_q[2][head_q]
                && blk_done_q[head_q] && !jobs_held_q[head_q] && !abandon_q[head_q]
-               && !(disp_busy && (disp_job == head_q));
+               && !(disp_busy && (disp_job == head_q))
+               && !(abandon_valid_q && (abandon_job_q == head_q));
 
   assign retire_valid_o = retire;
   assign retire_job_o = head_q;
@@ -550,7 +574,7 @@ module dtq_job_queue
           // Abandon pending until broadcast
           if (cancel_match[j] || len_abandon[j]) begin
             abandon_q[j] <= 1'b1;
-          end else if (abandon_valid_o && (abandon_job_o == JobIdW'(j))) begin
+          end else if (abandon_pick && (abandon_pick_job == JobIdW'(j))) begin
             abandon_q[j] <= 1'b0;
           end
 
@@ -703,6 +727,10 @@ module dtq_job_queue
   `DTQ_ASSERT(BankCountNoUnderflow,
               retire && bound_q[head_q] |-> bank_count_q[bank_q[head_q]] != '0)
   `DTQ_ASSERT(SwapOnlyOnAdmission, swap_o |-> admit && desc_q.slice_start)
+
+  // Registered abandon
+  `DTQ_ASSERT(AbandonNotOffered, abandon_valid_q |-> !(disp_busy && (disp_job == abandon_job_q)))
+  `DTQ_ASSERT(AbandonPickLive, abandon_pick |-> valid_q[abandon_pick_job])
 
   // Known outputs
   `DTQ_ASSERT_KNOWN(ControlKnown, {desc_ready_o, cancel_ready_o, qp_req_valid_o, blk_job_valid_o,
