@@ -466,9 +466,10 @@ An honoured cancel has these effects, all visible from the next cycle:
   ``cancel_free_valid_o`` pulses with the job id and the coefficient buffer
   returns the reservation, otherwise the queue returns the job's page count to
   its credits itself, two cycles after the cancel;
-* ``abandon_valid_o`` pulses once with the job id, no earlier than the cycle
-  after the cancel and never while the job is being offered on the dispatch
-  port (it then follows the transfer).
+* ``abandon_valid_o`` pulses once with the job id, no earlier than the
+  second cycle after the cancel and never while the job is being offered on
+  the dispatch port (it then follows the transfer). The pulse comes from a
+  register, one cycle after the queue picks the lowest pending job id.
 
 The lanes and the output unit drop every record of an abandoned job that they
 have accepted. A cancelled job completes with one metric beat of status
@@ -493,7 +494,8 @@ The head job retires when all of the following hold:
 * its bit of ``jobs_held_i`` was low in the previous cycle (a lane must raise
   the bit no later than the cycle after it accepts the job, and the output
   unit no later than the cycle after it takes a record of it);
-* it has no abandon broadcast pending.
+* it has no abandon broadcast pending, and its abandon is not on
+  ``abandon_valid_o`` in this cycle.
 
 ``retire_valid_o`` pulses with ``retire_job_o`` equal to the head. From the
 next cycle the entry is free, ``head_o`` has moved on, and the bank's in-flight
