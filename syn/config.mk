@@ -42,12 +42,23 @@ export PLACE_DENSITY      ?= 0.55
 # =============================================================================
 # Per-unit floorplans
 # =============================================================================
-# The job queue has 3,196 port bits on a perimeter of about 420 um. On one
-# layer per edge the pins fill most tracks at the edge, so they are spread
-# over two layers per edge to leave room for the routes that enter there.
+# The job queue has 3,203 port bits. The pin placer fills the slots nearest
+# their logic first, so on a die sized from the cell area the scaling-list
+# feedthrough (sl_rd_list_i to disp_list_o) took every slot of M5 and M7
+# along 70 um of one edge, beside the parameter macros. The die is sized from
+# the pins instead: at one pin per four tracks on two layers per edge there
+# are 9.1 slots per um of edge, and a 140 um die gives about 5,000 slots, so
+# the pins fill two thirds of them and a full stretch carries half the wires
+# it did. The wider macro halo keeps the macro pins, which sit on one side,
+# clear of the port pins at the die edge.
 ifeq ($(DESIGN_NAME),dtq_job_queue)
+export CORE_UTILIZATION    =
+export DIE_AREA            = 0 0 140 140
+export CORE_AREA           = 1.08 1.08 138.92 138.92
 export IO_PLACER_H         = M4 M6
 export IO_PLACER_V         = M5 M7
+export PLACE_PINS_ARGS     = -min_distance 4 -min_distance_in_tracks
+export MACRO_PLACE_HALO    = 6 6
 endif
 
 # Per-corner slack and unrouted nets, written after the flow's final report
