@@ -23,6 +23,7 @@ ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec.*"
                      r"Peak memory: (\d+)KB")
 CORNER_LINE = re.compile(r"^(setup|hold)\s+(\S+)\s+(-?[\d.]+)$")
 UNROUTED_LINE = re.compile(r"^unrouted\s+(\d+)$")
+KILLED = re.compile(r"Command terminated by signal (\d+)")
 
 
 class Layout:
@@ -58,15 +59,20 @@ class Layout:
             log = self.logs / f"{step}.log"
             if not log.is_file():
                 continue
-            match = ELAPSED.search(log.read_text(errors="replace"))
+            text = log.read_text(errors="replace")
+            killed = KILLED.search(text)
+            match = ELAPSED.search(text)
+            last_step = step
+            if match:
+                hours, minutes, secs, kb = match.groups()
+                seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+                peak_kb = max(peak_kb, int(kb))
+            if killed:
+                self.problems.append(f"{step} killed by signal {killed.group(1)}")
+                break
             if not match:
                 self.problems.append(f"{step} did not finish (no elapsed time in its log)")
-                last_step = step
                 break
-            hours, minutes, secs, kb = match.groups()
-            seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
-            peak_kb = max(peak_kb, int(kb))
-            last_step = step
         if last_step is None:
             self.problems.append(f"no flow logs in {self.logs}")
         self.values["wall"] = seconds
