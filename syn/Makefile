@@ -14,13 +14,19 @@ ORFS          = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PROJECT_ROOT)/s
 RESULTS       = results/asap7/$(1)/base/1_2_yosys.v
 STAT          = reports/asap7/$(1)/base/synth_stat.txt
 LANE_HOME     = $(SYN_HOME)/dtq_lane
+ACCT_HOME     = $(SYN_HOME)/dtq_rate_acct
 
 # Six flattened lanes do not fit this machine's memory, so dtq_top is built
-# bottom up: the lane on its own, then the top with the lane as a black box,
-# and the two netlists are linked for timing. Area and cells of the whole
-# design are the top's own plus six times the lane's.
+# bottom up: the lane and the rate accountant on their own, then the top with
+# both as black boxes, and the netlists are linked for timing. The accountant
+# is built apart because the front end gives each instance its own module, so
+# the top would map all six copies, and it takes no parameters, so one netlist
+# serves them all. Hierarchical synthesis of the top by module size fails on
+# the black-box lane, which has no cost. Area and cells of the whole design
+# are the top's own plus six times the lane's and six times the accountant's.
 ifeq ($(DESIGN_NAME),dtq_top)
-NETLISTS      = $(WORK_HOME)/dtq_top_linked.v $(LANE_HOME)/$(call RESULTS,dtq_lane)
+NETLISTS      = $(WORK_HOME)/dtq_top_linked.v $(LANE_HOME)/$(call RESULTS,dtq_lane) \
+                $(ACCT_HOME)/$(call RESULTS,dtq_rate_acct)
 else
 NETLISTS      = $(WORK_HOME)/$(call RESULTS,$(DESIGN_NAME))
 endif
@@ -33,17 +39,19 @@ synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 ifeq ($(DESIGN_NAME),dtq_top)
 	$(ORFS) DESIGN_NAME=dtq_lane WORK_HOME=$(LANE_HOME) $(LANE_HOME)/$(call RESULTS,dtq_lane)
-	$(ORFS) DESIGN_NAME=dtq_top WORK_HOME=$(WORK_HOME) SYNTH_BLACKBOXES=dtq_lane \
+	$(ORFS) DESIGN_NAME=dtq_rate_acct WORK_HOME=$(ACCT_HOME) $(ACCT_HOME)/$(call RESULTS,dtq_rate_acct)
+	$(ORFS) DESIGN_NAME=dtq_top WORK_HOME=$(WORK_HOME) SYNTH_BLACKBOXES="dtq_lane dtq_rate_acct" \
 	  SYNTH_HIERARCHICAL=0 $(WORK_HOME)/$(call RESULTS,dtq_top)
-	perl -0pe 's/\bdtq_lane #\((?:[^()]|\([^()]*\))*\)/dtq_lane/g' \
+	perl -0pe 's/\b(dtq_lane|dtq_rate_acct) #\((?:[^()]|\([^()]*\))*\)/$$1/g' \
 	  $(WORK_HOME)/$(call RESULTS,dtq_top) > $(WORK_HOME)/dtq_top_linked.v
 else
 	$(ORFS) DESIGN_NAME=$(DESIGN_NAME) WORK_HOME=$(WORK_HOME) $(WORK_HOME)/$(call RESULTS,$(DESIGN_NAME))
 endif
 	$(MAKE) sta
 
-# The lane instances lose their parameter values above, because the timing
-# reader takes none on a cell; every value is the lane's default but LaneId,
+# The lane and accountant instances lose their parameter values above,
+# because the timing reader takes none on a cell. The accountant's are all
+# local constants, and every value of the lane's is its default but LaneId,
 # which only sets a field that the output unit checks in simulation.
 sta:
 	@for f in $(NETLISTS); do test -f $$f || { echo "sta: missing netlist $$f"; exit 1; }; done
@@ -53,7 +61,8 @@ sta:
 	grep -q '^unit ' $(WORK_HOME)/sta.log
 	grep -H 'Chip area for \(top \)\?module\|^ *[0-9]* *[0-9.E+]* cells$$\|fake' \
 	  $(WORK_HOME)/$(call STAT,$(DESIGN_NAME)) \
-	  $(if $(filter dtq_top,$(DESIGN_NAME)),$(LANE_HOME)/$(call STAT,dtq_lane)) \
+	  $(if $(filter dtq_top,$(DESIGN_NAME)),$(LANE_HOME)/$(call STAT,dtq_lane) \
+	    $(ACCT_HOME)/$(call STAT,dtq_rate_acct)) \
 	  | grep -v submodules | tee $(WORK_HOME)/area.log
 
 pnr:
