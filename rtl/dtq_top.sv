@@ -147,6 +147,8 @@ module dtq_top
 
   logic                                   abandon_valid;
   logic              [JobIdW-1:0]         abandon_job;
+  logic                                   lane_abandon_valid [NumLanes];
+  logic              [JobIdW-1:0]         lane_abandon_job   [NumLanes];
   logic              [NumJobs-1:0]        lane_jobs_held   [NumLanes];
   logic              [NumJobs-1:0]        out_jobs_held;
   logic              [NumJobs-1:0]        jobs_held;
@@ -274,6 +276,8 @@ module dtq_top
       .ring_reserve_tiles_o(ring_reserve_tiles),
       .abandon_valid_o     (abandon_valid),
       .abandon_job_o       (abandon_job),
+      .lane_abandon_valid_o(lane_abandon_valid),
+      .lane_abandon_job_o  (lane_abandon_job),
       .jobs_held_i         (jobs_held),
       .job_info_o          (job_info),
       .head_o              (ring_head),
@@ -388,8 +392,8 @@ module dtq_top
         .tile_i         (tile[lane*NumSlots+:NumSlots]),
         .rate_wr_valid_i(rate_wr_valid),
         .rate_wr_i      (rate_wr),
-        .abandon_valid_i(abandon_valid),
-        .abandon_job_i  (abandon_job),
+        .abandon_valid_i(lane_abandon_valid[lane]),
+        .abandon_job_i  (lane_abandon_job[lane]),
         .jobs_held_o    (lane_jobs_held[lane]),
         .res_valid_o    (res_valid[lane]),
         .res_ready_i    (res_ready[lane]),

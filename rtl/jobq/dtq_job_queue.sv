@@ -66,9 +66,11 @@ module dtq_job_queue
     output logic [     LaneW-1:0] ring_reserve_lane_o,
     output logic [RingCountW-1:0] ring_reserve_tiles_o,
 
-    // Abandon broadcast
+    // Abandon broadcast, to the output unit and one copy per lane
     output logic               abandon_valid_o,
     output logic [ JobIdW-1:0] abandon_job_o,
+    output logic               lane_abandon_valid_o [NumLanes],
+    output logic [ JobIdW-1:0] lane_abandon_job_o   [NumLanes],
     input  logic [NumJobs-1:0] jobs_held_i,
 
     // Output unit
@@ -391,6 +393,21 @@ module dtq_job_queue
 
   assign abandon_valid_o = abandon_valid_q;
   assign abandon_job_o   = abandon_job_q;
+
+  // Each lane takes its own copy, because the abandon path through a lane's
+  // traceback to its survivor read address leaves no time for the fan-out
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane_abandon
+    dtq_copy_reg #(
+        .T(logic [JobIdW-1:0])
+    ) u_copy (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(abandon_pick),
+        .data_i (abandon_pick_job),
+        .valid_o(lane_abandon_valid_o[lane]),
+        .data_o (lane_abandon_job_o[lane])
+    );
+  end
 
   // ===========================================================================
   // Retirement
@@ -730,6 +747,9 @@ module dtq_job_queue
 
   // Registered abandon
   `DTQ_ASSERT(AbandonNotOffered, abandon_valid_q |-> !(disp_busy && (disp_job == abandon_job_q)))
+  `DTQ_ASSERT(LaneAbandonCopies,
+              lane_abandon_valid_o[0] == abandon_valid_q
+              && (!abandon_valid_q || (lane_abandon_job_o[0] == abandon_job_q)))
   `DTQ_ASSERT(AbandonPickLive, abandon_pick |-> valid_q[abandon_pick_job])
 
   // Known outputs

@@ -65,8 +65,7 @@ SystemVerilog for one 400 MHz clock on ASAP7.
 ## Build and test
 
 The test command is `make -j4 --output-sync=target ci` (lint, test, elab,
-formal and mutants), which `.ci/run` calls. `make coverage` is not yet part
-of it (Known issues). It needs Verilator with
+formal, mutants and coverage), which `.ci/run` calls. It needs Verilator with
 `verilator_coverage`, Yosys with the slang front end and `yosys-abc`,
 SymbiYosys with Bitwuzla, eqy, GCC, Python 3 and NumPy. The gate-level
 targets also need Icarus Verilog, and synthesis and layout need the OpenROAD
@@ -158,33 +157,46 @@ the cell counts are of mapped ASAP7 cells.
 
 ### Layout and gate level
 
-No unit has been routed. Port delays in `syn/constraint.sdc` are now taken
-from the clock pin of one flip-flop of the unit, because the neighbouring
-units launch and capture on the same clock tree. Measured from the clock
-port, every input failed hold by the tree's insertion delay of 267 to 338
-ps, which accounts for the 3,566 hold buffers of the earlier job-queue
-layout. With the change, `make pnr DESIGN_NAME=dtq_job_queue` needed no hold
-or setup buffer after the clock tree (setup +68.5 ps, hold +38.9 ps), and its
-3,196 port bits are placed on two metal layers per edge, which takes them
-from 72% to 41% of the edge slots. That run was still in global routing,
-with overflow in its 26th extra iteration, when it was stopped with the
-machine's other work. The loop (`dtq_trellis`, 195,960 cells) and the rate
-estimator (145,085 cells) are too large to route on this machine, so the
-loop is to be laid out by its parts. Its registered transform-skip part
-`dtq_trellis_ts` (17,765 cells) fits, and the add-compare-select and edge
-parts are combinational and are timed only inside the loop.
+Each unit is laid out alone by `make pnr DESIGN_NAME=<unit>` from
+`syn/config.mk` and `syn/constraint.sdc`, at 400 MHz with the slow (WC) and
+fast (BC) corners. Port delays are taken from the clock pin of one flip-flop
+of the unit, because the neighbouring units launch and capture on the same
+clock tree. The table below gives the runs of commit c8fcae1 with the
+floorplans of this tree. The RTL of the first two units is unchanged since,
+and the job queue has since gained the abandon registers described under
+Synthesis.
 
-`make gate-reset-jobq` starts the job queue's netlist from X in Icarus
-Verilog and passes: every one of its 17 control outputs is known from the
-second reset cycle through 200 cycles after reset. `make gate-reset` makes
-the same check on the one-lane top (`SYNTH_LANES=1`), with the platform's
-cell models, and passes. Its 10 control outputs (every TVALID and TREADY,
-`desc_ready_o`, `cancel_ready_o`, `pready_o`, `m_axi_arvalid_o`,
-`m_axi_rready_o` and `irq_o`) are known from the second reset cycle through
-200 cycles after reset. The run linked the top's netlist (311,628 cells,
-lane black-boxed, from `make gate-synth`) with the lane's netlist (660,043
-cells, from the lane step of `make synth`), both synthesized from commit
-c8fcae1.
+| Unit | Cells | Utilization | Setup WC / BC | Hold WC / BC | DRC | Unrouted | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `dtq_trellis_ts` | 18,123 | 41.0% | +303.9 / +856.2 ps | +81.7 / +37.0 ps | 0 | 0 | complete |
+| `dtq_survivor_mem` | 16,669 and 36 macros | 42.3% | +154.3 ps after global route | +39.4 ps after global route | | | detailed route killed at 7.9 GB, 841 violations at 30% of the first pass |
+| `dtq_job_queue` | 36,180 and 3 macros | 26.4% | +4.5 ps after global route | +39.4 ps after global route | | | detailed route stopped at 9.0 GB, 0 violations at 20% of the first pass |
+
+Global routing of both unfinished units converges with no overflow, and
+their detailed routing needs more memory than was free beside the other
+builds on this machine, which gave each layout 9 GB. The job queue's earlier
+congestion came from its pins: on a 108 um die the pin placer filled every
+M5 and M7 slot along 70 um of the bottom edge with the scaling-list
+feed-through (`sl_rd_list_i` and `disp_list_o`, 793 pins), beside the
+parameter macros. Its die is now sized from its 3,203 pins (140 by 140 um,
+pins four tracks apart) with a 6 um macro halo, and global routing converges
+after 2 extra iterations where the earlier run still overflowed after 26. The
+loop (`dtq_trellis`, 195,960 cells) and the rate estimator (145,085 cells)
+are too large to route on this machine, so the loop is laid out by its
+registered transform-skip part, and its add-compare-select and edge parts
+are combinational and are timed only inside the loop. The traceback, the
+output unit's per-lane ring and accountant, the coefficient buffer and the
+remaining units have not been laid out.
+
+`make gate-reset` starts the one-lane top (`SYNTH_LANES=1`) from X in Icarus
+Verilog with the platform's cell models and passes. Its 10 control outputs
+(every TVALID and TREADY, `desc_ready_o`, `cancel_ready_o`, `pready_o`,
+`m_axi_arvalid_o`, `m_axi_rready_o` and `irq_o`) are known from the second
+reset cycle through 200 cycles after reset. The run linked the top's netlist
+(311,628 cells, lane black-boxed, from `make gate-synth`) with the lane's
+netlist (660,043 cells, from the lane step of `make synth`), both from commit
+c8fcae1. `make gate-reset-jobq` makes the same check on the job queue alone
+and passes for its 17 control outputs.
 
 The table below gives the cost of each gate-level step on this machine.
 
