@@ -119,7 +119,12 @@ ready are single-cycle pulses unless stated otherwise.
    * - ``abandon_valid_o``, ``abandon_job_o``
      - out
      - 1, ``JobIdW``
-     - Abandon broadcast to every lane and the output unit
+     - Abandon broadcast to the output unit and the registers
+   * - ``lane_abandon_valid_o``, ``lane_abandon_job_o``
+     - out
+     - ``NumLanes`` x (1, ``JobIdW``)
+     - The same broadcast, one register copy per lane, equal to the above in
+       every cycle
    * - ``jobs_held_i``
      - in
      - ``NumJobs``
