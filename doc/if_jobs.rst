@@ -123,8 +123,9 @@ ready are single-cycle pulses unless stated otherwise.
    * - ``lane_abandon_valid_o``, ``lane_abandon_job_o``
      - out
      - ``NumLanes`` x (1, ``JobIdW``)
-     - The same broadcast, one register copy per lane, equal to the above in
-       every cycle
+     - The same broadcast, one register copy per lane. The valid equals
+       ``abandon_valid_o`` in every cycle, and the job id equals
+       ``abandon_job_o`` while it is valid.
    * - ``jobs_held_i``
      - in
      - ``NumJobs``
