@@ -87,21 +87,27 @@ flow in `FLOW_HOME`.
 ## Measured results
 
 The figures below were measured in this repository by the make target named
-beside each. The targets are the requirements' figures.
+beside each, on the RTL of commit 35ea3be unless a commit is named. The
+targets are the requirements' figures.
+
+This tree is not released as 1.0. A release needs every unit laid out
+clean at both corners, the synthesized netlist through a top-level test and
+a whole-design timing run on its own RTL, and the Known issues below say
+which of these are still open.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Sustained throughput on the fixed mix, every output ready on 90% of cycles, batches two to five of six, added over eight seeds | at least 4.0 coefficients per cycle | 4.158 over eight seeds (921,600 coefficients in 221,651 cycles); slowest seed 4.008, slowest single batch 3.581 | `make test`, test `throughput` and its `combined` line |
 | The same with a scaling list on every job | at least 4.0 coefficients per cycle | 4.241 over eight seeds (921,600 coefficients in 217,302 cycles); slowest seed 4.087, slowest single batch 3.399 | `make test`, test `throughput_lists` and its `combined` line |
 | Latency of a dense 16x16 block into an idle lane, first input beat to last level | at most 720 cycles | 604 cycles for every method | `make test`, tests `latency` and `latency_scalar` |
-| Double-precision J within 0.1% of a double-precision trellis | 99% of 10,000 blocks | 99.88% (9,298 of 9,309 blocks of DQ, RDOQ and SDH; 11 misses printed), on commit 600e18a | `make quality` |
-| Post-synthesis setup slack at 400 MHz, ASAP7 slow corner, ideal clock | at least 0 | not measured for the whole design on this tree; every unit synthesized alone after its change meets it (table below), and the output unit and the coefficient buffer were not synthesized | `make synth` |
-| Top-level tests against the reference model | all pass | 94 passed, 0 failed, no known issue | `make test` |
+| Double-precision J within 0.1% of a double-precision trellis | 99% of 10,000 blocks | 99.88% (9,298 of 9,309 blocks of DQ, RDOQ and SDH; 11 misses printed) | `make quality` |
+| Post-synthesis setup slack at 400 MHz, ASAP7 slow corner, ideal clock | at least 0 | @SYNROW@ | `make synth` |
+| Top-level tests against the reference model | all pass | 97 passed, 0 failed, 1 known issue (`residence_ts_32x32`) | `make test` |
 | Unit testbenches | all pass | 10 of 10 pass | `make test` |
-| Line and branch coverage of `rtl/` | 90% each | 98.1% of lines and 96.8% of branches, 37 of 38 cover points hit and 3 waived, on commit 66f6c4b, before this release's RTL changes; not repeated on this tree | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each, every cover point hit | @COVROW@ | `make coverage` |
 | Proofs | all pass | 8 passed, 0 failed: 3 unbounded proofs, 2 bounded at 20 and 16 steps, 3 cover runs | `make formal` |
 | Mutants (30 deliberate one-line faults) | every one killed, at most two waived | 28 killed, 1 proved equivalent by eqy (m24), 1 waived (m53) | `make mutants` |
-| Layout at 400 MHz, both corners | routed, no DRC, no negative slack | none finished (below) | `make pnr` |
+| Layout at 400 MHz, both corners | routed, no DRC, no negative slack | `dtq_trellis_ts` complete and clean; `dtq_survivor_mem` and `dtq_job_queue` not finished (below) | `make pnr` |
 
 The throughput tests run six shuffled batches of the fixed mix back to back.
 Each seed's line divides the coefficients of batches two to five by the
@@ -128,32 +134,49 @@ comes 4 cycles after the last beat.
 
 ### Synthesis
 
-The changed units were synthesized alone (`make synth DESIGN_NAME=<unit>`)
-at the slow corner with an ideal clock, each on the commit named in the
-table below. Every unit run meets 400 MHz.
+`make synth` builds the whole design bottom up, because six flattened lanes
+do not fit this machine's memory. The lane and the rate accountant are
+synthesized alone (the accountant has no parameters, so one netlist serves
+its six instances), then the top with both as black boxes, and the three
+netlists are linked and timed together at the slow corner with an ideal
+clock. The flow maps logic with its own ABC pass even with
+`SYNTH_ARGS = -noabc`, which only skips Yosys's own quick mapping, so the
+cell counts are of mapped ASAP7 cells. The table below gives the sizes of
+that run (lane of commit c8fcae1, accountant and top of commit 1f3a50a).
+
+| Part | Cells | Area | Macros |
+| --- | --- | --- | --- |
+| Top, own logic | 269,120 | 80,107.2 um2 | 4 `fakeram7_256x256`, 8 `fakeram7_256x32`, 114 `fakeregfile_128x64` |
+| Lane, one of six | 660,043 | 96,882.9 um2 | 50 `fakeregfile_128x64` |
+| Rate accountant, one of six | 148,430 | 21,578.7 um2 | 14 `fakeregfile_128x64` |
+| Whole design | 5,119,958 | 790,876.7 um2 | 498 `fakeregfile_128x64`, 4 `fakeram7_256x256`, 8 `fakeram7_256x32` |
+
+That run missed 400 MHz by -899.7 ps (3,239 failing endpoints, hold met at
++47.7 ps). Every failing path started at the dispatcher's offer register and
+ran through the abandon broadcast, which the job queue formed from the offer
+with a compare per job and a 32-entry priority encoder (1,377 ps) and sent
+to six lanes and six accountants. In a lane it reached the survivor memory's
+read address through the slot's entry match and the traceback's page select
+(-899.7 ps), and in the output unit the metric arbiter's grant through the
+accountants' result valid (-515.7 ps). The broadcast now leaves the job
+queue from a register, one cycle later, with one kept register copy per lane
+(commits 4604af6 and 35ea3be), which removes the 1,377 ps and the fan-out
+from both paths. @RETIME@
+
+The units below were synthesized alone (`make synth DESIGN_NAME=<unit>`) on
+the commit named beside each, and each meets 400 MHz.
 
 | Unit | Cells | Worst setup slack | Commit |
 | --- | --- | --- | --- |
+| `dtq_output` with two lanes (`SYNTH_LANES=2`) | 357,020 with 63 `fakeregfile_128x64` | +422.0 ps at a port; +904.5 ps at the ring read copy register, the path that failed at -166.1 ps before | 1f3a50a |
 | `dtq_traceback` | 37,239 | +320.1 ps on a port path, +952.3 ps inside | 50e1047 |
 | `dtq_survivor_mem` | 7,411 with 36 `fakeregfile_128x64` | +91.7 ps at a macro write address | bcbcaf3 |
 | `dtq_group_dec` | 133,490 | +768.1 ps | edec7a4 |
 | `dtq_dequant` | 62,672 | +821.1 ps | 388568b |
 | `dtq_lane_slot` | | +563.9 ps at a port | 97998e8 |
-| `dtq_job_queue` | | +151.0 ps at `desc_ready_o` | 97998e8 |
 | `dtq_trellis` | 195,960 | +177.6 ps | 66f6c4b |
 | `dtq_rate_est` | 145,085 with 14 `fakeregfile_128x64` | +115.7 ps | 66f6c4b |
 | `dtq_trellis_ts` | 17,765 | +777.9 ps | 66f6c4b |
-
-The output unit was not synthesized after the accountant change and the
-per-column registers of the ring read addresses, which address the two paths
-that failed before (-166.1 ps on the reconstruction stream's ring read
-address and -40.3 ps on a ring's read-data row select), because the run
-needs about 14 GB and the machine was shared. The coefficient buffer, whose
-writer now forms the block summary in a one-cycle tree, was not synthesized
-either. The last whole-design run (commit b0feeea, before all of this) is
-described under Known issues. The flow maps logic with its own ABC pass even
-with `SYNTH_ARGS = -noabc`, which only skips Yosys's own quick mapping, so
-the cell counts are of mapped ASAP7 cells.
 
 ### Layout and gate level
 
@@ -218,28 +241,31 @@ this build, so the Verilator model was not built.
 
 Each line gives a known issue and its reason.
 
-- Timing: the whole `dtq_top` was last synthesized at commit b0feeea,
-  before this release's changes, and missed 400 MHz by -590.1 ps at the
-  write enables of the accountants' rate-row copies (fixed since and
-  confirmed on the output unit alone at commit 2178aee, +554.6 ps), which
-  also showed the two ring read paths now registered per macro column. The
-  output unit and the coefficient buffer have not been synthesized since
-  their changes, and the accountant's head-of-queue select fans out to its
-  row and column slots untimed. Synthesis is checked before placement with
-  an ideal clock, so the reset tree and the buffer trees of nets that cross
-  into the lanes are not in any figure.
-- Layout: no unit has been routed. The job queue's hold buffers are traced
-  to the port-delay model and fixed, but its global routing still
-  overflowed. The loop and the rate estimator are too large to route here
-  whole.
+- Timing: @TIMINGKI@ Synthesis is checked before placement with an ideal
+  clock and no buffering, so the reset tree and the buffer trees of
+  high-fan-out nets (the survivor memory's read address drives 36 macro pins
+  from one gate) are in no figure, and only the slow corner is timed.
+- Layout: only `dtq_trellis_ts` has been laid out to the end. The survivor
+  memory and the job queue converge in global routing, but their detailed
+  routing needed more than the 9 GB that each layout could have beside the
+  other builds. The traceback, the output unit's per-lane ring and
+  accountant, the coefficient buffer and the remaining units have not been
+  laid out, and the loop and the rate estimator are too large to route here
+  whole. The job queue's larger die leaves +4.5 ps of setup slack after
+  global routing, and two of its three macros still face the die edge with
+  their pins.
 - Gate level: the one-lane top has been started from X (`make gate-reset`)
   but has not run a test. `make gate-smoke` needs more than 8 GB to flatten
-  the lane's netlist, and the Verilator model of both flattened netlists
-  has not been built. The Icarus compile of `make gate-reset` needs 10.0 GB.
+  the lane's netlist, and the Verilator model of both flattened netlists,
+  estimated at about 11 GB, has not been built. The Icarus compile of
+  `make gate-reset` needs 10.0 GB. Both gate-level netlists are of commit
+  c8fcae1.
 - A dense transform-skip 32x32 job reaches its first loop position 10 or
-  11 cycles after its last input beat, over the 8-cycle budget (test
-  `residence_ts_32x32`, a known issue). Its residence after the loop is 180
-  cycles, within the 200-cycle budget.
+  11 cycles after its last input beat, over the 8-cycle budget of a dense
+  1,024-coefficient job (test `residence_ts_32x32`, a known issue), because
+  its first tile is read from the coefficient SRAM rather than from the
+  register of the last top tile, which only serves transform-coded blocks.
+  Its residence after the loop is 180 cycles, within the 200-cycle budget.
 - The coefficient buffer's register of the last top tile holds one tile. If
   another block ends within a few cycles before a dense block's read
   request, the first tile comes from the SRAM and that block misses the
@@ -252,17 +278,14 @@ Each line gives a known issue and its reason.
   clock edge are not checked, because the simulator treats an asynchronous
   reset as an edge and logic behind a synchronizer flop that starts at 0
   clears only on the first clock edge (verification plan, Limitations).
-- Coverage: `make coverage` ran complete only on commit 66f6c4b, before
-  the traceback, survivor memory, group decision, dequantizer, output unit,
-  job queue, coefficient buffer and lane slot changed. Several of its
-  exclusions name line ranges of those files as they were then. The run was
-  not repeated on this tree, and it stays out of `make ci` until the
-  exclusions follow the changed lines and it passes.
-- Coverage: the cover point of a gap inside a coefficient block (C32) is
-  never hit, because the transform source keeps TVALID high through a
-  block, and C7, C10 and C41 cannot be seen at the ports and are waived in
-  `dv/coverage/exclusions`. The lines and branches not hit are listed in the
-  verification plan, section Coverage.
+- Coverage: C7, C10 and C41 cannot be seen at the ports and are waived in
+  `dv/coverage/exclusions`. The RTL cover properties `ReportWhileOffered`
+  (`dtq_lane_slot`) and `LateCancel` (`dtq_out_metric`) have no hit and no
+  test aimed at them, and `CoverDispOfferHeld` is hit only in the job-queue
+  unit testbench, because the top cannot reach it by the dispatch rules. The
+  unit coverage builds use `-O1`, because GCC 12 crashes at `-Os` on the
+  lane testbench's largest function. The lines and branches not hit are
+  listed in the verification plan, section Coverage.
 - Formal: the dispatch order and dispatch progress properties are proved to
   a bounded depth only (20 steps with two jobs, 15 with four), the output
   unit has no proof, and the lane side of the dispatch handshake is checked
