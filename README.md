@@ -180,7 +180,7 @@ agree with the full run to 0.1 ps on the paths both report.
 | `u_lane/u_traceback` | +1,105.3 ps | `u_out/hdr_q` |
 | Rate accountant, own paths | +1,186.2 ps | `u_tile/e_rate_q` |
 
-The first whole-design run of this session (lane of commit c8fcae1, top and
+The previous whole-design run (lane of commit c8fcae1, top and
 accountant of commit 1f3a50a, linked in full, 14.5 GB for the timing) missed
 400 MHz by -899.7 ps at 3,239 endpoints. Every failing path started at the
 dispatcher's offer register and ran through the abandon broadcast, which the
