@@ -211,6 +211,7 @@ module dtq_top
   logic              [NumLanes-1:0]       done_ready;
   dtq_blk_done_t                          done             [NumLanes];
 
+  logic                                   cancel_done;
   logic                                   cancel_drop;
   logic                                   job_error;
   logic              [StageW-1:0]         slot_left     [NumLaneSlots];
@@ -291,6 +292,7 @@ module dtq_top
       .active_bank_o       (active_bank),
       .swap_o              (bank_swap),
       .bank_busy_o         (bank_busy),
+      .cancel_done_o       (cancel_done),
       .cancel_drop_o       (cancel_drop),
       .job_error_o         (job_error)
   );
@@ -490,7 +492,7 @@ module dtq_top
       .dz_inter_o      (dz_inter),
       .job_done_i      (met_tvalid_o && met_tready_i),
       .job_error_i     (job_error),
-      .cancel_done_i   (abandon_valid),
+      .cancel_done_i   (cancel_done),
       .cancel_drop_i   (cancel_drop),
       .tid_mismatch_i  (tid_mismatch),
       .len_error_i     (len_error),

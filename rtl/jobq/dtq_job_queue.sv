@@ -90,6 +90,7 @@ module dtq_job_queue
     output logic              [NumBanks-1:0] bank_busy_o,
 
     // Events
+    output logic cancel_done_o,
     output logic cancel_drop_o,
     output logic job_error_o
 );
@@ -152,6 +153,7 @@ module dtq_job_queue
   logic          [    JobIdW-1:0] cancel_free_job_q;
   logic                           self_return_valid_q;
   logic          [PageCountW-1:0] self_return_pages_q;
+  logic                           cancel_done_q;
   logic                           cancel_drop_q;
   logic                           job_error_q;
 
@@ -637,6 +639,7 @@ module dtq_job_queue
       cancel_free_job_q   <= '0;
       self_return_valid_q <= 1'b0;
       self_return_pages_q <= '0;
+      cancel_done_q       <= 1'b0;
       cancel_drop_q       <= 1'b0;
       job_error_q         <= 1'b0;
     end else begin
@@ -652,6 +655,7 @@ module dtq_job_queue
         cancel_free_job_q   <= cancel_job;
         self_return_pages_q <= pages_q[cancel_job];
       end
+      cancel_done_q <= cancel_hit;
       cancel_drop_q <= cancel_fire && !cancel_hit;
       job_error_q   <= admit && (chk_status != StatusOk);
     end
@@ -663,6 +667,7 @@ module dtq_job_queue
   assign qp_req_bank_o       = qp_req_bank_q;
   assign cancel_free_valid_o = cancel_free_valid_q;
   assign cancel_free_job_o   = cancel_free_job_q;
+  assign cancel_done_o       = cancel_done_q;
   assign cancel_drop_o       = cancel_drop_q;
   assign job_error_o         = job_error_q;
 
@@ -747,15 +752,23 @@ module dtq_job_queue
 
   // Registered abandon
   `DTQ_ASSERT(AbandonNotOffered, abandon_valid_q |-> !(disp_busy && (disp_job == abandon_job_q)))
-  `DTQ_ASSERT(LaneAbandonCopies,
-              lane_abandon_valid_o[0] == abandon_valid_q
-              && (!abandon_valid_q || (lane_abandon_job_o[0] == abandon_job_q)))
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane_abandon_assert
+    `DTQ_ASSERT(LaneAbandonCopies,
+                lane_abandon_valid_o[lane] == abandon_valid_q
+                && (!abandon_valid_q || (lane_abandon_job_o[lane] == abandon_job_q)))
+  end
   `DTQ_ASSERT(AbandonPickLive, abandon_pick |-> valid_q[abandon_pick_job])
+
+  // Cancel outcome, one event per cancel one cycle later
+  `DTQ_ASSERT(CancelOutcomeOne, cancel_fire |=> cancel_done_o != cancel_drop_o)
+  `DTQ_ASSERT(CancelOutcomeExclusive, !(cancel_done_o && cancel_drop_o))
+  `DTQ_ASSERT(CancelOutcomeOfCancel, cancel_done_o || cancel_drop_o |-> $past(cancel_fire))
 
   // Known outputs
   `DTQ_ASSERT_KNOWN(ControlKnown, {desc_ready_o, cancel_ready_o, qp_req_valid_o, blk_job_valid_o,
                                    disp_valid_o, ring_reserve_valid_o, abandon_valid_o,
-                                   retire_valid_o, swap_o, cancel_free_valid_o, bank_busy_o})
+                                   retire_valid_o, swap_o, cancel_free_valid_o, bank_busy_o,
+                                   cancel_done_o, cancel_drop_o, job_error_o})
 
   // Cover points
   `DTQ_COVER(CoverRingFull, ring_full && desc_full)
