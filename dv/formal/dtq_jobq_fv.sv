@@ -59,6 +59,8 @@ module dtq_jobq_fv
   logic [RingCountW-1:0]   ring_reserve_tiles;
   logic                    abandon_valid;
   logic [JobIdW-1:0]       abandon_job;
+  logic                    lane_abandon_valid [NumLanes];
+  logic [JobIdW-1:0]       lane_abandon_job   [NumLanes];
   dtq_job_out_t            job_info           [NumJobs];
   logic [JobIdW-1:0]       head;
   logic [JobIdW-1:0]       tail;
@@ -67,6 +69,7 @@ module dtq_jobq_fv
   logic                    active_bank;
   logic                    swap;
   logic [NumBanks-1:0]     bank_busy;
+  logic                    cancel_done;
   logic                    cancel_drop;
   logic                    job_error;
 
@@ -161,6 +164,8 @@ module dtq_jobq_fv
       .ring_reserve_tiles_o(ring_reserve_tiles),
       .abandon_valid_o     (abandon_valid),
       .abandon_job_o       (abandon_job),
+      .lane_abandon_valid_o(lane_abandon_valid),
+      .lane_abandon_job_o  (lane_abandon_job),
       .jobs_held_i         (jobs_held_i),
       .job_info_o          (job_info),
       .head_o              (head),
@@ -174,6 +179,7 @@ module dtq_jobq_fv
       .active_bank_o       (active_bank),
       .swap_o              (swap),
       .bank_busy_o         (bank_busy),
+      .cancel_done_o       (cancel_done),
       .cancel_drop_o       (cancel_drop),
       .job_error_o         (job_error)
   );
@@ -184,6 +190,10 @@ module dtq_jobq_fv
       .desc_valid_i    (desc_valid_i),
       .desc_ready_o    (desc_ready),
       .desc_i          (desc),
+      .cancel_valid_i  (cancel_valid_i),
+      .cancel_ready_o  (cancel_ready),
+      .cancel_done_o   (cancel_done),
+      .cancel_drop_o   (cancel_drop),
       .blk_job_valid_o (blk_job_valid),
       .blk_job_o       (blk_job),
       .blk_start_valid_i(blk_start_valid_i),
@@ -196,6 +206,8 @@ module dtq_jobq_fv
       .ring_free_i     (ring_free),
       .abandon_valid_o (abandon_valid),
       .abandon_job_o   (abandon_job),
+      .lane_abandon_valid_o(lane_abandon_valid),
+      .lane_abandon_job_o(lane_abandon_job),
       .jobs_held_i     (jobs_held_i),
       .job_info_o      (job_info),
       .head_o          (head),
@@ -235,6 +247,7 @@ module dtq_jobq_fv
   logic [PageCountW-1:0]  owed_q;
   logic [NumLaneSlots-1:0] ready_q;
   logic [NumLaneSlots-1:0] offer_q;
+  logic [NumJobs-1:0]     commit_seen_q;
   logic [2:0]             blk_pages;
   logic [CgIdxW:0]        blk_tiles;
 
@@ -250,6 +263,7 @@ module dtq_jobq_fv
       owed_q      <= '0;
       ready_q     <= '0;
       offer_q     <= '0;
+      commit_seen_q <= '0;
       for (int unsigned k = 0; k < NumJobs; k++) begin
         ann_fifo_q[k] <= '0;
       end
@@ -284,6 +298,13 @@ module dtq_jobq_fv
               - (pages_freed_valid_i ? pages_freed_count_i : '0);
       ready_q <= disp_ready_i;
       offer_q <= disp_valid;
+      for (int unsigned j = 0; j < NumJobs; j++) begin
+        if (retire_valid && (retire_job == JobIdW'(j))) begin
+          commit_seen_q[j] <= 1'b0;
+        end else if (commit_i[j]) begin
+          commit_seen_q[j] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -316,14 +337,17 @@ module dtq_jobq_fv
   ReadyHeld : assume property (@(posedge clk_i) disable iff (!rst_ni)
       ((ready_q & ~(offer_q & ready_q)) & ~disp_ready_i) == '0);
 
-  // Output unit: bits only for jobs in the ring, and an OK job finishes a
-  // stream only once it has been dispatched
+  // Output unit: bits only for jobs in the ring, an OK job finishes a stream
+  // only once it has been dispatched, and the metric stream finishes a job only
+  // from the cycle of its commit, because every job sends a metric beat
   for (genvar j = 0; j < NumJobs; j++) begin : g_job_assume
     CommitInRing : assume property (@(posedge clk_i) disable iff (!rst_ni)
         !commit_i[j] || job_info[j].valid);
     DoneAfterDispatch : assume property (@(posedge clk_i) disable iff (!rst_ni)
         !(stream_done_i[0][j] || stream_done_i[1][j] || stream_done_i[2][j])
         || (job_info[j].valid && (job_info[j].dispatched || (job_info[j].status != 4'(StatusOk)))));
+    MetricDoneCommitted : assume property (@(posedge clk_i) disable iff (!rst_ni)
+        !stream_done_i[2][j] || commit_seen_q[j] || commit_i[j]);
   end
 
   // ===========================================================================

@@ -10,7 +10,9 @@ module dtq_jobq_check
     // Cycles a dispatchable job may wait with a slot ready and every ring empty
     parameter int unsigned DispBound   = NumJobs + 3,
     // Cycles a finished head job may wait for its retirement
-    parameter int unsigned RetireBound = 3
+    parameter int unsigned RetireBound = 3,
+    // Cycles an abandon may stay pending while its job is not offered
+    parameter int unsigned AbandonBound = 2 * NumJobs - 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,6 +22,11 @@ module dtq_jobq_check
     input logic      desc_valid_i,
     input logic      desc_ready_o,
     input dtq_desc_t desc_i,
+
+    input logic cancel_valid_i,
+    input logic cancel_ready_o,
+    input logic cancel_done_o,
+    input logic cancel_drop_o,
 
     input logic                      blk_job_valid_o,
     input dtq_blk_job_t              blk_job_o,
@@ -36,6 +43,8 @@ module dtq_jobq_check
 
     input logic               abandon_valid_o,
     input logic [ JobIdW-1:0] abandon_job_o,
+    input logic               lane_abandon_valid_o[NumLanes],
+    input logic [ JobIdW-1:0] lane_abandon_job_o  [NumLanes],
     input logic [NumJobs-1:0] jobs_held_i,
 
     input dtq_job_out_t               job_info_o    [NumJobs],
@@ -47,6 +56,7 @@ module dtq_jobq_check
 );
 
   localparam int unsigned WaitW = $clog2(DispBound + RetireBound + 2);
+  localparam int unsigned AbandonWaitW = $clog2(AbandonBound + 2);
 
   // ===========================================================================
   // Job views
@@ -223,6 +233,62 @@ module dtq_jobq_check
   end
 
   // ===========================================================================
+  // Cancel outcome
+  // ===========================================================================
+  // A job that shows StatusCancelled for the first time was matched by the
+  // cancel of the cycle before
+  logic               cancel_fire_q;
+  logic [NumJobs-1:0] newly_cancelled;
+
+  assign newly_cancelled = shown & cancelled & ok_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cancel_fire_q <= 1'b0;
+    end else begin
+      cancel_fire_q <= cancel_valid_i && cancel_ready_o;
+    end
+  end
+
+  // ===========================================================================
+  // Abandon delay
+  // ===========================================================================
+  // Cycles in which a job owes an abandon that is not on the port, counted
+  // while the job is not on the dispatch offer
+  logic [     NumJobs-1:0] abandon_owed;
+  logic [AbandonWaitW-1:0] abandon_wait_q[NumJobs];
+  logic                    abandon_late;
+
+  always_comb begin
+    abandon_late = 1'b0;
+    for (int unsigned j = 0; j < NumJobs; j++) begin
+      abandon_owed[j] = live[j] && !abandoned_q[j]
+                     && (cancelled[j] || (len_error[j] && dispatched_q[j]))
+                     && !(abandon_valid_o && (abandon_job_o == JobIdW'(j)))
+                     && !((|disp_valid_o) && (disp_job == JobIdW'(j)));
+      if (abandon_wait_q[j] > AbandonWaitW'(AbandonBound)) begin
+        abandon_late = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned j = 0; j < NumJobs; j++) begin
+        abandon_wait_q[j] <= '0;
+      end
+    end else begin
+      for (int unsigned j = 0; j < NumJobs; j++) begin
+        if (alloc_mask[j] || retire_mask[j]) begin
+          abandon_wait_q[j] <= '0;
+        end else if (abandon_owed[j] && (abandon_wait_q[j] <= AbandonWaitW'(AbandonBound))) begin
+          abandon_wait_q[j] <= abandon_wait_q[j] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Order terms
   // ===========================================================================
   logic [NumJobs-1:0] older_than_disp;
@@ -347,6 +413,21 @@ module dtq_jobq_check
       || (len_error[abandon_job_o] && dispatched_q[abandon_job_o]));
   JobqAbandonNotOffered : assert property (@(posedge clk_i) disable iff (!rst_ni)
       !abandon_valid_o || !offered_abandon);
+  // The status changes at least one cycle ahead of the abandon
+  JobqAbandonAfterStatus : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !abandon_valid_o || !ok_prev_q[abandon_job_o]);
+  JobqAbandonBound : assert property (@(posedge clk_i) disable iff (!rst_ni) !abandon_late);
+  for (genvar l = 0; l < NumLanes; l++) begin : g_lane_copy
+    JobqLaneAbandonCopy : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (lane_abandon_valid_o[l] == abandon_valid_o)
+        && (!abandon_valid_o || (lane_abandon_job_o[l] == abandon_job_o)));
+  end
+
+  // Cancel outcome
+  JobqCancelOutcome : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((cancel_done_o || cancel_drop_o) == cancel_fire_q) && !(cancel_done_o && cancel_drop_o));
+  JobqCancelDoneMatch : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cancel_done_o == (newly_cancelled != '0));
 
   // Retirement
   JobqRetireOrder : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -357,6 +438,8 @@ module dtq_jobq_check
       !retire_valid_o || !status_ok[head_q] || dispatched_q[head_q]);
   JobqRetireAbandoned : assert property (@(posedge clk_i) disable iff (!rst_ni)
       !retire_valid_o || (abandoned_q[head_q] == abandon_due));
+  JobqRetireNotAbandoning : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !retire_valid_o || !abandon_valid_o || (abandon_job_o != retire_job_o));
   JobqRetireProgress : assert property (@(posedge clk_i) disable iff (!rst_ni)
       retire_wait_q < WaitW'(RetireBound));
 
