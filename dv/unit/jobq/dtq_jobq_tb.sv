@@ -68,6 +68,8 @@ module dtq_jobq_tb;
   logic              [  RingCountW-1:0] ring_reserve_tiles;
   logic                                 abandon_valid;
   logic              [      JobIdW-1:0] abandon_job;
+  logic                                 lane_abandon_valid [    NumLanes];
+  logic              [      JobIdW-1:0] lane_abandon_job   [    NumLanes];
   logic              [     NumJobs-1:0] jobs_held;
   dtq_job_out_t                         job_info           [     NumJobs];
   logic              [      JobIdW-1:0] head;
@@ -81,6 +83,7 @@ module dtq_jobq_tb;
   logic                                 active_bank;
   logic                                 swap;
   logic              [    NumBanks-1:0] bank_busy;
+  logic                                 cancel_done;
   logic                                 cancel_drop;
   logic                                 job_error;
 
@@ -129,6 +132,8 @@ module dtq_jobq_tb;
       .ring_reserve_tiles_o(ring_reserve_tiles),
       .abandon_valid_o     (abandon_valid),
       .abandon_job_o       (abandon_job),
+      .lane_abandon_valid_o(lane_abandon_valid),
+      .lane_abandon_job_o  (lane_abandon_job),
       .jobs_held_i         (jobs_held),
       .job_info_o          (job_info),
       .head_o              (head),
@@ -142,6 +147,7 @@ module dtq_jobq_tb;
       .active_bank_o       (active_bank),
       .swap_o              (swap),
       .bank_busy_o         (bank_busy),
+      .cancel_done_o       (cancel_done),
       .cancel_drop_o       (cancel_drop),
       .job_error_o         (job_error)
   );
@@ -184,6 +190,9 @@ module dtq_jobq_tb;
   bit                              m_committed       [     NumJobs];
   bit                              m_abandon_exp     [     NumJobs];
   bit                              m_abandon_got     [     NumJobs];
+  int                              m_status_at       [     NumJobs];
+  int                              m_abandon_at      [     NumJobs];
+  int                              m_owed_cycles     [     NumJobs];
   bit                              m_done            [     NumJobs];
   int                              m_done_at         [     NumJobs] [3];
   dtq_job_t                        m_params          [     NumJobs];
@@ -203,6 +212,7 @@ module dtq_jobq_tb;
   int                              want_acc_q        [           $];
   int                              cancelled_seen;
   int                              drops_seen;
+  int                              dones_seen;
   int                              abandons_seen;
   int                              self_returns;
   int                              cfree_seen;
@@ -251,6 +261,7 @@ module dtq_jobq_tb;
   int                              accepts_total;
 
   // Registered pulses expected in the next cycle
+  bit                              exp_done;
   bit                              exp_cfree;
   int                              exp_cfree_job;
   bit                              exp_drop;
@@ -304,6 +315,7 @@ module dtq_jobq_tb;
   int                              out_hold          [     NumJobs];
   bit                              out_enable;
   int                              out_gap_max;
+  bit                              fast_out;
   int                              stream_delay_max;
   int                              late_cancel_at;
   int                              race_tag;
@@ -313,6 +325,17 @@ module dtq_jobq_tb;
   int                              blk_cancel_tag;
   int                              blk_cancel_delay;
   int                              blk_cancel_at;
+  int                              dc_mode;
+  int                              dc_tag;
+  int                              dc_job;
+  int                              dc_phase;
+  int                              dc_hold;
+  int                              dc_cancel_at;
+  int                              dc_choice_at;
+  int                              dc_transfer_at;
+  int                              dc_abandon_at;
+  int                              dc_retire_at;
+  bit                              dc_cancel_ready;
   int                              deferred_seen;
   int                              blocks_started;
   int                              blocks_done;
@@ -453,6 +476,9 @@ module dtq_jobq_tb;
       m_committed[j]   = 0;
       m_abandon_exp[j] = 0;
       m_abandon_got[j] = 0;
+      m_status_at[j]   = 0;
+      m_abandon_at[j]  = 0;
+      m_owed_cycles[j] = 0;
       m_done[j]        = 0;
       ann_drop[j]      = 0;
       owned[j]         = 0;
@@ -509,6 +535,7 @@ module dtq_jobq_tb;
     out_ptr     = 0;
     race_armed  = 0;
     race_cancel = 0;
+    exp_done    = 0;
     exp_cfree   = 0;
     exp_drop    = 0;
     exp_reserve = 0;
@@ -600,6 +627,54 @@ module dtq_jobq_tb;
       end
     end
 
+    // Cancel timed against one job's choice (mode 1), first offer cycle with
+    // the slot not ready (mode 2) or transfer after a held offer (mode 3), on
+    // slot 0 alone
+    if (dc_mode != 0) begin
+      case (dc_phase)
+        0: begin
+          dc_job = -1;
+          for (int k = 0; k < NumJobs; k++) begin
+            if (m_valid[k] && int'(m_tag[k]) == dc_tag && m_status[k] == StatusOk) dc_job = k;
+          end
+          if (dc_job >= 0 && m_started[dc_job]) begin
+            slot_enable[0] = 1;
+            if (dc_mode == 1) begin
+              cancel_valid = 1'b1;
+              cancel_tag   = TagW'(dc_tag);
+            end
+            dc_phase = 1;
+          end
+        end
+        1: begin
+          if (dc_mode == 1) begin
+            dc_phase = 3;
+          end else begin
+            slot_enable[0] = 0;
+            if (dc_mode == 2) begin
+              cancel_valid = 1'b1;
+              cancel_tag   = TagW'(dc_tag);
+            end
+            dc_hold  = 3;
+            dc_phase = 2;
+          end
+        end
+        2: begin
+          if (dc_hold > 0) begin
+            dc_hold--;
+          end else begin
+            slot_enable[0] = 1;
+            if (dc_mode == 3) begin
+              cancel_valid = 1'b1;
+              cancel_tag   = TagW'(dc_tag);
+            end
+            dc_phase = 3;
+          end
+        end
+        default: ;
+      endcase
+    end
+
     // Lane slots and held records
     for (int s = 0; s < NumLaneSlots; s++) begin
       disp_ready[s] = !slot_busy[s] && slot_enable[s];
@@ -645,6 +720,14 @@ module dtq_jobq_tb;
     for (int k = 0; k < 3; k++) begin
       for (int j = 0; j < NumJobs; j++) begin
         stream_done[k][j] = m_valid[j] && m_committed[j] && (cycle >= m_done_at[j][k]);
+      end
+    end
+    // A fast output unit finishes every stream in the cycle of the commit
+    if (fast_out) begin
+      for (int j = 0; j < NumJobs; j++) begin
+        if (commit[j]) begin
+          for (int k = 0; k < 3; k++) stream_done[k][j] = 1'b1;
+        end
       end
     end
 
@@ -737,6 +820,9 @@ module dtq_jobq_tb;
       m_disp[j]        = 0;
       m_committed[j]   = 0;
       m_abandon_exp[j] = 0;
+      m_status_at[j]   = 0;
+      m_abandon_at[j]  = 0;
+      m_owed_cycles[j] = 0;
       m_abandon_got[j] = 0;
       m_done[j]        = 0;
       m_issued[j]      = 0;
@@ -762,6 +848,8 @@ module dtq_jobq_tb;
 
     // ---- 2. Registered pulses from the cycle before ------------------------
     check(cancel_drop == exp_drop, "cancel_drop pulse");
+    check(cancel_done == exp_done, "cancel_done pulse only for an honoured cancel");
+    if (cancel_done) dones_seen++;
     check(
         cancel_free_valid == exp_cfree && (!exp_cfree || cancel_free_job == JobIdW'(exp_cfree_job)),
         "cancel_free pulse and job");
@@ -792,6 +880,7 @@ module dtq_jobq_tb;
         end
       end
     end
+    exp_done    = 0;
     exp_drop    = 0;
     exp_cfree   = 0;
     exp_reserve = 0;
@@ -883,6 +972,7 @@ module dtq_jobq_tb;
         end
       end
       if (best >= 0) begin
+        if (dc_mode != 0 && j == dc_job) dc_choice_at = cycle;
         lane_of = best / NumSlots;
         m_issued[j] = 1;
         m_dptr = (m_dptr + 1) % NumJobs;
@@ -955,7 +1045,13 @@ module dtq_jobq_tb;
       end
       if (found) begin
         m_status[j]      = StatusCancelled;
+        m_status_at[j]   = cycle;
         m_abandon_exp[j] = 1;
+        exp_done         = 1;
+        if (dc_mode != 0 && j == dc_job) begin
+          dc_cancel_at    = cycle;
+          dc_cancel_ready = disp_ready[0];
+        end
         if (m_handed[j]) begin
           exp_cfree     = 1;
           exp_cfree_job = j;
@@ -979,7 +1075,8 @@ module dtq_jobq_tb;
       m_blkdone[j] = 1;
       m_info[j]    = blk_done_info;
       if (blk_done_len_err && m_status[j] == StatusOk) begin
-        m_status[j] = StatusLenError;
+        m_status[j]    = StatusLenError;
+        m_status_at[j] = cycle;
         // A job chosen before its block ended is abandoned
         if (m_issued[j]) begin
           m_abandon_exp[j] = 1;
@@ -999,8 +1096,8 @@ module dtq_jobq_tb;
       if (commit[k]) begin
         m_committed[k] = 1;
         for (int t = 0; t < 3; t++)
-        m_done_at[k][t] = cycle + 1 + $urandom_range(stream_delay_max, 0);
-        out_hold[k] = $urandom_range(10, 1);
+        m_done_at[k][t] = fast_out ? cycle : cycle + 1 + $urandom_range(stream_delay_max, 0);
+        out_hold[k] = fast_out ? 0 : $urandom_range(10, 1);
         check(job_info[k].status == 4'(m_status[k]), "status at commit");
         if (m_status[k] == StatusCancelled) cancelled_seen++;
         out_ptr = (out_ptr + 1) % NumJobs;
@@ -1029,6 +1126,7 @@ module dtq_jobq_tb;
         j = int'(disp.job);
         check(disp_list == list_expected(j), "scaling list at the transfer");
         if (m_abandon_exp[j] && !m_abandon_got[j]) deferred_seen++;
+        if (dc_mode != 0 && j == dc_job) dc_transfer_at = cycle;
         m_disp[j]         = 1;
         m_lane[j]         = s / NumSlots;
         slot_busy[s]      = 1;
@@ -1044,12 +1142,33 @@ module dtq_jobq_tb;
     end
 
     // ---- 5g. Abandon ----------------------------------------------------------
+    begin
+      bit copies_equal;
+      copies_equal = 1;
+      for (int l = 0; l < NumLanes; l++) begin
+        if (lane_abandon_valid[l] != abandon_valid
+            || (abandon_valid && lane_abandon_job[l] != abandon_job)) begin
+          copies_equal = 0;
+        end
+      end
+      check(copies_equal, "every lane copy of the abandon equals the main one");
+    end
     if (abandon_valid) begin
       j = int'(abandon_job);
       check(m_abandon_exp[j] && !m_abandon_got[j], $sformatf("abandon of cancelled job %0d once", j
             ));
       check(!(disp_valid != '0 && disp.job == abandon_job), "no abandon while the job is offered");
+      check(m_owed_cycles[j] <= 2 * NumJobs - 1, $sformatf(
+            "abandon of job %0d pending for %0d cycles off the offer", j, m_owed_cycles[j]));
+      check(cycle >= m_status_at[j] + 2, $sformatf(
+            "abandon of job %0d in cycle %0d, status changed at the edge after cycle %0d",
+            j,
+            cycle,
+            m_status_at[j]
+            ));
       m_abandon_got[j] = 1;
+      m_abandon_at[j]  = cycle;
+      if (dc_mode != 0 && j == dc_job) dc_abandon_at = cycle;
       abandons_seen++;
       // The lane drains the abandoned job's records for a while
       for (int s = 0; s < NumLaneSlots; s++) begin
@@ -1058,6 +1177,14 @@ module dtq_jobq_tb;
           slot_timer[s]   = $urandom_range(20, 1);
           slot_read_at[s] = -1;
         end
+      end
+    end
+
+    // Cycles in which an abandon is owed and its job is not on the offer
+    for (int k = 0; k < NumJobs; k++) begin
+      if (m_valid[k] && m_abandon_exp[k] && !m_abandon_got[k] && cycle > m_status_at[k]
+          && !(disp_valid != '0 && int'(disp.job) == k)) begin
+        m_owed_cycles[k]++;
       end
     end
 
@@ -1070,7 +1197,9 @@ module dtq_jobq_tb;
             && m_committed[j] && m_blkdone[j],
           "retirement after all streams and the block");
       check(!p_jobs_held[j], "retirement only when no record was held the cycle before");
-      check(!m_abandon_exp[j] || m_abandon_got[j], "retirement after the abandon");
+      check(!m_abandon_exp[j] || (m_abandon_got[j] && cycle > m_abandon_at[j]), $sformatf(
+            "retirement of job %0d in a cycle after its abandon", j));
+      if (dc_mode != 0 && j == dc_job) dc_retire_at = cycle;
       if (m_bound[j]) m_bank_cnt[m_bank[j]]--;
       if (m_disp[j]) l_free[m_lane[j]] += m_tiles[j];
       retire_tags.push_back(int'(m_tag[j]));
@@ -1291,6 +1420,7 @@ module dtq_jobq_tb;
     failed = 0;
     cancelled_seen = 0;
     drops_seen = 0;
+    dones_seen = 0;
     abandons_seen = 0;
     self_returns = 0;
     cfree_seen = 0;
@@ -1307,6 +1437,9 @@ module dtq_jobq_tb;
     stream_delay_max = 6;
     blk_cancel_tag = -1;
     blk_cancel_at = -1;
+    dc_mode = 0;
+    dc_tag = -1;
+    dc_job = -1;
     rst_n = 1'b0;
     run_models = 0;
     desc_valid = 1'b0;
@@ -1348,6 +1481,7 @@ module dtq_jobq_tb;
     blk_extra     = 2;
     out_enable    = 1;
     out_gap_max   = 2;
+    fast_out      = 0;
     lane_min_time = 4;
     lane_max_time = 40;
 
@@ -1525,6 +1659,128 @@ module dtq_jobq_tb;
           ));
     lane_min_time = 4;
     lane_max_time = 40;
+
+    // Cancel in the choice cycle, in the first offer cycle with the slot not
+    // ready, and in the transfer cycle of a held offer. The pick skips the job
+    // while it is offered, transfer cycle included, so the abandon comes two
+    // cycles after the transfer, and the job retires in a later cycle.
+    for (int mode = 1; mode <= 3; mode++) begin
+      int base_dones;
+      base_dones = dones_seen;
+      base_abandons = abandons_seen;
+      for (int s = 0; s < NumLaneSlots; s++) slot_enable[s] = 0;
+      dc_cancel_at   = -100;
+      dc_choice_at   = -100;
+      dc_transfer_at = -100;
+      dc_abandon_at  = -100;
+      dc_retire_at   = -100;
+      dc_phase       = 0;
+      dc_tag         = tag_next;
+      dc_mode        = mode;
+      send(make_desc(tag_next++, 3, 3, 0, 30, 3, 0), StatusOk);
+      wait_idle(3000, $sformatf("cancel at dispatch, mode %0d", mode));
+      dc_mode = 0;
+      for (int s = 0; s < NumLaneSlots; s++) slot_enable[s] = 1;
+      case (mode)
+        1: begin
+          check(dc_cancel_at == dc_choice_at && dc_transfer_at == dc_choice_at + 1, $sformatf(
+                "cancel in the choice cycle %0d (cancel %0d, transfer %0d)",
+                dc_choice_at,
+                dc_cancel_at,
+                dc_transfer_at
+                ));
+        end
+        2: begin
+          check(
+              dc_cancel_at == dc_choice_at + 1 && !dc_cancel_ready
+                && dc_transfer_at == dc_cancel_at + 4,
+              $sformatf(
+              "cancel in the first offer cycle, slot not ready (choice %0d, cancel %0d, transfer %0d)",
+              dc_choice_at,
+              dc_cancel_at,
+              dc_transfer_at
+              ));
+        end
+        default: begin
+          check(dc_cancel_at == dc_transfer_at && dc_transfer_at == dc_choice_at + 5, $sformatf(
+                "cancel in the transfer cycle of a held offer (choice %0d, cancel %0d, transfer %0d)",
+                dc_choice_at,
+                dc_cancel_at,
+                dc_transfer_at
+                ));
+        end
+      endcase
+      check(dc_abandon_at == dc_transfer_at + 2 && dc_abandon_at >= dc_cancel_at + 2, $sformatf(
+            "abandon two cycles after the transfer, mode %0d (cancel %0d, transfer %0d, abandon %0d)",
+            mode,
+            dc_cancel_at,
+            dc_transfer_at,
+            dc_abandon_at
+            ));
+      check(dc_retire_at > dc_abandon_at, $sformatf(
+            "retirement after the abandon, mode %0d (abandon %0d, retire %0d)",
+            mode,
+            dc_abandon_at,
+            dc_retire_at
+            ));
+      check(dones_seen == base_dones + 1 && abandons_seen == base_abandons + 1, $sformatf(
+            "one cancel_done and one abandon, mode %0d", mode));
+    end
+
+    // Cancel of a loaded job that is never dispatched, with an output unit that
+    // completes it in the first cycle of its new status and holds no record.
+    // Its abandon comes in c+2, and only the abandon keeps it from retiring
+    // in that cycle.
+    begin
+      int tag;
+      int retired_at;
+      tag = tag_next++;
+      for (int s = 0; s < NumLaneSlots; s++) slot_enable[s] = 0;
+      out_gap_max = 0;
+      fast_out    = 1;
+      send(make_desc(tag, 3, 3, 0, 30, 3, 0), StatusOk);
+      wait_loaded(1, "cancel with a fast output unit");
+      wait_cycles(3);
+      dc_tag = tag;
+      dc_job = -1;
+      for (int k = 0; k < NumJobs; k++) if (m_valid[k] && int'(m_tag[k]) == tag) dc_job = k;
+      dc_mode       = 4;
+      dc_phase      = 3;
+      dc_cancel_at  = -100;
+      dc_abandon_at = -100;
+      dc_retire_at  = -100;
+      cancel_src_q.push_back(tag);
+      wait_idle(3000, "cancel with a fast output unit");
+      dc_mode     = 0;
+      fast_out    = 0;
+      out_gap_max = 2;
+      for (int s = 0; s < NumLaneSlots; s++) slot_enable[s] = 1;
+      check(dc_abandon_at == dc_cancel_at + 2 && dc_retire_at == dc_abandon_at + 1, $sformatf(
+            "never-dispatched cancel: cancel %0d, abandon %0d, retire %0d",
+            dc_cancel_at,
+            dc_abandon_at,
+            dc_retire_at
+            ));
+    end
+
+    // Length error of a job chosen before its block ended: abandoned, and no
+    // cancel_done
+    begin
+      int base_dones;
+      int base_len;
+      base_dones            = dones_seen;
+      base_len              = len_abandons;
+      base_abandons         = abandons_seen;
+      base_drops            = drops_seen;
+      len_err_tag[tag_next] = 1;
+      send(make_desc(tag_next++, 6, 6, 0, 30, 3, 0), StatusOk);
+      wait_idle(3000, "length error of a chosen job");
+      len_err_tag.delete(tag_next - 1);
+      check(len_abandons == base_len + 1 && abandons_seen == base_abandons + 1, $sformatf(
+            "length error of a chosen job abandoned (%0d)", len_abandons - base_len));
+      check(dones_seen == base_dones && drops_seen == base_drops,
+            "no cancel event for a length-error abandon");
+    end
 
     // ---- Bank swap while jobs of the old set are in flight -------------------
     load_table(7, 8);
