@@ -119,13 +119,13 @@ ready are single-cycle pulses unless stated otherwise.
    * - ``abandon_valid_o``, ``abandon_job_o``
      - out
      - 1, ``JobIdW``
-     - Abandon broadcast to the output unit and the registers
-   * - ``lane_abandon_valid_o``, ``lane_abandon_job_o``
+     - Abandon broadcast to the output unit
+   * - ``lane_abandon_valid_o[NumLanes]``, ``lane_abandon_job_o[NumLanes]``
      - out
-     - ``NumLanes`` x (1, ``JobIdW``)
-     - The same broadcast, one register copy per lane. The valid equals
-       ``abandon_valid_o`` in every cycle, and the job id equals
-       ``abandon_job_o`` while it is valid.
+     - 1, ``JobIdW`` each
+     - The same broadcast, one register copy per lane, taken by the lanes.
+       The valid equals ``abandon_valid_o`` in every cycle, and the job id
+       equals ``abandon_job_o`` while it is valid.
    * - ``jobs_held_i``
      - in
      - ``NumJobs``
@@ -154,10 +154,11 @@ ready are single-cycle pulses unless stated otherwise.
      - out
      - 1, 1, 1 each
      - Active bank (level), swap pulse, bank holds a job in flight (level)
-   * - ``cancel_drop_o``, ``job_error_o``
+   * - ``cancel_done_o``, ``cancel_drop_o``, ``job_error_o``
      - out
-     - 1, 1
-     - Event pulses to the counters
+     - 1, 1, 1
+     - Event pulses to the counters: a cancel honoured, a cancel dropped, an
+       error admission
 
 Descriptor
 ----------
@@ -176,7 +177,8 @@ values does not stall the port. The descriptor is admitted as an error job
      - Legal values
    * - ``tag``
      - 8
-     - Any value. It must differ from the tag of every job in flight.
+     - Any value. It must differ from the tag of every job in flight
+       (see below).
    * - ``log2w``, ``log2h``
      - 3 each
      - 2 to 6 (width and height 4 to 64)
@@ -204,6 +206,13 @@ values does not stall the port. The descriptor is admitted as an error job
    * - ``table_set``
      - 4
      - Id of the table set the job uses
+
+A tag may be used again once at least 31 other descriptors have been accepted
+after the one that used it. Every admitted descriptor takes a ring entry, and
+the 32-entry ring admits in order, so the earlier job has retired before the
+later descriptor can be admitted. A tag that is used again sooner, for example
+right after its job's metric beat, gives ``StatusDupTag`` if the earlier job
+has not yet retired.
 
 Chroma blocks (``comp`` 1 or 2) must be at most 32 in each dimension. The
 coded region is min(W,32) by min(H,32). It is ``cgs_w`` = min(W,32)/4 by
@@ -367,10 +376,12 @@ in. The lane's survivor pages, set-up record and read request for the block
 wait for the block report, because they depend on its summary. A job whose
 block then ends with a length error becomes ``StatusLenError`` and, being
 dispatched already, is abandoned like a cancelled job. ``abandon_valid_o``
-pulses once with its id, the lane drops it before any of its positions
-enters the loop, and it completes with one metric beat of status length
-error. A job counts as dispatched for this rule from the cycle in which it
-is chosen, so a length error reported in that cycle also abandons it.
+and every ``lane_abandon_valid_o[l]`` pulse once with its id, at the times
+given in section Cancels. The lane drops it, on its own copy, before any of
+its positions enters the loop, and it completes with one metric beat of
+status length error. A length error does not pulse ``cancel_done_o``. A job
+counts as dispatched for this rule from the cycle in which it is chosen, so
+a length error reported in that cycle also abandons it.
 
 The lane slot learns the block summary in one of two ways. If the block was
 reported without a length error by the cycle of the choice,
@@ -463,19 +474,38 @@ one cycle later and has no other effect. Because a lane writes a block's tiles f
 onwards while its traceback runs, a job's first tile beat is normally
 offered early in its traceback, and a cancel after that beat is dropped.
 
-An honoured cancel has these effects, all visible from the next cycle:
+Every cancel transfer in cycle c gives exactly one of two pulses in cycle
+c+1: ``cancel_done_o`` when it is honoured, ``cancel_drop_o`` when it matches
+nothing. An honoured cancel in cycle c has these effects:
 
-* the job's status becomes ``StatusCancelled``, so the job is announced with
-  ``drop`` set if it has not been announced yet, and the dispatcher passes it
-  over;
-* if the job has been announced with ``drop`` clear, in this cycle or before,
-  ``cancel_free_valid_o`` pulses with the job id and the coefficient buffer
-  returns the reservation, otherwise the queue returns the job's page count to
-  its credits itself, two cycles after the cancel;
-* ``abandon_valid_o`` pulses once with the job id, no earlier than the
-  second cycle after the cancel and never while the job is being offered on
-  the dispatch port (it then follows the transfer). The pulse comes from a
-  register, one cycle after the queue picks the lowest pending job id.
+* in cycle c+1 the job's status is ``StatusCancelled``, so the job is
+  announced with ``drop`` set if it has not been announced yet, and the
+  dispatcher passes it over;
+* in cycle c+1, if the job has been announced with ``drop`` clear in cycle c
+  or before, ``cancel_free_valid_o`` pulses with the job id and the
+  coefficient buffer returns the reservation. Otherwise the queue returns the
+  job's page count to its credits itself, in cycle c+2;
+* from cycle c+1 an abandon is pending for the job, and ``abandon_valid_o``
+  and every ``lane_abandon_valid_o[l]`` pulse once with its id, in cycle c+2
+  at the earliest.
+
+In every cycle the queue picks the lowest job id with an abandon pending,
+skipping the job that is on the dispatch offer in that cycle, and registers
+it. The pulse on ``abandon_valid_o`` and on each lane copy is that register,
+one cycle after the pick. A job on the offer in cycle n was either on the
+offer in n-1, where the pick skipped it, or was chosen in n-1, when its
+status was still ``StatusOk`` and no abandon could be pending for it. The
+abandon therefore never names the job on the dispatch offer, the transfer
+cycle included, and the pick needs no term for the first offer cycle. A job
+that is on the offer when its abandon becomes pending is abandoned two
+cycles after its transfer at the earliest.
+
+Each abandon is sent at most 64 cycles after the cancel, plus the cycles in
+which the job waits on the dispatch offer. Every pick sends one abandon, and
+an entry has at most one abandon per job it holds. Ahead of the job only the
+31 lower ids can be picked, each at most twice, because a lower entry whose
+job retires first can take one new job that cannot retire before this one.
+The same bound holds from the block report of a length error.
 
 The lanes and the output unit drop every record of an abandoned job that they
 have accepted. A cancelled job completes with one metric beat of status
@@ -501,7 +531,13 @@ The head job retires when all of the following hold:
   the bit no later than the cycle after it accepts the job, and the output
   unit no later than the cycle after it takes a record of it);
 * it has no abandon broadcast pending, and its abandon is not on
-  ``abandon_valid_o`` in this cycle.
+  ``abandon_valid_o`` in this cycle, so an abandoned job retires no earlier
+  than the cycle after its abandon.
+
+Every job sends a metric beat, so the metric stream's done bit of a job must
+not rise before the job's bit of ``commit_i``. A job with ``StatusOk``
+therefore cannot retire uncommitted, and a cancel can never match a job in
+its retirement cycle.
 
 ``retire_valid_o`` pulses with ``retire_job_o`` equal to the head. From the
 next cycle the entry is free, ``head_o`` has moved on, and the bank's in-flight
@@ -580,17 +616,20 @@ given below.
    * - Cancel of a job not yet announced
      - The job is announced with ``drop`` set, and the queue returns the page
        credits itself.
-   * - Cancel of a job being offered on the dispatch port
-     - The transfer still completes. The abandon follows it, so the lane drops
-       the job.
+   * - Cancel of a job being offered on the dispatch port, or in the cycle
+       of its choice
+     - The transfer still completes. The abandon follows it, two cycles after
+       the transfer at the earliest, and the lane drops the job on its own
+       copy (``lane_abandon_valid_o``).
    * - Cancel of a job dispatched before its block ended
      - The job is abandoned and the lane drops it. The coefficient buffer
        drops the rest of the block and returns the job's pages at its end.
        The job retires only after that block is consumed.
    * - Length error of a job chosen in the cycle of the report or before
-     - The job becomes ``StatusLenError`` and ``abandon_valid_o`` pulses once,
-       after the transfer. The lane has had no report of the block, so no
-       position of it enters the loop.
+     - The job becomes ``StatusLenError``, and ``abandon_valid_o`` and every
+       lane copy pulse once, after the transfer. The lane has had no report of
+       the block, so no position of it enters the loop. Neither
+       ``cancel_done_o`` nor ``cancel_drop_o`` pulses.
    * - Block whose TID differs from the waiting job's tag
      - The writer drops it without a match, so the job is neither started nor
        dispatched and waits for the next block.
@@ -612,6 +651,11 @@ given below.
        match it.
    * - Two cancels of the same tag
      - The first is honoured and the second is dropped.
+   * - Cancels or length errors of several jobs close together
+     - Their abandons are sent one per cycle, lowest job id first, each once.
+   * - Abandon and retirement of the head job
+     - The head never retires in the cycle its own abandon is on
+       ``abandon_valid_o``.
    * - Two descriptors with the same tag
      - The second is a ``StatusDupTag`` error while the first is in the ring,
        up to and including the first's retirement cycle.

@@ -121,6 +121,11 @@ A write of any value to a counter clears it. An event in the same cycle as the
 clearing write is lost. Every counter counts one per event pulse, with at most
 one event of each kind per cycle.
 
+CNT_CANCEL_DONE and CNT_CANCEL_DROP count the job queue's ``cancel_done_o``
+and ``cancel_drop_o`` pulses, and every cancel transfer gives exactly one of
+the two. The abandon of a job after a length error of its block counts in
+CNT_LEN_ERROR only.
+
 Load Results
 ~~~~~~~~~~~~
 
