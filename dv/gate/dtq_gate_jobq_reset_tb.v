@@ -9,7 +9,7 @@ module dtq_gate_jobq_reset_tb;
   localparam real HalfPeriod  = 1.25;
   localparam int  ResetCycles = 16;
   localparam int  RunCycles   = 200;
-  localparam int  NumControls = 17;
+  localparam int  NumControls = 24;
 
   reg clk   = 1'b0;
   reg rst_n = 1'b0;
@@ -23,12 +23,14 @@ module dtq_gate_jobq_reset_tb;
   wire        sl_rd_en;
   wire        ring_reserve_valid;
   wire        abandon_valid;
+  wire [ 5:0] lane_abandon_valid;
   wire [ 4:0] head;
   wire [ 4:0] tail;
   wire        retire_valid;
   wire        active_bank;
   wire        swap;
   wire [ 1:0] bank_busy;
+  wire        cancel_done;
   wire        cancel_drop;
   wire        job_error;
 
@@ -53,6 +55,8 @@ module dtq_gate_jobq_reset_tb;
       .qp_resp_i           ('0),
       .blk_job_valid_o     (blk_job_valid),
       .blk_job_o           (),
+      .blk_start_valid_i   (1'b0),
+      .blk_start_job_i     ('0),
       .blk_done_valid_i    (1'b0),
       .blk_done_job_i      ('0),
       .blk_done_len_err_i  (1'b0),
@@ -64,6 +68,7 @@ module dtq_gate_jobq_reset_tb;
       .disp_valid_o        (disp_valid),
       .disp_ready_i        ({12{1'b1}}),
       .disp_o              (),
+      .disp_reported_o     (),
       .disp_list_o         (),
       .slot_left_i         ('0),
       .sl_rd_en_o          (sl_rd_en),
@@ -77,6 +82,8 @@ module dtq_gate_jobq_reset_tb;
       .ring_reserve_tiles_o(),
       .abandon_valid_o     (abandon_valid),
       .abandon_job_o       (),
+      .lane_abandon_valid_o(lane_abandon_valid),
+      .lane_abandon_job_o  (),
       .jobs_held_i         ('0),
       .job_info_o          (),
       .head_o              (head),
@@ -90,6 +97,7 @@ module dtq_gate_jobq_reset_tb;
       .active_bank_o       (active_bank),
       .swap_o              (swap),
       .bank_busy_o         (bank_busy),
+      .cancel_done_o       (cancel_done),
       .cancel_drop_o       (cancel_drop),
       .job_error_o         (job_error)
   );
@@ -99,27 +107,38 @@ module dtq_gate_jobq_reset_tb;
     ^desc_ready !== 1'bx, ^cancel_ready !== 1'bx, ^qp_req_valid !== 1'bx,
     ^blk_job_valid !== 1'bx, ^cancel_free_valid !== 1'bx, ^disp_valid !== 1'bx,
     ^sl_rd_en !== 1'bx, ^ring_reserve_valid !== 1'bx, ^abandon_valid !== 1'bx,
+    lane_abandon_valid[0] !== 1'bx, lane_abandon_valid[1] !== 1'bx,
+    lane_abandon_valid[2] !== 1'bx, lane_abandon_valid[3] !== 1'bx,
+    lane_abandon_valid[4] !== 1'bx, lane_abandon_valid[5] !== 1'bx,
     ^head !== 1'bx, ^tail !== 1'bx, ^retire_valid !== 1'bx, ^active_bank !== 1'bx,
-    ^swap !== 1'bx, ^bank_busy !== 1'bx, ^cancel_drop !== 1'bx, ^job_error !== 1'bx
+    ^swap !== 1'bx, ^bank_busy !== 1'bx, ^cancel_done !== 1'bx, ^cancel_drop !== 1'bx,
+    ^job_error !== 1'bx
   };
 
-  reg [8*20-1:0] names [NumControls];
+  reg [8*24-1:0] names [NumControls];
   initial begin
-    names[16] = "desc_ready_o";
-    names[15] = "cancel_ready_o";
-    names[14] = "qp_req_valid_o";
-    names[13] = "blk_job_valid_o";
-    names[12] = "cancel_free_valid_o";
-    names[11] = "disp_valid_o";
-    names[10] = "sl_rd_en_o";
-    names[9]  = "ring_reserve_valid_o";
-    names[8]  = "abandon_valid_o";
-    names[7]  = "head_o";
-    names[6]  = "tail_o";
-    names[5]  = "retire_valid_o";
-    names[4]  = "active_bank_o";
-    names[3]  = "swap_o";
-    names[2]  = "bank_busy_o";
+    names[23] = "desc_ready_o";
+    names[22] = "cancel_ready_o";
+    names[21] = "qp_req_valid_o";
+    names[20] = "blk_job_valid_o";
+    names[19] = "cancel_free_valid_o";
+    names[18] = "disp_valid_o";
+    names[17] = "sl_rd_en_o";
+    names[16] = "ring_reserve_valid_o";
+    names[15] = "abandon_valid_o";
+    names[14] = "lane_abandon_valid_o[0]";
+    names[13] = "lane_abandon_valid_o[1]";
+    names[12] = "lane_abandon_valid_o[2]";
+    names[11] = "lane_abandon_valid_o[3]";
+    names[10] = "lane_abandon_valid_o[4]";
+    names[9]  = "lane_abandon_valid_o[5]";
+    names[8]  = "head_o";
+    names[7]  = "tail_o";
+    names[6]  = "retire_valid_o";
+    names[5]  = "active_bank_o";
+    names[4]  = "swap_o";
+    names[3]  = "bank_busy_o";
+    names[2]  = "cancel_done_o";
     names[1]  = "cancel_drop_o";
     names[0]  = "job_error_o";
   end
