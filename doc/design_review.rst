@@ -14,7 +14,9 @@ from a review of the interface between the lane units that implements it,
 and rows 30 to 36 from a review of the changes that shorten a large job's
 residence around its loop (traceback at eight stages per cycle, the rate
 accountant trailing the tile writes, and dispatch ahead of the last input
-beat), held on their written design. Each
+beat), held on their written design. Rows 37 to 40 come from a review of
+the abandon broadcast leaving the job queue from a register, with one copy
+per lane, held on the changed job interface. Each
 finding below was worked as a concrete case. The table gives the failing
 case, its severity, the fix now in the design or the reason for none, and the
 test or run that covers it. Test names refer to ``dv/tests.list`` and the
@@ -414,3 +416,52 @@ unit test directories under ``dv/unit``.
      - The passages in the job, output and trellis specifications were
        rewritten to the new design.
      - Reading of the sections named.
+   * - 37
+     - A job dispatched while its block streams in ends short (TLAST on its
+       second beat). Its length error raises an abandon, which drove the
+       cancel-honoured event of the counters, so CNT_CANCEL_DONE read 1
+       with no cancel sent.
+     - low
+     - The job queue pulses ``cancel_done_o`` one cycle after an honoured
+       cancel, from the cancel match, and the counter takes it. Each cancel
+       gives exactly one of ``cancel_done_o`` and ``cancel_drop_o``.
+     - ``dtq_jobq_tb`` (a length-error abandon without ``cancel_done_o``);
+       the job-queue proofs (``JobqCancelOutcome``, ``JobqCancelDoneMatch``).
+       No top-level test reads the counter after such a length error.
+   * - 38
+     - The job interface said that every effect of a cancel shows in the next
+       cycle, named the main abandon copy as the lanes' input, left out which
+       job the abandon pick skips, and gave no bound on the abandon delay. A
+       model written from it expects the abandon one cycle early.
+     - low
+     - The Cancels section gives status and ``cancel_free`` in the cycle
+       after the cancel and the abandon from the second cycle, the pick rule
+       (lowest pending job id, the job on the dispatch offer skipped) and a
+       bound of 64 cycles plus the time on the offer. The lane copies are
+       named where the lanes use them.
+     - ``JobqAbandonBound`` and ``JobqAbandonAfterStatus`` in the job-queue
+       proofs (unbounded at 2 jobs, 16 steps at 4 jobs) and in every
+       simulation at 32 jobs; no test reaches the worst-case delay.
+   * - 39
+     - Nothing checked that each lane's abandon copy equals the main copy, or
+       that the head job does not retire in the cycle its own abandon is on
+       the port, so a stale or wrong lane copy would go unseen.
+     - medium
+     - Properties for every lane copy, for retirement against the abandon on
+       the port and for the cancel outcome. Unit cases cancel a job in the
+       dispatch choice cycle, in the first offer cycle with the slot not
+       ready and in the transfer cycle.
+     - ``dtq_jobq_tb``; ``make formal``; ``make gate-reset-jobq`` with the
+       six lane abandon valids and ``cancel_done_o`` among its 24 control
+       outputs.
+   * - 40
+     - A cancelled job's metric beat leaves before its lane has drained, so
+       the job stays in the ring for about 20 more cycles. Mode decision that
+       reuses the tag right after the beat gets ``StatusDupTag``, and no port
+       shows when a tag is free again.
+     - low
+     - The descriptor port states that a tag may be used again once 31
+       other descriptors have been accepted after it, because the ring holds
+       32 jobs and admits in order.
+     - Reading of the descriptor section; the duplicate-tag case of
+       ``error_status``. No test reuses a tag right after its metric beat.

@@ -1136,6 +1136,16 @@ abandon ports. Its properties are listed below.
    * - ``JobqAbandonOnce``, ``JobqAbandonStatus``, ``JobqAbandonNotOffered``
      - a job is abandoned at most once, only when cancelled or when its
        block failed after its transfer, and never while it is offered
+   * - ``JobqAbandonAfterStatus``, ``JobqAbandonBound``
+     - the abandon comes at least one cycle after the job's status left OK,
+       and an owed abandon waits at most 2 ``NumJobs`` - 1 cycles while its
+       job is not on the dispatch offer
+   * - ``JobqLaneAbandonCopy``
+     - every lane's abandon copy equals the main copy in every cycle
+   * - ``JobqCancelOutcome``, ``JobqCancelDoneMatch``
+     - each cancel handshake gives exactly one of ``cancel_done_o`` and
+       ``cancel_drop_o`` in the next cycle, and ``cancel_done_o`` pulses
+       exactly when a job newly shows status cancelled
    * - ``JobqRetireOrder``, ``JobqRetireDone``
      - the head of the shadow ring retires, and only once its three stream
        done bits and its block report have been seen and ``jobs_held_i`` was
@@ -1143,6 +1153,8 @@ abandon ports. Its properties are listed below.
    * - ``JobqRetireDispatched``, ``JobqRetireAbandoned``
      - a job that retires with status OK was transferred, and a job retires
        abandoned exactly when it was cancelled or failed after its transfer
+   * - ``JobqRetireNotAbandoning``
+     - the head never retires in the cycle its own abandon is on the port
    * - ``JobqRetireProgress``
      - a head job that meets every retirement condition retires within 3
        cycles
@@ -1175,6 +1187,10 @@ specification. They are listed below.
      - ``commit_i`` and ``stream_done_i`` bits are set only for jobs in the
        ring, and a stream finishes a job with status OK only after it shows
        dispatched
+   * - ``MetricDoneCommitted``
+     - the metric stream finishes a job only from the cycle of its commit
+       on, because every job sends a metric beat and a job commits at its
+       first TVALID on any stream
 
 To keep the state small the harness fixes the fields that steer neither
 order nor ownership: the QP is 30 at bit depth 8, every list is flat, both
