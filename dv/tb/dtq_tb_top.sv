@@ -2348,9 +2348,65 @@ module dtq_tb_top;
   localparam int EntryBudget = 8;
   localparam int ExitBudget = 200;
 
+  // Intervals of one job's residence, held to the entry and exit budgets.
+  // Returns 0, with an error, when a step of the job was not observed.
+  function automatic bit check_residence(string name, dtq_tb_job job, output longint entry,
+                                         output longint exit_cycles);
+    /*verilator no_inline_task*/
+    string steps[8] = '{
+        "first input beat",
+        "last input beat",
+        "first loop position",
+        "last loop position",
+        "traceback hand-off",
+        "first level beat",
+        "last level beat",
+        "metric beat"
+    };
+    longint marks[8] = '{
+        job.first_coef_cycle,
+        job.last_coef_cycle,
+        job.first_pos_cycle,
+        job.last_pos_cycle,
+        job.tb_push_cycle,
+        job.first_lvl_cycle,
+        job.last_lvl_cycle,
+        job.met_cycle
+    };
+    entry = -1;
+    exit_cycles = -1;
+    foreach (marks[i])
+    if (marks[i] < 0) begin
+      dtq_tb_log::error($sformatf("%s: %s not observed, %s", name, steps[i], job.name()));
+      return 0;
+    end
+    entry = marks[2] - marks[1];
+    exit_cycles = marks[7] - marks[3];
+    $display(
+        "NOTE: %s intervals: input %0d, last input beat to first loop position %0d, loop %0d, last position to traceback hand-off %0d, hand-off to first level beat %0d, level beats %0d, last level beat to metric beat %0d",
+        name, marks[1] - marks[0] + 1, entry, marks[3] - marks[2] + 1, marks[4] - marks[3],
+        marks[5] - marks[4], marks[6] - marks[5] + 1, marks[7] - marks[6]);
+    if (entry > EntryBudget)
+      dtq_tb_log::error($sformatf(
+                        "%s: first loop position %0d cycles after the last input beat, budget %0d",
+                        name,
+                        entry,
+                        EntryBudget
+                        ));
+    if (exit_cycles > ExitBudget)
+      dtq_tb_log::error($sformatf(
+                        "%s: metric beat %0d cycles after the last loop position, budget %0d",
+                        name,
+                        exit_cycles,
+                        ExitBudget
+                        ));
+    return 1;
+  endfunction
+
   task automatic test_residence_32x32();
     dtq_tb_job job;
-    longint start;
+    longint entry;
+    longint exit_cycles;
     longint marks[9];
     string names[9] = '{
         "descriptor accepted",
@@ -2382,32 +2438,13 @@ module dtq_tb_top;
         job.last_lvl_cycle,
         job.met_cycle
     };
-    start = job.accept_cycle;
-    foreach (marks[i]) begin
-      if (marks[i] < 0) dtq_tb_log::error($sformatf("residence_32x32: %s not observed", names[i]));
-      text = {text, $sformatf("%s %0d, ", names[i], marks[i] - start)};
-    end
+    if (job.accept_cycle < 0)
+      dtq_tb_log::error("residence_32x32: descriptor accepted not observed");
+    foreach (marks[i]) text = {text, $sformatf("%s %0d, ", names[i], marks[i] - job.accept_cycle)};
     $display(
         "NOTE: residence of a dense 32x32 DQ job in an idle design, cycles after the descriptor transfer: %smetric beat is the residence",
         text);
-    $display(
-        "NOTE: residence_32x32 intervals: input %0d, last input beat to first loop position %0d, loop %0d, last position to traceback hand-off %0d, hand-off to first level beat %0d, level beats %0d, last level beat to metric beat %0d",
-        marks[2] - marks[1] + 1, marks[3] - marks[2], marks[4] - marks[3] + 1, marks[5] - marks[4],
-        marks[6] - marks[5], marks[7] - marks[6] + 1, marks[8] - marks[7]);
-
-    // Residence budget of a dense 32x32
-    if (marks[2] >= 0 && marks[3] >= 0 && marks[3] - marks[2] > EntryBudget)
-      dtq_tb_log::error($sformatf(
-                        "residence_32x32: first loop position %0d cycles after the last input beat, budget %0d",
-                        marks[3] - marks[2],
-                        EntryBudget
-                        ));
-    if (marks[4] >= 0 && marks[8] >= 0 && marks[8] - marks[4] > ExitBudget)
-      dtq_tb_log::error($sformatf(
-                        "residence_32x32: metric beat %0d cycles after the last loop position, budget %0d",
-                        marks[8] - marks[4],
-                        ExitBudget
-                        ));
+    void'(check_residence("residence_32x32", job, entry, exit_cycles));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2431,21 +2468,10 @@ module dtq_tb_top;
       longint entry;
       longint exit_cycles;
       env.wait_idle(20000);
-      if (job.last_coef_cycle < 0 || job.first_pos_cycle < 0 || job.last_pos_cycle < 0 ||
-          job.tb_push_cycle < 0 || job.first_lvl_cycle < 0 || job.last_lvl_cycle < 0 ||
-          job.met_cycle < 0) begin
-        dtq_tb_log::error($sformatf("residence_ts_32x32: method %0d job %s, a step not observed",
-                                    methods[m], job.name()));
+      if (!check_residence(
+              $sformatf("residence_ts_32x32 method %0d", methods[m]), job, entry, exit_cycles
+          ))
         continue;
-      end
-      entry = job.first_pos_cycle - job.last_coef_cycle;
-      exit_cycles = job.met_cycle - job.last_pos_cycle;
-      $display(
-          "NOTE: residence_ts_32x32 method %0d intervals: input %0d, last input beat to first loop position %0d, loop %0d, last position to traceback hand-off %0d, hand-off to first level beat %0d, level beats %0d, last level beat to metric beat %0d",
-          methods[m], job.last_coef_cycle - job.first_coef_cycle + 1, entry,
-          job.last_pos_cycle - job.first_pos_cycle + 1, job.tb_push_cycle - job.last_pos_cycle,
-          job.first_lvl_cycle - job.tb_push_cycle, job.last_lvl_cycle - job.first_lvl_cycle + 1,
-          job.met_cycle - job.last_lvl_cycle);
       $display(
           "MEASURE: residence_ts_32x32 method %0d, last loop position to metric beat %0d cycles (budget %0d), last input beat to first loop position %0d cycles (budget %0d), descriptor to metric beat %0d cycles",
           methods[m], exit_cycles, ExitBudget, entry, EntryBudget,
@@ -2454,20 +2480,6 @@ module dtq_tb_top;
         worst_exit   = exit_cycles;
         worst_method = methods[m];
       end
-      if (entry > EntryBudget)
-        dtq_tb_log::error($sformatf(
-                          "residence_ts_32x32: method %0d first loop position %0d cycles after the last input beat, budget %0d",
-                          methods[m],
-                          entry,
-                          EntryBudget
-                          ));
-      if (exit_cycles > ExitBudget)
-        dtq_tb_log::error($sformatf(
-                          "residence_ts_32x32: method %0d metric beat %0d cycles after the last loop position, budget %0d",
-                          methods[m],
-                          exit_cycles,
-                          ExitBudget
-                          ));
       wait_cycles(100);
     end
 
