@@ -3389,6 +3389,7 @@ module dtq_tb_top;
       "irq_clear_event":          test_irq_clear_event();
       "cancel_tb_queued":         test_cancel_tb_queued();
       "lambda_saturation":        test_lambda_saturation();
+      "soak_random":              test_soak_random();
       default:                    dtq_tb_log::error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -3545,6 +3546,208 @@ module dtq_tb_top;
     void'(issue(ProfileRandom, 2 + i % 4, 2 + (i / 4) % 4, i % 3, 20 + (43 * i) / 23, 1 + i % 3, 0,
                 i % 2, 31, 0, 2));
     env.wait_idle(400000);
+  endtask
+
+  // ===========================================================================
+  // Long random run
+  // ===========================================================================
+  // Every block size in both transform forms and both component kinds, then
+  // random jobs, in random order and every method. The output streams take
+  // beats at a ready rate redrawn in every phase, and the coefficient and
+  // descriptor ports have random gaps. Some jobs are cancelled at a delay
+  // after their admission, drawn to fall before the block, in the loop or
+  // near the outputs, and some at their first TVALID. Tags that no job holds
+  // are cancelled too. Everything is drawn before the traffic starts, so a
+  // seed gives the same stimulus whatever the timing of the design.
+  localparam int SoakJobs = 400;
+  localparam int SoakPhases = 64;
+  localparam int SoakCancelPercent = 10;
+  localparam int SoakStrangers = 4;
+  localparam int SoakStrangerGap = 3000;
+  localparam int NumTags = 1 << TagW;
+
+  typedef struct packed {
+    int log2w;
+    int log2h;
+    int comp;
+    int ts;
+  } dtq_tb_shape_t;
+
+  typedef struct {
+    dtq_tb_job job;
+    int        delay;
+    bit        on_valid;
+    bit        admitted;
+    bit        sent;
+  } dtq_tb_soak_cancel_t;
+
+  function automatic dtq_tb_profile_e soak_profile();
+    /*verilator no_inline_task*/
+    int pick = $urandom_range(99);
+    if (pick < 35) return ProfileDense;
+    if (pick < 70) return ProfileRandom;
+    if (pick < 82) return ProfileSparse;
+    if (pick < 92) return ProfileLarge;
+    return ProfileSubThreshold;
+  endfunction
+
+  function automatic int soak_qp();
+    /*verilator no_inline_task*/
+    if ($urandom_range(99) < 8) return int'($urandom_range(63 + 12)) - 12;
+    return int'($urandom_range(42, 22));
+  endfunction
+
+  task automatic test_soak_random();
+    dtq_tb_shape_t shapes[$];
+    dtq_tb_job jobs[$];
+    dtq_tb_soak_cancel_t cancels[$];
+    int strangers = 0;
+    int percents[SoakPhases];
+    int phase_cycles[SoakPhases];
+    int phase = 0;
+    longint phase_end;
+    longint started;
+    longint deadline;
+    longint coefficients = 0;
+    int methods[2][4] = '{'{0, 0, 0, 0}, '{0, 0, 0, 0}};
+    int sent = 0;
+    int on_valid = 0;
+    logic [31:0] done_count;
+    logic [31:0] drop_count;
+    bring_up();
+    void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
+    env.wait_idle(20000);
+    env.apb.write(RegCntCancelDone, 0);
+    env.apb.write(RegCntCancelDrop, 0);
+
+    // Shapes: log2w, log2h, component, transform skip
+    for (int ts = 0; ts < 2; ts++)
+      for (int chroma = 0; chroma < 2; chroma++)
+        for (int w = 2; w <= 6; w++)
+          for (int h = 2; h <= 6; h++)
+            if ((w <= 5 && h <= 5) || (!ts && !chroma))
+              shapes.push_back('{w, h, chroma ? 1 + (w + h) % 2 : 0, ts});
+    while (shapes.size() < SoakJobs) begin
+      int comp = ($urandom_range(99) < 60) ? 0 : int'($urandom_range(2, 1));
+      int ts = $urandom_range(99) < 15;
+      int limit = (comp != 0 || ts) ? 5 : 6;
+      shapes.push_back('{int'($urandom_range(limit, 2)), int'($urandom_range(limit, 2)), comp, ts});
+    end
+    for (int i = shapes.size() - 1; i > 0; i--) begin
+      int j = $urandom_range(i);
+      dtq_tb_shape_t held = shapes[i];
+      shapes[i] = shapes[j];
+      shapes[j] = held;
+    end
+
+    // Jobs, cancels and phases, all drawn ahead of the traffic
+    foreach (shapes[i]) begin
+      int method = $urandom_range(3);
+      dtq_tb_profile_e profile = soak_profile();
+      int qp = soak_qp();
+      bit intra = 1'($urandom_range(1));
+      dtq_tb_job job = new_job(
+          profile,
+          shapes[i].log2w,
+          shapes[i].log2h,
+          shapes[i].comp,
+          qp,
+          method,
+          1'(shapes[i].ts),
+          intra
+      );
+      jobs.push_back(job);
+      methods[shapes[i].ts][method]++;
+      if ($urandom_range(99) < SoakCancelPercent) begin
+        dtq_tb_soak_cancel_t c;
+        int kind = $urandom_range(3);
+        c.job = job;
+        c.on_valid = kind == 3;
+        c.delay = kind == 0 ? $urandom_range(40) : kind == 1 ? $urandom_range(600, 41) :
+            kind == 2 ? $urandom_range(4000, 601) : $urandom_range(1);
+        c.admitted = 0;
+        c.sent = 0;
+        cancels.push_back(c);
+      end
+    end
+    foreach (percents[p]) begin
+      percents[p] = $urandom_range(95, 30);
+      phase_cycles[p] = $urandom_range(8000, 1000);
+    end
+    foreach (methods[t, m])
+      if (methods[t][m] == 0)
+        dtq_tb_log::error($sformatf(
+                          "soak_random: no job of method %0d with transform skip %0d", m, t));
+
+    // Traffic
+    env.src.gap_percent = 20;
+    env.issuer.gap_percent = 10;
+    env.set_ready(ReadyRandom, percents[0]);
+    phase_end = now() + phase_cycles[0];
+    started   = now();
+    deadline  = now() + 900000;
+    foreach (jobs[i]) env.issuer.push(jobs[i]);
+    while ((env.sb.outstanding() > 0 || env.issuer.pending > 0 || env.src.busy ||
+            env.issuer.cancel_tag.size() > 0) && now() < deadline) begin
+      @(negedge clk);
+      #1;
+      if (now() >= phase_end) begin
+        phase = (phase + 1) % SoakPhases;
+        env.set_ready(ReadyRandom, percents[phase]);
+        phase_end = now() + phase_cycles[phase];
+      end
+
+      // A job counts as admitted from the first cycle after its transfer in
+      // which the descriptor port is ready, and a cancel waits for that
+      foreach (cancels[i]) begin
+        dtq_tb_job job = cancels[i].job;
+        if (cancels[i].sent || job.accept_cycle < 0) continue;
+        if (!cancels[i].admitted && now() > job.accept_cycle && tb_if.desc_ready === 1'b1)
+          cancels[i].admitted = 1;
+        if (!cancels[i].admitted || now() < job.accept_cycle + 2 + cancels[i].delay) continue;
+        if (job.completed) continue;
+        env.issuer.cancel(job.desc.tag, job, cancels[i].on_valid, 0);
+        cancels[i].sent = 1;
+        sent++;
+        if (cancels[i].on_valid) on_valid++;
+      end
+
+      // An unused tag lies half the tag space past the oldest incomplete job,
+      // far beyond the jobs in flight and those about to be admitted
+      if (strangers < SoakStrangers && now() >= started + SoakStrangerGap * (strangers + 1))
+        foreach (jobs[i])
+        if (!jobs[i].completed) begin
+          env.issuer.cancel(TagW'(int'(jobs[i].desc.tag) + NumTags / 2), null, 0, 0);
+          strangers++;
+          sent++;
+          break;
+        end
+    end
+    if (now() >= deadline)
+      dtq_tb_log::error($sformatf(
+                        "soak_random: %0d jobs outstanding after %0d cycles",
+                        env.sb.outstanding(),
+                        deadline - started
+                        ));
+    wait_cycles(50);
+    env.set_ready(ReadyAlways);
+
+    // Every cancel is counted once, honoured or dropped
+    foreach (jobs[i]) coefficients += jobs[i].count;
+    env.apb.read(RegCntCancelDone, done_count);
+    env.apb.read(RegCntCancelDrop, drop_count);
+    if (done_count != 32'(env.sb.cancels_honoured) || done_count + drop_count != 32'(sent))
+      dtq_tb_log::error($sformatf(
+                        "soak_random: %0d cancels sent, %0d honoured by the scoreboard, CNT_CANCEL_DONE %0d, CNT_CANCEL_DROP %0d",
+                        sent,
+                        env.sb.cancels_honoured,
+                        done_count,
+                        drop_count
+                        ));
+    $display(
+        "NOTE: soak_random: %0d jobs, %0d coefficients, %0d cycles; cancels sent %0d (%0d at a first TVALID, %0d of unused tags), honoured %0d, dropped %0d; %0d ready phases",
+        jobs.size(), coefficients, now() - started, sent, on_valid, strangers, done_count,
+        drop_count, phase + 1);
   endtask
 
   // verilator lint_on IMPURE
