@@ -245,6 +245,7 @@ package dtq_tb_pkg;
     int                        coef_beats;
     int                        pause_beat;
     int                        pause_cycles;
+    bit                        pause_hold;
 
     function new(dtq_desc_t d);
       desc   = d;
@@ -263,6 +264,7 @@ package dtq_tb_pkg;
       coef_beats = tiles;
       pause_beat = -1;
       pause_cycles = 0;
+      pause_hold = 0;
       first_valid_cycle = -1;
       accept_cycle = -1;
       first_coef_cycle = -1;
@@ -442,12 +444,13 @@ package dtq_tb_pkg;
           pause_left = job.pause_cycles;
         end
 
-        // A pause before a set beat, never while a beat is offered. Random gaps
-        // fall before any beat of a block, the first included, and an offered
-        // beat is held until it is taken.
-        if (job != null && beat == job.pause_beat && pause_left > 0 &&
+        // A pause before a set beat, for a number of cycles or while the test
+        // holds it, never while a beat is offered. Random gaps fall before any
+        // beat of a block, the first included, and an offered beat is held
+        // until it is taken.
+        if (job != null && beat == job.pause_beat && (pause_left > 0 || job.pause_hold) &&
             (taken || !vif.coef_tvalid)) begin
-          pause_left--;
+          if (pause_left > 0) pause_left--;
           vif.coef_tvalid = 0;
         end else if (job != null && ((vif.coef_tvalid && !taken) || gap_percent == 0 ||
                                      rng.range(99) >= gap_percent)) begin
@@ -1664,13 +1667,14 @@ package dtq_tb_pkg;
     string wait_text[NumLanes][NumSlots];
 
     // Job window as the ports see it: descriptors accepted, blocks input and
-    // metric beats completed. A dispatch is a block entry turning busy, and
-    // the cycle of the last one of each entry is kept for the job whose
-    // records follow.
+    // metric beats completed. A dispatch is a block entry turning busy. The
+    // cycles of all dispatches are logged in order, and the cycle of the last
+    // one of each entry is kept for the job whose records follow.
     longint jobs_accepted = 0;
     longint jobs_input = 0;
     longint jobs_completed = 0;
     longint jobs_dispatched = 0;
+    longint dispatch_log[$];
     logic [1:0] busy_q[NumLanes][NumSlots];
     longint dispatch_at[NumLanes][NumSlots][2];
 
@@ -1719,6 +1723,7 @@ package dtq_tb_pkg;
       jobs_input = 0;
       jobs_completed = 0;
       jobs_dispatched = 0;
+      dispatch_log = {};
       breakdown_on = 0;
       phase_misses = 0;
       window_cycles = 0;
@@ -1749,6 +1754,7 @@ package dtq_tb_pkg;
         for (int p = 0; p < 2; p++)
         if (vif.lane_busy[l][s][p] === 1'b1 && busy_q[l][s][p] !== 1'b1) begin
           dispatch_at[l][s][p] = cycle;
+          dispatch_log.push_back(cycle);
           jobs_dispatched++;
         end
         busy_q[l][s] = vif.lane_busy[l][s];

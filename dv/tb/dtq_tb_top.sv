@@ -3389,6 +3389,7 @@ module dtq_tb_top;
       "irq_clear_event":          test_irq_clear_event();
       "cancel_tb_queued":         test_cancel_tb_queued();
       "lambda_saturation":        test_lambda_saturation();
+      "dispatch_report_offer":    test_dispatch_report_offer();
       "soak_random":              test_soak_random();
       default:                    dtq_tb_log::error($sformatf("unknown test %s", name));
     endcase
@@ -3546,6 +3547,164 @@ module dtq_tb_top;
     void'(issue(ProfileRandom, 2 + i % 4, 2 + (i / 4) % 4, i % 3, 20 + (43 * i) / 23, 1 + i % 3, 0,
                 i % 2, 31, 0, 2));
     env.wait_idle(400000);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Block report around the dispatch of a waiting job
+  // ---------------------------------------------------------------------------
+  // Six 32x32 and six 32x16 DQ jobs run in the twelve slots with a 16x16 DQ
+  // job queued behind each, so no slot has a free entry, and the coefficient
+  // buffer keeps pages for the small jobs. Each small job that follows is
+  // matched on its first beats and waits for a slot while its last beat is
+  // held. The last beat is released at a swept distance before the predicted
+  // dispatch, so that the block report, ReportLatency cycles after that beat,
+  // comes before the choice, in it, in the transfer cycle or after. The
+  // dispatch is predicted from the least positions left in any slot, and the
+  // prediction is corrected by the dispatch of the small job before. The
+  // probes see a dispatch in the cycle after its transfer, when the entry
+  // turns busy, so the report falls in the transfer cycle when the last beat
+  // comes ReportLatency + 1 cycles before the dispatch is seen.
+  localparam int OfferWaves = 4;
+  localparam int OfferProbes = 9;
+  localparam int OfferNear = 40;
+  localparam int OfferTargets[6] = '{3, 4, 5, 6, 7, 8};
+
+  function automatic bit every_slot_full();
+    /*verilator no_inline_task*/
+    for (int l = 0; l < NumLanes; l++)
+    for (int s = 0; s < NumSlots; s++) if (tb_if.lane_busy[l][s] !== 2'b11) return 0;
+    return 1;
+  endfunction
+
+  function automatic int least_left();
+    /*verilator no_inline_task*/
+    int least = 1 << StageW;
+    for (int l = 0; l < NumLanes; l++)
+    for (int s = 0; s < NumSlots; s++)
+    if (tb_if.lane_busy[l][s] === 2'b11 && int'(tb_if.lane_left[l][s]) < least)
+      least = int'(tb_if.lane_left[l][s]);
+    return least;
+  endfunction
+
+  // One small job: wait for the dispatch of the job before it and for its
+  // own first beats, then hold its last beat until the target distance
+  // before the predicted dispatch, or until its dispatch when no correction
+  // is known yet. The dispatch cycle is -1 when none was seen.
+  task automatic offer_probe(dtq_tb_job job, int index, int target, ref longint correction,
+                             ref bit corrected, output bit waited, output longint dispatched);
+    longint deadline = now() + 20000;
+    longint predicted = -1;
+    waited = 0;
+    dispatched = -1;
+    while (env.probe.dispatch_log.size() < index && now() < deadline) @(negedge clk);
+    while (job.first_coef_cycle < 0 && now() < deadline) @(negedge clk);
+    wait_cycles(job.tiles + 2);
+    if (every_slot_full() && env.probe.dispatch_log.size() <= index) begin
+      waited = 1;
+      while (now() < deadline && env.probe.dispatch_log.size() <= index) begin
+        int least = least_left();
+        if (predicted < 0 && least <= OfferNear) predicted = now() + 2 * least;
+        if (corrected && predicted >= 0 && now() >= predicted + correction - target) break;
+        @(negedge clk);
+      end
+    end
+    job.pause_hold = 0;
+    while ((env.probe.dispatch_log.size() <= index || job.last_coef_cycle < 0) && now() < deadline)
+      @(negedge clk);
+    if (env.probe.dispatch_log.size() <= index || job.last_coef_cycle < 0) begin
+      dtq_tb_log::error(
+          $sformatf("dispatch_report_offer: %s not dispatched or its block not sent", job.name()));
+      return;
+    end
+    dispatched = env.probe.dispatch_log[index];
+    if (waited && predicted >= 0) begin
+      correction = dispatched - predicted;
+      corrected  = 1;
+    end
+  endtask
+
+  task automatic test_dispatch_report_offer();
+    int sizes[4][2] = '{'{3, 3}, '{3, 2}, '{2, 3}, '{4, 2}};
+    int distance[$];
+    int waited_count = 0;
+    int near_report = 0;
+    longint correction = 0;
+    bit corrected = 0;
+    string text = "";
+    bring_up();
+    env.set_ready(ReadyAlways);
+    void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
+    env.wait_idle(20000);
+
+    for (int wave = 0; wave < OfferWaves; wave++) begin
+      dtq_tb_job larges[$];
+      dtq_tb_job probes[$];
+      int first = env.probe.dispatch_log.size();
+
+      // 32x32 and 32x16 blocks in the slots, 16x16 blocks queued behind them
+      for (int i = 0; i < NumLaneSlots; i++)
+      larges.push_back(issue(ProfileDense, 5, i % 2 ? 4 : 5, 0, 26 + i, MethodDq, 0, 1'(i % 2)));
+      for (int i = 0; i < NumLaneSlots; i++)
+      larges.push_back(issue(ProfileDense, 4, 4, 0, 28 + i % 8, MethodDq, 0, 1'(i % 2)));
+      for (int k = 0; k < OfferProbes; k++) begin
+        int n = OfferProbes * wave + k;
+        dtq_tb_job job = new_job(
+            ProfileDense,
+            sizes[n%4][0],
+            sizes[n%4][1],
+            (n % 5 == 4) ? 1 : 0,
+            27 + n % 9,
+            MethodCycle[n%4],
+            0,
+            1'(n % 2)
+        );
+        job.pause_beat = job.tiles - 1;
+        job.pause_hold = 1;
+        env.issuer.push(job);
+        probes.push_back(job);
+      end
+
+      foreach (probes[k]) begin
+        int target = OfferTargets[(OfferProbes*wave+k)%6];
+        bit waited;
+        longint dispatched;
+        offer_probe(probes[k], first + larges.size() + k, target, correction, corrected, waited,
+                    dispatched);
+        if (dispatched < 0) continue;
+        $display(
+            "NOTE: dispatch_report_offer wave %0d: %s %s, last input beat at %0d, dispatch seen at %0d, %0d cycles apart (aimed at %0d)",
+            wave, probes[k].name(), waited ? "waited with every slot full" : "found a free slot",
+            probes[k].last_coef_cycle, dispatched, dispatched - probes[k].last_coef_cycle, target);
+        if (!waited) continue;
+        waited_count++;
+        distance.push_back(int'(dispatched - probes[k].last_coef_cycle));
+      end
+      env.wait_idle(200000);
+      foreach (probes[k])
+      if (probes[k].lane < 0)
+        dtq_tb_log::error($sformatf(
+                          "dispatch_report_offer: %s never seen in a loop", probes[k].name()));
+    end
+
+    // Report one cycle after the transfer, in it, and in the choice cycle
+    for (int d = ReportLatency; d <= ReportLatency + 2; d++) begin
+      int hits = 0;
+      foreach (distance[i]) if (distance[i] == d) hits++;
+      text = {text, $sformatf(" %0d cycles: %0d jobs;", d, hits)};
+      if (hits == 0)
+        dtq_tb_log::error($sformatf(
+                          "dispatch_report_offer: no waiting job had its last input beat %0d cycles before its dispatch was seen",
+                          d
+                          ));
+      if (d == ReportLatency + 1) near_report = hits;
+    end
+    $display(
+        "NOTE: dispatch_report_offer: %0d small jobs waited with every slot full; last input beat to dispatch seen,%s %0d with the report in the transfer cycle",
+        waited_count, text, near_report);
+    if (waited_count < OfferProbes)
+      dtq_tb_log::error(
+          $sformatf(
+          "dispatch_report_offer: only %0d small jobs waited with every slot full", waited_count));
   endtask
 
   // ===========================================================================
