@@ -3389,6 +3389,7 @@ module dtq_tb_top;
       "irq_clear_event":          test_irq_clear_event();
       "cancel_tb_queued":         test_cancel_tb_queued();
       "lambda_saturation":        test_lambda_saturation();
+      "cancel_metric_waiting":    test_cancel_metric_waiting();
       "dispatch_report_offer":    test_dispatch_report_offer();
       "soak_random":              test_soak_random();
       default:                    dtq_tb_log::error($sformatf("unknown test %s", name));
@@ -3547,6 +3548,213 @@ module dtq_tb_top;
     void'(issue(ProfileRandom, 2 + i % 4, 2 + (i / 4) % 4, i % 3, 20 + (43 * i) / 23, 1 + i % 3, 0,
                 i % 2, 31, 0, 2));
     env.wait_idle(400000);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cancels of jobs whose metric record is ready
+  // ---------------------------------------------------------------------------
+  // A job is committed by its first TVALID on any stream. A job whose own
+  // metric beat is offered, or whose tiles have been offered while its record
+  // waits behind an older metric beat, has a cancel dropped, and its beats
+  // leave unchanged. A job whose record waits behind an older job's held
+  // metric beat, with its tiles behind that job's held tiles, has offered
+  // nothing, so its cancel is honoured and its one beat leaves cancelled.
+  // A record counts as ready MetricSettle cycles after the shortest
+  // traceback of its block.
+  localparam int MetricSettle = 200;
+  localparam int MetricRounds = 4;
+
+  task automatic wait_metric_offered(dtq_tb_job job, int limit);
+    longint deadline = now() + limit;
+    while (!(tb_if.met_tvalid === 1'b1 && tb_if.met_tid == job.desc.tag) && now() < deadline)
+      @(negedge clk);
+  endtask
+
+  task automatic wait_metric_taken(dtq_tb_job job, int limit);
+    longint deadline = now() + limit;
+    while (!job.met_done && now() < deadline) @(negedge clk);
+    if (!job.met_done)
+      dtq_tb_log::error(
+          $sformatf(
+          "cancel_metric_waiting: metric beat of %s not taken in %0d cycles", job.name(), limit));
+  endtask
+
+  task automatic wait_levels_taken(dtq_tb_job job, int limit);
+    longint deadline = now() + limit;
+    while (job.last_lvl_cycle < 0 && now() < deadline) @(negedge clk);
+    if (job.last_lvl_cycle < 0)
+      dtq_tb_log::error(
+          $sformatf(
+          "cancel_metric_waiting: level beats of %s not taken in %0d cycles", job.name(), limit));
+  endtask
+
+  task automatic wait_record_ready(dtq_tb_job job, int limit);
+    longint deadline = now() + limit;
+    while (job.tb_push_cycle < 0 && now() < deadline) @(negedge clk);
+    while (now() < job.tb_push_cycle + job.count / 8 + MetricSettle && now() < deadline)
+      @(negedge clk);
+    if (job.tb_push_cycle < 0)
+      dtq_tb_log::error(
+          $sformatf(
+          "cancel_metric_waiting: %s not handed to the traceback in %0d cycles", job.name(), limit
+          ));
+  endtask
+
+  task automatic send_cancel(dtq_tb_job job);
+    longint deadline = now() + 100;
+    env.issuer.cancel(job.desc.tag, job, 0, 0);
+    while (!job.cancel_sent && now() < deadline) @(negedge clk);
+  endtask
+
+  task automatic expect_cancel_counts(int done, int dropped, string what);
+    expect_reg(RegCntCancelDone, 32'hFFFF_FFFF, 32'(done), {what, ": CNT_CANCEL_DONE"});
+    expect_reg(RegCntCancelDrop, 32'hFFFF_FFFF, 32'(dropped), {what, ": CNT_CANCEL_DROP"});
+    env.apb.write(RegCntCancelDone, 0);
+    env.apb.write(RegCntCancelDrop, 0);
+  endtask
+
+  task automatic test_cancel_metric_waiting();
+    int sizes[MetricRounds][2] = '{'{3, 3}, '{2, 2}, '{4, 4}, '{3, 2}};
+    dtq_metric_t metric;
+    string what;
+    int offered = 0;
+    int behind = 0;
+    int after_tiles = 0;
+    bring_up();
+    void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDz, 0, 1, 31, 1, 1));
+    env.wait_idle(20000);
+    env.apb.write(RegCntCancelDone, 0);
+    env.apb.write(RegCntCancelDrop, 0);
+
+    for (int round = 0; round < MetricRounds; round++) begin
+      dtq_tb_job head;
+      dtq_tb_job job;
+      dtq_tb_job queued[3];
+      int log2w = sizes[round][0];
+      int log2h = sizes[round][1];
+
+      // Own metric beat offered: the tile streams hold the head job's tiles,
+      // so the job's first TVALID is its metric beat
+      what = $sformatf("cancel_metric_waiting round %0d, metric beat offered", round);
+      env.sinks[0].ready.mode = ReadyStall;
+      env.sinks[1].ready.mode = ReadyStall;
+      env.sinks[2].ready.mode = ReadyAlways;
+      head = issue(ProfileDense, 2, 2, 0, 30, MethodRdoq);
+      wait_metric_taken(head, 4000);
+      env.sinks[2].ready.mode = ReadyStall;
+      job = issue(ProfileDense, log2w, log2h, round % 3, 27 + round, MethodCycle[round], 0,
+                  1'(round % 2));
+      wait_metric_offered(job, 8000);
+      wait_cycles(1 + 7 * round);
+      if (!(tb_if.met_tvalid === 1'b1 && tb_if.met_tid == job.desc.tag) ||
+          (tb_if.lvl_tvalid === 1'b1 && tb_if.lvl_tid == job.desc.tag) ||
+          (tb_if.rec_tvalid === 1'b1 && tb_if.rec_tid == job.desc.tag))
+        dtq_tb_log::error($sformatf(
+                          "%s: the metric beat of %s was not alone at the ports before the cancel",
+                          what,
+                          job.name()
+                          ));
+      send_cancel(job);
+      $display("NOTE: %s: %s offered its metric beat at cycle %0d, cancel taken at cycle %0d",
+               what, job.name(), job.first_valid_cycle, job.cancel_cycle);
+      wait_cycles(20);
+      if (!(tb_if.met_tvalid === 1'b1 && tb_if.met_tid == job.desc.tag))
+        dtq_tb_log::error($sformatf(
+                          "%s: the offered metric beat of %s was withdrawn", what, job.name()));
+      env.set_ready(ReadyAlways);
+      env.wait_idle(40000);
+      metric = dtq_tb_scoreboard::unpack_metric(job.got_metric);
+      if (!job.met_done || metric.status != StatusOk || job.lvl_beats != job.tiles)
+        dtq_tb_log::error($sformatf(
+                          "%s: %s ended with status %0d and %0d of %0d level beats",
+                          what,
+                          job.name(),
+                          metric.status,
+                          job.lvl_beats,
+                          job.tiles
+                          ));
+      else offered++;
+      expect_cancel_counts(0, 1, what);
+
+      // Tiles offered and taken while the record waits behind the head
+      // job's held metric beat
+      what = $sformatf("cancel_metric_waiting round %0d, tiles sent first", round);
+      env.sinks[0].ready.mode = ReadyAlways;
+      env.sinks[1].ready.mode = ReadyAlways;
+      env.sinks[2].ready.mode = ReadyStall;
+      head = issue(ProfileDense, 2, 2, 0, 31, MethodRdoq);
+      job = issue(ProfileDense, log2w, log2h, 0, 29 + round, MethodCycle[(round+1)%4], 0,
+                  1'(round % 2));
+      wait_levels_taken(job, 8000);
+      wait_record_ready(job, 8000);
+      if (job.first_lvl_cycle < 0 || job.met_done)
+        dtq_tb_log::error($sformatf(
+                          "%s: %s had no level beat taken, or its metric beat left, before the cancel",
+                          what,
+                          job.name()
+                          ));
+      send_cancel(job);
+      $display(
+          "NOTE: %s: %s offered its first tile at cycle %0d, traceback hand-off at cycle %0d, cancel taken at cycle %0d",
+          what, job.name(), job.first_valid_cycle, job.tb_push_cycle, job.cancel_cycle);
+      wait_cycles(20);
+      env.set_ready(ReadyAlways);
+      env.wait_idle(40000);
+      metric = dtq_tb_scoreboard::unpack_metric(job.got_metric);
+      if (!job.met_done || metric.status != StatusOk)
+        dtq_tb_log::error($sformatf("%s: %s ended with status %0d", what, job.name(), metric.status
+                          ));
+      else after_tiles++;
+      expect_cancel_counts(0, 1, what);
+
+      // Records queued behind the head job's held metric beat, tiles held too.
+      // The first and last are cancelled and the middle one is left to run.
+      what = $sformatf("cancel_metric_waiting round %0d, record queued", round);
+      env.set_ready(ReadyStall);
+      head = issue(ProfileDense, 2, 2, 0, 32, MethodRdoq);
+      foreach (queued[q])
+      queued[q] = issue(
+          ProfileDense,
+          q == 1 ? 3 : log2w,
+          q == 1 ? 3 : log2h,
+          (round + q) % 3,
+          26 + 2 * q + round,
+          MethodCycle[(round+q)%4],
+          1'(q == 2 && round[0]),
+          1'(q % 2)
+      );
+      foreach (queued[q]) wait_record_ready(queued[q], 12000);
+      foreach (queued[q])
+      if (queued[q].first_valid_cycle >= 0)
+        dtq_tb_log::error(
+            $sformatf("%s: %s offered a beat while the head job was held", what, queued[q].name()));
+      send_cancel(queued[0]);
+      send_cancel(queued[2]);
+      foreach (queued[q])
+      if (q != 1)
+        $display(
+            "NOTE: %s: %s handed to the traceback at cycle %0d, nothing offered, cancel taken at cycle %0d",
+            what,
+            queued[q].name(),
+            queued[q].tb_push_cycle,
+            queued[q].cancel_cycle
+        );
+      wait_cycles(20);
+      env.set_ready(ReadyAlways);
+      env.wait_idle(40000);
+      foreach (queued[q]) begin
+        metric = dtq_tb_scoreboard::unpack_metric(queued[q].got_metric);
+        if (!queued[q].met_done || metric.status != (q == 1 ? StatusOk : StatusCancelled))
+          dtq_tb_log::error($sformatf(
+                            "%s: %s ended with status %0d", what, queued[q].name(), metric.status));
+        else if (q != 1) behind++;
+      end
+      expect_cancel_counts(2, 0, what);
+    end
+
+    $display(
+        "NOTE: cancel_metric_waiting: %0d cancels against an offered metric beat dropped, %0d against a job whose tiles had left dropped, %0d against a record queued behind a held beat honoured",
+        offered, after_tiles, behind);
   endtask
 
   // ---------------------------------------------------------------------------
