@@ -2348,9 +2348,65 @@ module dtq_tb_top;
   localparam int EntryBudget = 8;
   localparam int ExitBudget = 200;
 
+  // Intervals of one job's residence, held to the entry and exit budgets.
+  // Returns 0, with an error, when a step of the job was not observed.
+  function automatic bit check_residence(string name, dtq_tb_job job, output longint entry,
+                                         output longint exit_cycles);
+    /*verilator no_inline_task*/
+    string steps[8] = '{
+        "first input beat",
+        "last input beat",
+        "first loop position",
+        "last loop position",
+        "traceback hand-off",
+        "first level beat",
+        "last level beat",
+        "metric beat"
+    };
+    longint marks[8] = '{
+        job.first_coef_cycle,
+        job.last_coef_cycle,
+        job.first_pos_cycle,
+        job.last_pos_cycle,
+        job.tb_push_cycle,
+        job.first_lvl_cycle,
+        job.last_lvl_cycle,
+        job.met_cycle
+    };
+    entry = -1;
+    exit_cycles = -1;
+    foreach (marks[i])
+    if (marks[i] < 0) begin
+      dtq_tb_log::error($sformatf("%s: %s not observed, %s", name, steps[i], job.name()));
+      return 0;
+    end
+    entry = marks[2] - marks[1];
+    exit_cycles = marks[7] - marks[3];
+    $display(
+        "NOTE: %s intervals: input %0d, last input beat to first loop position %0d, loop %0d, last position to traceback hand-off %0d, hand-off to first level beat %0d, level beats %0d, last level beat to metric beat %0d",
+        name, marks[1] - marks[0] + 1, entry, marks[3] - marks[2] + 1, marks[4] - marks[3],
+        marks[5] - marks[4], marks[6] - marks[5] + 1, marks[7] - marks[6]);
+    if (entry > EntryBudget)
+      dtq_tb_log::error($sformatf(
+                        "%s: first loop position %0d cycles after the last input beat, budget %0d",
+                        name,
+                        entry,
+                        EntryBudget
+                        ));
+    if (exit_cycles > ExitBudget)
+      dtq_tb_log::error($sformatf(
+                        "%s: metric beat %0d cycles after the last loop position, budget %0d",
+                        name,
+                        exit_cycles,
+                        ExitBudget
+                        ));
+    return 1;
+  endfunction
+
   task automatic test_residence_32x32();
     dtq_tb_job job;
-    longint start;
+    longint entry;
+    longint exit_cycles;
     longint marks[9];
     string names[9] = '{
         "descriptor accepted",
@@ -2382,32 +2438,13 @@ module dtq_tb_top;
         job.last_lvl_cycle,
         job.met_cycle
     };
-    start = job.accept_cycle;
-    foreach (marks[i]) begin
-      if (marks[i] < 0) dtq_tb_log::error($sformatf("residence_32x32: %s not observed", names[i]));
-      text = {text, $sformatf("%s %0d, ", names[i], marks[i] - start)};
-    end
+    if (job.accept_cycle < 0)
+      dtq_tb_log::error("residence_32x32: descriptor accepted not observed");
+    foreach (marks[i]) text = {text, $sformatf("%s %0d, ", names[i], marks[i] - job.accept_cycle)};
     $display(
         "NOTE: residence of a dense 32x32 DQ job in an idle design, cycles after the descriptor transfer: %smetric beat is the residence",
         text);
-    $display(
-        "NOTE: residence_32x32 intervals: input %0d, last input beat to first loop position %0d, loop %0d, last position to traceback hand-off %0d, hand-off to first level beat %0d, level beats %0d, last level beat to metric beat %0d",
-        marks[2] - marks[1] + 1, marks[3] - marks[2], marks[4] - marks[3] + 1, marks[5] - marks[4],
-        marks[6] - marks[5], marks[7] - marks[6] + 1, marks[8] - marks[7]);
-
-    // Residence budget of a dense 32x32
-    if (marks[2] >= 0 && marks[3] >= 0 && marks[3] - marks[2] > EntryBudget)
-      dtq_tb_log::error($sformatf(
-                        "residence_32x32: first loop position %0d cycles after the last input beat, budget %0d",
-                        marks[3] - marks[2],
-                        EntryBudget
-                        ));
-    if (marks[4] >= 0 && marks[8] >= 0 && marks[8] - marks[4] > ExitBudget)
-      dtq_tb_log::error($sformatf(
-                        "residence_32x32: metric beat %0d cycles after the last loop position, budget %0d",
-                        marks[8] - marks[4],
-                        ExitBudget
-                        ));
+    void'(check_residence("residence_32x32", job, entry, exit_cycles));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2431,21 +2468,10 @@ module dtq_tb_top;
       longint entry;
       longint exit_cycles;
       env.wait_idle(20000);
-      if (job.last_coef_cycle < 0 || job.first_pos_cycle < 0 || job.last_pos_cycle < 0 ||
-          job.tb_push_cycle < 0 || job.first_lvl_cycle < 0 || job.last_lvl_cycle < 0 ||
-          job.met_cycle < 0) begin
-        dtq_tb_log::error($sformatf("residence_ts_32x32: method %0d job %s, a step not observed",
-                                    methods[m], job.name()));
+      if (!check_residence(
+              $sformatf("residence_ts_32x32 method %0d", methods[m]), job, entry, exit_cycles
+          ))
         continue;
-      end
-      entry = job.first_pos_cycle - job.last_coef_cycle;
-      exit_cycles = job.met_cycle - job.last_pos_cycle;
-      $display(
-          "NOTE: residence_ts_32x32 method %0d intervals: input %0d, last input beat to first loop position %0d, loop %0d, last position to traceback hand-off %0d, hand-off to first level beat %0d, level beats %0d, last level beat to metric beat %0d",
-          methods[m], job.last_coef_cycle - job.first_coef_cycle + 1, entry,
-          job.last_pos_cycle - job.first_pos_cycle + 1, job.tb_push_cycle - job.last_pos_cycle,
-          job.first_lvl_cycle - job.tb_push_cycle, job.last_lvl_cycle - job.first_lvl_cycle + 1,
-          job.met_cycle - job.last_lvl_cycle);
       $display(
           "MEASURE: residence_ts_32x32 method %0d, last loop position to metric beat %0d cycles (budget %0d), last input beat to first loop position %0d cycles (budget %0d), descriptor to metric beat %0d cycles",
           methods[m], exit_cycles, ExitBudget, entry, EntryBudget,
@@ -2454,20 +2480,6 @@ module dtq_tb_top;
         worst_exit   = exit_cycles;
         worst_method = methods[m];
       end
-      if (entry > EntryBudget)
-        dtq_tb_log::error($sformatf(
-                          "residence_ts_32x32: method %0d first loop position %0d cycles after the last input beat, budget %0d",
-                          methods[m],
-                          entry,
-                          EntryBudget
-                          ));
-      if (exit_cycles > ExitBudget)
-        dtq_tb_log::error($sformatf(
-                          "residence_ts_32x32: method %0d metric beat %0d cycles after the last loop position, budget %0d",
-                          methods[m],
-                          exit_cycles,
-                          ExitBudget
-                          ));
       wait_cycles(100);
     end
 
@@ -3377,6 +3389,9 @@ module dtq_tb_top;
       "irq_clear_event":          test_irq_clear_event();
       "cancel_tb_queued":         test_cancel_tb_queued();
       "lambda_saturation":        test_lambda_saturation();
+      "cancel_metric_waiting":    test_cancel_metric_waiting();
+      "dispatch_report_offer":    test_dispatch_report_offer();
+      "soak_random":              test_soak_random();
       default:                    dtq_tb_log::error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -3533,6 +3548,573 @@ module dtq_tb_top;
     void'(issue(ProfileRandom, 2 + i % 4, 2 + (i / 4) % 4, i % 3, 20 + (43 * i) / 23, 1 + i % 3, 0,
                 i % 2, 31, 0, 2));
     env.wait_idle(400000);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cancels of jobs whose metric record is ready
+  // ---------------------------------------------------------------------------
+  // A job is committed by its first TVALID on any stream. A job whose own
+  // metric beat is offered, or whose tiles have been offered while its record
+  // waits behind an older metric beat, has a cancel dropped, and its beats
+  // leave unchanged. A job whose record waits behind an older job's held
+  // metric beat, with its tiles behind that job's held tiles, has offered
+  // nothing, so its cancel is honoured and its one beat leaves cancelled.
+  // A record counts as ready MetricSettle cycles after the shortest
+  // traceback of its block.
+  localparam int MetricSettle = 200;
+  localparam int MetricRounds = 4;
+
+  task automatic wait_metric_offered(dtq_tb_job job, int limit);
+    longint deadline = now() + limit;
+    while (!(tb_if.met_tvalid === 1'b1 && tb_if.met_tid == job.desc.tag) && now() < deadline)
+      @(negedge clk);
+  endtask
+
+  task automatic wait_metric_taken(dtq_tb_job job, int limit);
+    longint deadline = now() + limit;
+    while (!job.met_done && now() < deadline) @(negedge clk);
+    if (!job.met_done)
+      dtq_tb_log::error(
+          $sformatf(
+          "cancel_metric_waiting: metric beat of %s not taken in %0d cycles", job.name(), limit));
+  endtask
+
+  task automatic wait_levels_taken(dtq_tb_job job, int limit);
+    longint deadline = now() + limit;
+    while (job.last_lvl_cycle < 0 && now() < deadline) @(negedge clk);
+    if (job.last_lvl_cycle < 0)
+      dtq_tb_log::error(
+          $sformatf(
+          "cancel_metric_waiting: level beats of %s not taken in %0d cycles", job.name(), limit));
+  endtask
+
+  task automatic wait_record_ready(dtq_tb_job job, int limit);
+    longint deadline = now() + limit;
+    while (job.tb_push_cycle < 0 && now() < deadline) @(negedge clk);
+    while (now() < job.tb_push_cycle + job.count / 8 + MetricSettle && now() < deadline)
+      @(negedge clk);
+    if (job.tb_push_cycle < 0)
+      dtq_tb_log::error(
+          $sformatf(
+          "cancel_metric_waiting: %s not handed to the traceback in %0d cycles", job.name(), limit
+          ));
+  endtask
+
+  task automatic send_cancel(dtq_tb_job job);
+    longint deadline = now() + 100;
+    env.issuer.cancel(job.desc.tag, job, 0, 0);
+    while (!job.cancel_sent && now() < deadline) @(negedge clk);
+  endtask
+
+  task automatic expect_cancel_counts(int done, int dropped, string what);
+    expect_reg(RegCntCancelDone, 32'hFFFF_FFFF, 32'(done), {what, ": CNT_CANCEL_DONE"});
+    expect_reg(RegCntCancelDrop, 32'hFFFF_FFFF, 32'(dropped), {what, ": CNT_CANCEL_DROP"});
+    env.apb.write(RegCntCancelDone, 0);
+    env.apb.write(RegCntCancelDrop, 0);
+  endtask
+
+  task automatic test_cancel_metric_waiting();
+    int sizes[MetricRounds][2] = '{'{3, 3}, '{2, 2}, '{4, 4}, '{3, 2}};
+    dtq_metric_t metric;
+    string what;
+    int offered = 0;
+    int behind = 0;
+    int after_tiles = 0;
+    bring_up();
+    void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDz, 0, 1, 31, 1, 1));
+    env.wait_idle(20000);
+    env.apb.write(RegCntCancelDone, 0);
+    env.apb.write(RegCntCancelDrop, 0);
+
+    for (int round = 0; round < MetricRounds; round++) begin
+      dtq_tb_job head;
+      dtq_tb_job job;
+      dtq_tb_job queued[3];
+      int log2w = sizes[round][0];
+      int log2h = sizes[round][1];
+
+      // Own metric beat offered: the tile streams hold the head job's tiles,
+      // so the job's first TVALID is its metric beat
+      what = $sformatf("cancel_metric_waiting round %0d, metric beat offered", round);
+      env.sinks[0].ready.mode = ReadyStall;
+      env.sinks[1].ready.mode = ReadyStall;
+      env.sinks[2].ready.mode = ReadyAlways;
+      head = issue(ProfileDense, 2, 2, 0, 30, MethodRdoq);
+      wait_metric_taken(head, 4000);
+      env.sinks[2].ready.mode = ReadyStall;
+      job = issue(ProfileDense, log2w, log2h, round % 3, 27 + round, MethodCycle[round], 0,
+                  1'(round % 2));
+      wait_metric_offered(job, 8000);
+      wait_cycles(1 + 7 * round);
+      if (!(tb_if.met_tvalid === 1'b1 && tb_if.met_tid == job.desc.tag) ||
+          (tb_if.lvl_tvalid === 1'b1 && tb_if.lvl_tid == job.desc.tag) ||
+          (tb_if.rec_tvalid === 1'b1 && tb_if.rec_tid == job.desc.tag))
+        dtq_tb_log::error($sformatf(
+                          "%s: the metric beat of %s was not alone at the ports before the cancel",
+                          what,
+                          job.name()
+                          ));
+      send_cancel(job);
+      $display("NOTE: %s: %s offered its metric beat at cycle %0d, cancel taken at cycle %0d",
+               what, job.name(), job.first_valid_cycle, job.cancel_cycle);
+      wait_cycles(20);
+      if (!(tb_if.met_tvalid === 1'b1 && tb_if.met_tid == job.desc.tag))
+        dtq_tb_log::error($sformatf(
+                          "%s: the offered metric beat of %s was withdrawn", what, job.name()));
+      env.set_ready(ReadyAlways);
+      env.wait_idle(40000);
+      metric = dtq_tb_scoreboard::unpack_metric(job.got_metric);
+      if (!job.met_done || metric.status != StatusOk || job.lvl_beats != job.tiles)
+        dtq_tb_log::error($sformatf(
+                          "%s: %s ended with status %0d and %0d of %0d level beats",
+                          what,
+                          job.name(),
+                          metric.status,
+                          job.lvl_beats,
+                          job.tiles
+                          ));
+      else offered++;
+      expect_cancel_counts(0, 1, what);
+
+      // Tiles offered and taken while the record waits behind the head
+      // job's held metric beat
+      what = $sformatf("cancel_metric_waiting round %0d, tiles sent first", round);
+      env.sinks[0].ready.mode = ReadyAlways;
+      env.sinks[1].ready.mode = ReadyAlways;
+      env.sinks[2].ready.mode = ReadyStall;
+      head = issue(ProfileDense, 2, 2, 0, 31, MethodRdoq);
+      job = issue(ProfileDense, log2w, log2h, 0, 29 + round, MethodCycle[(round+1)%4], 0,
+                  1'(round % 2));
+      wait_levels_taken(job, 8000);
+      wait_record_ready(job, 8000);
+      if (job.first_lvl_cycle < 0 || job.met_done)
+        dtq_tb_log::error($sformatf(
+                          "%s: %s had no level beat taken, or its metric beat left, before the cancel",
+                          what,
+                          job.name()
+                          ));
+      send_cancel(job);
+      $display(
+          "NOTE: %s: %s offered its first tile at cycle %0d, traceback hand-off at cycle %0d, cancel taken at cycle %0d",
+          what, job.name(), job.first_valid_cycle, job.tb_push_cycle, job.cancel_cycle);
+      wait_cycles(20);
+      env.set_ready(ReadyAlways);
+      env.wait_idle(40000);
+      metric = dtq_tb_scoreboard::unpack_metric(job.got_metric);
+      if (!job.met_done || metric.status != StatusOk)
+        dtq_tb_log::error($sformatf("%s: %s ended with status %0d", what, job.name(), metric.status
+                          ));
+      else after_tiles++;
+      expect_cancel_counts(0, 1, what);
+
+      // Records queued behind the head job's held metric beat, tiles held too.
+      // The first and last are cancelled and the middle one is left to run.
+      what = $sformatf("cancel_metric_waiting round %0d, record queued", round);
+      env.set_ready(ReadyStall);
+      head = issue(ProfileDense, 2, 2, 0, 32, MethodRdoq);
+      foreach (queued[q])
+      queued[q] = issue(
+          ProfileDense,
+          q == 1 ? 3 : log2w,
+          q == 1 ? 3 : log2h,
+          (round + q) % 3,
+          26 + 2 * q + round,
+          MethodCycle[(round+q)%4],
+          1'(q == 2 && round[0]),
+          1'(q % 2)
+      );
+      foreach (queued[q]) wait_record_ready(queued[q], 12000);
+      foreach (queued[q])
+      if (queued[q].first_valid_cycle >= 0)
+        dtq_tb_log::error(
+            $sformatf("%s: %s offered a beat while the head job was held", what, queued[q].name()));
+      send_cancel(queued[0]);
+      send_cancel(queued[2]);
+      foreach (queued[q])
+      if (q != 1)
+        $display(
+            "NOTE: %s: %s handed to the traceback at cycle %0d, nothing offered, cancel taken at cycle %0d",
+            what,
+            queued[q].name(),
+            queued[q].tb_push_cycle,
+            queued[q].cancel_cycle
+        );
+      wait_cycles(20);
+      env.set_ready(ReadyAlways);
+      env.wait_idle(40000);
+      foreach (queued[q]) begin
+        metric = dtq_tb_scoreboard::unpack_metric(queued[q].got_metric);
+        if (!queued[q].met_done || metric.status != (q == 1 ? StatusOk : StatusCancelled))
+          dtq_tb_log::error($sformatf(
+                            "%s: %s ended with status %0d", what, queued[q].name(), metric.status));
+        else if (q != 1) behind++;
+      end
+      expect_cancel_counts(2, 0, what);
+    end
+
+    $display(
+        "NOTE: cancel_metric_waiting: %0d cancels against an offered metric beat dropped, %0d against a job whose tiles had left dropped, %0d against a record queued behind a held beat honoured",
+        offered, after_tiles, behind);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Block report around the dispatch of a waiting job
+  // ---------------------------------------------------------------------------
+  // Six 32x32 and six 32x16 DQ jobs run in the twelve slots with a 16x16 DQ
+  // job queued behind each, so no slot has a free entry, and the coefficient
+  // buffer keeps pages for the small jobs. Each small job that follows is
+  // matched on its first beats and waits for a slot while its last beat is
+  // held. The last beat is released at a swept distance before the predicted
+  // dispatch, so that the block report, ReportLatency cycles after that beat,
+  // comes before the choice, in it, in the transfer cycle or after. The
+  // dispatch is predicted from the least positions left in any slot, and the
+  // prediction is corrected by the dispatch of the small job before. The
+  // probes see a dispatch in the cycle after its transfer, when the entry
+  // turns busy, so the report falls in the transfer cycle when the last beat
+  // comes ReportLatency + 1 cycles before the dispatch is seen.
+  localparam int OfferWaves = 4;
+  localparam int OfferProbes = 9;
+  localparam int OfferNear = 40;
+  localparam int OfferTargets[6] = '{3, 4, 5, 6, 7, 8};
+
+  function automatic bit every_slot_full();
+    /*verilator no_inline_task*/
+    for (int l = 0; l < NumLanes; l++)
+    for (int s = 0; s < NumSlots; s++) if (tb_if.lane_busy[l][s] !== 2'b11) return 0;
+    return 1;
+  endfunction
+
+  function automatic int least_left();
+    /*verilator no_inline_task*/
+    int least = 1 << StageW;
+    for (int l = 0; l < NumLanes; l++)
+    for (int s = 0; s < NumSlots; s++)
+    if (tb_if.lane_busy[l][s] === 2'b11 && int'(tb_if.lane_left[l][s]) < least)
+      least = int'(tb_if.lane_left[l][s]);
+    return least;
+  endfunction
+
+  // One small job: wait for the dispatch of the job before it and for its
+  // own first beats, then hold its last beat until the target distance
+  // before the predicted dispatch, or until its dispatch when no correction
+  // is known yet. The dispatch cycle is -1 when none was seen.
+  task automatic offer_probe(dtq_tb_job job, int index, int target, ref longint correction,
+                             ref bit corrected, output bit waited, output longint dispatched);
+    longint deadline = now() + 20000;
+    longint predicted = -1;
+    waited = 0;
+    dispatched = -1;
+    while (env.probe.dispatch_log.size() < index && now() < deadline) @(negedge clk);
+    while (job.first_coef_cycle < 0 && now() < deadline) @(negedge clk);
+    wait_cycles(job.tiles + 2);
+    if (every_slot_full() && env.probe.dispatch_log.size() <= index) begin
+      waited = 1;
+      while (now() < deadline && env.probe.dispatch_log.size() <= index) begin
+        int least = least_left();
+        if (predicted < 0 && least <= OfferNear) predicted = now() + 2 * least;
+        if (corrected && predicted >= 0 && now() >= predicted + correction - target) break;
+        @(negedge clk);
+      end
+    end
+    job.pause_hold = 0;
+    while ((env.probe.dispatch_log.size() <= index || job.last_coef_cycle < 0) && now() < deadline)
+      @(negedge clk);
+    if (env.probe.dispatch_log.size() <= index || job.last_coef_cycle < 0) begin
+      dtq_tb_log::error(
+          $sformatf("dispatch_report_offer: %s not dispatched or its block not sent", job.name()));
+      return;
+    end
+    dispatched = env.probe.dispatch_log[index];
+    if (waited && predicted >= 0) begin
+      correction = dispatched - predicted;
+      corrected  = 1;
+    end
+  endtask
+
+  task automatic test_dispatch_report_offer();
+    int sizes[4][2] = '{'{3, 3}, '{3, 2}, '{2, 3}, '{4, 2}};
+    int distance[$];
+    int waited_count = 0;
+    int near_report = 0;
+    longint correction = 0;
+    bit corrected = 0;
+    string text = "";
+    bring_up();
+    env.set_ready(ReadyAlways);
+    void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
+    env.wait_idle(20000);
+
+    for (int wave = 0; wave < OfferWaves; wave++) begin
+      dtq_tb_job larges[$];
+      dtq_tb_job probes[$];
+      int first = env.probe.dispatch_log.size();
+
+      // 32x32 and 32x16 blocks in the slots, 16x16 blocks queued behind them
+      for (int i = 0; i < NumLaneSlots; i++)
+      larges.push_back(issue(ProfileDense, 5, i % 2 ? 4 : 5, 0, 26 + i, MethodDq, 0, 1'(i % 2)));
+      for (int i = 0; i < NumLaneSlots; i++)
+      larges.push_back(issue(ProfileDense, 4, 4, 0, 28 + i % 8, MethodDq, 0, 1'(i % 2)));
+      for (int k = 0; k < OfferProbes; k++) begin
+        int n = OfferProbes * wave + k;
+        dtq_tb_job job = new_job(
+            ProfileDense,
+            sizes[n%4][0],
+            sizes[n%4][1],
+            (n % 5 == 4) ? 1 : 0,
+            27 + n % 9,
+            MethodCycle[n%4],
+            0,
+            1'(n % 2)
+        );
+        job.pause_beat = job.tiles - 1;
+        job.pause_hold = 1;
+        env.issuer.push(job);
+        probes.push_back(job);
+      end
+
+      foreach (probes[k]) begin
+        int target = OfferTargets[(OfferProbes*wave+k)%6];
+        bit waited;
+        longint dispatched;
+        offer_probe(probes[k], first + larges.size() + k, target, correction, corrected, waited,
+                    dispatched);
+        if (dispatched < 0) continue;
+        $display(
+            "NOTE: dispatch_report_offer wave %0d: %s %s, last input beat at %0d, dispatch seen at %0d, %0d cycles apart (aimed at %0d)",
+            wave, probes[k].name(), waited ? "waited with every slot full" : "found a free slot",
+            probes[k].last_coef_cycle, dispatched, dispatched - probes[k].last_coef_cycle, target);
+        if (!waited) continue;
+        waited_count++;
+        distance.push_back(int'(dispatched - probes[k].last_coef_cycle));
+      end
+      env.wait_idle(200000);
+      foreach (probes[k])
+      if (probes[k].lane < 0)
+        dtq_tb_log::error($sformatf(
+                          "dispatch_report_offer: %s never seen in a loop", probes[k].name()));
+    end
+
+    // Report one cycle after the transfer, in it, and in the choice cycle
+    for (int d = ReportLatency; d <= ReportLatency + 2; d++) begin
+      int hits = 0;
+      foreach (distance[i]) if (distance[i] == d) hits++;
+      text = {text, $sformatf(" %0d cycles: %0d jobs;", d, hits)};
+      if (hits == 0)
+        dtq_tb_log::error($sformatf(
+                          "dispatch_report_offer: no waiting job had its last input beat %0d cycles before its dispatch was seen",
+                          d
+                          ));
+      if (d == ReportLatency + 1) near_report = hits;
+    end
+    $display(
+        "NOTE: dispatch_report_offer: %0d small jobs waited with every slot full; last input beat to dispatch seen,%s %0d with the report in the transfer cycle",
+        waited_count, text, near_report);
+    if (waited_count < OfferProbes)
+      dtq_tb_log::error(
+          $sformatf(
+          "dispatch_report_offer: only %0d small jobs waited with every slot full", waited_count));
+  endtask
+
+  // ===========================================================================
+  // Long random run
+  // ===========================================================================
+  // Every block size in both transform forms and both component kinds, then
+  // random jobs, in random order and every method. The output streams take
+  // beats at a ready rate redrawn in every phase, and the coefficient and
+  // descriptor ports have random gaps. Some jobs are cancelled at a delay
+  // after their admission, drawn to fall before the block, in the loop or
+  // near the outputs, and some at their first TVALID. Tags that no job holds
+  // are cancelled too. Everything is drawn before the traffic starts, so a
+  // seed gives the same stimulus whatever the timing of the design.
+  localparam int SoakJobs = 400;
+  localparam int SoakPhases = 64;
+  localparam int SoakCancelPercent = 10;
+  localparam int SoakStrangers = 4;
+  localparam int SoakStrangerGap = 3000;
+  localparam int NumTags = 1 << TagW;
+
+  typedef struct packed {
+    int log2w;
+    int log2h;
+    int comp;
+    int ts;
+  } dtq_tb_shape_t;
+
+  typedef struct {
+    dtq_tb_job job;
+    int        delay;
+    bit        on_valid;
+    bit        admitted;
+    bit        sent;
+  } dtq_tb_soak_cancel_t;
+
+  function automatic dtq_tb_profile_e soak_profile();
+    /*verilator no_inline_task*/
+    int pick = $urandom_range(99);
+    if (pick < 35) return ProfileDense;
+    if (pick < 70) return ProfileRandom;
+    if (pick < 82) return ProfileSparse;
+    if (pick < 92) return ProfileLarge;
+    return ProfileSubThreshold;
+  endfunction
+
+  function automatic int soak_qp();
+    /*verilator no_inline_task*/
+    if ($urandom_range(99) < 8) return int'($urandom_range(63 + 12)) - 12;
+    return int'($urandom_range(42, 22));
+  endfunction
+
+  task automatic test_soak_random();
+    dtq_tb_shape_t shapes[$];
+    dtq_tb_job jobs[$];
+    dtq_tb_soak_cancel_t cancels[$];
+    int strangers = 0;
+    int percents[SoakPhases];
+    int phase_cycles[SoakPhases];
+    int phase = 0;
+    longint phase_end;
+    longint started;
+    longint deadline;
+    longint coefficients = 0;
+    int methods[2][4] = '{'{0, 0, 0, 0}, '{0, 0, 0, 0}};
+    int sent = 0;
+    int on_valid = 0;
+    logic [31:0] done_count;
+    logic [31:0] drop_count;
+    bring_up();
+    void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
+    env.wait_idle(20000);
+    env.apb.write(RegCntCancelDone, 0);
+    env.apb.write(RegCntCancelDrop, 0);
+
+    // Shapes: log2w, log2h, component, transform skip
+    for (int ts = 0; ts < 2; ts++)
+      for (int chroma = 0; chroma < 2; chroma++)
+        for (int w = 2; w <= 6; w++)
+          for (int h = 2; h <= 6; h++)
+            if ((w <= 5 && h <= 5) || (!ts && !chroma))
+              shapes.push_back('{w, h, chroma ? 1 + (w + h) % 2 : 0, ts});
+    while (shapes.size() < SoakJobs) begin
+      int comp = ($urandom_range(99) < 60) ? 0 : int'($urandom_range(2, 1));
+      int ts = $urandom_range(99) < 15;
+      int limit = (comp != 0 || ts) ? 5 : 6;
+      shapes.push_back('{int'($urandom_range(limit, 2)), int'($urandom_range(limit, 2)), comp, ts});
+    end
+    for (int i = shapes.size() - 1; i > 0; i--) begin
+      int j = $urandom_range(i);
+      dtq_tb_shape_t held = shapes[i];
+      shapes[i] = shapes[j];
+      shapes[j] = held;
+    end
+
+    // Jobs, cancels and phases, all drawn ahead of the traffic
+    foreach (shapes[i]) begin
+      int method = $urandom_range(3);
+      dtq_tb_profile_e profile = soak_profile();
+      int qp = soak_qp();
+      bit intra = 1'($urandom_range(1));
+      dtq_tb_job job = new_job(
+          profile,
+          shapes[i].log2w,
+          shapes[i].log2h,
+          shapes[i].comp,
+          qp,
+          method,
+          1'(shapes[i].ts),
+          intra
+      );
+      jobs.push_back(job);
+      methods[shapes[i].ts][method]++;
+      if ($urandom_range(99) < SoakCancelPercent) begin
+        dtq_tb_soak_cancel_t c;
+        int kind = $urandom_range(3);
+        c.job = job;
+        c.on_valid = kind == 3;
+        c.delay = kind == 0 ? $urandom_range(40) : kind == 1 ? $urandom_range(600, 41) :
+            kind == 2 ? $urandom_range(4000, 601) : $urandom_range(1);
+        c.admitted = 0;
+        c.sent = 0;
+        cancels.push_back(c);
+      end
+    end
+    foreach (percents[p]) begin
+      percents[p] = $urandom_range(95, 30);
+      phase_cycles[p] = $urandom_range(8000, 1000);
+    end
+    foreach (methods[t, m])
+      if (methods[t][m] == 0)
+        dtq_tb_log::error($sformatf(
+                          "soak_random: no job of method %0d with transform skip %0d", m, t));
+
+    // Traffic
+    env.src.gap_percent = 20;
+    env.issuer.gap_percent = 10;
+    env.set_ready(ReadyRandom, percents[0]);
+    phase_end = now() + phase_cycles[0];
+    started   = now();
+    deadline  = now() + 900000;
+    foreach (jobs[i]) env.issuer.push(jobs[i]);
+    while ((env.sb.outstanding() > 0 || env.issuer.pending > 0 || env.src.busy ||
+            env.issuer.cancel_tag.size() > 0) && now() < deadline) begin
+      @(negedge clk);
+      #1;
+      if (now() >= phase_end) begin
+        phase = (phase + 1) % SoakPhases;
+        env.set_ready(ReadyRandom, percents[phase]);
+        phase_end = now() + phase_cycles[phase];
+      end
+
+      // A job counts as admitted from the first cycle after its transfer in
+      // which the descriptor port is ready, and a cancel waits for that
+      foreach (cancels[i]) begin
+        dtq_tb_job job = cancels[i].job;
+        if (cancels[i].sent || job.accept_cycle < 0) continue;
+        if (!cancels[i].admitted && now() > job.accept_cycle && tb_if.desc_ready === 1'b1)
+          cancels[i].admitted = 1;
+        if (!cancels[i].admitted || now() < job.accept_cycle + 2 + cancels[i].delay) continue;
+        if (job.completed) continue;
+        env.issuer.cancel(job.desc.tag, job, cancels[i].on_valid, 0);
+        cancels[i].sent = 1;
+        sent++;
+        if (cancels[i].on_valid) on_valid++;
+      end
+
+      // An unused tag lies half the tag space past the oldest incomplete job,
+      // far beyond the jobs in flight and those about to be admitted
+      if (strangers < SoakStrangers && now() >= started + SoakStrangerGap * (strangers + 1))
+        foreach (jobs[i])
+        if (!jobs[i].completed) begin
+          env.issuer.cancel(TagW'(int'(jobs[i].desc.tag) + NumTags / 2), null, 0, 0);
+          strangers++;
+          sent++;
+          break;
+        end
+    end
+    if (now() >= deadline)
+      dtq_tb_log::error($sformatf(
+                        "soak_random: %0d jobs outstanding after %0d cycles",
+                        env.sb.outstanding(),
+                        deadline - started
+                        ));
+    wait_cycles(50);
+    env.set_ready(ReadyAlways);
+
+    // Every cancel is counted once, honoured or dropped
+    foreach (jobs[i]) coefficients += jobs[i].count;
+    env.apb.read(RegCntCancelDone, done_count);
+    env.apb.read(RegCntCancelDrop, drop_count);
+    if (done_count != 32'(env.sb.cancels_honoured) || done_count + drop_count != 32'(sent))
+      dtq_tb_log::error($sformatf(
+                        "soak_random: %0d cancels sent, %0d honoured by the scoreboard, CNT_CANCEL_DONE %0d, CNT_CANCEL_DROP %0d",
+                        sent,
+                        env.sb.cancels_honoured,
+                        done_count,
+                        drop_count
+                        ));
+    $display(
+        "NOTE: soak_random: %0d jobs, %0d coefficients, %0d cycles; cancels sent %0d (%0d at a first TVALID, %0d of unused tags), honoured %0d, dropped %0d; %0d ready phases",
+        jobs.size(), coefficients, now() - started, sent, on_valid, strangers, done_count,
+        drop_count, phase + 1);
   endtask
 
   // verilator lint_on IMPURE
