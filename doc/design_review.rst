@@ -426,8 +426,9 @@ unit test directories under ``dv/unit``.
        cancel, from the cancel match, and the counter takes it. Each cancel
        gives exactly one of ``cancel_done_o`` and ``cancel_drop_o``.
      - ``dtq_jobq_tb`` (a length-error abandon without ``cancel_done_o``);
-       the job-queue proofs (``JobqCancelOutcome``, ``JobqCancelDoneMatch``).
-       No top-level test reads the counter after such a length error.
+       the job-queue proofs (``JobqCancelOutcome``, ``JobqCancelDoneMatch``);
+       top-level ``dispatch_early_block``, which reads both cancel counters
+       after two such length errors (it read 2 on the earlier wiring).
    * - 38
      - The job interface said that every effect of a cancel shows in the next
        cycle, named the main abandon copy as the lanes' input, left out which

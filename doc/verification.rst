@@ -485,7 +485,8 @@ The tests are listed below.
        a length error. A ``NOTE`` line counts the 32x32 blocks dispatched
        before their last beat, which shows whether the case was reached.
        The test does not require it, because a design that dispatches after
-       the last beat is also correct.
+       the last beat is also correct. CNT_CANCEL_DONE and CNT_CANCEL_DROP
+       must read 0 at the end, because a length error is no cancel.
    * - ``dispatch_unreported_slot``
      - Every slot but the two of one lane runs a 32x32. A dense 32x32 then
        goes to the idle lane with a 4x4 block right behind it, and the 4x4
@@ -507,6 +508,24 @@ The tests are listed below.
        4x4 is held on every stream and 16 more 32x32 jobs wait for pages.
        Every cancel must be confirmed in the traceback on the probes and
        honoured.
+   * - ``cancel_metric_waiting``
+     - Cancels sent while a metric beat waits with TREADY low. The cancel of
+       the job whose beat is offered, and of a job whose tiles have left,
+       must be dropped and the beat must leave unchanged. The cancel of a
+       job whose metric record waits behind the held beat of an older job
+       must be honoured, with one cancelled metric beat and no tiles. The
+       cancel counters are checked after each round.
+   * - ``dispatch_report_offer``
+     - Twelve 32x32 and 32x16 DQ jobs fill every slot with a 16x16 behind
+       each. Small jobs then wait with their last beat held, released at a
+       swept distance before their predicted dispatch, so that the block
+       report meets the dispatch choice, the transfer and the cycle after
+       it. Results are checked against the model in issue order.
+   * - ``soak_random``
+     - About 400 jobs of every method, block size and transform form, with
+       random backpressure on the three output streams, random gaps on the
+       coefficient stream and cancels at random times, some of jobs in
+       flight. The cancel counters must match the scoreboard.
    * - ``throughput``
      - The fixed mix, eight seeds (section Measurements)
    * - ``throughput_lists``
@@ -1686,9 +1705,14 @@ can be waiting. At the top level a lane slot keeps ``disp_ready_i`` high
 until it receives a job (section Dispatch of the job port), so an offer is
 expected to be taken in its first cycle there. ``EventOnClear``,
 ``LambdaSaturated`` and ``AbandonQueued`` are hit by their directed tests.
-Two properties of the RTL have no hit in the run and no test aimed at them:
-``ReportWhileOffered`` (``dtq_lane_slot``) and ``LateCancel``
-(``dtq_out_metric``).
+``LateCancel`` (``dtq_out_metric``) is hit by ``cancel_metric_waiting``,
+whose cancels of a job whose metric record waits behind an older job's held
+beat are honoured and rewrite the record. ``ReportWhileOffered``
+(``dtq_lane_slot``) is aimed at by ``dispatch_report_offer`` and has no hit,
+for the same reason as ``CoverDispOfferHeld``: an offer is taken in its
+first cycle at the top level, so a block report never meets an offer that
+waits. The hit counts of the last two were read from a top-level coverage
+build running the new tests, not from a whole coverage run.
 
 Cover point C4 does not see the bit depth of QP 63, which is set by the table
 image rather than at the ports, and C34 cannot see the chroma QP offsets or

@@ -3068,6 +3068,9 @@ module dtq_tb_top;
     end
     env.wait_idle(200000);
 
+    // A length error after dispatch abandons the job but is no cancel
+    expect_cancel_counts(0, 0, "dispatch_early_block");
+
     // Blocks that the design dispatched during the pause
     foreach (watched[i])
       if (watched[i].dispatch_cycle >= 0 && watched[i].last_coef_cycle >= 0) begin
