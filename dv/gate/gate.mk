@@ -30,6 +30,7 @@ RTL_PKGS     := rtl/dtq_pkg.sv rtl/lane/dtq_group_pkg.sv rtl/lane/dtq_tpl_pkg.sv
                 rtl/lane/dtq_cand_pkg.sv
 
 .PHONY: gate-synth gate-synth-lane gate-synth-top gate-reset gate-reset-jobq gate-smoke
+.DELETE_ON_ERROR:
 
 # -----------------------------------------------------------------------------
 # Netlist of the reduced top, built bottom up like make synth
@@ -100,24 +101,26 @@ gate-reset-jobq:
 # -----------------------------------------------------------------------------
 # One top-level test on the netlist in Verilator
 # -----------------------------------------------------------------------------
-# Verilator stayed in its module inliner on the one-lane top's 311,628 cell
-# instances and did not get past it in 25 minutes, so Yosys first flattens
-# each netlist and its cell models into plain gates. The top and the lane
-# are flattened in two runs, with the lane a black box in the first, to keep
-# each run's memory down (4.0 GB for the one-lane top, more than 8.6 GB for
-# the lane). The combinational models are the platform's, with their UDPs
-# and specify blocks removed, and the flip-flops come from
-# dtq_gate_seq_cells.v, because the platform's own take data and clock
-# through timing-check nets that Yosys and Verilator leave undriven. Logic
-# that reaches no port or macro is removed.
+# Verilator's module inliner did not finish in 25 minutes on an earlier
+# netlist of the top (311,628 cell instances), so Yosys first flattens the
+# cell models into plain gates. The lane flattened in one Yosys run needed
+# more than 8.6 GB, and one Verilator run of the whole model was estimated
+# at about 11 GB, so both tools work on parts. The lane netlist keeps one
+# module per RTL instance and is cut into those 24 modules, and the flat top
+# netlist is cut in two. Each part is flattened in its own Yosys run. The
+# combinational models are the platform's, with their UDPs and specify
+# blocks removed, and the flip-flops come from dtq_gate_seq_cells.v, because
+# the platform's own take data and clock through timing-check nets that
+# Yosys and Verilator leave undriven. Logic that reaches no port or macro is
+# removed.
 GATE_TB      := $(GATE_DIR)/tb
 GATE_TB_BIN  := $(GATE_TB)/obj/dtq_tb
-GATE_FLAT_V  := $(GATE_TB)/dtq_top_flat.v $(GATE_TB)/dtq_lane_flat.v
-GATE_LANE_BB := $(GATE_TB)/dtq_lane_box.v
+GATE_PARTS   := $(GATE_TB)/parts
 GATE_CELLS_V := $(patsubst $(ASAP7_CELLS)/%,$(GATE_TB)/cells/%,$(ASAP7_COMB))
 GATE_MODEL_C := $(filter-out dv/model/test_%.c,$(wildcard dv/model/*.c))
 GATE_MODEL_O := $(patsubst dv/model/%.c,$(GATE_TB)/model/%.o,$(GATE_MODEL_C))
 GATE_VLTSTD   = $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
+GATE_TIME     = grep -E 'Elapsed|Maximum resident'
 
 $(GATE_TB)/model/%.o: dv/model/%.c $(wildcard dv/model/*.h)
 	mkdir -p $(GATE_TB)/model
@@ -127,53 +130,165 @@ $(GATE_TB)/cells/%.v: $(ASAP7_CELLS)/%.v
 	mkdir -p $(GATE_TB)/cells
 	sed -e '/^primitive/,/^endprimitive/d' -e '/^\s*specify/,/^\s*endspecify/d' $< > $@
 
-$(GATE_LANE_BB): $(GATE_LANE_V)
+# Port-only stub of the lane, for reading the top without it
+$(GATE_TB)/dtq_lane_stub.v: $(GATE_LANE_V)
 	mkdir -p $(GATE_TB)
-	awk '/^module dtq_lane\(/ { on = 1 } on && /^(module| *input| *output)/ { print } \
+	awk '/^module dtq_lane\(/ { on = 1; head = 1 } \
+	  on && head { print; if ($$0 ~ /\);$$/) head = 0; next } \
+	  on && /^ *(input|output) / { print } \
 	  on && /^endmodule/ { print; exit }' $< > $@
 	grep -q '^endmodule' $@
 
-# Flatten one netlist: $(1) module, $(2) reading its netlist, $(3) final steps
+# The top netlist is one flat module, too large for one Verilator run, so the
+# output unit is cut out of it: its flip-flops and macros with their whole
+# input cones, stopping at other sequential cells, macros and the lane. No
+# combinational path therefore enters the cut part from the rest. The cut
+# ports are given plain names afterwards, because Verilator's library
+# wrappers cannot carry escaped identifiers.
+GATE_STOP    := DFFHQNx1_ASAP7_75t_R,DFFHQNx2_ASAP7_75t_R,DFFHQNx3_ASAP7_75t_R,DFFHQx4_ASAP7_75t_R,\
+                DFFASRHQNx1_ASAP7_75t_R,fakeram7_256x256,fakeram7_256x32,fakeregfile_128x64,dtq_lane
+GATE_CUT_YS   = read_verilog -lib $(FAKERAM_V) $(GATE_CELLS_V) dv/gate/dtq_gate_seq_cells.v \
+                $(GATE_TB)/dtq_lane_stub.v; \
+                read_verilog $(GATE_TOP_V); hierarchy -check -top dtq_top; \
+                setattr -mod -unset keep_hierarchy; flatten; \
+                select -set seed c:u_output.* %ci1; \
+                select -set cone @seed %ci*:-$(subst $() ,,$(GATE_STOP)); \
+                submod -name dtq_top_output @cone; rename dtq_top dtq_top_netlist; \
+                tee -o $(GATE_TB)/dtq_top_cut_stat.txt stat; write_verilog -noattr $@.tmp
+
+$(GATE_TB)/dtq_top_cut.v: $(GATE_TOP_V) $(GATE_TB)/dtq_lane_stub.v $(GATE_CELLS_V) \
+                          dv/gate/dtq_gate_seq_cells.v $(FAKERAM_V)
+	TMPDIR=/tmp /usr/bin/time -v -o $(@:.v=.time) \
+	  yosys -q -l $(@:.v=.log) -p "$(GATE_CUT_YS)" > /dev/null
+	perl -0n -e 'my ($$body) = /^(module dtq_top_output\(.*?^endmodule)/ms or die "no cut module\n";' \
+	  -e 'my ($$count, %name) = (0);' \
+	  -e '$$name{$$1} //= "cut_" . $$count++ while $$body =~ /^\s*(?:input|output)\s+(?:\[[^\]]*\]\s*)?(\\\S+)\s*;/mg;' \
+	  -e 's{(\\\S+)(?=\s)}{$$name{$$1} // $$1}ge; print' $@.tmp > $@
+	rm $@.tmp
+	$(GATE_TIME) $(@:.v=.time)
+
+# Netlist cut into one file per module, with a port-only stub of each: $(1)
+# the netlist, $(2) the list to write. Lane modules are renamed after their
+# instance path, so that the subtree under an instance is every part whose
+# name starts with it.
+GATE_SPLIT_RUN = perl -pe 's/\\dtq_\w+\$$dtq_lane\.(\S+)/"dtq_lane_" . ($$1 =~ s{[.\[\]]+}{_}gr =~ s{_$$}{}r)/ge' $(1) | \
+                 awk -v dir=$(GATE_PARTS) -v list=$(2).tmp ' \
+                   /^module / { name = $$2; sub(/\(.*/, "", name); on = 1; head = 1; \
+                                file = dir "/" name ".v"; stub = dir "/" name ".stub.v"; print name > list } \
+                   on { print > file } \
+                   on && head { print > stub; if ($$0 ~ /\);$$/) head = 0; next } \
+                   on && /^ *(input|output) / { print > stub } \
+                   on && /^endmodule/ { print > stub; close(file); close(stub); on = 0 }'
+
+$(GATE_PARTS)/lane.list: $(GATE_LANE_V)
+	mkdir -p $(GATE_PARTS)
+	rm -f $(GATE_PARTS)/dtq_lane*
+	$(call GATE_SPLIT_RUN,$<,$@)
+	grep -qx dtq_lane $@.tmp
+	mv $@.tmp $@
+
+$(GATE_PARTS)/top.list: $(GATE_TB)/dtq_top_cut.v
+	mkdir -p $(GATE_PARTS)
+	rm -f $(GATE_PARTS)/dtq_top*
+	$(call GATE_SPLIT_RUN,$<,$@)
+	grep -qx dtq_top_output $@.tmp
+	mv $@.tmp $@
+
+# Flatten one module: $(1) module, $(2) reading it and its neighbours' stubs,
+# $(3) final steps, $(4) output
 GATE_FLAT_YS  = read_verilog -lib $(FAKERAM_V); \
                 read_verilog $(GATE_CELLS_V) dv/gate/dtq_gate_seq_cells.v; \
                 $(2); hierarchy -check -top $(1); proc; \
                 attrmap -remove src -remove hdlname; setattr -mod -unset keep_hierarchy; \
                 flatten -noscopeinfo; opt_clean -purge; $(3) \
-                tee -o $(GATE_TB)/$(1)_flat_stat.txt stat; write_verilog -noattr $@
+                tee -o $(4:.v=_stat.txt) stat; write_verilog -noattr $(4)
 
-GATE_FLAT_RUN = TMPDIR=/tmp /usr/bin/time -v -o $(GATE_TB)/$(1)_flat.time \
-                yosys -q -l $(GATE_TB)/$(1)_flat.log -p '$(call GATE_FLAT_YS,$(1),$(2),$(3))' \
-                > /dev/null && grep -E 'Elapsed|Maximum resident' $(GATE_TB)/$(1)_flat.time
+GATE_FLAT_RUN = TMPDIR=/tmp /usr/bin/time -v -o $(4:.v=.time) \
+                yosys -q -l $(4:.v=.log) -p "$(call GATE_FLAT_YS,$(1),$(2),$(3),$(4))" > /dev/null
 
-$(GATE_TB)/dtq_top_flat.v: $(GATE_TOP_V) $(GATE_LANE_BB) $(GATE_CELLS_V) \
-                           dv/gate/dtq_gate_seq_cells.v $(FAKERAM_V)
-	$(call GATE_FLAT_RUN,dtq_top,read_verilog $(GATE_TOP_V); read_verilog -lib $(GATE_LANE_BB),\
-	  rename dtq_top dtq_top_netlist;)
+GATE_FLAT_DEPS := $(GATE_CELLS_V) dv/gate/dtq_gate_seq_cells.v $(FAKERAM_V)
 
-$(GATE_TB)/dtq_lane_flat.v: $(GATE_LANE_V) $(GATE_CELLS_V) dv/gate/dtq_gate_seq_cells.v \
-                            $(FAKERAM_V)
-	$(call GATE_FLAT_RUN,dtq_lane,read_verilog $(GATE_LANE_V),)
+# Flatten every part of a list, one Yosys run each. The summary holds each
+# part's gate count, wall time and peak memory.
+$(GATE_PARTS)/%.summary: $(GATE_PARTS)/%.list $(GATE_FLAT_DEPS)
+	rm -f $@
+	for part in $$(cat $<); do \
+	  stubs="$$(ls $(GATE_PARTS)/*.stub.v | grep -v "/$$part.stub.v" | tr '\n' ' ')"; \
+	  $(call GATE_FLAT_RUN,$$part,read_verilog -lib $$stubs; read_verilog $(GATE_PARTS)/$$part.v,,\
+	    $(GATE_PARTS)/$${part}_flat.v); \
+	  printf '%-40s %8s gates %9s %9s kB\n' $$part \
+	    "$$(awk '/^ +[0-9]+ cells$$/ { print $$1; exit }' $(GATE_PARTS)/$${part}_flat_stat.txt)" \
+	    "$$(awk '/Elapsed/ { print $$NF }' $(GATE_PARTS)/$${part}_flat.time)" \
+	    "$$(awk '/Maximum resident/ { print $$NF }' $(GATE_PARTS)/$${part}_flat.time)" >> $@.tmp; \
+	done
+	mv $@.tmp $@
+	cat $@
+
+# The top's parts are flattened with the lane's stub in place
+$(GATE_PARTS)/top.summary: $(GATE_PARTS)/lane.list
+
+# Verilator is given the cut output unit and the five largest lane subtrees
+# as separate libraries, made one at a time with --lib-create, so that no
+# run holds the whole netlist (the largest, dtq_lane_u_trellis, took 2.8 GB).
+# The main build reads each library's SystemVerilog wrapper in place of its
+# module and links its archive. The wrappers make every library output
+# depend on every input, so the main build reports false combinational
+# loops through them (UNOPTFLAT) and settles them by iteration. The
+# libraries share the testbench's context, so they start from the same
+# random state. The C++ is compiled at -O0, because the test is short and
+# -O0 took half the time of -O1 on the largest file tried.
+GATE_LANE_LIBS ?= dtq_lane_u_rate_est dtq_lane_u_group_dec dtq_lane_u_trellis dtq_lane_u_dequant \
+                  dtq_lane_u_cand_gen
+GATE_TOP_LIBS  ?= dtq_top_output
+GATE_LIBS      := $(GATE_TOP_LIBS) $(GATE_LANE_LIBS)
+GATE_LIB_DIR   := $(GATE_TB)/lib
+GATE_LIB_OK    := $(patsubst %,$(GATE_LIB_DIR)/%.done,$(GATE_LIBS))
+GATE_VFLAGS    := -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+                  --output-split $(GATE_SPLIT) --output-split-cfuncs $(GATE_SPLIT) -CFLAGS -O0
+
+# Parts of one subtree: $(1) its root
+GATE_SUBTREE  = $(GATE_PARTS)/$(1)_flat.v $(GATE_PARTS)/$(1)_*_flat.v
+
+$(patsubst %,$(GATE_LIB_DIR)/%.done,$(GATE_LANE_LIBS)): $(GATE_PARTS)/lane.summary
+$(patsubst %,$(GATE_LIB_DIR)/%.done,$(GATE_TOP_LIBS)): $(GATE_PARTS)/top.summary
+
+$(GATE_LIB_DIR)/%.done:
+	rm -rf $(GATE_LIB_DIR)/$* $@
+	mkdir -p $(GATE_LIB_DIR)/$*
+	/usr/bin/time -v -o $(GATE_LIB_DIR)/$*.verilate.time \
+	  verilator --cc $(GATE_VFLAGS) --lib-create $* --top-module $* --Mdir $(GATE_LIB_DIR)/$* \
+	  $$(ls $(call GATE_SUBTREE,$*) 2>/dev/null) $(FAKERAM_V) \
+	  > $(GATE_LIB_DIR)/$*.verilate.log 2>&1 || (tail -40 $(GATE_LIB_DIR)/$*.verilate.log; exit 1)
+	/usr/bin/time -v -o $(GATE_LIB_DIR)/$*.compile.time \
+	  $(MAKE) -C $(GATE_LIB_DIR)/$* -f V$*.mk -j $(GATE_JOBS) \
+	  > $(GATE_LIB_DIR)/$*.compile.log 2>&1 || (tail -40 $(GATE_LIB_DIR)/$*.compile.log; exit 1)
+	$(GATE_TIME) $(GATE_LIB_DIR)/$*.verilate.time $(GATE_LIB_DIR)/$*.compile.time
+	touch $@
+
+# The other parts go into the main build
+GATE_REST      = $$(ls $(GATE_PARTS)/*_flat.v | grep -v -E '/($(subst $() ,|,$(strip $(GATE_LIBS))))(_.*)?_flat\.v$$')
 
 # The model is split into many small C++ files, so that the compile can run
 # in parallel without one huge translation unit, and it is compiled after
-# verilator_bin has exited, to avoid holding both in memory. Peak memory and
-# wall time of each step are kept in verilate.time and compile.time.
-$(GATE_TB_BIN): $(GATE_FLAT_V) $(GATE_MODEL_O) dv/gate/dtq_gate_top.sv $(FAKERAM_V)
+# verilator_bin has exited, to avoid holding both in memory.
+$(GATE_TB_BIN): $(GATE_LIB_OK) $(GATE_MODEL_O) dv/gate/dtq_gate_top.sv \
+                $(FAKERAM_V)
 	rm -f $@
 	/usr/bin/time -v -o $(GATE_TB)/verilate.time \
-	  verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	  verilator --cc --exe --main --timing --assert $(GATE_VFLAGS) \
 	  --timescale 1ns/1ps --top-module dtq_tb_top -Irtl/common -Idv/tb -Idv/model \
 	  +define+DTQ_TB_MODEL $(GATE_DEFINES) --verilate-jobs $(GATE_JOBS) \
-	  --x-assign unique --x-initial unique \
-	  --output-split $(GATE_SPLIT) --output-split-cfuncs $(GATE_SPLIT) \
-	  --output-groups $(GATE_GROUPS) -CFLAGS -O1 --Mdir $(GATE_TB)/obj -o dtq_tb \
-	  $(RTL_PKGS) dv/gate/dtq_gate_top.sv $(GATE_FLAT_V) $(FAKERAM_V) \
-	  dv/tb/dtq_tb_if.sv dv/tb/dtq_tb_pkg.sv dv/tb/dtq_tb_top.sv $(abspath $(GATE_MODEL_O)) \
+	  --output-groups $(GATE_GROUPS) --Mdir $(GATE_TB)/obj -o dtq_tb \
+	  $(RTL_PKGS) dv/gate/dtq_gate_top.sv $(GATE_REST) \
+	  $(foreach lib,$(GATE_LIBS),$(GATE_LIB_DIR)/$(lib)/$(lib).sv) \
+	  $(FAKERAM_V) dv/tb/dtq_tb_if.sv dv/tb/dtq_tb_pkg.sv dv/tb/dtq_tb_top.sv \
+	  $(abspath $(GATE_MODEL_O)) \
+	  $(foreach lib,$(GATE_LIBS),$(abspath $(GATE_LIB_DIR)/$(lib)/lib$(lib).a)) \
 	  > $(GATE_TB)/verilate.log 2>&1 || (tail -40 $(GATE_TB)/verilate.log; exit 1)
 	/usr/bin/time -v -o $(GATE_TB)/compile.time \
 	  $(MAKE) -C $(GATE_TB)/obj -f Vdtq_tb_top.mk -j $(GATE_JOBS) \
 	  > $(GATE_TB)/compile.log 2>&1 || (tail -40 $(GATE_TB)/compile.log; exit 1)
-	grep -E 'Elapsed|Maximum resident' $(GATE_TB)/verilate.time $(GATE_TB)/compile.time
+	$(GATE_TIME) $(GATE_TB)/verilate.time $(GATE_TB)/compile.time
 
 gate-smoke: $(GATE_TB_BIN)
 	$(MAKE) -f dv/tb.mk tb-images
@@ -183,5 +298,5 @@ gate-smoke: $(GATE_TB_BIN)
 	  > $(GATE_TB)/$(GATE_TEST).$(GATE_SEED).log 2>&1 || \
 	  (tail -20 $(GATE_TB)/$(GATE_TEST).$(GATE_SEED).log; exit 1)
 	tail -5 $(GATE_TB)/$(GATE_TEST).$(GATE_SEED).log
-	grep -E 'Elapsed|Maximum resident' $(GATE_TB)/$(GATE_TEST).$(GATE_SEED).time
+	$(GATE_TIME) $(GATE_TB)/$(GATE_TEST).$(GATE_SEED).time
 	grep -q '^PASS $(GATE_TEST)$$' $(GATE_TB)/$(GATE_TEST).$(GATE_SEED).log
