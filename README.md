@@ -246,27 +246,45 @@ remaining units have not been laid out.
 Verilog with the platform's cell models and passes. Its 10 control outputs
 (every TVALID and TREADY, `desc_ready_o`, `cancel_ready_o`, `pready_o`,
 `m_axi_arvalid_o`, `m_axi_rready_o` and `irq_o`) are known from the second
-reset cycle through 200 cycles after reset. The run linked the top's netlist
-(311,628 cells, lane black-boxed, from `make gate-synth`) with the lane's
-netlist (660,043 cells, from the lane step of `make synth`), both from commit
-c8fcae1. `make gate-reset-jobq` makes the same check on the job queue alone
-and passes for its 17 control outputs.
+reset cycle through 200 cycles after reset. `make gate-reset-jobq` makes the
+same check on the job queue alone and passes for its 17 control outputs
+(netlist of commit c8fcae1).
 
-The table below gives the cost of each gate-level step on this machine.
+`make gate-smoke` runs the `smoke` test (seed 1, random initial state) on
+the same netlists in Verilator and passes against the reference model. The
+test loads a table set over the AXI master and sends one 8x8 job, whose
+levels, reconstruction and costs are compared, and it ends in cycle 478, as
+it does on the RTL. The netlists are too large for one Yosys or Verilator
+run on this machine, so the build works on parts. The lane netlist is cut
+into its 24 modules and the flat top netlist into its output unit (the
+unit's flip-flops and macros with their input cones) and the rest. Each
+part is flattened into plain gates in its own Yosys run, and the output unit
+and the five largest lane subtrees are built as separate Verilator libraries
+that the testbench links. The combinational cells are simulated by the
+platform's models and the flip-flops by `dv/gate/dtq_gate_seq_cells.v`.
+
+Both runs linked the top's netlist (309,648 cells, lane black-boxed, from
+`make gate-synth` on commit 4fbb93f) with the lane's netlist (667,068
+cells, from the lane step of `make synth` on commit 0736558, whose lane RTL
+is unchanged in this tree). The table below gives the cost of each
+gate-level step on this machine.
 
 | Step | Target | Wall time | Peak memory |
 | --- | --- | --- | --- |
-| Top netlist, lane black-boxed | `make gate-synth` (its `gate-synth-top` step) | 21 min 17 s | 1.6 GB |
-| Icarus compile of both netlists | `make gate-reset` | 2 min 46 s | 10.0 GB |
-| Icarus run, 16 reset and 200 idle cycles | `make gate-reset` | 2 min 47 s | 3.6 GB |
-| Yosys flattening of the top netlist | `make gate-smoke` | 2 min 33 s | 4.0 GB |
-| Yosys flattening of the lane netlist | `make gate-smoke` | stopped after 3 min | over 8.6 GB |
+| Top netlist, lane black-boxed | `make gate-synth` (its `gate-synth-top` step) | 15 min 4 s | 1.6 GB |
+| Icarus compile of both netlists | `make gate-reset` | 2 min 2 s | 10.1 GB |
+| Icarus run, 16 reset and 200 idle cycles | `make gate-reset` | 2 min 12 s | 3.6 GB |
+| Cut of the top netlist | `make gate-smoke` | 1 min 12 s | 2.8 GB |
+| Flattening of the 24 lane parts, one run each | `make gate-smoke` | 3 min 58 s | 2.0 GB |
+| Flattening of the 2 top parts, one run each | `make gate-smoke` | 2 min 2 s | 2.3 GB |
+| Verilator, 6 libraries, one run each | `make gate-smoke` | 14 min 5 s | 2.8 GB |
+| C++ compile of the 6 libraries | `make gate-smoke` | 5 min 29 s | 0.6 GB per job |
+| Verilator, testbench with the other parts | `make gate-smoke` | 3 min 58 s | 2.8 GB |
+| C++ compile of the testbench model | `make gate-smoke` | 1 min 23 s | 0.6 GB per job |
+| `smoke` test, 478 cycles | `make gate-smoke` | 7 s | 0.1 GB |
 
-The `smoke` test has not run on the netlist. Verilator reads the netlist
-only after Yosys has flattened it into plain gates, because its module
-inliner did not get past the top's 311,628 cell instances in 25 minutes.
-The lane's flattening step was stopped at 8.6 GB, above the 8 GB allowed for
-this build, so the Verilator model was not built.
+The whole `make gate-smoke` took 32 min 30 s from the synthesized netlists.
+Only the `smoke` test has run on the netlist.
 
 ## Known issues
 
@@ -287,12 +305,12 @@ Each line gives a known issue and its reason.
   whole. The job queue's larger die leaves +4.5 ps of setup slack after
   global routing, and two of its three macros still face the die edge with
   their pins.
-- Gate level: the one-lane top has been started from X (`make gate-reset`)
-  but has not run a test. `make gate-smoke` needs more than 8 GB to flatten
-  the lane's netlist, and the Verilator model of both flattened netlists,
-  estimated at about 11 GB, has not been built. The Icarus compile of
-  `make gate-reset` needs 10.0 GB. Both gate-level netlists are of commit
-  c8fcae1.
+- Gate level: only the `smoke` test has run on the netlist of the one-lane
+  top (`make gate-smoke`), and the Icarus compile of `make gate-reset` needs
+  10.1 GB. The gate-level Verilator model simulates flip-flops with
+  simplified models, and its libraries make every output depend on every
+  input, so the build reports 6 combinational loops (UNOPTFLAT), each
+  through a library wrapper. The lane netlist is of commit 0736558.
 - A dense transform-skip 32x32 job reaches its first loop position 10 or
   11 cycles after its last input beat, over the 8-cycle budget of a dense
   1,024-coefficient job (test `residence_ts_32x32`, a known issue), because
