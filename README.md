@@ -284,7 +284,12 @@ gate-level step on this machine.
 | `smoke` test, 478 cycles | `make gate-smoke` | 7 s | 0.1 GB |
 
 The whole `make gate-smoke` took 32 min 30 s from the synthesized netlists.
-Only the `smoke` test has run on the netlist.
+The same model also passed nine further tests of `dv/tests.list`, each with
+its listed seed (`make gate-smoke GATE_TEST=<test> GATE_SEED=<seed>`):
+`reg_access`, `access_after_reset`, `dz_offsets`, `qp_extremes`,
+`len_and_tid`, `reset_mid_block`, `stale_tag_after_reset`, `methods_random`
+(61 jobs, 13,914 cycles in 3 min 6 s) and `random_backpressure`. The other
+tests of the list have not run on the netlist.
 
 ## Known issues
 
@@ -305,9 +310,9 @@ Each line gives a known issue and its reason.
   whole. The job queue's larger die leaves +4.5 ps of setup slack after
   global routing, and two of its three macros still face the die edge with
   their pins.
-- Gate level: only the `smoke` test has run on the netlist of the one-lane
-  top (`make gate-smoke`), and the Icarus compile of `make gate-reset` needs
-  10.1 GB. The gate-level Verilator model simulates flip-flops with
+- Gate level: 10 of the top-level tests have run on the netlist of the
+  one-lane top (`make gate-smoke`), and the Icarus compile of
+  `make gate-reset` needs 10.1 GB. The gate-level Verilator model simulates flip-flops with
   simplified models, and its libraries make every output depend on every
   input, so the build reports 6 combinational loops (UNOPTFLAT), each
   through a library wrapper. The lane netlist is of commit 0736558.
