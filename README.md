@@ -143,40 +143,50 @@ clock. The flow maps logic with its own ABC pass even with
 cell counts are of mapped ASAP7 cells. The table below gives the sizes of
 the netlists of this RTL (the lane synthesized at commit 0736558 and the
 accountant at commit 1f3a50a, whose RTL of those units is unchanged since,
-and the top at commit 35ea3be).
+and the top at commit d54e006).
 
 | Part | Cells | Area | Macros |
 | --- | --- | --- | --- |
-| Top, own logic | 267,107 | 79,939.7 um2 | 4 `fakeram7_256x256`, 8 `fakeram7_256x32`, 114 `fakeregfile_128x64` |
+| Top, own logic | 267,058 | 79,947.6 um2 | 4 `fakeram7_256x256`, 8 `fakeram7_256x32`, 114 `fakeregfile_128x64` |
 | Lane, one of six | 667,068 | 97,763.5 um2 | 50 `fakeregfile_128x64` |
 | Rate accountant, one of six | 148,430 | 21,578.7 um2 | 14 `fakeregfile_128x64` |
-| Whole design | 5,160,095 | 795,992.9 um2 | 498 `fakeregfile_128x64`, 4 `fakeram7_256x256`, 8 `fakeram7_256x32` |
+| Whole design | 5,160,046 | 796,000.8 um2 | 498 `fakeregfile_128x64`, 4 `fakeram7_256x256`, 8 `fakeram7_256x32` |
 
 The whole design meets 400 MHz with +182.3 ps of setup slack, and hold is
-met at +47.7 ps, timed in full by the timing step of `make synth`
-(`syn/sta.tcl` on the three linked netlists). That step lists only the units
-among its worst 20,000 endpoints, so the figures of the other units in the
-table below come from the top timed with extracted timing models of the lane
-and the accountant and from the lane and the accountant timed alone. These
-agree with the full run to 0.1 ps on the paths both report.
+met at +47.7 ps. The timing step of `make synth` (`syn/sta.tcl` on the three
+linked netlists) gave these figures on the top of commit 35ea3be with the
+same lane and accountant netlists. The top was synthesized again at commit
+d54e006, whose job queue drives the cancel counter from the cancel match
+(one register and one port more), and timed with extracted timing models of
+the lane and the accountant, because the full run needs 14.5 GB, which the
+layouts running beside it left no room for. That run reports every unit of
+the top positive (table below) and the worst top path into a lane at +431.9
+ps, as before, and the worst path of the design is inside the lane, whose
+netlist is unchanged. The full step lists only the units among its worst
+20,000 endpoints, so the figures of the other units in the table come from
+the timing-model runs and from the lane and the accountant timed alone.
+These agreed with the full run of 35ea3be to 0.1 ps on the paths both
+report. The recovery checks of the unbuffered reset tree are reported apart
+from the clock group, because the flow builds that tree only after
+placement.
 
 | Unit | Worst setup slack | Endpoint |
 | --- | --- | --- |
 | `u_lane/u_survivor` | +182.3 ps | survivor `raddr_in` from the slot state |
 | `u_lane/u_rate_est` | +335.6 ps | `b_q` from a rate RAM read |
 | Lane inputs | +431.9 ps | `abandon_job_i` through the slot match and the traceback to the survivor read address |
-| Ports | +497.8 ps | `desc_ready_o` |
-| `u_coef_buf` | +519.7 ps | a walker's `skipped_q` |
-| `u_output` | +528.9 ps | the metric unit's `part_q` |
-| `u_qp_scale` | +607.7 ps | `s5_q` |
+| `u_coef_buf` | +502.4 ps | a walker's `skipped_q` |
+| `u_qp_scale` | +547.5 ps | `s5_q` |
+| `u_output` | +556.8 ps | the metric unit's `part_q` |
+| Ports | +583.1 ps | `desc_ready_o` |
 | `u_lane/u_trellis` | +622.5 ps | `u_rec/surv_rec_o` |
-| `u_regs` | +721.8 ps | `counter_q` |
-| `u_table_store` | +772.7 ps | `sl_dc_rd_q` |
+| `u_regs` | +750.7 ps | `counter_q` |
 | `u_lane/u_dequant` | +798.6 ps | `s3_err_q` |
-| `u_table_loader` | +856.1 ps | `rate_row_q` |
-| `u_job_queue` | +877.5 ps | `credits_q` |
+| `u_job_queue` | +879.7 ps | `credits_q` |
+| `u_table_store` | +891.0 ps | `sl_dc_rd_q` |
 | `u_lane/u_group_dec` | +931.1 ps | `u_cost/c2_sp_q` |
 | `u_lane/u_cand_gen` | +959.5 ps | `s2_sq_q` |
+| `u_table_loader` | +967.7 ps | `tbl_wr_o` |
 | `u_lane/u_traceback` | +1,105.3 ps | `u_out/hdr_q` |
 | Rate accountant, own paths | +1,186.2 ps | `u_tile/e_rate_q` |
 
