@@ -87,12 +87,13 @@ flow in `FLOW_HOME`.
 ## Measured results
 
 The figures below were measured in this repository by the make target named
-beside each, on the RTL of commit 35ea3be unless a commit is named. The
-targets are the requirements' figures.
+beside each, on the RTL of commit d54e006, which is the RTL of this tree,
+unless a commit is named. The targets are the requirements' figures.
 
-This tree is not released as 1.0. A release needs every unit laid out
-clean at both corners and the synthesized netlist through a top-level test,
-and the Known issues below say which of these are still open.
+This tree is not released as 1.0. A release needs every unit of the design
+laid out clean at both corners, and the Known issues below say which units
+are still open. The synthesized netlist of the one-lane top passes top-level
+tests (section Layout and gate level).
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
@@ -100,10 +101,10 @@ and the Known issues below say which of these are still open.
 | The same with a scaling list on every job | at least 4.0 coefficients per cycle | 4.241 over eight seeds (921,600 coefficients in 217,302 cycles); slowest seed 4.087, slowest single batch 3.399 | `make test`, test `throughput_lists` and its `combined` line |
 | Latency of a dense 16x16 block into an idle lane, first input beat to last level | at most 720 cycles | 604 cycles for every method | `make test`, tests `latency` and `latency_scalar` |
 | Double-precision J within 0.1% of a double-precision trellis | 99% of 10,000 blocks | 99.88% (9,298 of 9,309 blocks of DQ, RDOQ and SDH; 11 misses printed) | `make quality` |
-| Post-synthesis setup slack at 400 MHz, ASAP7 slow corner, ideal clock | at least 0 | +182.3 ps for the whole design (lane internal path to the survivor read address), hold +47.7 ps; every unit at or above it (table under Synthesis) | `make synth` |
-| Top-level tests against the reference model | all pass | 97 passed, 0 failed, 1 known issue (`residence_ts_32x32`) | `make test` |
+| Post-synthesis setup slack at 400 MHz, ASAP7 slow corner, ideal clock | at least 0 | +182.3 ps for the whole design (lane internal path to the survivor read address), hold +47.7 ps, timed in full with the top of commit 35ea3be; the top of this RTL timed with models of the lane and the accountant, every unit at or above it (table under Synthesis) | `make synth` |
+| Top-level tests against the reference model | all pass | 100 passed, 0 failed, 1 known issue (`residence_ts_32x32`) | `make test` |
 | Unit testbenches | all pass | 10 of 10 pass | `make test` |
-| Line and branch coverage of `rtl/` | 90% each, every cover point hit | 98.5% of lines (4,893 of 4,969) and 97.6% of branches (1,834 of 1,879), 43 of 43 cover points met and 3 waived, 90 lines and 25 branches excluded | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each, every cover point hit | 98.5% of lines (4,917 of 4,993) and 97.6% of branches (1,843 of 1,888), 43 of 43 cover points met and 3 waived, 90 lines and 25 branches excluded | `make coverage` |
 | Proofs | all pass | 8 passed, 0 failed: 3 unbounded proofs, 2 bounded at 20 and 16 steps, 3 cover runs | `make formal` |
 | Mutants (30 deliberate one-line faults) | every one killed, at most two waived | 28 killed, 1 proved equivalent by eqy (m24), 1 waived (m53) | `make mutants` |
 | Layout at 400 MHz, both corners | routed, no DRC, no negative slack | `dtq_trellis_ts` complete and clean; `dtq_survivor_mem` and `dtq_job_queue` not finished (below) | `make pnr` |
@@ -345,10 +346,11 @@ Each line gives a known issue and its reason.
   reset as an edge and logic behind a synchronizer flop that starts at 0
   clears only on the first clock edge (verification plan, Limitations).
 - Coverage: C7, C10 and C41 cannot be seen at the ports and are waived in
-  `dv/coverage/exclusions`. The RTL cover properties `ReportWhileOffered`
-  (`dtq_lane_slot`) and `LateCancel` (`dtq_out_metric`) have no hit and no
-  test aimed at them, and `CoverDispOfferHeld` is hit only in the job-queue
-  unit testbench, because the top cannot reach it by the dispatch rules. The
+  `dv/coverage/exclusions`. The RTL cover property `ReportWhileOffered`
+  (`dtq_lane_slot`) has no hit although `dispatch_report_offer` aims at it,
+  and `CoverDispOfferHeld` is hit only in the job-queue unit testbench,
+  because at the top an offer is taken in its first cycle by the dispatch
+  rules, so neither can be reached there. The
   unit coverage builds use `-O1`, because GCC 12 crashes at `-Os` on the
   lane testbench's largest function. The lines and branches not hit are
   listed in the verification plan, section Coverage.
