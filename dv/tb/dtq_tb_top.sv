@@ -2348,22 +2348,24 @@ module dtq_tb_top;
   localparam int EntryBudget = 8;
   localparam int ExitBudget = 200;
 
-  // Intervals of one job's residence, held to the entry and exit budgets.
-  // Returns 0, with an error, when a step of the job was not observed.
-  function automatic bit check_residence(string name, dtq_tb_job job, output longint entry,
-                                         output longint exit_cycles);
-    /*verilator no_inline_task*/
-    string steps[8] = '{
-        "first input beat",
-        "last input beat",
-        "first loop position",
-        "last loop position",
-        "traceback hand-off",
-        "first level beat",
-        "last level beat",
-        "metric beat"
-    };
-    longint marks[8] = '{
+  // Steps of a job's residence, from the descriptor transfer to the metric beat
+  localparam int unsigned ResidenceSteps = 9;
+
+  string residence_steps[ResidenceSteps] = '{
+      "descriptor accepted",
+      "first input beat",
+      "last input beat",
+      "first loop position",
+      "last loop position",
+      "traceback hand-off",
+      "first level beat",
+      "last level beat",
+      "metric beat"
+  };
+
+  function automatic void residence_marks(dtq_tb_job job, output longint marks[ResidenceSteps]);
+    marks = '{
+        job.accept_cycle,
         job.first_coef_cycle,
         job.last_coef_cycle,
         job.first_pos_cycle,
@@ -2373,19 +2375,28 @@ module dtq_tb_top;
         job.last_lvl_cycle,
         job.met_cycle
     };
+  endfunction
+
+  // Intervals of one job's residence, held to the entry and exit budgets.
+  // Returns 0, with an error, when a step of the job was not observed.
+  function automatic bit check_residence(string name, dtq_tb_job job, output longint entry,
+                                         output longint exit_cycles);
+    /*verilator no_inline_task*/
+    longint marks[ResidenceSteps];
+    residence_marks(job, marks);
     entry = -1;
     exit_cycles = -1;
-    foreach (marks[i])
+    for (int i = 1; i < ResidenceSteps; i++)
     if (marks[i] < 0) begin
-      dtq_tb_log::error($sformatf("%s: %s not observed, %s", name, steps[i], job.name()));
+      dtq_tb_log::error($sformatf("%s: %s not observed, %s", name, residence_steps[i], job.name()));
       return 0;
     end
-    entry = marks[2] - marks[1];
-    exit_cycles = marks[7] - marks[3];
+    entry = marks[3] - marks[2];
+    exit_cycles = marks[8] - marks[4];
     $display(
         "NOTE: %s intervals: input %0d, last input beat to first loop position %0d, loop %0d, last position to traceback hand-off %0d, hand-off to first level beat %0d, level beats %0d, last level beat to metric beat %0d",
-        name, marks[1] - marks[0] + 1, entry, marks[3] - marks[2] + 1, marks[4] - marks[3],
-        marks[5] - marks[4], marks[6] - marks[5] + 1, marks[7] - marks[6]);
+        name, marks[2] - marks[1] + 1, entry, marks[4] - marks[3] + 1, marks[5] - marks[4],
+        marks[6] - marks[5], marks[7] - marks[6] + 1, marks[8] - marks[7]);
     if (entry > EntryBudget)
       dtq_tb_log::error($sformatf(
                         "%s: first loop position %0d cycles after the last input beat, budget %0d",
@@ -2407,18 +2418,7 @@ module dtq_tb_top;
     dtq_tb_job job;
     longint entry;
     longint exit_cycles;
-    longint marks[9];
-    string names[9] = '{
-        "descriptor accepted",
-        "first input beat",
-        "last input beat",
-        "first loop position",
-        "last loop position",
-        "traceback hand-off",
-        "first level beat",
-        "last level beat",
-        "metric beat"
-    };
+    longint marks[ResidenceSteps];
     string text = "";
     bring_up();
     env.set_ready(ReadyAlways);
@@ -2427,20 +2427,11 @@ module dtq_tb_top;
     wait_cycles(100);
     job = issue(ProfileDense, 5, 5, 0, 30, MethodDq);
     env.wait_idle(20000);
-    marks = '{
-        job.accept_cycle,
-        job.first_coef_cycle,
-        job.last_coef_cycle,
-        job.first_pos_cycle,
-        job.last_pos_cycle,
-        job.tb_push_cycle,
-        job.first_lvl_cycle,
-        job.last_lvl_cycle,
-        job.met_cycle
-    };
+    residence_marks(job, marks);
     if (job.accept_cycle < 0)
       dtq_tb_log::error("residence_32x32: descriptor accepted not observed");
-    foreach (marks[i]) text = {text, $sformatf("%s %0d, ", names[i], marks[i] - job.accept_cycle)};
+    foreach (marks[i])
+    text = {text, $sformatf("%s %0d, ", residence_steps[i], marks[i] - job.accept_cycle)};
     $display(
         "NOTE: residence of a dense 32x32 DQ job in an idle design, cycles after the descriptor transfer: %smetric beat is the residence",
         text);
