@@ -61,5 +61,25 @@ export PLACE_PINS_ARGS     = -min_distance 4 -min_distance_in_tracks
 export MACRO_PLACE_HALO    = 6 6
 endif
 
+# The lane slot has 2,605 port bits, mostly the scaling list and the tile
+# it passes to the loop, and on a die sized at 40% utilization the pin
+# placer had 2,484 slots on M4 and M5. Pins go on two layers per edge
+# instead, and the die is sized at 30%, which gives about 5,000 slots and
+# keeps the die small.
+ifeq ($(DESIGN_NAME),dtq_lane_slot)
+export CORE_UTILIZATION    = 30
+export IO_PLACER_H         = M4 M6
+export IO_PLACER_V         = M5 M7
+endif
+
+# The result ring's register files have a 50 ps hold time at their read
+# enable, and their clock pins sit about 20 ps later on the tree than the
+# flops that drive them. Hold repaired to zero on estimated parasitics came
+# out at -4.6 ps at the fast corner after detailed routing, so hold is
+# repaired with a margin here.
+ifeq ($(DESIGN_NAME),dtq_out_ring)
+export HOLD_SLACK_MARGIN   = 20
+endif
+
 # Per-corner slack and unrouted nets, written after the flow's final report
 export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/corner_report.tcl
