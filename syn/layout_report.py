@@ -24,6 +24,8 @@ ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec.*"
 CORNER_LINE = re.compile(r"^(setup|hold)\s+(\S+)\s+(-?[\d.]+)$")
 UNROUTED_LINE = re.compile(r"^unrouted\s+(\d+)$")
 KILLED = re.compile(r"Command terminated by signal (\d+)")
+EXITED = re.compile(r"Command exited with non-zero status (\d+)")
+FIRST_ERROR = re.compile(r"^\[ERROR ([A-Z]+-\d+)\]", re.MULTILINE)
 
 
 class Layout:
@@ -69,6 +71,12 @@ class Layout:
                 peak_kb = max(peak_kb, int(kb))
             if killed:
                 self.problems.append(f"{step} killed by signal {killed.group(1)}")
+                break
+            exited = EXITED.search(text)
+            if exited:
+                error = FIRST_ERROR.search(text)
+                cause = f", {error.group(1)}" if error else ""
+                self.problems.append(f"{step} failed with status {exited.group(1)}{cause}")
                 break
             if not match:
                 self.problems.append(f"{step} did not finish (no elapsed time in its log)")
