@@ -107,7 +107,7 @@ tests (section Layout and gate level).
 | Line and branch coverage of `rtl/` | 90% each, every cover point hit | 98.5% of lines (4,917 of 4,993) and 97.6% of branches (1,843 of 1,888), 43 of 43 cover points met and 3 waived, 90 lines and 25 branches excluded | `make coverage` |
 | Proofs | all pass | 8 passed, 0 failed: 3 unbounded proofs, 2 bounded at 20 and 16 steps, 3 cover runs | `make formal` |
 | Mutants (30 deliberate one-line faults) | every one killed, at most two waived | 28 killed, 1 proved equivalent by eqy (m24), 1 waived (m53) | `make mutants` |
-| Layout at 400 MHz, both corners | routed, no DRC, no negative slack | `dtq_trellis_ts` complete and clean; `dtq_survivor_mem` and `dtq_job_queue` not finished (below) | `make pnr` |
+| Layout at 400 MHz, both corners | routed, no DRC, no negative slack | 10 units and parts complete and clean (table under Layout and gate level); `dtq_job_queue` not finished after two attempts; 6 more global-routed only or stopped at pin placement; the larger units not laid out | `make pnr`, `make pnr-report` |
 
 The throughput tests run six shuffled batches of the fixed mix back to back.
 Each seed's line divides the coefficients of batches two to five by the
@@ -226,40 +226,71 @@ Each unit is laid out alone by `make pnr DESIGN_NAME=<unit>` from
 `syn/config.mk` and `syn/constraint.sdc`, at 400 MHz with the slow (WC) and
 fast (BC) corners. Port delays are taken from the clock pin of one flip-flop
 of the unit, because the neighbouring units launch and capture on the same
-clock tree. The table below gives the runs of commit c8fcae1 with the
-floorplans of this tree. The RTL of the first two units is unchanged since,
-and the job queue has since gained the abandon registers described under
-Synthesis.
+clock tree. `make pnr-report` reads each layout's reports and gives the
+table below. The units were laid out on the RTL of commit 4fbb93f
+(`dtq_trellis_ts` and `dtq_survivor_mem` on commit c8fcae1), which for each
+of them is the RTL of this tree. Cells are the standard cells of the final
+layout, or after global routing where the layout did not finish. Wall time
+is the sum of the flow steps, and peak memory is that of the largest step.
 
-| Unit | Cells | Utilization | Setup WC / BC | Hold WC / BC | DRC | Unrouted | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| `dtq_trellis_ts` | 18,123 | 41.0% | +303.9 / +856.2 ps | +81.7 / +37.0 ps | 0 | 0 | complete |
-| `dtq_survivor_mem` | 16,669 and 36 macros | 42.3% | +154.3 ps after global route | +39.4 ps after global route | | | detailed route killed at 7.9 GB, 841 violations at 30% of the first pass |
-| `dtq_job_queue` | 36,180 and 3 macros | 26.4% | +4.5 ps after global route | +39.4 ps after global route | | | detailed route stopped at 9.0 GB, 0 violations at 20% of the first pass |
+| Unit | Cells | Utilization | Setup WC / BC | Hold WC / BC | DRC | Unrouted | Wall time, peak memory | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `dtq_trellis_ts` | 18,123 | 41.0% | +303.9 / +856.2 ps | +81.7 / +37.0 ps | 0 | 0 | 1.91 h, 7.0 GB | complete |
+| `dtq_survivor_mem` | 16,669 and 36 macros | 42.3% | +165.9 / +607.2 ps | +99.0 / +35.8 ps | 0 | 0 | 1.53 h, 11.3 GB | complete, second attempt |
+| `dtq_traceback` | 38,874 | 42.2% | +89.2 / +592.5 ps | +86.8 / +39.1 ps | 0 | 0 | 1.26 h, 12.3 GB | complete |
+| `dtq_out_ring` | 12,338 and 16 macros | 42.7% | +511.4 / +1,169.0 ps | +69.0 / +9.5 ps | 0 | 0 | 0.80 h, 6.5 GB | complete, second attempt |
+| `dtq_acct_settle` | 8,296 | 44.9% | +504.8 / +772.7 ps | +84.2 / +38.5 ps | 0 | 0 | 0.42 h, 6.0 GB | complete, second attempt |
+| `dtq_trellis_rec` | 9,162 | 43.0% | +303.6 / +1,449.0 ps | +71.1 / +32.4 ps | 0 | 0 | 0.99 h, 2.7 GB | complete |
+| `dtq_table_loader` | 6,028 | 46.9% | +815.2 / +956.7 ps | +87.6 / +39.0 ps | 0 | 0 | 0.34 h, 2.3 GB | complete |
+| `dtq_cand_setup` | 4,109 | 42.9% | +463.3 / +719.6 ps | +94.7 / +46.4 ps | 0 | 0 | 0.34 h, 1.9 GB | complete |
+| `dtq_regs` | 2,605 | 45.3% | +410.7 / +724.5 ps | +84.6 / +37.8 ps | 0 | 0 | 0.16 h, 1.7 GB | complete |
+| `dtq_out_done` | 305 | 55.6% | +1,506.2 / +1,640.5 ps | +100.2 / +46.2 ps | 0 | 0 | 0.08 h, 0.9 GB | complete |
+| `dtq_job_queue` | 33,745 and 3 macros | 26.7% | +49.6 ps after global route | +39.4 ps after global route | | | 0.90 h, 12.3 GB | detailed route killed by the kernel at 12.8 GB, at 60% of its first pass; second attempt with this floorplan |
+| `dtq_lane_slot` | 11,961 | 35.0% | +374.6 ps after global route | +43.7 ps after global route | | | 0.30 h, 0.6 GB | global route without overflow, detailed route not run |
+| `dtq_qp_scale` | 17,428 | 41.2% | +200.8 ps after global route | +39.3 ps after global route | | | 0.22 h, 0.7 GB | global route without overflow, detailed route not run |
+| `dtq_table_store` | 19,643 | 42.4% | +614.9 ps after global route | +49.3 ps after global route | | | 0.27 h, 0.9 GB | global route without overflow, detailed route not run |
+| `dtq_acct_cg` | 26,807 | 41.6% | +265.1 ps after global route | +40.9 ps after global route | | | 0.61 h, 1.0 GB | global route without overflow, detailed route not run |
+| `dtq_out_metric` | 21,546 | | +20.1 ps after global route | +4.8 ps after global route | | | 0.30 h, 0.8 GB | global route without overflow, detailed route not run |
+| `dtq_out_tile_stream` | 13,186 synthesized | | | | | | 0.04 h, 0.4 GB | pin placement failed: 4,492 pins on 2,604 slots |
 
-Global routing of both unfinished units converges with no overflow, and
-their detailed routing needs more memory than was free beside the other
-builds on this machine, which gave each layout 9 GB. The job queue's earlier
-congestion came from its pins: on a 108 um die the pin placer filled every
-M5 and M7 slot along 70 um of the bottom edge with the scaling-list
-feed-through (`sl_rd_list_i` and `disp_list_o`, 793 pins), beside the
-parameter macros. Its die is now sized from its 3,203 pins (140 by 140 um,
-pins four tracks apart) with a 6 um macro halo, and global routing converges
-after 2 extra iterations where the earlier run still overflowed after 26. The
-loop (`dtq_trellis`, 195,960 cells) and the rate estimator (145,085 cells)
-are too large to route on this machine, so the loop is laid out by its
-registered transform-skip part, and its add-compare-select and edge parts
-are combinational and are timed only inside the loop. The traceback, the
-output unit's per-lane ring and accountant, the coefficient buffer and the
-remaining units have not been laid out.
+Detailed routing is the step that limits this machine. Every step before it
+stays under 1.1 GB for these units, while detailed routing grows through its
+first pass to 6 to 13 GB, so it was run for one large unit at a time and
+the units whose global routing converged late in the run were not routed.
+The job queue's detailed route needed more than the 12.8 GB it reached; a
+third attempt would need the machine to itself. Its earlier congestion came
+from its pins: on a 108 um die the pin placer filled every M5 and M7 slot
+along 70 um of the bottom edge with the scaling-list feed-through
+(`sl_rd_list_i` and `disp_list_o`, 793 pins), beside the parameter macros.
+Its die is now sized from its 3,203 pins (140 by 140 um, pins four tracks
+apart) with a 6 um macro halo, and global routing converges with no
+overflow. The lane slot has the same cause at a smaller scale (2,605 pins,
+2,484 slots on one layer per edge), and its pins are now placed on two
+layers per edge. The result ring's register files have a 50 ps hold time at
+their read enable, and its first layout missed hold at the fast corner by
+4.6 ps after detailed routing, so hold is repaired with a 20 ps margin,
+which adds about 1,670 hold buffers and leaves +9.5 ps.
+
+The loop (`dtq_trellis`, 195,960 cells), the rate estimator (145,085), the
+group decision (133,490), the coefficient buffer (116,254), the accountant's
+tile stage (`dtq_acct_tile`, 97,057), the dequantizer (62,672) and the
+candidate generator are too large to route here whole, and are laid out by
+their parts. Of the parts, the loop's registered transform-skip part and its
+survivor record stage, the candidate generator's set-up stage and the
+accountant's settle stage have been laid out. The loop's add-compare-select
+and edge parts are combinational and are timed only inside the loop. The
+coefficient buffer's pages, walkers and writer, the group decision's parts,
+the dequantizer, the rate estimator, the accountant's tile stage and the
+glue logic of the lane, the output unit and the top have not been laid out.
 
 `make gate-reset` starts the one-lane top (`SYNTH_LANES=1`) from X in Icarus
 Verilog with the platform's cell models and passes. Its 10 control outputs
 (every TVALID and TREADY, `desc_ready_o`, `cancel_ready_o`, `pready_o`,
 `m_axi_arvalid_o`, `m_axi_rready_o` and `irq_o`) are known from the second
 reset cycle through 200 cycles after reset. `make gate-reset-jobq` makes the
-same check on the job queue alone and passes for its 17 control outputs
-(netlist of commit c8fcae1).
+same check on the job queue alone and passes for its 24 control outputs,
+among them the six lane copies of the abandon and `cancel_done_o` (netlist
+of commit d54e006, +141.9 ps of setup slack alone, at a port path).
 
 `make gate-smoke` runs the `smoke` test (seed 1, random initial state) on
 the same netlists in Verilator and passes against the reference model. The
@@ -274,11 +305,15 @@ and the five largest lane subtrees are built as separate Verilator libraries
 that the testbench links. The combinational cells are simulated by the
 platform's models and the flip-flops by `dv/gate/dtq_gate_seq_cells.v`.
 
-Both runs linked the top's netlist (309,648 cells, lane black-boxed, from
-`make gate-synth` on commit 4fbb93f) with the lane's netlist (667,068
+Both runs linked the top's netlist (310,177 cells, lane black-boxed, from
+`make gate-synth` on commit d54e006) with the lane's netlist (667,068
 cells, from the lane step of `make synth` on commit 0736558, whose lane RTL
-is unchanged in this tree). The table below gives the cost of each
-gate-level step on this machine.
+is unchanged in this tree). Both passed on these netlists and, earlier, on
+the top netlist of commit 4fbb93f (309,648 cells). The table below gives
+the cost of each gate-level step on this machine, from the run on commit
+4fbb93f with the machine otherwise lightly loaded; the run on d54e006 took
+16 min for the top netlist and 47 min for `make gate-smoke` beside the
+layouts.
 
 | Step | Target | Wall time | Peak memory |
 | --- | --- | --- | --- |
@@ -295,7 +330,8 @@ gate-level step on this machine.
 | `smoke` test, 478 cycles | `make gate-smoke` | 7 s | 0.1 GB |
 
 The whole `make gate-smoke` took 32 min 30 s from the synthesized netlists.
-The same model also passed nine further tests of `dv/tests.list`, each with
+The model of commit 4fbb93f also passed nine further tests of
+`dv/tests.list`, each with
 its listed seed (`make gate-smoke GATE_TEST=<test> GATE_SEED=<seed>`):
 `reg_access`, `access_after_reset`, `dz_offsets`, `qp_extremes`,
 `len_and_tid`, `reset_mid_block`, `stale_tag_after_reset`, `methods_random`
@@ -308,21 +344,31 @@ Each line gives a known issue and its reason.
 
 - Timing: the timing step of the whole design needs about 14.5 GB, and its
   per-unit list is filled by the worst endpoints first, so part of the unit
-  table comes from runs with timing models (section Synthesis). Synthesis is checked before placement with an ideal
+  table comes from runs with timing models (section Synthesis). The top of
+  this RTL has been timed with timing models of the lane and the
+  accountant only, not in the full linked run. Synthesis is checked before placement with an ideal
   clock and no buffering, so the reset tree and the buffer trees of
   high-fan-out nets (the survivor memory's read address drives 36 macro pins
   from one gate) are in no figure, and only the slow corner is timed.
-- Layout: only `dtq_trellis_ts` has been laid out to the end. The survivor
-  memory and the job queue converge in global routing, but their detailed
-  routing needed more than the 9 GB that each layout could have beside the
-  other builds. The traceback, the output unit's per-lane ring and
-  accountant, the coefficient buffer and the remaining units have not been
-  laid out, and the loop and the rate estimator are too large to route here
-  whole. The job queue's larger die leaves +4.5 ps of setup slack after
-  global routing, and two of its three macros still face the die edge with
-  their pins.
-- Gate level: 10 of the top-level tests have run on the netlist of the
-  one-lane top (`make gate-smoke`), and the Icarus compile of
+- Layout: 10 units and parts are laid out clean at both corners, and the
+  rest of the design is not (section Layout and gate level). The job
+  queue's detailed route did not finish in either attempt with the
+  pin-count floorplan: it was stopped at 9.0 GB in the first and killed by
+  the kernel at 12.8 GB in the second, while its global routing converges
+  with +49.6 ps of setup slack. The lane slot, the QP and scaling unit, the
+  table store, the accountant's CG stage and the metric unit converge in
+  global routing but were not detail-routed, the metric unit with +20.1 ps
+  of setup and +4.8 ps of hold slack after global routing. The tile stream
+  has 4,492 port bits and its pin placement failed on a die sized from its
+  cells. The loop, the rate estimator, the group decision, the coefficient
+  buffer, the accountant's tile stage, the dequantizer and the candidate
+  generator are too large to route here whole, and most of their parts
+  have not been laid out. The result ring meets fast-corner hold by +9.5 ps
+  with about 1,670 hold buffers.
+- Gate level: the netlist of the one-lane top of this RTL has run
+  `smoke`, `cancel_early` and `len_and_tid`, and that of commit 4fbb93f
+  nine more tests (`make gate-smoke`); the rest of the list has not run on
+  a netlist. The Icarus compile of
   `make gate-reset` needs 10.1 GB. The gate-level Verilator model simulates flip-flops with
   simplified models, and its libraries make every output depend on every
   input, so the build reports 6 combinational loops (UNOPTFLAT), each
