@@ -1638,12 +1638,11 @@ the testbench decoder without the design. C41 is the quality run, which
 Results
 -------
 
-The figures below were measured by one ``make coverage BUILD=<dir> JOBS=6``
-run on commit ecb61fb, with every top-level test and unit testbench built
-from the sources of that commit. Eight of the ten unit binaries were built
-before the unit builds moved to ``-O1`` (below), so they ran at ``-Os``. The
-run was made on a machine shared with synthesis and layout jobs (load
-average between 28 and 38 on 8 cores).
+The figures below were measured by the ``make coverage`` step of one
+``.ci/run`` on a clean clone of commit 50e2f41 (``JOBS=8``), with every
+top-level test and unit testbench built from the sources of that commit. The
+run was made on a machine shared with layout and gate-level jobs, and the
+coverage step took 1,502 s.
 
 .. list-table:: Coverage measured by make coverage
    :header-rows: 1
@@ -1654,10 +1653,10 @@ average between 28 and 38 on 8 cores).
      - Measured
    * - Lines of ``rtl/``
      - at least 90%
-     - 98.5% (4,877 of 4,953)
+     - 98.5% (4,917 of 4,993)
    * - Branch points of ``rtl/``
      - at least 90%
-     - 97.6% (1,831 of 1,876)
+     - 97.6% (1,843 of 1,888)
    * - Cover points
      - all hit
      - 43 of 43 cover points met, 3 waived, no known issue
@@ -1666,7 +1665,7 @@ average between 28 and 38 on 8 cores).
      - 90 lines and 25 branch points in 15 ranges
    * - Top-level tests
      - all pass but ``known``
-     - 95 passed, 0 failed, no known issue
+     - 98 passed, 0 failed, 1 known issue (``residence_ts_32x32``)
    * - Unit testbenches
      - all pass
      - 10 of 10 passed
