@@ -1720,8 +1720,10 @@ the transform-skip minimum QP of the image for the same reason.
 Run Time
 --------
 
-The steps of the measured run and of the builds before it are listed below.
-Every figure is a wall time on the loaded machine described above.
+The steps of an earlier ``make coverage BUILD=<dir> JOBS=6`` run on commit
+ecb61fb and of the builds before it are listed below. Every figure is a wall
+time on a machine shared with synthesis and layout jobs (load average
+between 28 and 38 on 8 cores).
 
 .. list-table:: Run time of the coverage steps
    :header-rows: 1
