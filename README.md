@@ -330,7 +330,9 @@ layouts.
 | `smoke` test, 478 cycles | `make gate-smoke` | 7 s | 0.1 GB |
 
 The whole `make gate-smoke` took 32 min 30 s from the synthesized netlists.
-The model of commit 4fbb93f also passed nine further tests of
+The model of commit d54e006 also passed `cancel_early`, `len_and_tid` and
+`dispatch_early_block`, the last of which reads the cancel counters after
+two length errors. The model of commit 4fbb93f passed nine further tests of
 `dv/tests.list`, each with
 its listed seed (`make gate-smoke GATE_TEST=<test> GATE_SEED=<seed>`):
 `reg_access`, `access_after_reset`, `dz_offsets`, `qp_extremes`,
@@ -366,7 +368,8 @@ Each line gives a known issue and its reason.
   have not been laid out. The result ring meets fast-corner hold by +9.5 ps
   with about 1,670 hold buffers.
 - Gate level: the netlist of the one-lane top of this RTL has run
-  `smoke`, `cancel_early` and `len_and_tid`, and that of commit 4fbb93f
+  `smoke`, `cancel_early`, `len_and_tid` and `dispatch_early_block`, and
+  that of commit 4fbb93f
   nine more tests (`make gate-smoke`); the rest of the list has not run on
   a netlist. The Icarus compile of
   `make gate-reset` needs 10.1 GB. The gate-level Verilator model simulates flip-flops with
