@@ -229,7 +229,8 @@ of the unit, because the neighbouring units launch and capture on the same
 clock tree. `make pnr-report` reads each layout's reports and gives the
 table below. The units were laid out on the RTL of commit 4fbb93f
 (`dtq_trellis_ts` and `dtq_survivor_mem` on commit c8fcae1), which for each
-of them is the RTL of this tree. Cells are the standard cells of the final
+of them but the job queue is the RTL of this tree. The job queue has since
+gained the `cancel_done_o` register and port. Cells are the standard cells of the final
 layout, or after global routing where the layout did not finish. Wall time
 is the sum of the flow steps, and peak memory is that of the largest step.
 
