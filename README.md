@@ -333,7 +333,11 @@ layouts.
 The whole `make gate-smoke` took 32 min 30 s from the synthesized netlists.
 The model of commit d54e006 also passed `cancel_early`, `len_and_tid` and
 `dispatch_early_block`, the last of which reads the cancel counters after
-two length errors. The model of commit 4fbb93f passed nine further tests of
+two length errors, and `methods_random` and `random_backpressure`. Tests
+that wait on the lane probes cannot run on the netlist, because the
+gate-level top holds those probes idle: `cancel_metric_waiting` was started
+and reported traceback hand-offs that were never seen. The model of commit
+4fbb93f passed nine further tests of
 `dv/tests.list`, each with
 its listed seed (`make gate-smoke GATE_TEST=<test> GATE_SEED=<seed>`):
 `reg_access`, `access_after_reset`, `dz_offsets`, `qp_extremes`,
@@ -369,10 +373,10 @@ Each line gives a known issue and its reason.
   have not been laid out. The result ring meets fast-corner hold by +9.5 ps
   with about 1,670 hold buffers.
 - Gate level: the netlist of the one-lane top of this RTL has run
-  `smoke`, `cancel_early`, `len_and_tid` and `dispatch_early_block`, and
-  that of commit 4fbb93f
+  `smoke` and five more tests, and that of commit 4fbb93f
   nine more tests (`make gate-smoke`); the rest of the list has not run on
-  a netlist. The Icarus compile of
+  a netlist, and tests that wait on the lane probes cannot run there. The
+  Icarus compile of
   `make gate-reset` needs 10.1 GB. The gate-level Verilator model simulates flip-flops with
   simplified models, and its libraries make every output depend on every
   input, so the build reports 6 combinational loops (UNOPTFLAT), each
