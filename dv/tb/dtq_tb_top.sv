@@ -3994,12 +3994,7 @@ module dtq_tb_top;
       int limit = (comp != 0 || ts) ? 5 : 6;
       shapes.push_back('{int'($urandom_range(limit, 2)), int'($urandom_range(limit, 2)), comp, ts});
     end
-    for (int i = shapes.size() - 1; i > 0; i--) begin
-      int j = $urandom_range(i);
-      dtq_tb_shape_t held = shapes[i];
-      shapes[i] = shapes[j];
-      shapes[j] = held;
-    end
+    shapes.shuffle();
 
     // Jobs, cancels and phases, all drawn ahead of the traffic
     foreach (shapes[i]) begin
