@@ -8,12 +8,14 @@ BUILD        ?= build
 JOBS         ?= $(shell nproc)
 TOP_F        := rtl/dtq_top.f
 WAIVERS      := rtl/lint/dtq_waivers.vlt
+FORMAT_FLAGS := rtl/lint/verible_format.flags
+FORMAT_FILES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 VERILATOR    ?= verilator
 YOSYS        ?= yosys
 
 RTL_FILES    := $(shell grep -v '^+' $(TOP_F))
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top \
+.PHONY: all ci lint lint-verilator lint-slang lint-format elab test test-unit test-top \
         test-model synth pnr pnr-report gate-synth gate-reset gate-reset-jobq \
         gate-smoke clean
 
@@ -23,10 +25,16 @@ ci: lint test elab formal mutants coverage
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(TOP_F) --top-module dtq_top
+
+# A file that the formatter would change fails, with the formatter's diff
+lint-format:
+	@status=0; for f in $(FORMAT_FILES); do \
+	  verible-verilog-format --flagfile=$(FORMAT_FLAGS) $$f | diff -u $$f - || status=1; \
+	done; exit $$status
 
 lint-slang:
 	@mkdir -p $(BUILD)/lint

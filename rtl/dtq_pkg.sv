@@ -10,6 +10,7 @@ package dtq_pkg;
   // Block sizes
   // ---------------------------------------------------------------------------
   // A reduced lane count is only for synthesis runs that do not fit the full size
+  // verilog_format: off
 `ifdef DTQ_NUM_LANES
   localparam int unsigned NumLanes       = `DTQ_NUM_LANES;
 `else
@@ -28,10 +29,12 @@ package dtq_pkg;
   localparam int unsigned TagW           = 8;
   localparam int unsigned SetIdW         = 4;
   localparam int unsigned NumBanks       = 2;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Coefficients and tiles
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   localparam int unsigned CoefW          = 16;
   localparam int unsigned MagW           = 15;
   localparam int unsigned TileCoefs      = 16;
@@ -46,10 +49,12 @@ package dtq_pkg;
   localparam int unsigned CgCoordW       = 2;
   localparam int unsigned CgCoefIdxW     = 4;
   localparam int unsigned LevelMax       = 32767;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Coefficient buffer
   // ---------------------------------------------------------------------------
+  // verilog_format: off
 `ifdef DTQ_NUM_PAGES
   localparam int unsigned NumPages       = `DTQ_NUM_PAGES;
 `else
@@ -59,17 +64,21 @@ package dtq_pkg;
   localparam int unsigned PageTiles      = 16;
   localparam int unsigned MaxJobPages    = 4;
   localparam int unsigned PageCountW     = 7;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Result rings
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   localparam int unsigned RingTiles      = 256;
   localparam int unsigned RingAddrW      = 8;
   localparam int unsigned RingCountW     = 9;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Costs and metrics
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   localparam int unsigned CostW          = 48;
   localparam int unsigned RateW          = 16;
   localparam int unsigned RateFracW      = 8;
@@ -80,10 +89,12 @@ package dtq_pkg;
   localparam int unsigned JW             = 64;
   localparam int unsigned JFracW         = 8;
   localparam int unsigned CountW         = 11;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Stream and bus widths
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   localparam int unsigned AxisW          = 256;
   localparam int unsigned ApbAddrW       = 12;
   localparam int unsigned ApbDataW       = 32;
@@ -91,84 +102,85 @@ package dtq_pkg;
   localparam int unsigned AxiDataW       = 128;
   localparam int unsigned AxiIdW         = 4;
   localparam int unsigned AxiLenW        = 8;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Diagonal scan inside a CG
   // ---------------------------------------------------------------------------
   // By scan index: x, y and raster index 4 * y + x
   localparam logic [CgCoordW-1:0] CgScanX[TileCoefs] = '{
-    2'd0,
-    2'd0,
-    2'd1,
-    2'd0,
-    2'd1,
-    2'd2,
-    2'd0,
-    2'd1,
-    2'd2,
-    2'd3,
-    2'd1,
-    2'd2,
-    2'd3,
-    2'd2,
-    2'd3,
-    2'd3
+      2'd0,
+      2'd0,
+      2'd1,
+      2'd0,
+      2'd1,
+      2'd2,
+      2'd0,
+      2'd1,
+      2'd2,
+      2'd3,
+      2'd1,
+      2'd2,
+      2'd3,
+      2'd2,
+      2'd3,
+      2'd3
   };
   localparam logic [CgCoordW-1:0] CgScanY[TileCoefs] = '{
-    2'd0,
-    2'd1,
-    2'd0,
-    2'd2,
-    2'd1,
-    2'd0,
-    2'd3,
-    2'd2,
-    2'd1,
-    2'd0,
-    2'd3,
-    2'd2,
-    2'd1,
-    2'd3,
-    2'd2,
-    2'd3
+      2'd0,
+      2'd1,
+      2'd0,
+      2'd2,
+      2'd1,
+      2'd0,
+      2'd3,
+      2'd2,
+      2'd1,
+      2'd0,
+      2'd3,
+      2'd2,
+      2'd1,
+      2'd3,
+      2'd2,
+      2'd3
   };
   localparam logic [CgCoefIdxW-1:0] CgScanRaster[TileCoefs] = '{
-    4'd0,
-    4'd4,
-    4'd1,
-    4'd8,
-    4'd5,
-    4'd2,
-    4'd12,
-    4'd9,
-    4'd6,
-    4'd3,
-    4'd13,
-    4'd10,
-    4'd7,
-    4'd14,
-    4'd11,
-    4'd15
+      4'd0,
+      4'd4,
+      4'd1,
+      4'd8,
+      4'd5,
+      4'd2,
+      4'd12,
+      4'd9,
+      4'd6,
+      4'd3,
+      4'd13,
+      4'd10,
+      4'd7,
+      4'd14,
+      4'd11,
+      4'd15
   };
 
   // By raster index: scan index
   localparam logic [CgCoefIdxW-1:0] CgRasterScan[TileCoefs] = '{
-    4'd0,
-    4'd2,
-    4'd5,
-    4'd9,
-    4'd1,
-    4'd4,
-    4'd8,
-    4'd12,
-    4'd3,
-    4'd7,
-    4'd11,
-    4'd14,
-    4'd6,
-    4'd10,
-    4'd13,
-    4'd15
+      4'd0,
+      4'd2,
+      4'd5,
+      4'd9,
+      4'd1,
+      4'd4,
+      4'd8,
+      4'd12,
+      4'd3,
+      4'd7,
+      4'd11,
+      4'd14,
+      4'd6,
+      4'd10,
+      4'd13,
+      4'd15
   };
 
   // ---------------------------------------------------------------------------
@@ -226,44 +238,44 @@ package dtq_pkg;
   // Job header: what every unit may read about a job
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [TagW-1:0]   tag;
-    dtq_method_e       method;
-    dtq_comp_e         comp;
-    logic              ts;
-    logic              intra;
-    logic [2:0]        log2w;
-    logic [2:0]        log2h;
-    logic [CgPosW:0]   cgs_w;
-    logic [CgPosW:0]   cgs_h;
-    logic [4:0]        scaling_id;
-    logic              bank;
+    logic [TagW-1:0] tag;
+    dtq_method_e     method;
+    dtq_comp_e       comp;
+    logic            ts;
+    logic            intra;
+    logic [2:0]      log2w;
+    logic [2:0]      log2h;
+    logic [CgPosW:0] cgs_w;
+    logic [CgPosW:0] cgs_h;
+    logic [4:0]      scaling_id;
+    logic            bank;
   } dtq_job_hdr_t;
 
   // Flags the lane derives from a job header (dtq_job_flags)
   typedef struct packed {
-    logic              chroma;
-    logic              sdh;
-    logic              dq;
+    logic chroma;
+    logic sdh;
+    logic dq;
   } dtq_job_flags_t;
 
   // ---------------------------------------------------------------------------
   // Quantizer parameters of a job, filled by the QP and scaling unit
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [3:0]             bit_depth;
-    logic [6:0]             qp_prime;
-    logic                   dq;
-    logic [3:0]             shift_p;
-    logic [2:0]             rem_m;
-    logic                   gamma;
-    logic [3:0]             bd_shift;
-    logic [8:0]             dz_offset;
-    logic [CoefW-1:0]       zero_thr;
-    logic [LambdaW-1:0]     lambda;
-    logic [15:0]            inv_lambda_mant;
-    logic signed [7:0]      inv_lambda_exp;
-    logic [15:0]            dist_scale_mant;
-    logic signed [7:0]      dist_scale_exp;
+    logic [3:0]         bit_depth;
+    logic [6:0]         qp_prime;
+    logic               dq;
+    logic [3:0]         shift_p;
+    logic [2:0]         rem_m;
+    logic               gamma;
+    logic [3:0]         bd_shift;
+    logic [8:0]         dz_offset;
+    logic [CoefW-1:0]   zero_thr;
+    logic [LambdaW-1:0] lambda;
+    logic [15:0]        inv_lambda_mant;
+    logic signed [7:0]  inv_lambda_exp;
+    logic [15:0]        dist_scale_mant;
+    logic signed [7:0]  dist_scale_exp;
   } dtq_qparam_t;
 
   typedef struct packed {
@@ -284,27 +296,29 @@ package dtq_pkg;
   // Dispatch record to a lane slot
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [JobIdW-1:0]                  job;
-    dtq_job_t                           params;
-    dtq_blk_info_t                      info;
-    logic [RingAddrW-1:0]               ring_base;
+    logic [JobIdW-1:0]    job;
+    dtq_job_t             params;
+    dtq_blk_info_t        info;
+    logic [RingAddrW-1:0] ring_base;
   } dtq_dispatch_t;
 
   // ---------------------------------------------------------------------------
   // Read request from a lane to its CG reader
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic                slot;
-    logic [JobIdW-1:0]   job;
-    dtq_job_hdr_t        hdr;
-    dtq_blk_info_t       info;
+    logic              slot;
+    logic [JobIdW-1:0] job;
+    dtq_job_hdr_t      hdr;
+    dtq_blk_info_t     info;
   } dtq_rd_req_t;
 
   // ---------------------------------------------------------------------------
   // Scaling list of a job, sent beside its dispatch record
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   localparam int unsigned ListSide    = 8;
   localparam int unsigned ListEntries = ListSide * ListSide;
+  // verilog_format: on
 
   // Entry 8 * row + column; a 2x2 or 4x4 matrix fills the top left corner
   typedef struct packed {
@@ -342,56 +356,58 @@ package dtq_pkg;
   // CG tile from a reader to its lane, in processing order
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [JobIdW-1:0]                      job;
-    logic [CgIdxW-1:0]                      cg_scan;
-    logic [CgPosW-1:0]                      cg_x;
-    logic [CgPosW-1:0]                      cg_y;
-    logic                                   first;
-    logic                                   last;
-    logic [SumSqW+CgIdxW-1:0]               skipped_sumsq;
-    logic [TileCoefs-1:0][CoefW-1:0]        coef;
+    logic [JobIdW-1:0]               job;
+    logic [CgIdxW-1:0]               cg_scan;
+    logic [CgPosW-1:0]               cg_x;
+    logic [CgPosW-1:0]               cg_y;
+    logic                            first;
+    logic                            last;
+    logic [SumSqW+CgIdxW-1:0]        skipped_sumsq;
+    logic [TileCoefs-1:0][CoefW-1:0] coef;
   } dtq_tile_t;
 
   // ---------------------------------------------------------------------------
   // Candidates of one coefficient, from the candidate generator to the loop
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   localparam int unsigned QErrW      = 16;
   localparam int unsigned CostPointW = 5;
   localparam int unsigned RateShiftW = CostPointW + 1;
   localparam int unsigned SetupSteps = 1;
+  // verilog_format: on
 
   // Block set-up of the candidate generator, rate estimator and loop, carried
   // in band by the set-up records and held per slot and block parity
   typedef struct packed {
-    logic [JobIdW-1:0]     job;
-    logic                  bank;
-    logic                  chroma;
-    logic                  ts;
-    logic                  sdh;
-    logic                  dq;
-    logic [2:0]            log2w;
-    logic [2:0]            log2h;
-    logic [CgPosW:0]       cgs_w;
-    logic [CgPosW:0]       cgs_h;
+    logic [JobIdW-1:0]            job;
+    logic                         bank;
+    logic                         chroma;
+    logic                         ts;
+    logic                         sdh;
+    logic                         dq;
+    logic [2:0]                   log2w;
+    logic [2:0]                   log2h;
+    logic [CgPosW:0]              cgs_w;
+    logic [CgPosW:0]              cgs_h;
     logic signed [RateShiftW-1:0] rate_shift;
   } dtq_lane_cfg_t;
 
   // A set-up record (setup set) takes one issue turn per step and carries no
   // coefficient. Every record names its slot and block parity.
   typedef struct packed {
-    logic                          slot;
-    logic                          parity;
-    logic [JobIdW-1:0]             job;
-    logic                          setup;
-    logic [1:0]                    setup_step;
-    logic [ScanPosW-1:0]           scan_pos;
-    logic [PosW-1:0]               pos_x;
-    logic [PosW-1:0]               pos_y;
-    logic                          blk_first;
-    logic                          cg_first;
-    logic                          cg_last;
-    logic                          blk_last;
-    logic signed [CoefW-1:0]       coef;
+    logic                    slot;
+    logic                    parity;
+    logic [JobIdW-1:0]       job;
+    logic                    setup;
+    logic [1:0]              setup_step;
+    logic [ScanPosW-1:0]     scan_pos;
+    logic [PosW-1:0]         pos_x;
+    logic [PosW-1:0]         pos_y;
+    logic                    blk_first;
+    logic                    cg_first;
+    logic                    cg_last;
+    logic                    blk_last;
+    logic signed [CoefW-1:0] coef;
   } dtq_cand_in_t;
 
   typedef struct packed {
@@ -402,25 +418,25 @@ package dtq_pkg;
   } dtq_cand_t;
 
   typedef struct packed {
-    logic                          slot;
-    logic                          parity;
-    logic [JobIdW-1:0]             job;
-    logic                          setup;
-    logic [1:0]                    setup_step;
-    dtq_lane_cfg_t                 cfg;
-    logic [ScanPosW-1:0]           scan_pos;
-    logic [PosW-1:0]               pos_x;
-    logic [PosW-1:0]               pos_y;
-    logic                          blk_first;
-    logic                          cg_first;
-    logic                          cg_last;
-    logic                          blk_last;
-    logic signed [CoefW-1:0]       coef;
-    logic [WeightW-1:0]            weight;
-    dtq_cand_t [1:0][1:0]          cand;
-    logic [CostW-1:0]              dist_zero;
-    logic signed [QErrW-1:0]       qerr_zero;
-    logic                          zero_ok;
+    logic                    slot;
+    logic                    parity;
+    logic [JobIdW-1:0]       job;
+    logic                    setup;
+    logic [1:0]              setup_step;
+    dtq_lane_cfg_t           cfg;
+    logic [ScanPosW-1:0]     scan_pos;
+    logic [PosW-1:0]         pos_x;
+    logic [PosW-1:0]         pos_y;
+    logic                    blk_first;
+    logic                    cg_first;
+    logic                    cg_last;
+    logic                    blk_last;
+    logic signed [CoefW-1:0] coef;
+    logic [WeightW-1:0]      weight;
+    dtq_cand_t [1:0][1:0]    cand;
+    logic [CostW-1:0]        dist_zero;
+    logic signed [QErrW-1:0] qerr_zero;
+    logic                    zero_ok;
   } dtq_cand_rec_t;
 
   // ---------------------------------------------------------------------------
@@ -436,17 +452,19 @@ package dtq_pkg;
     logic signed [QErrW-1:0] qerr;
   } dtq_decided_t;
 
+  // verilog_format: off
   localparam int unsigned TbBeatItems = 8;
   localparam int unsigned TbCgBeats   = TileCoefs / TbBeatItems;
+  // verilog_format: on
 
   typedef struct packed {
-    logic [JobIdW-1:0]         job;
-    logic [CgIdxW-1:0]         cg_scan;
-    logic [CgPosW-1:0]         cg_x;
-    logic [CgPosW-1:0]         cg_y;
-    logic                      half;
-    logic                      cg_coded;
-    logic                      blk_last;
+    logic [JobIdW-1:0]              job;
+    logic [CgIdxW-1:0]              cg_scan;
+    logic [CgPosW-1:0]              cg_x;
+    logic [CgPosW-1:0]              cg_y;
+    logic                           half;
+    logic                           cg_coded;
+    logic                           blk_last;
     dtq_decided_t [TbBeatItems-1:0] item;
   } dtq_decided_beat_t;
 
@@ -460,45 +478,45 @@ package dtq_pkg;
   // Decided CG from group decision to the dequantizer, raster order
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [JobIdW-1:0]                      job;
-    logic [CgPosW-1:0]                      cg_x;
-    logic [CgPosW-1:0]                      cg_y;
-    logic                                   blk_first;
-    logic                                   blk_last;
-    dtq_job_t                               params;
-    logic [SumSqW+CgIdxW-1:0]               skipped_sumsq;
-    logic [CountW-1:0]                      nonzero;
-    logic [PosW-1:0]                        last_x;
-    logic [PosW-1:0]                        last_y;
-    logic [TileCoefs-1:0][CoefW-1:0]        coef;
-    logic [TileCoefs-1:0][WeightW-1:0]      weight;
-    logic [TileCoefs-1:0][CoefW-1:0]        level;
-    logic [TileCoefs-1:0][1:0]              state;
+    logic [JobIdW-1:0]                 job;
+    logic [CgPosW-1:0]                 cg_x;
+    logic [CgPosW-1:0]                 cg_y;
+    logic                              blk_first;
+    logic                              blk_last;
+    dtq_job_t                          params;
+    logic [SumSqW+CgIdxW-1:0]          skipped_sumsq;
+    logic [CountW-1:0]                 nonzero;
+    logic [PosW-1:0]                   last_x;
+    logic [PosW-1:0]                   last_y;
+    logic [TileCoefs-1:0][CoefW-1:0]   coef;
+    logic [TileCoefs-1:0][WeightW-1:0] weight;
+    logic [TileCoefs-1:0][CoefW-1:0]   level;
+    logic [TileCoefs-1:0][1:0]         state;
   } dtq_cg_tile_t;
 
   // ---------------------------------------------------------------------------
   // Result tile from the dequantizer to the result rings
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [JobIdW-1:0]                job;
-    logic [LaneW-1:0]                 lane;
-    logic [CgPosW-1:0]                cg_x;
-    logic [CgPosW-1:0]                cg_y;
-    logic [TileCoefs-1:0][CoefW-1:0]  level;
-    logic [TileCoefs-1:0][CoefW-1:0]  recon;
-    logic [TileCoefs-1:0][1:0]        state;
+    logic [JobIdW-1:0]               job;
+    logic [LaneW-1:0]                lane;
+    logic [CgPosW-1:0]               cg_x;
+    logic [CgPosW-1:0]               cg_y;
+    logic [TileCoefs-1:0][CoefW-1:0] level;
+    logic [TileCoefs-1:0][CoefW-1:0] recon;
+    logic [TileCoefs-1:0][1:0]       state;
   } dtq_result_tile_t;
 
   // End-of-block summary from a lane
   typedef struct packed {
-    logic [JobIdW-1:0] job;
-    dtq_job_hdr_t      hdr;
+    logic [JobIdW-1:0]  job;
+    dtq_job_hdr_t       hdr;
     logic [LambdaW-1:0] lambda;
-    logic [DistW-1:0]  distortion;
-    logic [CountW-1:0] nonzero;
-    logic              any_nonzero;
-    logic [PosW-1:0]   last_x;
-    logic [PosW-1:0]   last_y;
+    logic [DistW-1:0]   distortion;
+    logic [CountW-1:0]  nonzero;
+    logic               any_nonzero;
+    logic [PosW-1:0]    last_x;
+    logic [PosW-1:0]    last_y;
   } dtq_blk_done_t;
 
   // ---------------------------------------------------------------------------
@@ -506,25 +524,27 @@ package dtq_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic [AxisW-4-TagW-CountW-2*PosW-1-DistW-RateTotalW-JW-1:0] reserved;
-    logic [JW-1:0]          cost;
-    logic [RateTotalW-1:0]  rate;
-    logic [DistW-1:0]       distortion;
-    logic                   any_nonzero;
-    logic [PosW-1:0]        last_y;
-    logic [PosW-1:0]        last_x;
-    logic [CountW-1:0]      nonzero;
-    logic [3:0]             status;
-    logic [TagW-1:0]        tag;
+    logic [JW-1:0]                                               cost;
+    logic [RateTotalW-1:0]                                       rate;
+    logic [DistW-1:0]                                            distortion;
+    logic                                                        any_nonzero;
+    logic [PosW-1:0]                                             last_y;
+    logic [PosW-1:0]                                             last_x;
+    logic [CountW-1:0]                                           nonzero;
+    logic [3:0]                                                  status;
+    logic [TagW-1:0]                                             tag;
   } dtq_metric_t;
 
   // ---------------------------------------------------------------------------
   // Output streams
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   localparam int unsigned NumOutStreams  = 3;
   localparam int unsigned StreamLevel    = 0;
   localparam int unsigned StreamRecon    = 1;
   localparam int unsigned StreamMetric   = 2;
   localparam int unsigned RegionTilesW   = CgIdxW + 1;
+  // verilog_format: on
 
   // Accountant result, one per finished block
   typedef struct packed {
@@ -556,8 +576,10 @@ package dtq_pkg;
   } dtq_slice_params_t;
 
   // Rate-row broadcast from the loader to every rate RAM
+  // verilog_format: off
   localparam int unsigned RateRowW      = 864;
   localparam int unsigned RateRowAddrW  = 6;
+  // verilog_format: on
 
   typedef struct packed {
     logic                    bank;
@@ -568,11 +590,13 @@ package dtq_pkg;
   // ---------------------------------------------------------------------------
   // Table loader, table store and registers
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   localparam int unsigned LoadLenW       = 20;
   localparam int unsigned ImageVersion   = 1;
   localparam int unsigned RateRowBeats   = (RateRowW + AxiDataW - 1) / AxiDataW;
   localparam int unsigned MaxRateRows    = 2 ** RateRowAddrW;
   localparam int unsigned TblIndexW      = 7;
+  // verilog_format: on
 
   typedef struct packed {
     logic [AxiAddrW-1:0] addr;
@@ -629,12 +653,14 @@ package dtq_pkg;
   // ---------------------------------------------------------------------------
   // Coefficient buffer internals
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   localparam int unsigned CoefBanks      = 4;
   localparam int unsigned CoefBankW      = 2;
   localparam int unsigned CoefRowW       = 8;
   localparam int unsigned CoefRows       = 256;
   localparam int unsigned BeatCountW     = 7;
   localparam int unsigned ReaderDepth    = 2;
+  // verilog_format: on
 
   typedef enum logic {
     WrSeek  = 1'b0,
@@ -642,27 +668,27 @@ package dtq_pkg;
   } dtq_coef_wr_state_e;
 
   typedef enum logic [2:0] {
-    WalkIdle   = 3'd0,
-    WalkSum    = 3'd1,
-    WalkRead   = 3'd2,
-    WalkEmpty  = 3'd3,
-    WalkFree   = 3'd4,
-    WalkDrain  = 3'd5
+    WalkIdle  = 3'd0,
+    WalkSum   = 3'd1,
+    WalkRead  = 3'd2,
+    WalkEmpty = 3'd3,
+    WalkFree  = 3'd4,
+    WalkDrain = 3'd5
   } dtq_coef_walk_e;
 
   // Beat record in the writer pipeline
   typedef struct packed {
-    logic                            valid;
-    logic                            store;
-    logic                            start;
-    logic                            stop;
-    logic                            len_err;
-    logic                            hold;
-    logic [JobIdW-1:0]               job;
-    logic [CoefW-1:0]                zero_thr;
-    logic [CoefBankW-1:0]            bank;
-    logic [CoefRowW-1:0]             row;
-    logic [CgIdxW-1:0]               cg_scan;
+    logic                 valid;
+    logic                 store;
+    logic                 start;
+    logic                 stop;
+    logic                 len_err;
+    logic                 hold;
+    logic [JobIdW-1:0]    job;
+    logic [CoefW-1:0]     zero_thr;
+    logic [CoefBankW-1:0] bank;
+    logic [CoefRowW-1:0]  row;
+    logic [CgIdxW-1:0]    cg_scan;
   } dtq_coef_beat_t;
 
   // Tile record queued in a reader slot
@@ -678,6 +704,7 @@ package dtq_pkg;
   // ---------------------------------------------------------------------------
   // Lane internals: rate estimator, trellis, survivor memory, traceback
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   localparam int unsigned RateEntries    = RateRowW / RateW;
   localparam int unsigned RateBankRows   = 16;
   localparam int unsigned RateRamAddrW   = 5;
@@ -712,10 +739,11 @@ package dtq_pkg;
   localparam int unsigned SurvRecW       = 96;
   localparam int unsigned SurvWordW      = SurvRecW * SurvRowStages;
   localparam int unsigned BlkPagesW      = 3;
+  // verilog_format: on
 
   // Rate rows of one bank
-  localparam logic [3:0] RateRowTs    = 4'd8;
-  localparam logic [3:0] RateRowLast  = 4'd10;
+  localparam logic [3:0] RateRowTs = 4'd8;
+  localparam logic [3:0] RateRowLast = 4'd10;
   localparam logic [3:0] RateRowFlags = 4'd14;
 
   // Chosen edge into the coded state of a scalar trellis
@@ -748,10 +776,10 @@ package dtq_pkg;
 
   typedef struct packed {
     logic [SurvRecW-CoefW-WeightW-2*MagW-4*NumCodedStates-1:0] spare;
-    logic signed [CoefW-1:0]                coef;
-    logic [WeightW-1:0]                     weight;
-    logic [1:0][MagW-1:0]                   base;
-    dtq_dq_choice_t [NumCodedStates-1:0]    choice;
+    logic signed [CoefW-1:0]                                   coef;
+    logic [WeightW-1:0]                                        weight;
+    logic [1:0][MagW-1:0]                                      base;
+    dtq_dq_choice_t [NumCodedStates-1:0]                       choice;
   } dtq_surv_dq_t;
 
 
@@ -779,40 +807,40 @@ package dtq_pkg;
   // jobs hold cost_lvl[0][c][remap case][nl] and cost_sig[0][nl or sign
   // class][group-flag class][v] in the same fields.
   typedef struct packed {
-    dtq_pos_hdr_t                                                              hdr;
-    dtq_lane_cfg_t                                                             cfg;
-    logic                                                                      skip_ok;
-    logic [1:0][1:0]                                                           lvl_valid;
-    logic [1:0][1:0][MagW-1:0]                                                 lvl;
-    logic [1:0][QErrW-1:0]                                                     qerr;
-    logic [QErrW-1:0]                                                          qerr_zero;
-    logic [CostW-1:0]                                                          dist_zero;
-    logic [1:0][1:0][NumRiceParams-1:0][NumGtxClasses-1:0][CostW-1:0]          cost_lvl;
+    dtq_pos_hdr_t                                                                      hdr;
+    dtq_lane_cfg_t                                                                     cfg;
+    logic                                                                              skip_ok;
+    logic [1:0][1:0]                                                                   lvl_valid;
+    logic [1:0][1:0][MagW-1:0]                                                         lvl;
+    logic [1:0][QErrW-1:0]                                                             qerr;
+    logic [QErrW-1:0]                                                                  qerr_zero;
+    logic [CostW-1:0]                                                                  dist_zero;
+    logic [1:0][1:0][NumRiceParams-1:0][NumGtxClasses-1:0][CostW-1:0]                  cost_lvl;
     logic [NumStateSets-1:0][NumCsbfClasses-1:0][NumSigClasses-1:0][1:0][RateSumW-1:0] cost_sig;
-    logic [1:0][CostW-1:0]                                                     cost_first;
-    logic [NumCsbfClasses-1:0][CostW-1:0]                                      cost_skip;
-    logic [NumSigClasses-1:0][1:0][RateW-1:0]                                  sig_entry;
-    logic [NumGtxClasses-1:0][NumGtxFlags-1:0][RateW-1:0]                      gtx_entry;
+    logic [1:0][CostW-1:0]                                                             cost_first;
+    logic [NumCsbfClasses-1:0][CostW-1:0]                                              cost_skip;
+    logic [NumSigClasses-1:0][1:0][RateW-1:0]                                          sig_entry;
+    logic [NumGtxClasses-1:0][NumGtxFlags-1:0][RateW-1:0]                              gtx_entry;
   } dtq_pos_rec_t;
 
   // Finished loop handed to traceback
   typedef struct packed {
-    logic [JobIdW-1:0]                  job;
-    logic                               empty;
-    logic                               final_coded;
-    logic [1:0]                         final_state;
-    logic                               dq;
-    logic [StageW-1:0]                  stages;
-    logic [BlkPagesW-1:0]               num_pages;
+    logic [JobIdW-1:0]                     job;
+    logic                                  empty;
+    logic                                  final_coded;
+    logic [1:0]                            final_state;
+    logic                                  dq;
+    logic [StageW-1:0]                     stages;
+    logic [BlkPagesW-1:0]                  num_pages;
     logic [MaxJobPages-1:0][SurvPageW-1:0] pages;
-    logic [CgPosW:0]                    cgs_w;
-    logic [CgPosW:0]                    cgs_h;
+    logic [CgPosW:0]                       cgs_w;
+    logic [CgPosW:0]                       cgs_h;
   } dtq_tb_job_t;
 
   // Chroma, SDH and DQ flags of a job from its descriptor fields. Transform-skip
   // jobs are scalar, so neither SDH nor DQ is set for them.
-  function automatic dtq_job_flags_t dtq_job_flags(input dtq_method_e method,
-                                                   input dtq_comp_e comp, input logic ts);
+  function automatic dtq_job_flags_t dtq_job_flags(input dtq_method_e method, input dtq_comp_e comp,
+                                                   input logic ts);
     dtq_job_flags_t flags;
     flags.chroma = (comp != CompY);
     flags.sdh    = (method == MethodSdh) && !ts;
@@ -821,12 +849,11 @@ package dtq_pkg;
   endfunction
 
   // Golomb-Rice remainder length in bits, prefix cutoff 5 then Exp-Golomb
-  function automatic logic [5:0] dtq_rem_len(input logic [MagW-1:0] rem,
-                                             input logic [1:0] k);
+  function automatic logic [5:0] dtq_rem_len(input logic [MagW-1:0] rem, input logic [1:0] k);
     logic [MagW-1:0] quot;
     logic [MagW-1:0] esc;
     logic [MagW-1:0] val;
-    logic [3:0]      msb;
+    logic [     3:0] msb;
     quot = rem >> k;
     if (quot < MagW'(5)) begin
       return 6'(quot) + 6'd1 + 6'(k);
@@ -843,8 +870,7 @@ package dtq_pkg;
   endfunction
 
   // Bypass bits of a level: sign and remainder
-  function automatic logic [5:0] dtq_bypass_bits(input logic [MagW-1:0] level,
-                                                 input logic [1:0] k);
+  function automatic logic [5:0] dtq_bypass_bits(input logic [MagW-1:0] level, input logic [1:0] k);
     if (level == '0) begin
       return 6'd0;
     end

@@ -7,47 +7,47 @@
 module dtq_top
   import dtq_pkg::*;
 (
-    input  logic                clk_i,
-    input  logic                rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // Descriptors from mode decision
-    input  logic                desc_valid_i,
-    output logic                desc_ready_o,
-    input  dtq_desc_t           desc_i,
+    input  logic      desc_valid_i,
+    output logic      desc_ready_o,
+    input  dtq_desc_t desc_i,
 
     // Cancels
-    input  logic                cancel_valid_i,
-    output logic                cancel_ready_o,
-    input  logic [TagW-1:0]     cancel_tag_i,
+    input  logic            cancel_valid_i,
+    output logic            cancel_ready_o,
+    input  logic [TagW-1:0] cancel_tag_i,
 
     // Coefficients from the forward transform
-    input  logic                coef_tvalid_i,
-    output logic                coef_tready_o,
-    input  logic [AxisW-1:0]    coef_tdata_i,
-    input  logic [TagW-1:0]     coef_tid_i,
-    input  logic                coef_tlast_i,
-    input  logic                coef_tuser_i,
+    input  logic             coef_tvalid_i,
+    output logic             coef_tready_o,
+    input  logic [AxisW-1:0] coef_tdata_i,
+    input  logic [ TagW-1:0] coef_tid_i,
+    input  logic             coef_tlast_i,
+    input  logic             coef_tuser_i,
 
     // Levels to the residual coder
-    output logic                lvl_tvalid_o,
-    input  logic                lvl_tready_i,
-    output logic [AxisW-1:0]    lvl_tdata_o,
-    output logic [TagW-1:0]     lvl_tid_o,
-    output logic                lvl_tlast_o,
+    output logic             lvl_tvalid_o,
+    input  logic             lvl_tready_i,
+    output logic [AxisW-1:0] lvl_tdata_o,
+    output logic [ TagW-1:0] lvl_tid_o,
+    output logic             lvl_tlast_o,
 
     // Reconstruction to the inverse transform
-    output logic                rec_tvalid_o,
-    input  logic                rec_tready_i,
-    output logic [AxisW-1:0]    rec_tdata_o,
-    output logic [TagW-1:0]     rec_tid_o,
-    output logic                rec_tlast_o,
+    output logic             rec_tvalid_o,
+    input  logic             rec_tready_i,
+    output logic [AxisW-1:0] rec_tdata_o,
+    output logic [ TagW-1:0] rec_tid_o,
+    output logic             rec_tlast_o,
 
     // Metrics to mode decision
-    output logic                met_tvalid_o,
-    input  logic                met_tready_i,
-    output logic [AxisW-1:0]    met_tdata_o,
-    output logic [TagW-1:0]     met_tid_o,
-    output logic                met_tlast_o,
+    output logic             met_tvalid_o,
+    input  logic             met_tready_i,
+    output logic [AxisW-1:0] met_tdata_o,
+    output logic [ TagW-1:0] met_tid_o,
+    output logic             met_tlast_o,
 
     // APB4 register port
     input  logic                psel_i,
@@ -55,8 +55,8 @@ module dtq_top
     input  logic                pwrite_i,
     input  logic [ApbAddrW-1:0] paddr_i,
     input  logic [ApbDataW-1:0] pwdata_i,
-    input  logic [3:0]          pstrb_i,
-    input  logic [2:0]          pprot_i,
+    input  logic [         3:0] pstrb_i,
+    input  logic [         2:0] pprot_i,
     output logic                pready_o,
     output logic [ApbDataW-1:0] prdata_o,
     output logic                pslverr_o,
@@ -65,21 +65,21 @@ module dtq_top
     output logic                m_axi_arvalid_o,
     input  logic                m_axi_arready_i,
     output logic [AxiAddrW-1:0] m_axi_araddr_o,
-    output logic [AxiLenW-1:0]  m_axi_arlen_o,
-    output logic [2:0]          m_axi_arsize_o,
-    output logic [1:0]          m_axi_arburst_o,
-    output logic [AxiIdW-1:0]   m_axi_arid_o,
-    output logic [3:0]          m_axi_arcache_o,
-    output logic [2:0]          m_axi_arprot_o,
+    output logic [ AxiLenW-1:0] m_axi_arlen_o,
+    output logic [         2:0] m_axi_arsize_o,
+    output logic [         1:0] m_axi_arburst_o,
+    output logic [  AxiIdW-1:0] m_axi_arid_o,
+    output logic [         3:0] m_axi_arcache_o,
+    output logic [         2:0] m_axi_arprot_o,
     input  logic                m_axi_rvalid_i,
     output logic                m_axi_rready_o,
     input  logic [AxiDataW-1:0] m_axi_rdata_i,
-    input  logic [1:0]          m_axi_rresp_i,
+    input  logic [         1:0] m_axi_rresp_i,
     input  logic                m_axi_rlast_i,
-    input  logic [AxiIdW-1:0]   m_axi_rid_i,
+    input  logic [  AxiIdW-1:0] m_axi_rid_i,
 
     // Interrupt
-    output logic                irq_o
+    output logic irq_o
 );
 
   // ---------------------------------------------------------------------------
@@ -106,123 +106,123 @@ module dtq_top
   // ---------------------------------------------------------------------------
   // Interconnect
   // ---------------------------------------------------------------------------
-  logic                                   jq_desc_ready;
-  logic                                   jq_cancel_ready;
-  logic                                   cb_coef_tready;
-  logic                                   regs_pready;
-  logic                                   ld_rready;
+  logic                                 jq_desc_ready;
+  logic                                 jq_cancel_ready;
+  logic                                 cb_coef_tready;
+  logic                                 regs_pready;
+  logic                                 ld_rready;
 
-  logic                                   qp_req_valid;
-  logic              [JobIdW-1:0]         qp_req_job;
-  dtq_desc_t                              qp_req_desc;
-  logic                                   qp_req_bank;
-  logic                                   qp_resp_valid;
-  logic              [JobIdW-1:0]         qp_resp_job;
-  dtq_job_t                               qp_resp;
+  logic                                 qp_req_valid;
+  logic              [      JobIdW-1:0] qp_req_job;
+  dtq_desc_t                            qp_req_desc;
+  logic                                 qp_req_bank;
+  logic                                 qp_resp_valid;
+  logic              [      JobIdW-1:0] qp_resp_job;
+  dtq_job_t                             qp_resp;
 
-  logic                                   blk_job_valid;
-  dtq_blk_job_t                           blk_job;
-  logic                                   blk_start_valid;
-  logic              [JobIdW-1:0]         blk_start_job;
-  logic                                   blk_rep_valid;
-  logic                                   disp_reported;
-  logic                                   blk_done_valid;
-  logic              [JobIdW-1:0]         blk_done_job;
-  logic                                   blk_done_len_err;
-  dtq_blk_info_t                          blk_done_info;
-  logic                                   pages_freed_valid;
-  logic              [PageCountW-1:0]     pages_freed_count;
-  logic                                   cancel_free_valid;
-  logic              [JobIdW-1:0]         cancel_free_job;
+  logic                                 blk_job_valid;
+  dtq_blk_job_t                         blk_job;
+  logic                                 blk_start_valid;
+  logic              [      JobIdW-1:0] blk_start_job;
+  logic                                 blk_rep_valid;
+  logic                                 disp_reported;
+  logic                                 blk_done_valid;
+  logic              [      JobIdW-1:0] blk_done_job;
+  logic                                 blk_done_len_err;
+  dtq_blk_info_t                        blk_done_info;
+  logic                                 pages_freed_valid;
+  logic              [  PageCountW-1:0] pages_freed_count;
+  logic                                 cancel_free_valid;
+  logic              [      JobIdW-1:0] cancel_free_job;
 
-  logic              [NumLaneSlots-1:0]   disp_valid;
-  logic              [NumLaneSlots-1:0]   disp_ready;
-  dtq_dispatch_t                          disp;
+  logic              [NumLaneSlots-1:0] disp_valid;
+  logic              [NumLaneSlots-1:0] disp_ready;
+  dtq_dispatch_t                        disp;
 
-  logic              [RingCountW-1:0]     ring_free        [NumLanes];
-  logic              [RingAddrW-1:0]      ring_base        [NumLanes];
-  logic                                   ring_reserve_valid;
-  logic              [LaneW-1:0]          ring_reserve_lane;
-  logic              [RingCountW-1:0]     ring_reserve_tiles;
+  logic              [  RingCountW-1:0] ring_free          [     NumLanes];
+  logic              [   RingAddrW-1:0] ring_base          [     NumLanes];
+  logic                                 ring_reserve_valid;
+  logic              [       LaneW-1:0] ring_reserve_lane;
+  logic              [  RingCountW-1:0] ring_reserve_tiles;
 
-  logic                                   abandon_valid;
-  logic              [JobIdW-1:0]         abandon_job;
-  logic                                   lane_abandon_valid [NumLanes];
-  logic              [JobIdW-1:0]         lane_abandon_job   [NumLanes];
-  logic              [NumJobs-1:0]        lane_jobs_held   [NumLanes];
-  logic              [NumJobs-1:0]        out_jobs_held;
-  logic              [NumJobs-1:0]        jobs_held;
+  logic                                 abandon_valid;
+  logic              [      JobIdW-1:0] abandon_job;
+  logic                                 lane_abandon_valid [     NumLanes];
+  logic              [      JobIdW-1:0] lane_abandon_job   [     NumLanes];
+  logic              [     NumJobs-1:0] lane_jobs_held     [     NumLanes];
+  logic              [     NumJobs-1:0] out_jobs_held;
+  logic              [     NumJobs-1:0] jobs_held;
 
-  dtq_job_out_t                           job_info         [NumJobs];
-  logic              [JobIdW-1:0]         ring_head;
-  logic              [JobIdW-1:0]         ring_tail;
-  logic              [NumJobs-1:0]        commit;
-  logic              [NumJobs-1:0]        stream_done      [NumOutStreams];
-  logic                                   retire_valid;
-  logic              [JobIdW-1:0]         retire_job;
+  dtq_job_out_t                         job_info           [      NumJobs];
+  logic              [      JobIdW-1:0] ring_head;
+  logic              [      JobIdW-1:0] ring_tail;
+  logic              [     NumJobs-1:0] commit;
+  logic              [     NumJobs-1:0] stream_done        [NumOutStreams];
+  logic                                 retire_valid;
+  logic              [      JobIdW-1:0] retire_job;
 
-  dtq_bank_state_t                        bank_state       [NumBanks];
-  dtq_slice_params_t                      slice_params     [NumBanks];
-  logic                                   active_bank;
-  logic                                   bank_swap;
-  logic              [NumBanks-1:0]       bank_busy;
+  dtq_bank_state_t                      bank_state         [     NumBanks];
+  dtq_slice_params_t                    slice_params       [     NumBanks];
+  logic                                 active_bank;
+  logic                                 bank_swap;
+  logic              [    NumBanks-1:0] bank_busy;
 
-  logic                                   load_cmd_valid;
-  dtq_load_cmd_t                          load_cmd;
-  logic                                   load_busy;
-  logic                                   load_waiting;
-  logic                                   load_refused;
-  logic                                   load_finish;
-  dtq_load_result_e                       load_result;
-  logic                                   tbl_wr_valid;
-  dtq_tbl_wr_t                            tbl_wr;
-  logic                                   rate_wr_valid;
-  dtq_rate_wr_t                           rate_wr;
-  logic              [8:0]                dz_intra;
-  logic              [8:0]                dz_inter;
+  logic                                 load_cmd_valid;
+  dtq_load_cmd_t                        load_cmd;
+  logic                                 load_busy;
+  logic                                 load_waiting;
+  logic                                 load_refused;
+  logic                                 load_finish;
+  dtq_load_result_e                     load_result;
+  logic                                 tbl_wr_valid;
+  dtq_tbl_wr_t                          tbl_wr;
+  logic                                 rate_wr_valid;
+  dtq_rate_wr_t                         rate_wr;
+  logic              [             8:0] dz_intra;
+  logic              [             8:0] dz_inter;
 
-  logic                                   cqp_rd_en;
-  logic                                   cqp_rd_bank;
-  logic                                   cqp_rd_comp;
-  logic              [6:0]                cqp_rd_idx;
-  logic signed       [6:0]                cqp_rd_data;
-  logic                                   lam_rd_en;
-  logic                                   lam_rd_bank;
-  logic              [6:0]                lam_rd_idx;
-  logic              [63:0]               lam_rd_data;
-  logic                                   sl_rd_en;
-  logic                                   sl_rd_bank;
-  logic              [4:0]                sl_rd_id;
-  dtq_scaling_list_t                      sl_rd_list;
-  dtq_scaling_list_t                      disp_list;
-  logic              [WeightW-1:0]        sl_min           [NumBanks][NumScalingLists];
+  logic                                 cqp_rd_en;
+  logic                                 cqp_rd_bank;
+  logic                                 cqp_rd_comp;
+  logic              [             6:0] cqp_rd_idx;
+  logic signed       [             6:0] cqp_rd_data;
+  logic                                 lam_rd_en;
+  logic                                 lam_rd_bank;
+  logic              [             6:0] lam_rd_idx;
+  logic              [            63:0] lam_rd_data;
+  logic                                 sl_rd_en;
+  logic                                 sl_rd_bank;
+  logic              [             4:0] sl_rd_id;
+  dtq_scaling_list_t                    sl_rd_list;
+  dtq_scaling_list_t                    disp_list;
+  logic              [     WeightW-1:0] sl_min             [     NumBanks] [NumScalingLists];
 
-  logic              [NumLanes-1:0]       rd_req_valid;
-  logic              [NumLanes-1:0]       rd_req_ready;
-  dtq_rd_req_t       [NumLanes-1:0]       rd_req;
-  logic              [NumLaneSlots-1:0]   tile_valid;
-  logic              [NumLaneSlots-1:0]   tile_ready;
-  dtq_tile_t         [NumLaneSlots-1:0]   tile;
+  logic              [    NumLanes-1:0] rd_req_valid;
+  logic              [    NumLanes-1:0] rd_req_ready;
+  dtq_rd_req_t       [    NumLanes-1:0] rd_req;
+  logic              [NumLaneSlots-1:0] tile_valid;
+  logic              [NumLaneSlots-1:0] tile_ready;
+  dtq_tile_t         [NumLaneSlots-1:0] tile;
 
-  logic              [NumLanes-1:0]       res_valid;
-  logic              [NumLanes-1:0]       res_ready;
-  dtq_result_tile_t                       res              [NumLanes];
-  logic              [NumLanes-1:0]       done_valid;
-  logic              [NumLanes-1:0]       done_ready;
-  dtq_blk_done_t                          done             [NumLanes];
+  logic              [    NumLanes-1:0] res_valid;
+  logic              [    NumLanes-1:0] res_ready;
+  dtq_result_tile_t                     res                [     NumLanes];
+  logic              [    NumLanes-1:0] done_valid;
+  logic              [    NumLanes-1:0] done_ready;
+  dtq_blk_done_t                        done               [     NumLanes];
 
-  logic                                   cancel_done;
-  logic                                   cancel_drop;
-  logic                                   job_error;
-  logic              [StageW-1:0]         slot_left     [NumLaneSlots];
-  logic                                   tid_mismatch;
-  logic                                   len_error;
+  logic                                 cancel_done;
+  logic                                 cancel_drop;
+  logic                                 job_error;
+  logic              [      StageW-1:0] slot_left          [ NumLaneSlots];
+  logic                                 tid_mismatch;
+  logic                                 len_error;
 
   // ---------------------------------------------------------------------------
   // Job queue and dispatcher
   // ---------------------------------------------------------------------------
   // Positions each lane slot has still to issue
-  logic [StageW-1:0] lane_slot_left[NumLanes][NumSlots];
+  logic              [      StageW-1:0] lane_slot_left     [     NumLanes] [       NumSlots];
 
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
@@ -304,28 +304,28 @@ module dtq_top
   // QP and scaling unit
   // ---------------------------------------------------------------------------
   dtq_qp_scale u_qp_scale (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .req_valid_i    (qp_req_valid),
-      .req_job_i      (qp_req_job),
-      .req_desc_i     (qp_req_desc),
-      .req_bank_i     (qp_req_bank),
-      .resp_valid_o   (qp_resp_valid),
-      .resp_job_o     (qp_resp_job),
-      .resp_o         (qp_resp),
-      .dz_intra_i     (dz_intra),
-      .dz_inter_i     (dz_inter),
-      .slice_params_i (slice_params),
-      .cqp_rd_en_o    (cqp_rd_en),
-      .cqp_rd_bank_o  (cqp_rd_bank),
-      .cqp_rd_comp_o  (cqp_rd_comp),
-      .cqp_rd_idx_o   (cqp_rd_idx),
-      .cqp_rd_data_i  (cqp_rd_data),
-      .lam_rd_en_o    (lam_rd_en),
-      .lam_rd_bank_o  (lam_rd_bank),
-      .lam_rd_idx_o   (lam_rd_idx),
-      .lam_rd_data_i  (lam_rd_data),
-      .sl_min_i       (sl_min)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .req_valid_i   (qp_req_valid),
+      .req_job_i     (qp_req_job),
+      .req_desc_i    (qp_req_desc),
+      .req_bank_i    (qp_req_bank),
+      .resp_valid_o  (qp_resp_valid),
+      .resp_job_o    (qp_resp_job),
+      .resp_o        (qp_resp),
+      .dz_intra_i    (dz_intra),
+      .dz_inter_i    (dz_inter),
+      .slice_params_i(slice_params),
+      .cqp_rd_en_o   (cqp_rd_en),
+      .cqp_rd_bank_o (cqp_rd_bank),
+      .cqp_rd_comp_o (cqp_rd_comp),
+      .cqp_rd_idx_o  (cqp_rd_idx),
+      .cqp_rd_data_i (cqp_rd_data),
+      .lam_rd_en_o   (lam_rd_en),
+      .lam_rd_bank_o (lam_rd_bank),
+      .lam_rd_idx_o  (lam_rd_idx),
+      .lam_rd_data_i (lam_rd_data),
+      .sl_min_i      (sl_min)
   );
 
   // ---------------------------------------------------------------------------
@@ -563,8 +563,9 @@ module dtq_top
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `DTQ_ASSERT_CLK(ClosedInReset, clk_i, 1'b1,
-                  !ports_open_q |-> !(desc_ready_o || cancel_ready_o || coef_tready_o || pready_o || m_axi_rready_o))
+  `DTQ_ASSERT_CLK(
+      ClosedInReset, clk_i, 1'b1,
+      !ports_open_q |-> !(desc_ready_o || cancel_ready_o || coef_tready_o || pready_o || m_axi_rready_o))
   `DTQ_ASSERT_CLK(NoOutputInReset, clk_i, 1'b1,
                   !rst_n |-> !(lvl_tvalid_o || rec_tvalid_o || met_tvalid_o || m_axi_arvalid_o))
   `DTQ_ASSERT_KNOWN(ReadyKnown, {desc_ready_o, cancel_ready_o, coef_tready_o, pready_o})

@@ -8,30 +8,30 @@ module dtq_coef_pages_fv
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                              take_i,
-    input logic [JobIdW-1:0]                 take_job_i,
-    input logic [       1:0]                 take_index_i,
-    input logic                              end_valid_i,
-    input logic [JobIdW-1:0]                 end_job_i,
-    input logic                              end_hold_i,
-    input logic [       2:0]                 end_credits_i,
-    input logic [MaxJobPages-1:0]            end_free_i,
-    input logic [MaxJobPages-1:0][PageW-1:0] end_pages_i,
-    input logic                              cancel_free_valid_i,
-    input logic [JobIdW-1:0]                 cancel_free_job_i,
-    input logic [NumLanes-1:0]               rd_free_valid_i,
-    input logic [NumLanes-1:0][JobIdW-1:0]   rd_free_job_i
+    input logic                               take_i,
+    input logic [     JobIdW-1:0]             take_job_i,
+    input logic [            1:0]             take_index_i,
+    input logic                               end_valid_i,
+    input logic [     JobIdW-1:0]             end_job_i,
+    input logic                               end_hold_i,
+    input logic [            2:0]             end_credits_i,
+    input logic [MaxJobPages-1:0]             end_free_i,
+    input logic [MaxJobPages-1:0][ PageW-1:0] end_pages_i,
+    input logic                               cancel_free_valid_i,
+    input logic [     JobIdW-1:0]             cancel_free_job_i,
+    input logic [   NumLanes-1:0]             rd_free_valid_i,
+    input logic [   NumLanes-1:0][JobIdW-1:0] rd_free_job_i
 );
 
   // ===========================================================================
   // Unit
   // ===========================================================================
-  logic                                             spare_valid;
-  logic [PageW-1:0]                                 spare_page;
-  logic [NumLanes-1:0]                              rd_free_ready;
-  logic [NumJobs-1:0][MaxJobPages-1:0][PageW-1:0]   page_table;
-  logic                                             pages_freed_valid;
-  logic [PageCountW-1:0]                            pages_freed_count;
+  logic                                              spare_valid;
+  logic [     PageW-1:0]                             spare_page;
+  logic [  NumLanes-1:0]                             rd_free_ready;
+  logic [   NumJobs-1:0][MaxJobPages-1:0][PageW-1:0] page_table;
+  logic                                              pages_freed_valid;
+  logic [PageCountW-1:0]                             pages_freed_count;
 
   dtq_coef_pages u_dut (
       .clk_i              (clk_i),
@@ -101,10 +101,10 @@ module dtq_coef_pages_fv
   // ends a block with its reservation (1 to 4 credits, at least the pages
   // taken), keeps the pages of a whole block, and returns the taken pages of
   // any other block. Readers: a free request is held until it is granted.
-  logic [NumJobs-1:0][2:0] taken_count;
-  logic                    end_pages_ok;
-  logic [NumLanes-1:0]     rd_valid_q;
-  logic [NumLanes-1:0]     rd_ready_q;
+  logic [ NumJobs-1:0][       2:0] taken_count;
+  logic                            end_pages_ok;
+  logic [NumLanes-1:0]             rd_valid_q;
+  logic [NumLanes-1:0]             rd_ready_q;
   logic [NumLanes-1:0][JobIdW-1:0] rd_job_q;
 
   always_comb begin
@@ -137,36 +137,45 @@ module dtq_coef_pages_fv
     end
   end
 
-  TakeSpare : assume property (@(posedge clk_i) disable iff (!rst_ni)
+  TakeSpare :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
       !take_i || (spare_valid && !u_check.holds_q[take_job_i]
                   && (32'(take_index_i) == 32'(taken_count[take_job_i]))
                   && !(end_valid_i && (end_job_i == take_job_i))));
-  EndCredits : assume property (@(posedge clk_i) disable iff (!rst_ni)
+  EndCredits :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
       !end_valid_i || ((end_credits_i != '0) && (32'(end_credits_i) <= MaxJobPages)
                        && (end_credits_i >= taken_count[end_job_i])
                        && !u_check.holds_q[end_job_i]));
-  EndHoldWhole : assume property (@(posedge clk_i) disable iff (!rst_ni)
+  EndHoldWhole :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
       !(end_valid_i && end_hold_i) || (end_credits_i == taken_count[end_job_i]));
-  EndFreeTaken : assume property (@(posedge clk_i) disable iff (!rst_ni)
+  EndFreeTaken :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
       !(end_valid_i && !end_hold_i) || end_pages_ok);
-  EndFreeNone : assume property (@(posedge clk_i) disable iff (!rst_ni)
+  EndFreeNone :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
       !(end_valid_i && end_hold_i) || (end_free_i == '0));
-  ReaderHeld : assume property (@(posedge clk_i) disable iff (!rst_ni)
+  ReaderHeld :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
       ((rd_valid_q & ~rd_ready_q) & ~rd_free_valid_i) == '0);
   for (genvar l = 0; l < NumLanes; l++) begin : g_reader
-    ReaderJobStable : assume property (@(posedge clk_i) disable iff (!rst_ni)
+    ReaderJobStable :
+    assume property (@(posedge clk_i) disable iff (!rst_ni)
         !(rd_valid_q[l] && !rd_ready_q[l]) || (rd_free_job_i[l] == rd_job_q[l]));
   end
 
   // ===========================================================================
   // Reachability
   // ===========================================================================
-  CoverCancelAndReader : cover property (@(posedge clk_i) disable iff (!rst_ni)
+  CoverCancelAndReader :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       cancel_free_valid_i && u_check.rd_grant && (cancel_free_job_i == u_check.rd_job)
       && u_check.holds_q[cancel_free_job_i]);
-  CoverPoolEmpty : cover property (@(posedge clk_i) disable iff (!rst_ni)
-      (u_check.owned_q == '1) && !spare_valid);
-  CoverShortBlock : cover property (@(posedge clk_i) disable iff (!rst_ni)
+  CoverPoolEmpty :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (u_check.owned_q == '1) && !spare_valid);
+  CoverShortBlock :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       end_valid_i && !end_hold_i && (end_free_i != '0) && (pages_freed_count != '0));
 
 endmodule

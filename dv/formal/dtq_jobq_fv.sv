@@ -8,84 +8,84 @@ module dtq_jobq_fv
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                                desc_valid_i,
-    input logic        [               1:0]    desc_tag_i,
-    input logic        [               2:0]    desc_log2w_i,
-    input logic        [               2:0]    desc_log2h_i,
-    input logic        [               1:0]    desc_comp_i,
-    input logic        [               2:0]    desc_method_i,
-    input logic                                desc_ts_i,
-    input logic                                desc_slice_start_i,
-    input logic                                desc_table_set_i,
-    input logic                                cancel_valid_i,
-    input logic        [               1:0]    cancel_tag_i,
-    input logic                                qp_resp_valid_i,
-    input logic        [      JobIdW-1:0]      qp_resp_job_i,
-    input logic                                blk_start_valid_i,
-    input logic        [      JobIdW-1:0]      blk_start_job_i,
-    input logic                                blk_done_valid_i,
-    input logic        [      JobIdW-1:0]      blk_done_job_i,
-    input logic                                blk_done_len_err_i,
-    input logic                                pages_freed_valid_i,
-    input logic        [  PageCountW-1:0]      pages_freed_count_i,
-    input logic        [NumLaneSlots-1:0]      disp_ready_i,
-    input logic        [     NumJobs-1:0]      jobs_held_i,
-    input logic        [     NumJobs-1:0]      commit_i,
-    input logic        [             2:0][NumJobs-1:0] stream_done_i
+    input logic                                 desc_valid_i,
+    input logic [             1:0]              desc_tag_i,
+    input logic [             2:0]              desc_log2w_i,
+    input logic [             2:0]              desc_log2h_i,
+    input logic [             1:0]              desc_comp_i,
+    input logic [             2:0]              desc_method_i,
+    input logic                                 desc_ts_i,
+    input logic                                 desc_slice_start_i,
+    input logic                                 desc_table_set_i,
+    input logic                                 cancel_valid_i,
+    input logic [             1:0]              cancel_tag_i,
+    input logic                                 qp_resp_valid_i,
+    input logic [      JobIdW-1:0]              qp_resp_job_i,
+    input logic                                 blk_start_valid_i,
+    input logic [      JobIdW-1:0]              blk_start_job_i,
+    input logic                                 blk_done_valid_i,
+    input logic [      JobIdW-1:0]              blk_done_job_i,
+    input logic                                 blk_done_len_err_i,
+    input logic                                 pages_freed_valid_i,
+    input logic [  PageCountW-1:0]              pages_freed_count_i,
+    input logic [NumLaneSlots-1:0]              disp_ready_i,
+    input logic [     NumJobs-1:0]              jobs_held_i,
+    input logic [     NumJobs-1:0]              commit_i,
+    input logic [             2:0][NumJobs-1:0] stream_done_i
 );
 
   // ===========================================================================
   // Unit
   // ===========================================================================
-  logic                    desc_ready;
-  logic                    cancel_ready;
-  logic                    qp_req_valid;
-  logic [JobIdW-1:0]       qp_req_job;
-  dtq_desc_t               qp_req_desc;
-  logic                    qp_req_bank;
-  logic                    blk_job_valid;
-  dtq_blk_job_t            blk_job;
-  logic                    cancel_free_valid;
-  logic                    disp_reported;
-  logic [JobIdW-1:0]       cancel_free_job;
-  logic [NumLaneSlots-1:0] disp_valid;
-  dtq_dispatch_t           disp;
-  dtq_scaling_list_t       disp_list;
-  logic                    sl_rd_en;
-  logic                    sl_rd_bank;
-  logic [4:0]              sl_rd_id;
-  logic                    ring_reserve_valid;
-  logic [LaneW-1:0]        ring_reserve_lane;
-  logic [RingCountW-1:0]   ring_reserve_tiles;
-  logic                    abandon_valid;
-  logic [JobIdW-1:0]       abandon_job;
-  logic                    lane_abandon_valid [NumLanes];
-  logic [JobIdW-1:0]       lane_abandon_job   [NumLanes];
-  dtq_job_out_t            job_info           [NumJobs];
-  logic [JobIdW-1:0]       head;
-  logic [JobIdW-1:0]       tail;
-  logic                    retire_valid;
-  logic [JobIdW-1:0]       retire_job;
-  logic                    active_bank;
-  logic                    swap;
-  logic [NumBanks-1:0]     bank_busy;
-  logic                    cancel_done;
-  logic                    cancel_drop;
-  logic                    job_error;
+  logic                                 desc_ready;
+  logic                                 cancel_ready;
+  logic                                 qp_req_valid;
+  logic              [      JobIdW-1:0] qp_req_job;
+  dtq_desc_t                            qp_req_desc;
+  logic                                 qp_req_bank;
+  logic                                 blk_job_valid;
+  dtq_blk_job_t                         blk_job;
+  logic                                 cancel_free_valid;
+  logic                                 disp_reported;
+  logic              [      JobIdW-1:0] cancel_free_job;
+  logic              [NumLaneSlots-1:0] disp_valid;
+  dtq_dispatch_t                        disp;
+  dtq_scaling_list_t                    disp_list;
+  logic                                 sl_rd_en;
+  logic                                 sl_rd_bank;
+  logic              [             4:0] sl_rd_id;
+  logic                                 ring_reserve_valid;
+  logic              [       LaneW-1:0] ring_reserve_lane;
+  logic              [  RingCountW-1:0] ring_reserve_tiles;
+  logic                                 abandon_valid;
+  logic              [      JobIdW-1:0] abandon_job;
+  logic                                 lane_abandon_valid [    NumLanes];
+  logic              [      JobIdW-1:0] lane_abandon_job   [    NumLanes];
+  dtq_job_out_t                         job_info           [     NumJobs];
+  logic              [      JobIdW-1:0] head;
+  logic              [      JobIdW-1:0] tail;
+  logic                                 retire_valid;
+  logic              [      JobIdW-1:0] retire_job;
+  logic                                 active_bank;
+  logic                                 swap;
+  logic              [    NumBanks-1:0] bank_busy;
+  logic                                 cancel_done;
+  logic                                 cancel_drop;
+  logic                                 job_error;
 
-  logic [StageW-1:0]       slot_left          [NumLaneSlots];
-  logic [RingCountW-1:0]   ring_free          [NumLanes];
-  logic [RingAddrW-1:0]    ring_base          [NumLanes];
-  logic [NumJobs-1:0]      stream_done        [3];
-  dtq_bank_state_t         bank_state         [NumBanks];
-  dtq_slice_params_t       slice_params       [NumBanks];
+  logic              [      StageW-1:0] slot_left          [NumLaneSlots];
+  logic              [  RingCountW-1:0] ring_free          [    NumLanes];
+  logic              [   RingAddrW-1:0] ring_base          [    NumLanes];
+  logic              [     NumJobs-1:0] stream_done        [           3];
+  dtq_bank_state_t                      bank_state         [    NumBanks];
+  dtq_slice_params_t                    slice_params       [    NumBanks];
 
   // Fields that steer neither order nor ownership are fixed, to keep the
   // state small: a QP of 30 at bit depth 8, flat lists, parameters of zero,
   // idle slots with empty result rings, and bank b ready with table set b.
   // Status errors still come from sizes, component, method and table set.
-  dtq_desc_t desc;
-  logic [TagW-1:0] cancel_tag;
+  dtq_desc_t                            desc;
+  logic              [        TagW-1:0] cancel_tag;
 
   always_comb begin
     desc             = '0;
@@ -185,36 +185,36 @@ module dtq_jobq_fv
   );
 
   dtq_jobq_check u_check (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .desc_valid_i    (desc_valid_i),
-      .desc_ready_o    (desc_ready),
-      .desc_i          (desc),
-      .cancel_valid_i  (cancel_valid_i),
-      .cancel_ready_o  (cancel_ready),
-      .cancel_done_o   (cancel_done),
-      .cancel_drop_o   (cancel_drop),
-      .blk_job_valid_o (blk_job_valid),
-      .blk_job_o       (blk_job),
-      .blk_start_valid_i(blk_start_valid_i),
-      .blk_start_job_i (blk_start_job_i),
-      .blk_done_valid_i(blk_done_valid_i),
-      .blk_done_job_i  (blk_done_job_i),
-      .disp_valid_o    (disp_valid),
-      .disp_ready_i    (disp_ready_i),
-      .disp_o          (disp),
-      .ring_free_i     (ring_free),
-      .abandon_valid_o (abandon_valid),
-      .abandon_job_o   (abandon_job),
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .desc_valid_i        (desc_valid_i),
+      .desc_ready_o        (desc_ready),
+      .desc_i              (desc),
+      .cancel_valid_i      (cancel_valid_i),
+      .cancel_ready_o      (cancel_ready),
+      .cancel_done_o       (cancel_done),
+      .cancel_drop_o       (cancel_drop),
+      .blk_job_valid_o     (blk_job_valid),
+      .blk_job_o           (blk_job),
+      .blk_start_valid_i   (blk_start_valid_i),
+      .blk_start_job_i     (blk_start_job_i),
+      .blk_done_valid_i    (blk_done_valid_i),
+      .blk_done_job_i      (blk_done_job_i),
+      .disp_valid_o        (disp_valid),
+      .disp_ready_i        (disp_ready_i),
+      .disp_o              (disp),
+      .ring_free_i         (ring_free),
+      .abandon_valid_o     (abandon_valid),
+      .abandon_job_o       (abandon_job),
       .lane_abandon_valid_o(lane_abandon_valid),
-      .lane_abandon_job_o(lane_abandon_job),
-      .jobs_held_i     (jobs_held_i),
-      .job_info_o      (job_info),
-      .head_o          (head),
-      .tail_o          (tail),
-      .stream_done_i   (stream_done),
-      .retire_valid_o  (retire_valid),
-      .retire_job_o    (retire_job)
+      .lane_abandon_job_o  (lane_abandon_job),
+      .jobs_held_i         (jobs_held_i),
+      .job_info_o          (job_info),
+      .head_o              (head),
+      .tail_o              (tail),
+      .stream_done_i       (stream_done),
+      .retire_valid_o      (retire_valid),
+      .retire_job_o        (retire_job)
   );
 
   // ===========================================================================
@@ -239,30 +239,30 @@ module dtq_jobq_fv
   // Requests without a response, announced blocks not yet reported (the
   // first st_count_q of them matched), page credits owed by the coefficient
   // buffer, and lane slots holding ready
-  logic [NumJobs-1:0]     req_open_q;
-  logic [JobIdW-1:0]      ann_fifo_q [NumJobs];
-  logic [NumJobs-1:0]     ann_keep_q;
-  logic [JobIdW:0]        ann_count_q;
-  logic [JobIdW:0]        st_count_q;
-  logic [PageCountW-1:0]  owed_q;
+  logic [     NumJobs-1:0] req_open_q;
+  logic [      JobIdW-1:0] ann_fifo_q    [NumJobs];
+  logic [     NumJobs-1:0] ann_keep_q;
+  logic [        JobIdW:0] ann_count_q;
+  logic [        JobIdW:0] st_count_q;
+  logic [  PageCountW-1:0] owed_q;
   logic [NumLaneSlots-1:0] ready_q;
   logic [NumLaneSlots-1:0] offer_q;
-  logic [NumJobs-1:0]     commit_seen_q;
-  logic [2:0]             blk_pages;
-  logic [CgIdxW:0]        blk_tiles;
+  logic [     NumJobs-1:0] commit_seen_q;
+  logic [             2:0] blk_pages;
+  logic [        CgIdxW:0] blk_tiles;
 
   assign blk_tiles = (CgIdxW + 1)'(blk_job.cgs_w) * (CgIdxW + 1)'(blk_job.cgs_h);
   assign blk_pages = 3'((blk_tiles + (CgIdxW + 1)'(15)) >> 4);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_open_q  <= '0;
-      ann_keep_q  <= '0;
-      ann_count_q <= '0;
-      st_count_q  <= '0;
-      owed_q      <= '0;
-      ready_q     <= '0;
-      offer_q     <= '0;
+      req_open_q    <= '0;
+      ann_keep_q    <= '0;
+      ann_count_q   <= '0;
+      st_count_q    <= '0;
+      owed_q        <= '0;
+      ready_q       <= '0;
+      offer_q       <= '0;
       commit_seen_q <= '0;
       for (int unsigned k = 0; k < NumJobs; k++) begin
         ann_fifo_q[k] <= '0;
@@ -283,10 +283,10 @@ module dtq_jobq_fv
         end
       end
       if (blk_job_valid) begin
-        ann_fifo_q[ann_count_q - (JobIdW + 1)'(blk_done_valid_i)] <= blk_job.job;
+        ann_fifo_q[ann_count_q-(JobIdW+1)'(blk_done_valid_i)] <= blk_job.job;
       end
       ann_count_q <= ann_count_q + (JobIdW + 1)'(blk_job_valid) - (JobIdW + 1)'(blk_done_valid_i);
-      st_count_q  <= st_count_q + (JobIdW + 1)'(blk_start_valid_i) - (JobIdW + 1)'(blk_done_valid_i);
+      st_count_q <= st_count_q + (JobIdW + 1)'(blk_start_valid_i) - (JobIdW + 1)'(blk_done_valid_i);
       if (blk_job_valid) begin
         ann_keep_q[blk_job.job] <= !blk_job.drop;
       end
@@ -312,7 +312,8 @@ module dtq_jobq_fv
   // Input assumptions
   // ===========================================================================
   // QP unit: one response per request, in any order
-  QpRespRequested : assume property (@(posedge clk_i) disable iff (!rst_ni)
+  QpRespRequested :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
       !qp_resp_valid_i || req_open_q[qp_resp_job_i]);
 
   // Coefficient writer (doc/if_jobs.rst, Block Announcement and Parameters;
@@ -320,33 +321,40 @@ module dtq_jobq_fv
   // announcement order, once each, in a cycle after the announcement; blocks
   // reported in the same order, each in a cycle after its match; a length
   // error only for a job whose block was kept
-  BlkStartOldest : assume property (@(posedge clk_i) disable iff (!rst_ni)
+  BlkStartOldest :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
       !blk_start_valid_i || ((st_count_q < ann_count_q) && (blk_start_job_i == ann_fifo_q[st_count_q])));
-  BlkDoneOldest : assume property (@(posedge clk_i) disable iff (!rst_ni)
+  BlkDoneOldest :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
       !blk_done_valid_i || ((ann_count_q != '0) && (blk_done_job_i == ann_fifo_q[0])));
-  BlkDoneStarted : assume property (@(posedge clk_i) disable iff (!rst_ni)
-      !blk_done_valid_i || (st_count_q != '0));
-  BlkLenErrKept : assume property (@(posedge clk_i) disable iff (!rst_ni)
+  BlkDoneStarted :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) !blk_done_valid_i || (st_count_q != '0));
+  BlkLenErrKept :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
       !blk_done_valid_i || !blk_done_len_err_i || ann_keep_q[blk_done_job_i]);
 
   // Coefficient buffer: never returns more credits than it owes
-  PagesOwed : assume property (@(posedge clk_i) disable iff (!rst_ni)
+  PagesOwed :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
       !pages_freed_valid_i || ((pages_freed_count_i != '0) && (pages_freed_count_i <= owed_q)));
 
   // Lane slots: ready held until a job is received
-  ReadyHeld : assume property (@(posedge clk_i) disable iff (!rst_ni)
+  ReadyHeld :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
       ((ready_q & ~(offer_q & ready_q)) & ~disp_ready_i) == '0);
 
   // Output unit: bits only for jobs in the ring, an OK job finishes a stream
   // only once it has been dispatched, and the metric stream finishes a job only
   // from the cycle of its commit, because every job sends a metric beat
   for (genvar j = 0; j < NumJobs; j++) begin : g_job_assume
-    CommitInRing : assume property (@(posedge clk_i) disable iff (!rst_ni)
-        !commit_i[j] || job_info[j].valid);
-    DoneAfterDispatch : assume property (@(posedge clk_i) disable iff (!rst_ni)
+    CommitInRing :
+    assume property (@(posedge clk_i) disable iff (!rst_ni) !commit_i[j] || job_info[j].valid);
+    DoneAfterDispatch :
+    assume property (@(posedge clk_i) disable iff (!rst_ni)
         !(stream_done_i[0][j] || stream_done_i[1][j] || stream_done_i[2][j])
         || (job_info[j].valid && (job_info[j].dispatched || (job_info[j].status != 4'(StatusOk)))));
-    MetricDoneCommitted : assume property (@(posedge clk_i) disable iff (!rst_ni)
+    MetricDoneCommitted :
+    assume property (@(posedge clk_i) disable iff (!rst_ni)
         !stream_done_i[2][j] || commit_seen_q[j] || commit_i[j]);
   end
 
@@ -367,21 +375,28 @@ module dtq_jobq_fv
     end
   end
 
-  CoverRetireDispatched : cover property (@(posedge clk_i) disable iff (!rst_ni)
+  CoverRetireDispatched :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       retire_valid && u_check.dispatched_q[retire_job] && (retired_q == '0));
-  CoverRingWrap : cover property (@(posedge clk_i) disable iff (!rst_ni)
+  CoverRingWrap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       (|(disp_valid & disp_ready_i)) && (32'(retired_q) >= NumJobs));
-  CoverDispBackToBack : cover property (@(posedge clk_i) disable iff (!rst_ni)
-      (|(disp_valid & disp_ready_i)) && fire_q);
-  CoverDispBeforeDone : cover property (@(posedge clk_i) disable iff (!rst_ni)
+  CoverDispBackToBack :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (|(disp_valid & disp_ready_i)) && fire_q);
+  CoverDispBeforeDone :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       (|(disp_valid & disp_ready_i)) && !u_check.consumed_q[disp.job]);
-  CoverAbandonDispatched : cover property (@(posedge clk_i) disable iff (!rst_ni)
+  CoverAbandonDispatched :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       abandon_valid && u_check.dispatched_q[abandon_job]);
-  CoverRetireCancelled : cover property (@(posedge clk_i) disable iff (!rst_ni)
+  CoverRetireCancelled :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       retire_valid && (job_info[retire_job].status == 4'(StatusCancelled)));
-  CoverRetireLenError : cover property (@(posedge clk_i) disable iff (!rst_ni)
+  CoverRetireLenError :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       retire_valid && (job_info[retire_job].status == 4'(StatusLenError)));
-  CoverRingFull : cover property (@(posedge clk_i) disable iff (!rst_ni)
+  CoverRingFull :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       job_info[0].valid && job_info[NumJobs-1].valid && (head != '0) && (head != JobIdW'(NumJobs - 1)));
 
 endmodule

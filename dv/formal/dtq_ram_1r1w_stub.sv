@@ -5,11 +5,11 @@
 // The survivor proof checks page ownership only, so the stored records are
 // left out and reads return zero.
 module dtq_ram_1r1w #(
-    parameter int unsigned Depth = 64,
-    parameter int unsigned Width = 64,
-    parameter bit WriteStage = 1'b0,
-    parameter bit ReadStage = 1'b0,
-    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Depth      = 64,
+    parameter  int unsigned Width      = 64,
+    parameter  bit          WriteStage = 1'b0,
+    parameter  bit          ReadStage  = 1'b0,
+    localparam int unsigned AddrW      = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,

@@ -8,20 +8,20 @@ module dtq_surv_fv
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [NumSlots-1:0][1:0]                alloc_req_i,
-    input logic [NumSlots-1:0][1:0][BlkPagesW-1:0] alloc_count_i,
-    input logic                                    wr_valid_i,
-    input logic                                    wr_slot_i,
-    input logic                                    wr_parity_i,
-    input logic                                    wr_last_i,
-    input logic [NumSlots-1:0][1:0]                entry_release_i,
-    input logic [NumSlots-1:0][1:0]                entry_abandon_i,
-    input logic                                    rd_valid_i,
-    input logic [SurvPageW-1:0]                    rd_page_i,
-    input logic [SurvRowW-2:0]                     rd_pair_i,
-    input logic                                    free_valid_i,
-    input logic [SurvPages-1:0]                    free_mask_i,
-    input logic                                    idle_i
+    input logic [ NumSlots-1:0][1:0]                alloc_req_i,
+    input logic [ NumSlots-1:0][1:0][BlkPagesW-1:0] alloc_count_i,
+    input logic                                     wr_valid_i,
+    input logic                                     wr_slot_i,
+    input logic                                     wr_parity_i,
+    input logic                                     wr_last_i,
+    input logic [ NumSlots-1:0][1:0]                entry_release_i,
+    input logic [ NumSlots-1:0][1:0]                entry_abandon_i,
+    input logic                                     rd_valid_i,
+    input logic [SurvPageW-1:0]                     rd_page_i,
+    input logic [ SurvRowW-2:0]                     rd_pair_i,
+    input logic                                     free_valid_i,
+    input logic [SurvPages-1:0]                     free_mask_i,
+    input logic                                     idle_i
 );
 
   localparam int unsigned NumEntries = NumSlots * 2;
@@ -29,10 +29,10 @@ module dtq_surv_fv
   // ===========================================================================
   // Unit
   // ===========================================================================
-  logic          [NumSlots-1:0][1:0]                                 alloc_gnt;
-  logic          [NumSlots-1:0][1:0][MaxJobPages-1:0][SurvPageW-1:0] entry_pages;
-  dtq_surv_rec_t [TbBeatItems-1:0]                                   rd_data;
-  logic          [SurvPages-1:0]                                     free_pages;
+  logic          [   NumSlots-1:0][1:0]                                 alloc_gnt;
+  logic          [   NumSlots-1:0][1:0][MaxJobPages-1:0][SurvPageW-1:0] entry_pages;
+  dtq_surv_rec_t [TbBeatItems-1:0]                                      rd_data;
+  logic          [  SurvPages-1:0]                                      free_pages;
 
   dtq_survivor_mem u_dut (
       .clk_i          (clk_i),
@@ -98,29 +98,36 @@ module dtq_surv_fv
 
   always_comb begin
     for (int unsigned e = 0; e < NumEntries; e++) begin
-      holds[e]    = (u_check.writing[e] != '0);
+      holds[e] = (u_check.writing[e] != '0);
       count_ok[e] = (alloc_count_i[e/2][e%2] != '0)
                  && (32'(alloc_count_i[e/2][e%2]) <= MaxJobPages);
     end
   end
 
-  AllocFromEmpty : assume property (@(posedge clk_i) disable iff (!rst_ni)
+  AllocFromEmpty :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
       (alloc_req_i & (holds | ~count_ok)) == '0);
-  ReleaseOrAbandon : assume property (@(posedge clk_i) disable iff (!rst_ni)
+  ReleaseOrAbandon :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
       (entry_release_i & entry_abandon_i) == '0);
-  NoLeaveOnGrant : assume property (@(posedge clk_i) disable iff (!rst_ni)
+  NoLeaveOnGrant :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
       ((entry_release_i | entry_abandon_i) & alloc_gnt) == '0);
-  FreeOwed : assume property (@(posedge clk_i) disable iff (!rst_ni)
+  FreeOwed :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
       !free_valid_i || ((free_mask_i & ~u_check.owed_q) == '0));
 
   // ===========================================================================
   // Reachability
   // ===========================================================================
-  CoverPoolEmpty : cover property (@(posedge clk_i) disable iff (!rst_ni)
+  CoverPoolEmpty :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       (free_pages == '0) && (u_check.owed_q != '0));
-  CoverAbandonWriting : cover property (@(posedge clk_i) disable iff (!rst_ni)
+  CoverAbandonWriting :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       (entry_abandon_i != '0) && ((entry_abandon_i & holds) == entry_abandon_i) && (u_check.owed_q != '0));
-  CoverReuse : cover property (@(posedge clk_i) disable iff (!rst_ni)
+  CoverReuse :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       (alloc_gnt != '0) && free_valid_i && (free_mask_i != '0));
 
 endmodule

@@ -9,7 +9,7 @@
 import "DPI-C" function void dtq_model_clear();
 import "DPI-C" function int dtq_model_set_image(
   input int          set_id,
-  input int unsigned words[]
+  input int unsigned words []
 );
 import "DPI-C" function void dtq_model_set_dz(
   input int intra,
@@ -28,10 +28,10 @@ import "DPI-C" function int dtq_model_job(
   input  int          ts,
   input  int          scaling_id,
   input  int          method,
-  input  shortint     coef[],
-  output shortint     level[],
-  output shortint     recon[],
-  output int unsigned metric[]
+  input  shortint     coef      [],
+  output shortint     level     [],
+  output shortint     recon     [],
+  output int unsigned metric    []
 );
 
 // Job validation alone
@@ -58,7 +58,7 @@ import "DPI-C" function int dtq_model_rate(
   input  int          ts,
   input  int          scaling_id,
   input  int          method,
-  input  shortint     level[],
+  input  shortint     level     [],
   output int unsigned rate
 );
 
@@ -73,8 +73,8 @@ import "DPI-C" function int dtq_model_dequant(
   input  int      ts,
   input  int      scaling_id,
   input  int      method,
-  input  shortint level[],
-  output shortint recon[]
+  input  shortint level     [],
+  output shortint recon     []
 );
 
 // Job lambda (U32.16)
@@ -103,19 +103,19 @@ import "DPI-C" function int dtq_model_qparams(
   input  int ts,
   input  int scaling_id,
   input  int method,
-  output int fields[]
+  output int fields    []
 );
 
 // Weights of one CG, element 4y + x
 import "DPI-C" function int dtq_model_weights(
-  input  int  set_id,
-  input  int  log2w,
-  input  int  log2h,
-  input  int  ts,
-  input  int  scaling_id,
-  input  int  cg_x,
-  input  int  cg_y,
-  output byte unsigned weights[]
+  input  int           set_id,
+  input  int           log2w,
+  input  int           log2h,
+  input  int           ts,
+  input  int           scaling_id,
+  input  int           cg_x,
+  input  int           cg_y,
+  output byte unsigned weights   []
 );
 
 // Candidates of one coefficient; entry 2 * qz + parity is cand[qz][parity]
@@ -132,10 +132,10 @@ import "DPI-C" function int dtq_model_candidates(
   input  int              max_mag,
   input  int              coef,
   input  int              weight,
-  output int              valid[],
-  output int              level[],
-  output longint unsigned cost[],
-  output int              qerr[],
+  output int              valid     [],
+  output int              level     [],
+  output longint unsigned cost      [],
+  output int              qerr      [],
   output longint unsigned dist_zero,
   output int              qerr_zero,
   output int              zero_ok,

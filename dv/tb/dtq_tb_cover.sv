@@ -12,44 +12,44 @@ import std::*;
 module dtq_tb_cover
   import dtq_pkg::*;
 (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input logic                  desc_valid_i,
-    input logic                  desc_ready_o,
-    input dtq_desc_t             desc_i,
-    input logic                  cancel_valid_i,
-    input logic                  cancel_ready_o,
-    input logic [      TagW-1:0] cancel_tag_i,
-    input logic                  coef_tvalid_i,
-    input logic                  coef_tready_o,
-    input logic [     AxisW-1:0] coef_tdata_i,
-    input logic [      TagW-1:0] coef_tid_i,
-    input logic                  coef_tlast_i,
-    input logic                  coef_tuser_i,
-    input logic                  lvl_tvalid_o,
-    input logic                  lvl_tready_i,
-    input logic [     AxisW-1:0] lvl_tdata_o,
-    input logic [      TagW-1:0] lvl_tid_o,
-    input logic                  lvl_tlast_o,
-    input logic                  rec_tvalid_o,
-    input logic                  rec_tready_i,
-    input logic [      TagW-1:0] rec_tid_o,
-    input logic                  met_tvalid_o,
-    input logic                  met_tready_i,
-    input logic [     AxisW-1:0] met_tdata_o,
-    input logic [      TagW-1:0] met_tid_o,
-    input logic                  psel_i,
-    input logic                  penable_i,
-    input logic                  pwrite_i,
-    input logic [  ApbAddrW-1:0] paddr_i,
-    input logic [  ApbDataW-1:0] pwdata_i,
-    input logic                  pready_o,
-    input logic [  ApbDataW-1:0] prdata_o,
-    input logic                  m_axi_arvalid_o,
-    input logic                  m_axi_arready_i,
-    input logic                  m_axi_rvalid_i,
-    input logic                  m_axi_rready_o,
-    input logic [           1:0] m_axi_rresp_i
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     desc_valid_i,
+    input logic                     desc_ready_o,
+    input dtq_desc_t                desc_i,
+    input logic                     cancel_valid_i,
+    input logic                     cancel_ready_o,
+    input logic      [    TagW-1:0] cancel_tag_i,
+    input logic                     coef_tvalid_i,
+    input logic                     coef_tready_o,
+    input logic      [   AxisW-1:0] coef_tdata_i,
+    input logic      [    TagW-1:0] coef_tid_i,
+    input logic                     coef_tlast_i,
+    input logic                     coef_tuser_i,
+    input logic                     lvl_tvalid_o,
+    input logic                     lvl_tready_i,
+    input logic      [   AxisW-1:0] lvl_tdata_o,
+    input logic      [    TagW-1:0] lvl_tid_o,
+    input logic                     lvl_tlast_o,
+    input logic                     rec_tvalid_o,
+    input logic                     rec_tready_i,
+    input logic      [    TagW-1:0] rec_tid_o,
+    input logic                     met_tvalid_o,
+    input logic                     met_tready_i,
+    input logic      [   AxisW-1:0] met_tdata_o,
+    input logic      [    TagW-1:0] met_tid_o,
+    input logic                     psel_i,
+    input logic                     penable_i,
+    input logic                     pwrite_i,
+    input logic      [ApbAddrW-1:0] paddr_i,
+    input logic      [ApbDataW-1:0] pwdata_i,
+    input logic                     pready_o,
+    input logic      [ApbDataW-1:0] prdata_o,
+    input logic                     m_axi_arvalid_o,
+    input logic                     m_axi_arready_i,
+    input logic                     m_axi_rvalid_i,
+    input logic                     m_axi_rready_o,
+    input logic      [         1:0] m_axi_rresp_i
 );
 
   localparam int Window = 256;
@@ -61,23 +61,23 @@ module dtq_tb_cover
   // Traceback cycles of the first survivor page at four stages per cycle
   localparam int PageTracebackCycles = 64;
 
-  localparam logic [ApbAddrW-1:0] AddrStatus     = 12'h00C;
-  localparam logic [ApbAddrW-1:0] AddrIrqRaw     = 12'h018;
+  localparam logic [ApbAddrW-1:0] AddrStatus = 12'h00C;
+  localparam logic [ApbAddrW-1:0] AddrIrqRaw = 12'h018;
   localparam logic [ApbAddrW-1:0] AddrLoadLength = 12'h028;
-  localparam logic [ApbAddrW-1:0] AddrLoadCmd    = 12'h02C;
-  localparam logic [ApbAddrW-1:0] AddrDzOffset   = 12'h030;
-  localparam logic [ApbAddrW-1:0] AddrCntTid     = 12'h050;
-  localparam logic [ApbAddrW-1:0] AddrCntLen     = 12'h054;
-  localparam logic [2:0]          LoadResultMalformed = 3'd3;
+  localparam logic [ApbAddrW-1:0] AddrLoadCmd = 12'h02C;
+  localparam logic [ApbAddrW-1:0] AddrDzOffset = 12'h030;
+  localparam logic [ApbAddrW-1:0] AddrCntTid = 12'h050;
+  localparam logic [ApbAddrW-1:0] AddrCntLen = 12'h054;
+  localparam logic [2:0] LoadResultMalformed = 3'd3;
 
   // ===========================================================================
   // Lane probes
   // ===========================================================================
-  logic        lane_issue   [NumLanes];
-  dtq_cand_in_t lane_cg_in  [NumLanes];
-  logic        lane_tb_valid[NumLanes];
-  logic        lane_tb_ready[NumLanes];
-  dtq_tb_job_t lane_tb_job  [NumLanes];
+  logic         lane_issue   [NumLanes];
+  dtq_cand_in_t lane_cg_in   [NumLanes];
+  logic         lane_tb_valid[NumLanes];
+  logic         lane_tb_ready[NumLanes];
+  dtq_tb_job_t  lane_tb_job  [NumLanes];
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_probe
     assign lane_issue[l]    = g_lane[l].u_lane.issue;
@@ -90,16 +90,16 @@ module dtq_tb_cover
   // ===========================================================================
   // Port transfers
   // ===========================================================================
-  wire desc_fire   = desc_valid_i && desc_ready_o;
-  wire cancel_fire = cancel_valid_i && cancel_ready_o;
-  wire coef_fire   = coef_tvalid_i && coef_tready_o;
-  wire lvl_fire    = lvl_tvalid_o && lvl_tready_i;
-  wire met_fire    = met_tvalid_o && met_tready_i;
-  wire r_fire      = m_axi_rvalid_i && m_axi_rready_o;
-  wire apb_done    = psel_i && penable_i && pready_o;
-  wire apb_write   = apb_done && pwrite_i;
-  wire apb_read    = apb_done && !pwrite_i;
-  wire load_start  = apb_write && (paddr_i == AddrLoadCmd) && pwdata_i[31];
+  wire         desc_fire = desc_valid_i && desc_ready_o;
+  wire         cancel_fire = cancel_valid_i && cancel_ready_o;
+  wire         coef_fire = coef_tvalid_i && coef_tready_o;
+  wire         lvl_fire = lvl_tvalid_o && lvl_tready_i;
+  wire         met_fire = met_tvalid_o && met_tready_i;
+  wire         r_fire = m_axi_rvalid_i && m_axi_rready_o;
+  wire         apb_done = psel_i && penable_i && pready_o;
+  wire         apb_write = apb_done && pwrite_i;
+  wire         apb_read = apb_done && !pwrite_i;
+  wire         load_start = apb_write && (paddr_i == AddrLoadCmd) && pwdata_i[31];
 
   dtq_metric_t met;
   assign met = dtq_metric_t'(met_tdata_o);
@@ -110,50 +110,50 @@ module dtq_tb_cover
   // Jobs complete in issue order, so the live jobs are exactly the accept
   // indices from done_count to accept_count - 1, and a job id is its index
   // modulo NumJobs.
-  dtq_desc_t   job_desc        [Window];
-  logic [3:0]  job_status      [Window];
-  int          job_in_count    [Window];
-  bit          job_in_done     [Window];
-  bit          job_in_full     [Window];
-  int          job_in_diag     [Window];
-  bit          job_started     [Window];
-  int          job_lane        [Window];
-  int          job_slot        [Window];
-  bit          job_tb_done     [Window];
-  bit          job_out_seen    [Window];
-  longint      job_out_cycle   [Window];
-  int          job_lvl_tiles   [Window];
-  bit          job_lvl_last_nz [Window];
-  bit          job_overlap     [Window];
-  bit          job_overlap_ts  [Window];
-  bit          job_cancel_tb   [Window];
-  bit          job_cancel_wait [Window];
-  bit          job_cancel_loop [Window];
-  bit          job_cancel_dq   [Window];
-  bit          job_after_free  [Window];
-  bit          job_after_reset [Window];
-  bit          job_stale_tag   [Window];
-  bit          job_before_load [Window];
-  bit          job_other_load  [Window];
-  bit          job_after_dz    [Window];
-  longint      job_tb_cycle    [Window];
-  int          job_in_max      [Window];
-  bit          job_in_gap      [Window];
-  bit          job_last_decides[Window];
-  bit          job_took_idle   [Window];
-  int          job_lvl_beats   [Window];
-  bit          job_cg0_coded   [Window];
-  bit          job_cancel_held [Window];
+  dtq_desc_t       job_desc        [Window];
+  logic      [3:0] job_status      [Window];
+  int              job_in_count    [Window];
+  bit              job_in_done     [Window];
+  bit              job_in_full     [Window];
+  int              job_in_diag     [Window];
+  bit              job_started     [Window];
+  int              job_lane        [Window];
+  int              job_slot        [Window];
+  bit              job_tb_done     [Window];
+  bit              job_out_seen    [Window];
+  longint          job_out_cycle   [Window];
+  int              job_lvl_tiles   [Window];
+  bit              job_lvl_last_nz [Window];
+  bit              job_overlap     [Window];
+  bit              job_overlap_ts  [Window];
+  bit              job_cancel_tb   [Window];
+  bit              job_cancel_wait [Window];
+  bit              job_cancel_loop [Window];
+  bit              job_cancel_dq   [Window];
+  bit              job_after_free  [Window];
+  bit              job_after_reset [Window];
+  bit              job_stale_tag   [Window];
+  bit              job_before_load [Window];
+  bit              job_other_load  [Window];
+  bit              job_after_dz    [Window];
+  longint          job_tb_cycle    [Window];
+  int              job_in_max      [Window];
+  bit              job_in_gap      [Window];
+  bit              job_last_decides[Window];
+  bit              job_took_idle   [Window];
+  int              job_lvl_beats   [Window];
+  bit              job_cg0_coded   [Window];
+  bit              job_cancel_held [Window];
 
-  int          accept_count;
-  int          done_count;
-  int          in_next;
-  bit          in_block;
-  bit          in_matched;
-  bit          gap_since_beat;
-  longint      cycle;
-  int          since_reset;
-  bit          rst_q;
+  int              accept_count;
+  int              done_count;
+  int              in_next;
+  bit              in_block;
+  bit              in_matched;
+  bit              gap_since_beat;
+  longint          cycle;
+  int              since_reset;
+  bit              rst_q;
 
   function automatic int live_index_of_id(int id);
     int index = done_count + ((id - done_count) % NumJobs + NumJobs) % NumJobs;
@@ -173,34 +173,34 @@ module dtq_tb_cover
   // ===========================================================================
   // Tables and events across jobs
   // ===========================================================================
-  bit          tag_errored     [1 << TagW];
-  int          tag_index       [1 << TagW];
-  bit          tag_cancelled   [1 << TagW];
-  int          lane_last_tb    [NumLanes];
-  longint      lane_last_tb_at [NumLanes];
-  int          slot_job        [NumLanes][NumSlots];
-  logic [5:0]  slot_size_1     [NumLanes][NumSlots];
-  logic [5:0]  slot_size_2     [NumLanes][NumSlots];
+  bit           tag_errored       [1 << TagW];
+  int           tag_index         [1 << TagW];
+  bit           tag_cancelled     [1 << TagW];
+  int           lane_last_tb      [ NumLanes];
+  longint       lane_last_tb_at   [ NumLanes];
+  int           slot_job          [ NumLanes] [NumSlots];
+  logic   [5:0] slot_size_1       [ NumLanes] [NumSlots];
+  logic   [5:0] slot_size_2       [ NumLanes] [NumSlots];
 
-  bit          pages_freed;
-  bit          reset_in_block;
-  bit          reset_in_traffic;
-  int          stale_tag;
-  bit          dz_written;
-  bit          dz_clamp_written;
-  int          loads_since_slice;
-  int          load_set;
-  int          load_length;
-  longint      load_beats_left;
-  bit          load_done_seen;
-  bit          load_set_named;
-  bit          ar_pending;
-  bit          beat_held_q;
-  bit          ar_held_q;
-  int          cur_set;
-  int          prev_set;
-  int          dense_run;
-  longint      dense_last_cycle;
+  bit           pages_freed;
+  bit           reset_in_block;
+  bit           reset_in_traffic;
+  int           stale_tag;
+  bit           dz_written;
+  bit           dz_clamp_written;
+  int           loads_since_slice;
+  int           load_set;
+  int           load_length;
+  longint       load_beats_left;
+  bit           load_done_seen;
+  bit           load_set_named;
+  bit           ar_pending;
+  bit           beat_held_q;
+  bit           ar_held_q;
+  int           cur_set;
+  int           prev_set;
+  int           dense_run;
+  longint       dense_last_cycle;
 
   // Events of one cycle, one flag each
   typedef enum int {
@@ -255,8 +255,8 @@ module dtq_tb_cover
     EvCount
   } cover_event_e;
 
-  logic [EvCount-1:0] hit;
-  logic [EvCount-1:0] ev_q;
+  logic [    EvCount-1:0] hit;
+  logic [    EvCount-1:0] ev_q;
 
   // The reuse of a cancelled tag is often the last job of a test, which may end
   // on the edge after its metric beat, so this cover reads its flags on the
@@ -284,15 +284,21 @@ module dtq_tb_cover
   logic [3:0] smp_status;
 
   covergroup cg_c01_methods;
-    cp_method: coverpoint smp_method {bins dz = {0}; bins rdoq = {1}; bins sdh = {2}; bins dq = {3};}
+    cp_method: coverpoint smp_method {
+      bins dz = {0}; bins rdoq = {1}; bins sdh = {2}; bins dq = {3};
+    }
     cp_chroma: coverpoint smp_chroma {bins luma = {0}; bins chroma = {1};}
     cp_intra: coverpoint smp_intra {bins inter = {0}; bins intra = {1};}
     x_method_comp_intra: cross cp_method, cp_chroma, cp_intra;
   endgroup
 
   covergroup cg_c02_luma_sizes;
-    cp_w: coverpoint smp_log2w {bins w4 = {2}; bins w8 = {3}; bins w16 = {4}; bins w32 = {5}; bins w64 = {6};}
-    cp_h: coverpoint smp_log2h {bins h4 = {2}; bins h8 = {3}; bins h16 = {4}; bins h32 = {5}; bins h64 = {6};}
+    cp_w: coverpoint smp_log2w {
+      bins w4 = {2}; bins w8 = {3}; bins w16 = {4}; bins w32 = {5}; bins w64 = {6};
+    }
+    cp_h: coverpoint smp_log2h {
+      bins h4 = {2}; bins h8 = {3}; bins h16 = {4}; bins h32 = {5}; bins h64 = {6};
+    }
     x_size: cross cp_w, cp_h;
   endgroup
 
@@ -305,14 +311,22 @@ module dtq_tb_cover
   covergroup cg_c03_ts_sizes;
     cp_w: coverpoint smp_log2w {bins w4 = {2}; bins w8 = {3}; bins w16 = {4}; bins w32 = {5};}
     cp_h: coverpoint smp_log2h {bins h4 = {2}; bins h8 = {3}; bins h16 = {4}; bins h32 = {5};}
-    cp_method: coverpoint smp_method {bins dz = {0}; bins rdoq = {1}; bins sdh = {2}; bins dq = {3};}
+    cp_method: coverpoint smp_method {
+      bins dz = {0}; bins rdoq = {1}; bins sdh = {2}; bins dq = {3};
+    }
     x_size: cross cp_w, cp_h;
   endgroup
 
   covergroup cg_c28_status;
     cp_status: coverpoint smp_status {
-      bins ok = {0}; bins cancelled = {1}; bins size_error = {2}; bins qp_error = {3};
-      bins field_error = {4}; bins dup_tag = {5}; bins table_error = {6}; bins len_error = {7};
+      bins ok = {0};
+      bins cancelled = {1};
+      bins size_error = {2};
+      bins qp_error = {3};
+      bins field_error = {4};
+      bins dup_tag = {5};
+      bins table_error = {6};
+      bins len_error = {7};
     }
   endgroup
 
@@ -325,7 +339,9 @@ module dtq_tb_cover
   logic smp_cg0_coded;
 
   covergroup cg_c44_cg0_flag;
-    cp_method: coverpoint smp_method {bins dz = {0}; bins rdoq = {1}; bins sdh = {2}; bins dq = {3};}
+    cp_method: coverpoint smp_method {
+      bins dz = {0}; bins rdoq = {1}; bins sdh = {2}; bins dq = {3};
+    }
     cp_cg0: coverpoint smp_cg0_coded {bins uncoded = {0}; bins coded = {1};}
     x_method_cg0: cross cp_method, cp_cg0;
   endgroup
@@ -343,9 +359,9 @@ module dtq_tb_cover
   // ===========================================================================
   function automatic void on_reset();
     if (rst_q) begin
-      reset_in_block   = in_block && in_matched;
-      stale_tag        = (in_block && in_matched) ? int'(job_desc[in_next%Window].tag) : -1;
-      reset_in_traffic = accept_count > done_count;
+      reset_in_block       = in_block && in_matched;
+      stale_tag            = (in_block && in_matched) ? int'(job_desc[in_next%Window].tag) : -1;
+      reset_in_traffic     = accept_count > done_count;
       hit[EvC40ResetBeat]  = beat_held_q;
       hit[EvC40ResetAr]    = ar_held_q;
       hit[EvC40ResetBurst] = ar_pending && load_beats_left > 0;
@@ -422,19 +438,23 @@ module dtq_tb_cover
         int k = live_index_of_id(int'(lane_cg_in[l].job));
         int s = int'(lane_cg_in[l].slot);
         if (k >= 0 && !job_started[k%Window]) begin
-          int w = k % Window;
+          int         w = k % Window;
           logic [5:0] size = {job_desc[w].log2w, job_desc[w].log2h};
-          job_started[w]     = 1;
-          job_lane[w]        = l;
-          job_slot[w]        = s;
-          job_after_free[w]  = pages_freed;
+          job_started[w]    = 1;
+          job_lane[w]       = l;
+          job_slot[w]       = s;
+          job_after_free[w] = pages_freed;
           if (k > done_count && job_took_idle[(k-1)%Window] && job_lane[(k-1)%Window] == l
-              && job_slot[(k-1)%Window] != s && is_small(k))
+              && job_slot[(k-1)%Window] != s && is_small(
+                  k
+              ))
             hit[EvC43FollowsLastIdle] = 1;
           if (size == {3'd5, 3'd5} && !lane_running(l, k) && other_lanes_running(l, k)) begin
             job_took_idle[w] = 1;
             if (k + 1 < accept_count && job_started[(k+1)%Window] && job_lane[(k+1)%Window] == l
-                && job_slot[(k+1)%Window] != s && is_small(k + 1))
+                && job_slot[(k+1)%Window] != s && is_small(
+                    k + 1
+                ))
               hit[EvC43FollowsLastIdle] = 1;
           end
           if (slot_size_2[l][s] == {3'd5, 3'd5} && slot_size_1[l][s] == {3'd2, 3'd2}
@@ -449,14 +469,17 @@ module dtq_tb_cover
         int k = live_index_of_id(int'(lane_tb_job[l].job));
         int p = lane_last_tb[l];
         if (lane_tb_ready[l] && k >= 0) begin
-          if (p >= done_count && p != k && is_32x32(k) && is_32x32(p)
-              && job_slot[p%Window] != job_slot[k%Window]
-              && cycle - lane_last_tb_at[l] <= TracebackCycles)
+          if (p >= done_count && p != k && is_32x32(
+                  k
+              ) && is_32x32(
+                  p
+              ) && job_slot[p%Window] != job_slot[k%Window] &&
+                  cycle - lane_last_tb_at[l] <= TracebackCycles)
             hit[EvC11PairWaits] = 1;
           if (!job_tb_done[k%Window]) job_tb_cycle[k%Window] = cycle;
           job_tb_done[k%Window] = 1;
-          lane_last_tb[l]    = k;
-          lane_last_tb_at[l] = cycle;
+          lane_last_tb[l]       = k;
+          lane_last_tb_at[l]    = cycle;
         end
       end
     end
@@ -478,9 +501,10 @@ module dtq_tb_cover
       if (job_in_done[j%Window] && !job_started[j%Window]) job_cancel_wait[w] = 1;
     end
     if (job_started[w] && !job_tb_done[w]) job_cancel_loop[w] = 1;
-    if (k > done_count && is_32x32(k) && job_tb_done[w] && !job_out_seen[w]
-        && cycle - job_tb_cycle[w] >= PageTracebackCycles
-        && lvl_tvalid_o && !lvl_tready_i && rec_tvalid_o && !rec_tready_i && !met_fire)
+    if (k > done_count && is_32x32(
+            k
+        ) && job_tb_done[w] && !job_out_seen[w] && cycle - job_tb_cycle[w] >= PageTracebackCycles &&
+            lvl_tvalid_o && !lvl_tready_i && rec_tvalid_o && !rec_tready_i && !met_fire)
       job_cancel_held[w] = 1;
     if (job_started[w] && !job_out_seen[w]) begin
       int o = slot_job[job_lane[w]][1-job_slot[w]];
@@ -567,42 +591,42 @@ module dtq_tb_cover
 
   function automatic void on_descriptor();
     int w = accept_count % Window;
-    job_desc[w]        = desc_i;
-    job_status[w]      = 4'hF;
-    job_in_done[w]     = 0;
-    job_in_full[w]     = 0;
-    job_in_diag[w]     = -1;
-    job_in_count[w]    = 0;
-    job_started[w]     = 0;
-    job_lane[w]        = 0;
-    job_slot[w]        = 0;
-    job_tb_done[w]     = 0;
-    job_out_seen[w]    = 0;
-    job_out_cycle[w]   = 0;
-    job_lvl_tiles[w]   = 0;
-    job_lvl_last_nz[w] = 0;
-    job_overlap[w]     = 0;
-    job_overlap_ts[w]  = 0;
-    job_cancel_tb[w]   = 0;
-    job_cancel_wait[w] = 0;
-    job_cancel_loop[w] = 0;
-    job_cancel_dq[w]   = 0;
-    job_after_free[w]  = 0;
-    job_after_reset[w] = reset_in_block;
-    job_stale_tag[w]   = accept_count == 0 && int'(desc_i.tag) == stale_tag;
-    job_before_load[w] = 0;
-    job_other_load[w]  = 0;
-    job_after_dz[w]    = dz_written;
-    job_tb_cycle[w]    = 0;
-    job_in_max[w]      = 0;
-    job_in_gap[w]      = 0;
-    job_last_decides[w] = 0;
-    job_took_idle[w]   = 0;
-    job_lvl_beats[w]   = 0;
-    job_cg0_coded[w]   = 0;
-    job_cancel_held[w] = 0;
-    tag_errored[desc_i.tag]   = 0;
-    tag_index[desc_i.tag]     = accept_count;
+    job_desc[w]             = desc_i;
+    job_status[w]           = 4'hF;
+    job_in_done[w]          = 0;
+    job_in_full[w]          = 0;
+    job_in_diag[w]          = -1;
+    job_in_count[w]         = 0;
+    job_started[w]          = 0;
+    job_lane[w]             = 0;
+    job_slot[w]             = 0;
+    job_tb_done[w]          = 0;
+    job_out_seen[w]         = 0;
+    job_out_cycle[w]        = 0;
+    job_lvl_tiles[w]        = 0;
+    job_lvl_last_nz[w]      = 0;
+    job_overlap[w]          = 0;
+    job_overlap_ts[w]       = 0;
+    job_cancel_tb[w]        = 0;
+    job_cancel_wait[w]      = 0;
+    job_cancel_loop[w]      = 0;
+    job_cancel_dq[w]        = 0;
+    job_after_free[w]       = 0;
+    job_after_reset[w]      = reset_in_block;
+    job_stale_tag[w]        = accept_count == 0 && int'(desc_i.tag) == stale_tag;
+    job_before_load[w]      = 0;
+    job_other_load[w]       = 0;
+    job_after_dz[w]         = dz_written;
+    job_tb_cycle[w]         = 0;
+    job_in_max[w]           = 0;
+    job_in_gap[w]           = 0;
+    job_last_decides[w]     = 0;
+    job_took_idle[w]        = 0;
+    job_lvl_beats[w]        = 0;
+    job_cg0_coded[w]        = 0;
+    job_cancel_held[w]      = 0;
+    tag_errored[desc_i.tag] = 0;
+    tag_index[desc_i.tag]   = accept_count;
     if (int'(desc_i.table_set) == load_set) load_set_named = 1;
     if (desc_i.slice_start) begin
       if (int'(desc_i.table_set) == prev_set && prev_set != cur_set && load_beats_left > 0)
@@ -618,11 +642,11 @@ module dtq_tb_cover
 
   // The metric beat completes the job at the head
   function automatic void on_metric_beat();
-    int w = done_count % Window;
+    int        w = done_count % Window;
     dtq_desc_t d = job_desc[w];
-    bit dense = is_32x32(done_count);
+    bit        dense = is_32x32(done_count);
     job_status[w] = met.status;
-    smp_status = met.status;
+    smp_status    = met.status;
     u_cg_c28_status.sample();
     if (met.status >= 4'd2) tag_errored[d.tag] = 1;
     if (met.status == StatusCancelled) begin
@@ -744,7 +768,7 @@ module dtq_tb_cover
       since_reset++;
       hit[EvC32CoefGapInBlock] = in_block && !coef_tvalid_i;
       if (in_block && !coef_tvalid_i) gap_since_beat = 1;
-      hit[EvC32CoefGapBefore]  = !in_block && !coef_tvalid_i && in_next < accept_count;
+      hit[EvC32CoefGapBefore] = !in_block && !coef_tvalid_i && in_next < accept_count;
       watch_outputs();
       watch_lanes();
       if (cancel_fire) on_cancel();
@@ -761,7 +785,7 @@ module dtq_tb_cover
       // from the edge before
       beat_held_q = (lvl_tvalid_o && !lvl_tready_i) || (rec_tvalid_o && !rec_tready_i)
                  || (met_tvalid_o && !met_tready_i);
-      ar_held_q   = m_axi_arvalid_o && !m_axi_arready_i;
+      ar_held_q = m_axi_arvalid_o && !m_axi_arready_i;
     end
     rst_q <= rst_ni;
     ev_q  <= hit;
@@ -770,65 +794,118 @@ module dtq_tb_cover
   // ===========================================================================
   // Cover properties
   // ===========================================================================
-  c04_qp_min_done         : cover property (@(posedge clk_i) ev_q[EvC04QpMin]);
-  c04_qp_max_done         : cover property (@(posedge clk_i) ev_q[EvC04QpMax]);
-  c05_gamma0_4x16         : cover property (@(posedge clk_i) ev_q[EvC05Gamma04x16]);
-  c05_gamma0_32x8         : cover property (@(posedge clk_i) ev_q[EvC05Gamma032x8]);
-  c05_gamma1_odd_sum      : cover property (@(posedge clk_i) ev_q[EvC05Gamma1]);
-  c06_sdh_span3           : cover property (@(posedge clk_i) ev_q[EvC06Span3]);
-  c06_sdh_span4           : cover property (@(posedge clk_i) ev_q[EvC06Span4]);
-  c08_swap_in_flight      : cover property (@(posedge clk_i) ev_q[EvC08Swap]);
-  c09_cancel_in_traceback : cover property (@(posedge clk_i) ev_q[EvC09CancelTraceback]);
-  c11_dense_pair_waits    : cover property (@(posedge clk_i) ev_q[EvC11PairWaits]);
-  c12_slot_chain          : cover property (@(posedge clk_i) ev_q[EvC12SlotChain]);
-  c13_error_then_32       : cover property (@(posedge clk_i) ev_q[EvC13ErrorThen32]);
-  c14_reset_mid_block     : cover property (@(posedge clk_i) ev_q[EvC14ResetBlock]);
-  c15_two_loads           : cover property (@(posedge clk_i) ev_q[EvC15TwoLoads]);
-  c16_slice_before_load   : cover property (@(posedge clk_i) ev_q[EvC16SliceFirst]);
-  c17_load_bus_error      : cover property (@(posedge clk_i) ev_q[EvC17BusError]);
-  c17_load_malformed      : cover property (@(posedge clk_i)
+  c04_qp_min_done :
+  cover property (@(posedge clk_i) ev_q[EvC04QpMin]);
+  c04_qp_max_done :
+  cover property (@(posedge clk_i) ev_q[EvC04QpMax]);
+  c05_gamma0_4x16 :
+  cover property (@(posedge clk_i) ev_q[EvC05Gamma04x16]);
+  c05_gamma0_32x8 :
+  cover property (@(posedge clk_i) ev_q[EvC05Gamma032x8]);
+  c05_gamma1_odd_sum :
+  cover property (@(posedge clk_i) ev_q[EvC05Gamma1]);
+  c06_sdh_span3 :
+  cover property (@(posedge clk_i) ev_q[EvC06Span3]);
+  c06_sdh_span4 :
+  cover property (@(posedge clk_i) ev_q[EvC06Span4]);
+  c08_swap_in_flight :
+  cover property (@(posedge clk_i) ev_q[EvC08Swap]);
+  c09_cancel_in_traceback :
+  cover property (@(posedge clk_i) ev_q[EvC09CancelTraceback]);
+  c11_dense_pair_waits :
+  cover property (@(posedge clk_i) ev_q[EvC11PairWaits]);
+  c12_slot_chain :
+  cover property (@(posedge clk_i) ev_q[EvC12SlotChain]);
+  c13_error_then_32 :
+  cover property (@(posedge clk_i) ev_q[EvC13ErrorThen32]);
+  c14_reset_mid_block :
+  cover property (@(posedge clk_i) ev_q[EvC14ResetBlock]);
+  c15_two_loads :
+  cover property (@(posedge clk_i) ev_q[EvC15TwoLoads]);
+  c16_slice_before_load :
+  cover property (@(posedge clk_i) ev_q[EvC16SliceFirst]);
+  c17_load_bus_error :
+  cover property (@(posedge clk_i) ev_q[EvC17BusError]);
+  c17_load_malformed :
+  cover property (@(posedge clk_i)
       rst_ni && apb_read && paddr_i == AddrStatus && prdata_o[22:20] == LoadResultMalformed);
-  c18_cancel_same_cycle   : cover property (@(posedge clk_i) ev_q[EvC18SameCycle]);
-  c18_cancel_one_late     : cover property (@(posedge clk_i) ev_q[EvC18OneLate]);
-  c19_cancel_with_waiting : cover property (@(posedge clk_i) ev_q[EvC19CancelWaiting]);
-  c20_input_beyond_last   : cover property (@(posedge clk_i) ev_q[EvC20BeyondLast]);
-  c21_full_scale_32x32    : cover property (@(posedge clk_i) ev_q[EvC21FullScale]);
-  c21_qp63_4x4            : cover property (@(posedge clk_i) ev_q[EvC21Qp63Small]);
-  c22_run_after_free      : cover property (@(posedge clk_i) ev_q[EvC22AfterFree]);
-  c23_unused_set          : cover property (@(posedge clk_i) ev_q[EvC23UnusedSet]);
-  c24_tag_reuse           : cover property (@(posedge clk_i)
+  c18_cancel_same_cycle :
+  cover property (@(posedge clk_i) ev_q[EvC18SameCycle]);
+  c18_cancel_one_late :
+  cover property (@(posedge clk_i) ev_q[EvC18OneLate]);
+  c19_cancel_with_waiting :
+  cover property (@(posedge clk_i) ev_q[EvC19CancelWaiting]);
+  c20_input_beyond_last :
+  cover property (@(posedge clk_i) ev_q[EvC20BeyondLast]);
+  c21_full_scale_32x32 :
+  cover property (@(posedge clk_i) ev_q[EvC21FullScale]);
+  c21_qp63_4x4 :
+  cover property (@(posedge clk_i) ev_q[EvC21Qp63Small]);
+  c22_run_after_free :
+  cover property (@(posedge clk_i) ev_q[EvC22AfterFree]);
+  c23_unused_set :
+  cover property (@(posedge clk_i) ev_q[EvC23UnusedSet]);
+  c24_tag_reuse :
+  cover property (@(posedge clk_i)
       rst_ni && met_fire && met.status == StatusOk && tag_reused_q[met_tid_o]);
-  c25_swap_back_in_load   : cover property (@(posedge clk_i) ev_q[EvC25SwapBack]);
-  c26_dense_run           : cover property (@(posedge clk_i) ev_q[EvC26DenseRun]);
-  c27_stale_tag           : cover property (@(posedge clk_i) ev_q[EvC27StaleTag]);
-  c29_tid_counter         : cover property (@(posedge clk_i)
-      rst_ni && apb_read && paddr_i == AddrCntTid && prdata_o != '0);
-  c29_len_counter         : cover property (@(posedge clk_i)
-      rst_ni && apb_read && paddr_i == AddrCntLen && prdata_o != '0);
-  c30_reset_in_traffic    : cover property (@(posedge clk_i) ev_q[EvC30ResetTraffic]);
-  c31_apb_first_cycle     : cover property (@(posedge clk_i) ev_q[EvC31ApbFirst]);
-  c31_desc_first_cycle    : cover property (@(posedge clk_i) ev_q[EvC31DescFirst]);
-  c32_lvl_stall           : cover property (@(posedge clk_i) rst_ni && lvl_tvalid_o && !lvl_tready_i);
-  c32_rec_stall           : cover property (@(posedge clk_i) rst_ni && rec_tvalid_o && !rec_tready_i);
-  c32_met_stall           : cover property (@(posedge clk_i) rst_ni && met_tvalid_o && !met_tready_i);
-  c32_coef_gap_in_block   : cover property (@(posedge clk_i) ev_q[EvC32CoefGapInBlock]);
-  c32_coef_gap_before     : cover property (@(posedge clk_i) ev_q[EvC32CoefGapBefore]);
-  c33_dz_clamp            : cover property (@(posedge clk_i) ev_q[EvC33DzClamp]);
-  c33_dz_offset_job       : cover property (@(posedge clk_i) ev_q[EvC33DzJob]);
-  c35_ts_last_cg_only     : cover property (@(posedge clk_i) ev_q[EvC35TsLastCg]);
-  c36_ts_cancel_loop      : cover property (@(posedge clk_i) ev_q[EvC36TsLoop]);
-  c36_ts_cancel_traceback : cover property (@(posedge clk_i) ev_q[EvC36TsTraceback]);
-  c37_ts_swap_in_flight   : cover property (@(posedge clk_i) ev_q[EvC37TsSwap]);
-  c38_load_fail_waiting   : cover property (@(posedge clk_i) ev_q[EvC38FailWaiting]);
-  c39_other_load_waiting  : cover property (@(posedge clk_i) ev_q[EvC39OtherWaiting]);
-  c40_reset_beat_offered  : cover property (@(posedge clk_i) ev_q[EvC40ResetBeat]);
-  c40_reset_ar_pending    : cover property (@(posedge clk_i) ev_q[EvC40ResetAr]);
-  c40_reset_burst_open    : cover property (@(posedge clk_i) ev_q[EvC40ResetBurst]);
-  c42_last_tile_decides   : cover property (@(posedge clk_i) ev_q[EvC42LastTile]);
-  c42_len_error_after_gap : cover property (@(posedge clk_i) ev_q[EvC42LenErrorGap]);
-  c43_follows_last_idle   : cover property (@(posedge clk_i) ev_q[EvC43FollowsLastIdle]);
-  c45_zero_levels_rate    : cover property (@(posedge clk_i) ev_q[EvC45ZeroRate]);
-  c46_cancel_held_streams : cover property (@(posedge clk_i) ev_q[EvC46CancelHeld]);
+  c25_swap_back_in_load :
+  cover property (@(posedge clk_i) ev_q[EvC25SwapBack]);
+  c26_dense_run :
+  cover property (@(posedge clk_i) ev_q[EvC26DenseRun]);
+  c27_stale_tag :
+  cover property (@(posedge clk_i) ev_q[EvC27StaleTag]);
+  c29_tid_counter :
+  cover property (@(posedge clk_i) rst_ni && apb_read && paddr_i == AddrCntTid && prdata_o != '0);
+  c29_len_counter :
+  cover property (@(posedge clk_i) rst_ni && apb_read && paddr_i == AddrCntLen && prdata_o != '0);
+  c30_reset_in_traffic :
+  cover property (@(posedge clk_i) ev_q[EvC30ResetTraffic]);
+  c31_apb_first_cycle :
+  cover property (@(posedge clk_i) ev_q[EvC31ApbFirst]);
+  c31_desc_first_cycle :
+  cover property (@(posedge clk_i) ev_q[EvC31DescFirst]);
+  c32_lvl_stall :
+  cover property (@(posedge clk_i) rst_ni && lvl_tvalid_o && !lvl_tready_i);
+  c32_rec_stall :
+  cover property (@(posedge clk_i) rst_ni && rec_tvalid_o && !rec_tready_i);
+  c32_met_stall :
+  cover property (@(posedge clk_i) rst_ni && met_tvalid_o && !met_tready_i);
+  c32_coef_gap_in_block :
+  cover property (@(posedge clk_i) ev_q[EvC32CoefGapInBlock]);
+  c32_coef_gap_before :
+  cover property (@(posedge clk_i) ev_q[EvC32CoefGapBefore]);
+  c33_dz_clamp :
+  cover property (@(posedge clk_i) ev_q[EvC33DzClamp]);
+  c33_dz_offset_job :
+  cover property (@(posedge clk_i) ev_q[EvC33DzJob]);
+  c35_ts_last_cg_only :
+  cover property (@(posedge clk_i) ev_q[EvC35TsLastCg]);
+  c36_ts_cancel_loop :
+  cover property (@(posedge clk_i) ev_q[EvC36TsLoop]);
+  c36_ts_cancel_traceback :
+  cover property (@(posedge clk_i) ev_q[EvC36TsTraceback]);
+  c37_ts_swap_in_flight :
+  cover property (@(posedge clk_i) ev_q[EvC37TsSwap]);
+  c38_load_fail_waiting :
+  cover property (@(posedge clk_i) ev_q[EvC38FailWaiting]);
+  c39_other_load_waiting :
+  cover property (@(posedge clk_i) ev_q[EvC39OtherWaiting]);
+  c40_reset_beat_offered :
+  cover property (@(posedge clk_i) ev_q[EvC40ResetBeat]);
+  c40_reset_ar_pending :
+  cover property (@(posedge clk_i) ev_q[EvC40ResetAr]);
+  c40_reset_burst_open :
+  cover property (@(posedge clk_i) ev_q[EvC40ResetBurst]);
+  c42_last_tile_decides :
+  cover property (@(posedge clk_i) ev_q[EvC42LastTile]);
+  c42_len_error_after_gap :
+  cover property (@(posedge clk_i) ev_q[EvC42LenErrorGap]);
+  c43_follows_last_idle :
+  cover property (@(posedge clk_i) ev_q[EvC43FollowsLastIdle]);
+  c45_zero_levels_rate :
+  cover property (@(posedge clk_i) ev_q[EvC45ZeroRate]);
+  c46_cancel_held_streams :
+  cover property (@(posedge clk_i) ev_q[EvC46CancelHeld]);
 
 endmodule
 

@@ -80,8 +80,8 @@ interface dtq_tb_if
   logic                           lane_tb_valid[NumLanes];
   logic                           lane_tb_ready[NumLanes];
   dtq_tb_job_t                    lane_tb_job  [NumLanes];
-  logic            [         1:0] lane_busy    [NumLanes][NumSlots];
-  logic            [  StageW-1:0] lane_left    [NumLanes][NumSlots];
+  logic            [         1:0] lane_busy    [NumLanes] [NumSlots];
+  logic            [  StageW-1:0] lane_left    [NumLanes] [NumSlots];
 
   // Cycle counter for time stamps
   longint unsigned                cycle;

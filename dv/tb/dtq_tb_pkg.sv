@@ -256,35 +256,35 @@ package dtq_tb_pkg;
       count = width * height;
       tiles = count / 16;
       foreach (coef[i]) begin
-        coef[i] = 0;
+        coef[i]      = 0;
         got_level[i] = 0;
         got_recon[i] = 0;
       end
-      coef_tid = d.tag;
-      coef_beats = tiles;
-      pause_beat = -1;
-      pause_cycles = 0;
-      pause_hold = 0;
+      coef_tid          = d.tag;
+      coef_beats        = tiles;
+      pause_beat        = -1;
+      pause_cycles      = 0;
+      pause_hold        = 0;
       first_valid_cycle = -1;
-      accept_cycle = -1;
-      first_coef_cycle = -1;
-      force_status = -1;
-      cancel_cycle = -1;
-      met_cycle = -1;
-      last_coef_cycle = -1;
-      first_lvl_cycle = -1;
-      job_id = -1;
-      lane = -1;
-      slot = -1;
-      parity = -1;
-      positions = 0;
-      dispatch_cycle = -1;
+      accept_cycle      = -1;
+      first_coef_cycle  = -1;
+      force_status      = -1;
+      cancel_cycle      = -1;
+      met_cycle         = -1;
+      last_coef_cycle   = -1;
+      first_lvl_cycle   = -1;
+      job_id            = -1;
+      lane              = -1;
+      slot              = -1;
+      parity            = -1;
+      positions         = 0;
+      dispatch_cycle    = -1;
       first_setup_cycle = -1;
-      first_pos_cycle = -1;
-      blk_first_cycle = -1;
-      last_pos_cycle = -1;
-      tb_push_cycle = -1;
-      group = 0;
+      first_pos_cycle   = -1;
+      blk_first_cycle   = -1;
+      last_pos_cycle    = -1;
+      tb_push_cycle     = -1;
+      group             = 0;
     endfunction
 
     function bit dense_32x32();
@@ -292,9 +292,9 @@ package dtq_tb_pkg;
     endfunction
 
     function logic [AxisW-1:0] tile(ref dtq_tb_block_t values, input int beat);
-      int cgs_w = width / 4;
-      int cg_x = beat % cgs_w;
-      int cg_y = beat / cgs_w;
+      int               cgs_w = width / 4;
+      int               cg_x = beat % cgs_w;
+      int               cg_y = beat / cgs_w;
       logic [AxisW-1:0] data;
       for (int i = 0; i < 16; i++) begin
         int index = (cg_y * 4 + i / 4) * width + cg_x * 4 + (i % 4);
@@ -381,15 +381,15 @@ package dtq_tb_pkg;
   // Transform source
   // ===========================================================================
   class dtq_tb_source;
-    virtual dtq_tb_if vif;
-    mailbox #(dtq_tb_job) blocks = new();
-    dtq_tb_rng rng = new();
-    int gap_percent = 0;
-    bit hold = 0;
-    bit abort_req = 0;
-    bit busy = 0;
-    int beats_sent = 0;
-    longint last_beat_cycle = 0;
+    virtual dtq_tb_if     vif;
+    mailbox #(dtq_tb_job) blocks          = new();
+    dtq_tb_rng            rng             = new();
+    int                   gap_percent     = 0;
+    bit                   hold            = 0;
+    bit                   abort_req       = 0;
+    bit                   busy            = 0;
+    int                   beats_sent      = 0;
+    longint               last_beat_cycle = 0;
 
     function new(virtual dtq_tb_if v);
       vif = v;
@@ -409,15 +409,15 @@ package dtq_tb_pkg;
 
     task run();
       dtq_tb_job job;
-      int beat = 0;
-      int pause_left = 0;
-      bit fire = 0;
-      bit taken;
+      int        beat = 0;
+      int        pause_left = 0;
+      bit        fire = 0;
+      bit        taken;
       vif.coef_tvalid = 0;
-      vif.coef_tdata = '0;
-      vif.coef_tid = '0;
-      vif.coef_tlast = 0;
-      vif.coef_tuser = 0;
+      vif.coef_tdata  = '0;
+      vif.coef_tid    = '0;
+      vif.coef_tlast  = 0;
+      vif.coef_tuser  = 0;
       forever begin
         @(negedge vif.clk);
         if (fire) begin
@@ -427,20 +427,20 @@ package dtq_tb_pkg;
           beat++;
           if (beat == job.coef_beats) begin
             job.last_coef_cycle = longint'(vif.cycle) - 1;
-            job = null;
-            busy = 0;
+            job                 = null;
+            busy                = 0;
           end
         end
         taken = fire;
         fire  = 0;
         if (abort_req) begin
-          job = null;
-          busy = 0;
+          job       = null;
+          busy      = 0;
           abort_req = 0;
         end
         if (job == null && !hold && blocks.try_get(job)) begin
-          beat = 0;
-          busy = 1;
+          beat       = 0;
+          busy       = 1;
           pause_left = job.pause_cycles;
         end
 
@@ -452,13 +452,14 @@ package dtq_tb_pkg;
             (taken || !vif.coef_tvalid)) begin
           if (pause_left > 0) pause_left--;
           vif.coef_tvalid = 0;
-        end else if (job != null && ((vif.coef_tvalid && !taken) || gap_percent == 0 ||
-                                     rng.range(99) >= gap_percent)) begin
+        end else if (job != null && ((vif.coef_tvalid && !taken) || gap_percent == 0 || rng.range(
+                99
+            ) >= gap_percent)) begin
           vif.coef_tvalid = 1;
-          vif.coef_tdata = job.tile(job.coef, beat);
-          vif.coef_tid = job.coef_tid;
-          vif.coef_tlast = (beat == job.coef_beats - 1);
-          vif.coef_tuser = (beat == 0);
+          vif.coef_tdata  = job.tile(job.coef, beat);
+          vif.coef_tid    = job.coef_tid;
+          vif.coef_tlast  = (beat == job.coef_beats - 1);
+          vif.coef_tuser  = (beat == 0);
         end else begin
           vif.coef_tvalid = 0;
         end
@@ -472,20 +473,20 @@ package dtq_tb_pkg;
   // Mode-decision issuer: descriptors and cancels
   // ===========================================================================
   class dtq_tb_issuer;
-    virtual dtq_tb_if vif;
-    dtq_tb_scoreboard sb;
-    dtq_tb_source src;
-    mailbox #(dtq_tb_job) jobs = new();
-    dtq_tb_rng rng = new();
-    int gap_percent = 0;
-    bit flush_req = 0;
-    int pending = 0;
+    virtual dtq_tb_if                vif;
+    dtq_tb_scoreboard                sb;
+    dtq_tb_source                    src;
+    mailbox #(dtq_tb_job)            jobs                = new();
+    dtq_tb_rng                       rng                 = new();
+    int                              gap_percent         = 0;
+    bit                              flush_req           = 0;
+    int                              pending             = 0;
 
     // Cancel requests
-    dtq_tb_job cancel_job[$];
-    int cancel_delay[$];
-    bit cancel_on_valid[$];
-    logic [TagW-1:0] cancel_tag[$];
+    dtq_tb_job                       cancel_job     [$];
+    int                              cancel_delay   [$];
+    bit                              cancel_on_valid[$];
+    logic                 [TagW-1:0] cancel_tag     [$];
 
     function new(virtual dtq_tb_if v, dtq_tb_scoreboard s, dtq_tb_source c);
       vif = v;
@@ -510,10 +511,10 @@ package dtq_tb_pkg;
       dtq_tb_job job;
       flush_req = 1;
       while (jobs.try_get(job)) pending--;
-      cancel_tag = {};
-      cancel_job = {};
+      cancel_tag      = {};
+      cancel_job      = {};
       cancel_on_valid = {};
-      cancel_delay = {};
+      cancel_delay    = {};
     endfunction
 
     task run();
@@ -525,9 +526,9 @@ package dtq_tb_pkg;
 
     task run_desc();
       dtq_tb_job job;
-      bit fire = 0;
+      bit        fire = 0;
       vif.desc_valid = 0;
-      vif.desc = '0;
+      vif.desc       = '0;
       forever begin
         @(negedge vif.clk);
         if (fire) begin
@@ -540,12 +541,12 @@ package dtq_tb_pkg;
         fire = 0;
         if (flush_req) begin
           if (job != null) pending--;
-          job = null;
+          job       = null;
           flush_req = 0;
         end
         if (job == null && rng.range(99) >= gap_percent) void'(jobs.try_get(job));
         vif.desc_valid = (job != null);
-        vif.desc = (job != null) ? job.desc : '0;
+        vif.desc       = (job != null) ? job.desc : '0;
         #1;
         fire = vif.desc_valid && vif.desc_ready;
       end
@@ -569,7 +570,7 @@ package dtq_tb_pkg;
           void'(cancel_delay.pop_front());
           wait_cycles = 0;
         end
-        fire = 0;
+        fire             = 0;
         vif.cancel_valid = 0;
         if (cancel_tag.size() > 0) begin
           if (!cancel_on_valid[0]) begin
@@ -602,10 +603,10 @@ package dtq_tb_pkg;
   class dtq_tb_sink;
     virtual dtq_tb_if vif;
     dtq_tb_scoreboard sb;
-    dtq_tb_stream_e kind;
-    dtq_tb_ready_gen ready = new();
-    longint beats = 0;
-    longint last_beat_cycle = 0;
+    dtq_tb_stream_e   kind;
+    dtq_tb_ready_gen  ready           = new();
+    longint           beats           = 0;
+    longint           last_beat_cycle = 0;
 
     function new(virtual dtq_tb_if v, dtq_tb_scoreboard s, dtq_tb_stream_e k);
       vif  = v;
@@ -622,11 +623,11 @@ package dtq_tb_pkg;
     endfunction
 
     task run();
-      logic valid;
-      logic rdy;
+      logic             valid;
+      logic             rdy;
       logic [AxisW-1:0] data;
-      logic [TagW-1:0] tid;
-      logic last;
+      logic [ TagW-1:0] tid;
+      logic             last;
       set_ready(0);
       forever begin
         @(negedge vif.clk);
@@ -670,18 +671,18 @@ package dtq_tb_pkg;
   // ===========================================================================
   class dtq_tb_apb;
     virtual dtq_tb_if vif;
-    semaphore lock = new(1);
-    int timeouts = 0;
+    semaphore         lock     = new(1);
+    int               timeouts = 0;
 
     function new(virtual dtq_tb_if v);
-      vif = v;
-      vif.psel = 0;
+      vif         = v;
+      vif.psel    = 0;
       vif.penable = 0;
-      vif.pwrite = 0;
-      vif.paddr = '0;
-      vif.pwdata = '0;
-      vif.pstrb = 4'hF;
-      vif.pprot = 3'b000;
+      vif.pwrite  = 0;
+      vif.paddr   = '0;
+      vif.pwdata  = '0;
+      vif.pstrb   = 4'hF;
+      vif.pprot   = 3'b000;
     endfunction
 
     task access (bit write, logic [ApbAddrW-1:0] addr, logic [31:0] wdata,
@@ -689,12 +690,12 @@ package dtq_tb_pkg;
       int waited = 0;
       lock.get();
       @(negedge vif.clk);
-      vif.psel = 1;
+      vif.psel    = 1;
       vif.penable = 0;
-      vif.pwrite = write;
-      vif.paddr = addr;
-      vif.pwdata = wdata;
-      vif.pstrb = 4'hF;
+      vif.pwrite  = write;
+      vif.paddr   = addr;
+      vif.pwdata  = wdata;
+      vif.pstrb   = 4'hF;
       @(negedge vif.clk);
       vif.penable = 1;
       forever begin
@@ -711,15 +712,15 @@ package dtq_tb_pkg;
       rdata  = vif.prdata;
       slverr = vif.pslverr;
       @(negedge vif.clk);
-      vif.psel = 0;
+      vif.psel    = 0;
       vif.penable = 0;
-      vif.pwrite = 0;
+      vif.pwrite  = 0;
       lock.put();
     endtask
 
     task write(logic [ApbAddrW-1:0] addr, logic [31:0] data);
       logic [31:0] unused;
-      bit slverr;
+      bit          slverr;
       access (1, addr, data, unused, slverr);
       if (slverr) dtq_tb_log::error($sformatf("APB write to 0x%03x gave PSLVERR", addr));
     endtask
@@ -736,20 +737,20 @@ package dtq_tb_pkg;
   // AXI4 memory slave serving table images
   // ===========================================================================
   class dtq_tb_axi_mem;
-    virtual dtq_tb_if vif;
-    int unsigned mem[longint];
-    dtq_tb_ready_gen ar_ready = new();
-    dtq_tb_rng rng = new();
-    int latency_min = 4;
-    int latency_max = 12;
-    int gap_percent = 0;
-    longint error_addr = -1;
-    logic [1:0] error_resp = 2'b10;
-    int bursts = 0;
-    int beats = 0;
-    int errors_sent = 0;
-    int max_outstanding = 0;
-    int protocol_errors = 0;
+    virtual dtq_tb_if       vif;
+    int unsigned            mem[longint];
+    dtq_tb_ready_gen        ar_ready        = new();
+    dtq_tb_rng              rng             = new();
+    int                     latency_min     = 4;
+    int                     latency_max     = 12;
+    int                     gap_percent     = 0;
+    longint                 error_addr      = -1;
+    logic             [1:0] error_resp      = 2'b10;
+    int                     bursts          = 0;
+    int                     beats           = 0;
+    int                     errors_sent     = 0;
+    int                     max_outstanding = 0;
+    int                     protocol_errors = 0;
 
     typedef struct {
       longint addr;
@@ -819,10 +820,10 @@ package dtq_tb_pkg;
       bit fire = 0;
       int beat = 0;
       vif.rvalid = 0;
-      vif.rdata = '0;
-      vif.rresp = 2'b00;
-      vif.rlast = 0;
-      vif.rid = '0;
+      vif.rdata  = '0;
+      vif.rresp  = 2'b00;
+      vif.rlast  = 0;
+      vif.rid    = '0;
       forever begin
         @(negedge vif.clk);
         if (fire) begin
@@ -836,7 +837,7 @@ package dtq_tb_pkg;
         fire = 0;
         if (!vif.rst_n) begin
           pending = {};
-          beat = 0;
+          beat    = 0;
         end
         if (pending.size() > 0 && longint'(vif.cycle) >= pending[0].due && (vif.rvalid || rng.range(
                 99
@@ -994,28 +995,28 @@ package dtq_tb_pkg;
     // Reconstruct a block of levels; weights are flat (16) and checked by the caller
     static function void decode(dtq_tb_tables t, dtq_tb_job j, ref dtq_tb_block_t levels,
                                 ref dtq_tb_block_t recon);
-      int order[$];
-      bit dq = (j.desc.method == MethodDq) && !j.desc.ts;
-      int qp = job_qp(t, j.desc);
-      int qp_q = dq ? qp + 1 : qp;
-      int sum = int'(j.desc.log2w) + int'(j.desc.log2h);
-      int gamma = (!j.desc.ts && sum[0]) ? 1 : 0;
-      int shift = j.desc.ts ? 10 : t.bit_depth + gamma + sum / 2 - 5;
-      int shift_q = dq ? shift + 1 : shift;
+      int     order                                                          [$];
+      bit     dq = (j.desc.method == MethodDq) && !j.desc.ts;
+      int     qp = job_qp(t, j.desc);
+      int     qp_q = dq ? qp + 1 : qp;
+      int     sum = int'(j.desc.log2w) + int'(j.desc.log2h);
+      int     gamma = (!j.desc.ts && sum[0]) ? 1 : 0;
+      int     shift = j.desc.ts ? 10 : t.bit_depth + gamma + sum / 2 - 5;
+      int     shift_q = dq ? shift + 1 : shift;
       longint scale = 16 * (longint'(LevScale[gamma][qp_q%6]) << (qp_q / 6));
-      int last = -1;
-      int state = 0;
+      int     last = -1;
+      int     state = 0;
       scan_order(j.width, j.height, order);
       for (int k = 0; k < order.size(); k++) if (levels[order[k]] != 0) last = k;
       for (int k = 0; k < j.count; k++) recon[k] = 0;
       for (int k = last; k >= 0; k--) begin
-        int q = levels[order[k]];
-        int mag = (q < 0) ? -q : q;
+        int     q = levels[order[k]];
+        int     mag = (q < 0) ? -q : q;
         longint dz;
         longint value;
         if (dq) dz = (q == 0) ? 0 : (q > 0 ? 1 : -1) * (2 * mag - (state > 1 ? 1 : 0));
         else dz = q;
-        value = (dz * scale + (longint'(1) << (shift_q - 1))) >>> shift_q;
+        value           = (dz * scale + (longint'(1) << (shift_q - 1))) >>> shift_q;
         recon[order[k]] = shortint'((value < -32768) ? -32768 : (value > 32767) ? 32767 : value);
         if (dq) state = StateNext[state][mag&1];
       end
@@ -1026,59 +1027,59 @@ package dtq_tb_pkg;
   // Scoreboard and invariant checkers
   // ===========================================================================
   class dtq_tb_scoreboard;
-    dtq_tb_job jobs[$];
-    dtq_tb_job waiting[$];
-    int ptr[3];
-    dtq_tb_tables sets[16];
-    int completed = 0;
-    int accepted_jobs = 0;
-    int compared = 0;
-    int decoder_checked = 0;
-    int decoder_skipped = 0;
-    int cost_checked = 0;
-    int parity_checked = 0;
-    int cancels_honoured = 0;
-    int cancels_lost = 0;
-    int early_completions = 0;
-    int flushed = 0;
-    longint coefs_done = 0;
-    longint last_activity = 0;
-    bit check_model = 1;
-    int dump_fd = 0;
+    dtq_tb_job    jobs             [      $];
+    dtq_tb_job    waiting          [      $];
+    int           ptr              [      3];
+    dtq_tb_tables sets             [     16];
+    int           completed                       = 0;
+    int           accepted_jobs                   = 0;
+    int           compared                        = 0;
+    int           decoder_checked                 = 0;
+    int           decoder_skipped                 = 0;
+    int           cost_checked                    = 0;
+    int           parity_checked                  = 0;
+    int           cancels_honoured                = 0;
+    int           cancels_lost                    = 0;
+    int           early_completions               = 0;
+    int           flushed                         = 0;
+    longint       coefs_done                      = 0;
+    longint       last_activity                   = 0;
+    bit           check_model                     = 1;
+    int           dump_fd                         = 0;
 
     // Job ids are ring indices given in issue order from 0 after reset, so
     // the testbench knows each job's id from its place in the descriptor order
-    int admitted = 0;
-    dtq_tb_job by_id[NumJobs][$];
+    int           admitted                        = 0;
+    dtq_tb_job    by_id            [NumJobs] [$];
 
     // Table banks and the loader, as the register interface defines them
-    dtq_tb_bank_e bank_state[2] = '{BankInvalid, BankInvalid};
-    int bank_set[2] = '{0, 0};
-    dtq_tb_tables bank_tables[2];
-    int active_bank = 0;
-    int load_bank = -1;
+    dtq_tb_bank_e bank_state       [      2]      = '{BankInvalid, BankInvalid};
+    int           bank_set         [      2]      = '{0, 0};
+    dtq_tb_tables bank_tables      [      2];
+    int           active_bank                     = 0;
+    int           load_bank                       = -1;
     dtq_tb_tables load_tables;
-    int swaps = 0;
+    int           swaps                           = 0;
 
     // Image that the model holds under each set id
-    dtq_tb_tables model_image[16];
+    dtq_tb_tables model_image      [     16];
 
     function void flush();
       foreach (jobs[i]) begin
         if (!jobs[i].completed) flushed++;
         jobs[i].completed = 1;
       end
-      jobs = {};
-      waiting = {};
-      ptr = '{0, 0, 0};
+      jobs     = {};
+      waiting  = {};
+      ptr      = '{0, 0, 0};
       admitted = 0;
       foreach (by_id[i]) by_id[i] = {};
-      bank_state = '{BankInvalid, BankInvalid};
+      bank_state     = '{BankInvalid, BankInvalid};
       bank_tables[0] = null;
       bank_tables[1] = null;
-      active_bank = 0;
-      load_bank = -1;
-      load_tables = null;
+      active_bank    = 0;
+      load_bank      = -1;
+      load_tables    = null;
     endfunction
 
     function int outstanding();
@@ -1112,11 +1113,11 @@ package dtq_tb_pkg;
     // inactive bank starts loading and loses the set it held
     function bit load_accept(int set_id, dtq_tb_tables t);
       if (load_bank >= 0) return 0;
-      load_bank = 1 - active_bank;
-      bank_state[load_bank] = BankLoading;
-      bank_set[load_bank] = set_id;
+      load_bank              = 1 - active_bank;
+      bank_state[load_bank]  = BankLoading;
+      bank_set[load_bank]    = set_id;
       bank_tables[load_bank] = null;
-      load_tables = t;
+      load_tables            = t;
       return 1;
     endfunction
 
@@ -1214,7 +1215,7 @@ package dtq_tb_pkg;
     function void observe(dtq_tb_stream_e kind, logic [AxisW-1:0] data, logic [TagW-1:0] tid,
                           logic last, longint cycle);
       dtq_tb_job job;
-      int k = int'(kind);
+      int        k = int'(kind);
       last_activity = cycle;
       if (kind == StreamMetric) begin
         if (ptr[k] >= jobs.size()) begin
@@ -1331,9 +1332,9 @@ package dtq_tb_pkg;
     endfunction
 
     function void check_job(dtq_tb_job job);
-      dtq_metric_t got = unpack_metric(job.got_metric);
-      logic [AxisW-1:0] exp_beat;
-      bit honoured;
+      dtq_metric_t             got = unpack_metric(job.got_metric);
+      logic        [AxisW-1:0] exp_beat;
+      bit                      honoured;
       for (int i = 0; i < MetricWords; i++) exp_beat[32*i+:32] = job.exp_metric[i];
 
       // Cancel outcome: honoured only before the first TVALID of the job
@@ -1488,14 +1489,14 @@ package dtq_tb_pkg;
 
     // Invariant: J = D + lambda * R from the emitted levels (R and lambda from the model)
     function void check_cost(dtq_tb_job job, dtq_metric_t got);
-      logic [127:0] distortion = 0;
-      logic [127:0] product;
-      logic [127:0] cost;
-      int unsigned rate;
-      longint unsigned lambda;
-      int nonzero = 0;
-      int last = -1;
-      int order[$];
+      logic            [127:0] distortion = 0;
+      logic            [127:0] product;
+      logic            [127:0] cost;
+      int unsigned             rate;
+      longint unsigned         lambda;
+      int                      nonzero = 0;
+      int                      last = -1;
+      int                      order          [$];
       for (int i = 0; i < job.count; i++) begin
         longint diff = longint'(job.coef[i]) - longint'(job.got_recon[i]);
         distortion += 128'(diff * diff);
@@ -1533,9 +1534,9 @@ package dtq_tb_pkg;
         dtq_tb_log::error($sformatf("cost check: model rate unavailable, %s", job.name()));
         return;
       end
-      lambda = dtq_tb_model::lambda(job, int'(job.desc.table_set));
+      lambda  = dtq_tb_model::lambda(job, int'(job.desc.table_set));
       product = 128'(lambda) * 128'(rate);
-      cost = (distortion << JFracW) + (product >> LambdaFracW);
+      cost    = (distortion << JFracW) + (product >> LambdaFracW);
       cost_checked++;
       if (got.rate != rate)
         dtq_tb_log::error(
@@ -1646,58 +1647,58 @@ package dtq_tb_pkg;
   } dtq_tb_turn_t;
 
   class dtq_tb_probe;
-    virtual dtq_tb_if vif;
-    dtq_tb_scoreboard sb;
-    bit blk_first_seen = 0;
-    bit setup_seen = 0;
-    longint records = 0;
-    longint handoffs = 0;
-    int unknown_ids = 0;
+    virtual dtq_tb_if       vif;
+    dtq_tb_scoreboard       sb;
+    bit                     blk_first_seen                                          = 0;
+    bit                     setup_seen                                              = 0;
+    longint                 records                                                 = 0;
+    longint                 handoffs                                                = 0;
+    int                     unknown_ids                                             = 0;
 
     // Blocks of each lane slot in the order of their first position
-    dtq_tb_job started[NumLanes][NumSlots][$];
+    dtq_tb_job              started           [NumLanes] [  NumSlots] [         $];
 
     // Blocks past their last position and not yet handed to the traceback
-    dtq_tb_job finished[NumLanes][NumSlots][$];
+    dtq_tb_job              finished          [NumLanes] [  NumSlots] [         $];
 
     // Cycles in which two or more finished blocks of a slot waited together
-    longint wait_cycles[NumLanes][NumSlots];
-    longint wait_first[NumLanes][NumSlots];
-    int wait_most[NumLanes][NumSlots];
-    string wait_text[NumLanes][NumSlots];
+    longint                 wait_cycles       [NumLanes] [  NumSlots];
+    longint                 wait_first        [NumLanes] [  NumSlots];
+    int                     wait_most         [NumLanes] [  NumSlots];
+    string                  wait_text         [NumLanes] [  NumSlots];
 
     // Job window as the ports see it: descriptors accepted, blocks input and
     // metric beats completed. A dispatch is a block entry turning busy. The
     // cycles of all dispatches are logged in order, and the cycle of the last
     // one of each entry is kept for the job whose records follow.
-    longint jobs_accepted = 0;
-    longint jobs_input = 0;
-    longint jobs_completed = 0;
-    longint jobs_dispatched = 0;
-    longint dispatch_log[$];
-    logic [1:0] busy_q[NumLanes][NumSlots];
-    longint dispatch_at[NumLanes][NumSlots][2];
+    longint                 jobs_accepted                                           = 0;
+    longint                 jobs_input                                              = 0;
+    longint                 jobs_completed                                          = 0;
+    longint                 jobs_dispatched                                         = 0;
+    longint                 dispatch_log      [       $];
+    logic             [1:0] busy_q            [NumLanes] [  NumSlots];
+    longint                 dispatch_at       [NumLanes] [  NumSlots] [         2];
 
     // Turns and records of one watched slot, and the runs of cycles in which
     // some other slot of the design had a free block entry
-    int watch_lane = -1;
-    int watch_slot = -1;
-    dtq_tb_turn_t watch_log[$];
-    longint open_first[$];
-    longint open_last[$];
+    int                     watch_lane                                              = -1;
+    int                     watch_slot                                              = -1;
+    dtq_tb_turn_t           watch_log         [       $];
+    longint                 open_first        [       $];
+    longint                 open_last         [       $];
 
     // Issue turns of each slot by cause, counted while breakdown_on is set.
     // The slot of a lane whose turn a cycle is follows from the parity of
     // the cycle, fixed by the first record the lane issues.
-    bit breakdown_on = 0;
-    int turn_phase[NumLanes];
-    longint phase_misses = 0;
-    longint turns[NumLanes][NumSlots][TurnCauses];
-    longint idle_cause[2][IdleCauses];
-    longint window_cycles = 0;
-    longint window_sum = 0;
-    longint window_full_cycles = 0;
-    longint window_most = 0;
+    bit                     breakdown_on                                            = 0;
+    int                     turn_phase        [NumLanes];
+    longint                 phase_misses                                            = 0;
+    longint                 turns             [NumLanes] [  NumSlots] [TurnCauses];
+    longint                 idle_cause        [       2] [IdleCauses];
+    longint                 window_cycles                                           = 0;
+    longint                 window_sum                                              = 0;
+    longint                 window_full_cycles                                      = 0;
+    longint                 window_most                                             = 0;
 
     function new(virtual dtq_tb_if v, dtq_tb_scoreboard s);
       vif = v;
@@ -1708,31 +1709,31 @@ package dtq_tb_pkg;
     function void flush();
       for (int l = 0; l < NumLanes; l++) begin
         for (int s = 0; s < NumSlots; s++) begin
-          started[l][s] = {};
-          finished[l][s] = {};
-          wait_cycles[l][s] = 0;
-          wait_first[l][s] = -1;
-          wait_most[l][s] = 0;
-          wait_text[l][s] = "";
-          busy_q[l][s] = 2'b00;
+          started[l][s]        = {};
+          finished[l][s]       = {};
+          wait_cycles[l][s]    = 0;
+          wait_first[l][s]     = -1;
+          wait_most[l][s]      = 0;
+          wait_text[l][s]      = "";
+          busy_q[l][s]         = 2'b00;
           dispatch_at[l][s][0] = -1;
           dispatch_at[l][s][1] = -1;
         end
       end
-      jobs_accepted = 0;
-      jobs_input = 0;
-      jobs_completed = 0;
-      jobs_dispatched = 0;
-      dispatch_log = {};
-      breakdown_on = 0;
-      phase_misses = 0;
-      window_cycles = 0;
-      window_sum = 0;
+      jobs_accepted      = 0;
+      jobs_input         = 0;
+      jobs_completed     = 0;
+      jobs_dispatched    = 0;
+      dispatch_log       = {};
+      breakdown_on       = 0;
+      phase_misses       = 0;
+      window_cycles      = 0;
+      window_sum         = 0;
       window_full_cycles = 0;
-      window_most = 0;
-      watch_log = {};
-      open_first = {};
-      open_last = {};
+      window_most        = 0;
+      watch_log          = {};
+      open_first         = {};
+      open_last          = {};
       foreach (turn_phase[l]) turn_phase[l] = -1;
       foreach (turns[l, s, c]) turns[l][s][c] = 0;
       foreach (idle_cause[k, c]) idle_cause[k][c] = 0;
@@ -1773,7 +1774,7 @@ package dtq_tb_pkg;
       end
       for (int l = 0; l < NumLanes; l++) begin
         for (int s = 0; s < NumSlots; s++) begin
-          int n = 0;
+          int    n = 0;
           string text = "";
           foreach (finished[l][s][i]) begin
             dtq_tb_job job = finished[l][s][i];
@@ -1797,7 +1798,7 @@ package dtq_tb_pkg;
 
     function void record(int lane, dtq_cand_in_t rec, longint cycle);
       dtq_tb_job job = sb.job_of_id(int'(rec.job));
-      int slot = int'(rec.slot);
+      int        slot = int'(rec.slot);
       records++;
       if (turn_phase[lane] < 0) turn_phase[lane] = int'((longint'(slot) + cycle) % 2);
       if (job == null) begin
@@ -1813,9 +1814,9 @@ package dtq_tb_pkg;
       end
       if (job.first_pos_cycle < 0) begin
         job.first_pos_cycle = cycle;
-        job.lane = lane;
-        job.slot = slot;
-        job.parity = int'(rec.parity);
+        job.lane            = lane;
+        job.slot            = slot;
+        job.parity          = int'(rec.parity);
         started[lane][slot].push_back(job);
       end
       job.positions++;
@@ -1855,7 +1856,7 @@ package dtq_tb_pkg;
       if (in_window >= NumJobs) window_full_cycles++;
       if (in_window > window_most) window_most = in_window;
       for (int l = 0; l < NumLanes; l++) begin
-        int s;
+        int           s;
         dtq_tb_turn_e cause;
         if (turn_phase[l] < 0) continue;
         s = int'((cycle + longint'(turn_phase[l])) % 2);
@@ -1887,18 +1888,18 @@ package dtq_tb_pkg;
 
     // Log the watched slot's turns and records
     function void watch(longint cycle);
-      int l = watch_lane;
-      int s = watch_slot;
+      int           l = watch_lane;
+      int           s = watch_slot;
       dtq_tb_turn_t t;
-      t.cycle = cycle;
-      t.turn = turn_phase[l] >= 0 && int'((cycle + longint'(turn_phase[l])) % 2) == s;
-      t.issued = vif.lane_issue[l] === 1'b1 && int'(vif.lane_cg_in[l].slot) == s;
-      t.setup = t.issued && vif.lane_cg_in[l].setup;
+      t.cycle     = cycle;
+      t.turn      = turn_phase[l] >= 0 && int'((cycle + longint'(turn_phase[l])) % 2) == s;
+      t.issued    = vif.lane_issue[l] === 1'b1 && int'(vif.lane_cg_in[l].slot) == s;
+      t.setup     = t.issued && vif.lane_cg_in[l].setup;
       t.blk_first = t.issued && vif.lane_cg_in[l].blk_first;
-      t.blk_last = t.issued && vif.lane_cg_in[l].blk_last;
-      t.job = t.issued ? int'(vif.lane_cg_in[l].job) : -1;
-      t.busy = vif.lane_busy[l][s];
-      t.left = longint'(vif.lane_left[l][s]);
+      t.blk_last  = t.issued && vif.lane_cg_in[l].blk_last;
+      t.job       = t.issued ? int'(vif.lane_cg_in[l].job) : -1;
+      t.busy      = vif.lane_busy[l][s];
+      t.left      = longint'(vif.lane_left[l][s]);
       if (t.turn || t.issued) watch_log.push_back(t);
       for (int ol = 0; ol < NumLanes; ol++)
       for (int os = 0; os < NumSlots; os++)
@@ -1956,23 +1957,23 @@ package dtq_tb_pkg;
   class dtq_tb_env;
     virtual dtq_tb_if vif;
     dtq_tb_scoreboard sb;
-    dtq_tb_source src;
-    dtq_tb_issuer issuer;
-    dtq_tb_sink sinks[3];
-    dtq_tb_apb apb;
-    dtq_tb_axi_mem axi;
-    dtq_tb_probe probe;
-    int next_tag = 0;
-    longint image_base = 64'h10_0000;
+    dtq_tb_source     src;
+    dtq_tb_issuer     issuer;
+    dtq_tb_sink       sinks     [3];
+    dtq_tb_apb        apb;
+    dtq_tb_axi_mem    axi;
+    dtq_tb_probe      probe;
+    int               next_tag       = 0;
+    longint           image_base     = 64'h10_0000;
 
     function new(virtual dtq_tb_if v);
-      vif = v;
-      sb = new();
-      src = new(v);
-      issuer = new(v, sb, src);
-      apb = new(v);
-      axi = new(v);
-      probe = new(v, sb);
+      vif      = v;
+      sb       = new();
+      src      = new(v);
+      issuer   = new(v, sb, src);
+      apb      = new(v);
+      axi      = new(v);
+      probe    = new(v, sb);
       sinks[0] = new(v, sb, StreamLevel);
       sinks[1] = new(v, sb, StreamRecon);
       sinks[2] = new(v, sb, StreamMetric);
@@ -1992,7 +1993,7 @@ package dtq_tb_pkg;
 
     function void set_ready(dtq_tb_ready_e mode, int percent = 50);
       foreach (sinks[i]) begin
-        sinks[i].ready.mode = mode;
+        sinks[i].ready.mode    = mode;
         sinks[i].ready.percent = percent;
       end
     endfunction
@@ -2021,7 +2022,7 @@ package dtq_tb_pkg;
     task load_start(dtq_tb_tables t, int set_id, output bit accepted, input longint base = -1);
       if (base < 0) base = image_base + longint'(set_id) * 64'h1_0000;
       axi.write_image(base, t.words);
-      t.set_id = set_id;
+      t.set_id        = set_id;
       sb.sets[set_id] = t;
       apb.write(RegIrqStatus, 32'h1F);
       apb.write(RegLoadAddrLo, base[31:0]);
@@ -2034,10 +2035,10 @@ package dtq_tb_pkg;
     // Wait for LOAD_DONE or LOAD_ERROR and return LOAD_RESULT. A waiting slice
     // start binds in the scoreboard only now, when the LOAD has succeeded.
     task load_wait(output int result, input int limit = 20000);
-      logic [31:0] value;
-      longint started = longint'(vif.cycle);
-      dtq_tb_tables t = sb.load_tables;
-      int set_id = sb.load_bank >= 0 ? sb.bank_set[sb.load_bank] : -1;
+      logic         [31:0] value;
+      longint              started = longint'(vif.cycle);
+      dtq_tb_tables        t = sb.load_tables;
+      int                  set_id = sb.load_bank >= 0 ? sb.bank_set[sb.load_bank] : -1;
       result = -1;
       forever begin
         apb.read(RegIrqRaw, value);
@@ -2104,17 +2105,17 @@ package dtq_tb_pkg;
                                           bit slice_start, int set_id);
     /*verilator no_inline_task*/
     dtq_desc_t d;
-    d.tag = tag;
-    d.log2w = 3'(log2w);
-    d.log2h = 3'(log2h);
-    d.comp = 2'(comp);
-    d.qp = 7'(qp);
-    d.intra = intra;
-    d.ts = ts;
-    d.scaling_id = 5'(scaling_id);
-    d.method = 3'(method);
+    d.tag         = tag;
+    d.log2w       = 3'(log2w);
+    d.log2h       = 3'(log2h);
+    d.comp        = 2'(comp);
+    d.qp          = 7'(qp);
+    d.intra       = intra;
+    d.ts          = ts;
+    d.scaling_id  = 5'(scaling_id);
+    d.method      = 3'(method);
     d.slice_start = slice_start;
-    d.table_set = 4'(set_id);
+    d.table_set   = 4'(set_id);
     return d;
   endfunction
 
@@ -2147,7 +2148,7 @@ package dtq_tb_pkg;
                                      dtq_tb_rng rng = null);
     /*verilator no_inline_task*/
     real step = step_of(job.desc, bit_depth);
-    int order[$];
+    int  order                               [$];
     scan_order(job.width, job.height, order);
     for (int k = 0; k < job.count; k++) begin
       int  index = order[k];

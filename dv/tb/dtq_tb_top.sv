@@ -225,17 +225,17 @@ module dtq_tb_top;
   // ===========================================================================
   // Test environment
   // ===========================================================================
-  dtq_tb_env env;
-  int unsigned image_b10[MaxImageWords];
-  int unsigned image_b8[MaxImageWords];
-  int unsigned image_lists[MaxImageWords];
-  bit lists_present;
-  string test_name;
-  int seed;
-  longint max_cycles;
-  bit max_cycles_given;
-  string case_dir;
-  bit scalar_only;
+  dtq_tb_env   env;
+  int unsigned image_b10        [MaxImageWords];
+  int unsigned image_b8         [MaxImageWords];
+  int unsigned image_lists      [MaxImageWords];
+  bit          lists_present;
+  string       test_name;
+  int          seed;
+  longint      max_cycles;
+  bit          max_cycles_given;
+  string       case_dir;
+  bit          scalar_only;
 
   // Functions, and tasks with no event control of their own, carry
   // no_inline_task so that each compiles as its own C++ function. Inlined, they
@@ -250,7 +250,7 @@ module dtq_tb_top;
   function automatic dtq_tb_tables make_set(int set_id, int bit_depth);
     /*verilator no_inline_task*/
     dtq_tb_tables t = new();
-    int words;
+    int           words;
     case (bit_depth)
       8: begin
         words  = int'(image_b8[2]) / 4;
@@ -279,10 +279,10 @@ module dtq_tb_top;
                                                    int cr_offset, int ts_min_qp);
     /*verilator no_inline_task*/
     dtq_tb_tables t = make_set(set_id, bit_depth);
-    t.words[9] = 32'(cb_offset) & 32'h1F;
+    t.words[9]  = 32'(cb_offset) & 32'h1F;
     t.words[10] = 32'(cr_offset) & 32'h1F;
     t.words[11] = 32'(ts_min_qp) & 32'h7F;
-    t.path = "";
+    t.path      = "";
     if (!t.parse()) dtq_tb_log::error("patched table image does not parse");
     return t;
   endfunction
@@ -297,8 +297,8 @@ module dtq_tb_top;
       dtq_tb_profile_e profile, int log2w, int log2h, int comp, int qp, int method, bit ts = 0,
       bit intra = 1, int scaling_id = 31, bit slice_start = 0, int set_id = 1, int tag = -1);
     /*verilator no_inline_task*/
-    logic [TagW-1:0] t = (tag < 0) ? env.new_tag() : TagW'(tag);
-    dtq_tb_job job;
+    logic      [TagW-1:0] t = (tag < 0) ? env.new_tag() : TagW'(tag);
+    dtq_tb_job            job;
 
     // Scalar variants: DQ becomes DZ, RDOQ or SDH by tag, and nothing is transform skip
     if (scalar_only) begin
@@ -326,12 +326,12 @@ module dtq_tb_top;
   // Random legal job of a set
   function automatic dtq_tb_job random_job(int set_id, int qp_low = 22, int qp_high = 42);
     /*verilator no_inline_task*/
-    int comp = ($urandom_range(99) < 60) ? 0 : $urandom_range(2, 1);
-    bit ts = $urandom_range(99) < 10;
-    int limit = (comp != 0 || ts) ? 5 : 6;
-    int log2w = $urandom_range(limit, 2);
-    int log2h = $urandom_range(limit, 2);
-    int method = $urandom_range(3);
+    int              comp = ($urandom_range(99) < 60) ? 0 : $urandom_range(2, 1);
+    bit              ts = $urandom_range(99) < 10;
+    int              limit = (comp != 0 || ts) ? 5 : 6;
+    int              log2w = $urandom_range(limit, 2);
+    int              log2h = $urandom_range(limit, 2);
+    int              method = $urandom_range(3);
     dtq_tb_profile_e profile = ($urandom_range(1) == 1) ? ProfileDense : ProfileRandom;
     return issue(
         profile,
@@ -398,7 +398,7 @@ module dtq_tb_top;
   // ===========================================================================
   task automatic test_smoke();
     dtq_tb_job job;
-    int result;
+    int        result;
     env.reset(8);
     wait_cycles(4);
     expect_reg(RegId, 32'hFFFF_FFFF, IdValue, "ID");
@@ -410,7 +410,7 @@ module dtq_tb_top;
 
   task automatic test_reg_access();
     logic [31:0] data;
-    bit slverr;
+    bit          slverr;
     env.reset(8);
     wait_cycles(4);
     expect_reg(RegId, 32'hFFFF_FFFF, IdValue, "ID");
@@ -432,11 +432,11 @@ module dtq_tb_top;
 
   // APB access and a descriptor presented from the first cycle after reset
   task automatic test_access_after_reset();
-    logic [31:0] data;
-    bit slverr;
-    dtq_tb_job job;
-    int result;
-    longint released;
+    logic      [31:0] data;
+    bit               slverr;
+    dtq_tb_job        job;
+    int               result;
+    longint           released;
     @(negedge clk);
     tb_if.rst_n = 0;
     env.issuer.flush();
@@ -445,7 +445,7 @@ module dtq_tb_top;
     job = new_job(ProfileDense, 2, 2, 0, 30, MethodRdoq, 0, 1, 31, 1, 1);
     env.issuer.push(job);
     tb_if.rst_n = 1;
-    released = longint'(tb_if.cycle);
+    released    = longint'(tb_if.cycle);
     env.apb.access(0, RegId, 32'h0, data, slverr);
     if (data != IdValue || slverr)
       dtq_tb_log::error($sformatf("ID read in the first cycle after reset gave 0x%08x", data));
@@ -481,7 +481,7 @@ module dtq_tb_top;
   task automatic test_random_backpressure();
     bring_up();
     env.set_ready(ReadyRandom, 30);
-    env.src.gap_percent = 30;
+    env.src.gap_percent    = 30;
     env.issuer.gap_percent = 30;
     void'(issue(ProfileRandom, 3, 3, 0, 30, MethodRdoq, 0, 1, 31, 1, 1));
     for (int i = 0; i < 40; i++) void'(random_job(1));
@@ -519,7 +519,7 @@ module dtq_tb_top;
   task automatic test_ts_sizes_all();
     bring_up_pair(make_set(2, 8), 2);
     env.set_ready(ReadyRandom, 55);
-    env.src.gap_percent = 15;
+    env.src.gap_percent    = 15;
     env.issuer.gap_percent = 15;
     for (int slice = 0; slice < 4; slice++) begin
       int set_id = 1 + slice % 2;
@@ -565,11 +565,11 @@ module dtq_tb_top;
   // Transform-skip QP at and around the minimum, at the range ends, with and
   // without chroma QP offsets, at 10 and 8 bits
   task automatic test_ts_qp();
-    int result;
-    int sizes[5][2] = '{'{2, 2}, '{3, 3}, '{2, 4}, '{4, 3}, '{5, 5}};
-    dtq_tb_tables tables[3];
-    int set_ids[3] = '{1, 3, 2};
-    int n = 0;
+    int           result;
+    int           sizes  [5]              [2] = '{'{2, 2}, '{3, 3}, '{2, 4}, '{4, 3}, '{5, 5}};
+    dtq_tb_tables tables [3];
+    int           set_ids[3] = '{1, 3, 2};
+    int           n = 0;
     tables[1] = make_set_params(3, 10, 5, -7, 16);
     tables[2] = make_set(2, 8);
     bring_up_pair(tables[1], 3);
@@ -577,7 +577,7 @@ module dtq_tb_top;
     env.set_ready(ReadyRandom, 65);
     for (int s = 0; s < 3; s++) begin
       dtq_tb_tables t = tables[s];
-      int low = -6 * (t.bit_depth - 8);
+      int           low = -6 * (t.bit_depth - 8);
 
       // The 8-bit set goes into the bank that set 1 leaves
       if (s == 2) begin
@@ -638,7 +638,7 @@ module dtq_tb_top;
         job.coef[order[16*(cgs-1)+$urandom_range(15)]] = clamp16(magnitude * step);
       end
       // Same, negative, in the last position of the region
-      1: job.coef[order[16*cgs-1]] = clamp16(-2.0 * step);
+      1:       job.coef[order[16*cgs-1]] = clamp16(-2.0 * step);
       // Leading CGs all zero, the rest random
       2, 3: begin
         zero_cgs = (pattern == 2) ? (cgs + 1) / 2 : cgs - 1;
@@ -728,11 +728,11 @@ module dtq_tb_top;
   // in the other slot of the same lane. A stalled job ahead keeps every later
   // job uncommitted, so each cancel must be honoured.
   task automatic test_ts_cancel();
-    dtq_tb_job jobs[$];
-    dtq_tb_job victims[2];
-    string stage[2];
-    int reached[2] = '{0, 0};
-    int beside_dq = 0;
+    dtq_tb_job jobs          [$];
+    dtq_tb_job victims       [2];
+    string     stage         [2];
+    int        reached       [2] = '{0, 0};
+    int        beside_dq = 0;
     bring_up();
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDz, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
@@ -766,7 +766,7 @@ module dtq_tb_top;
       // Stage of each cancel, and the job in the other slot of its lane
       foreach (victims[v]) begin
         dtq_tb_job job = victims[v];
-        string other = "no block seen";
+        string     other = "no block seen";
         stage[v] = cancel_stage(job);
         if ((v == 0 && stage[v] == "loop") || (v == 1 && stage[v] == "traceback")) reached[v]++;
         if (job.lane >= 0)
@@ -880,8 +880,8 @@ module dtq_tb_top;
   // Place nonzero values at two scan positions of CG 0 of a 4x4 block
   function automatic dtq_tb_job span_job(int first, int last, int extra_zero_value);
     /*verilator no_inline_task*/
-    int order[$];
-    real step;
+    int        order                                              [$];
+    real       step;
     dtq_tb_job job = new_job(ProfileZero, 2, 2, 0, 30, MethodSdh);
     step = step_of(job.desc, 10);
     scan_order(4, 4, order);
@@ -929,7 +929,7 @@ module dtq_tb_top;
   // Sub-threshold coefficients above the last possible CG
   task automatic test_sparse_subthreshold();
     dtq_tb_job job;
-    int order[$];
+    int        order[$];
     bring_up();
     void'(issue(ProfileSubThreshold, 3, 3, 0, 30, MethodRdoq, 0, 1, 31, 1, 1));
     for (int i = 0; i < 12; i++) begin
@@ -962,10 +962,10 @@ module dtq_tb_top;
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDz, 0, 1, 31, 1, 1));
     void'(issue(ProfileRandom, 3, 3, 0, 30, MethodDz, 0, 1, 31, 0, 5));
     void'(issue(ProfileRandom, 3, 3, 0, 30, MethodDz, 0, 1, 31, 0, 0));
-    job = new_job(ProfileRandom, 3, 3, 0, 30, MethodDz);
+    job            = new_job(ProfileRandom, 3, 3, 0, 30, MethodDz);
     job.desc.log2w = 3'd7;
     env.issuer.push(job);
-    job = new_job(ProfileRandom, 3, 3, 0, 30, MethodDz);
+    job            = new_job(ProfileRandom, 3, 3, 0, 30, MethodDz);
     job.desc.log2h = 3'd1;
     env.issuer.push(job);
     void'(issue(ProfileRandom, 6, 2, 1, 30, MethodDz));
@@ -979,7 +979,7 @@ module dtq_tb_top;
 
     // Duplicate tag while the first job waits for its block
     env.src.hold = 1;
-    job = issue(ProfileRandom, 3, 3, 0, 30, MethodRdoq);
+    job          = issue(ProfileRandom, 3, 3, 0, 30, MethodRdoq);
     begin
       dtq_tb_job twin = new_job(
           ProfileRandom, 3, 3, 0, 30, MethodRdoq, 0, 1, 31, 0, 1, int'(job.desc.tag)
@@ -1015,24 +1015,24 @@ module dtq_tb_top;
 
   // Short block and a block with the wrong TID
   task automatic test_len_and_tid();
-    dtq_tb_job job;
-    dtq_tb_job rogue;
-    logic [31:0] count;
+    dtq_tb_job        job;
+    dtq_tb_job        rogue;
+    logic      [31:0] count;
     bring_up();
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDz, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
     env.apb.write(RegCntTidMismatch, 0);
     env.apb.write(RegCntLenError, 0);
-    job = new_job(ProfileRandom, 4, 4, 0, 30, MethodRdoq);
-    job.coef_beats = 5;
+    job              = new_job(ProfileRandom, 4, 4, 0, 30, MethodRdoq);
+    job.coef_beats   = 5;
     job.force_status = StatusLenError;
     env.issuer.push(job);
     void'(issue(ProfileRandom, 3, 3, 0, 30, MethodRdoq));
     env.wait_idle(50000);
     env.src.hold = 1;
-    job = issue(ProfileRandom, 3, 3, 0, 30, MethodDq);
+    job          = issue(ProfileRandom, 3, 3, 0, 30, MethodDq);
     wait_cycles(100);
-    rogue = new_job(ProfileRandom, 3, 3, 0, 30, MethodDq);
+    rogue          = new_job(ProfileRandom, 3, 3, 0, 30, MethodDq);
     rogue.coef_tid = job.desc.tag + 8'd1;
     env.src.blocks = new();
     env.src.push(rogue);
@@ -1047,13 +1047,13 @@ module dtq_tb_top;
 
   // Reset in mid-block with the source going on, then traffic
   task automatic run_reset_mid_block(bit same_tag);
-    dtq_tb_job job;
-    int result;
-    logic [TagW-1:0] stale_tag;
+    dtq_tb_job            job;
+    int                   result;
+    logic      [TagW-1:0] stale_tag;
     bring_up();
     void'(issue(ProfileDense, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 1));
     for (int i = 0; i < 6; i++) void'(issue(ProfileDense, 4, 4, 0, 30, MethodDq));
-    job = issue(ProfileDense, 5, 5, 0, 30, MethodDq);
+    job       = issue(ProfileDense, 5, 5, 0, 30, MethodDq);
     stale_tag = job.desc.tag;
     while (env.src.beats_sent < 7 * 16 + 4 + 20) @(negedge clk);
     env.reset(6, 1);
@@ -1078,8 +1078,8 @@ module dtq_tb_top;
     bit accepted;
     for (int round = 0; round < 4; round++) begin
       longint waited = 0;
-      int bursts;
-      int completed;
+      int     bursts;
+      int     completed;
       bring_up();
       env.set_ready(ReadyAlways);
       void'(issue(ProfileDense, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 1));
@@ -1107,7 +1107,7 @@ module dtq_tb_top;
           for (int i = 0; i < 6; i++) void'(issue(ProfileDense, 4, 3 + i % 2, 0, 28, i % 4));
           env.axi.latency_min = 100;
           env.axi.latency_max = 150;
-          bursts = env.axi.bursts;
+          bursts              = env.axi.bursts;
           env.load_start(make_set(2, 8), 2, accepted);
           while (env.axi.bursts < bursts + 3 && waited < 2000) begin
             @(negedge clk);
@@ -1117,7 +1117,7 @@ module dtq_tb_top;
         default: begin
           env.set_ready(ReadyRandom, 50);
           env.src.gap_percent = 70;
-          completed = env.sb.completed;
+          completed           = env.sb.completed;
           for (int i = 0; i < 30; i++)
           void'(issue(ProfileRandom, 2 + i % 4, 2 + (i / 2) % 4, i % 3 == 1, 20 + i, i % 4));
           while (!(env.sb.completed > completed && env.src.busy) && waited < 20000) begin
@@ -1158,8 +1158,8 @@ module dtq_tb_top;
 
   // Cancels before the block, while queued, and of unknown tags
   task automatic test_cancel_early();
-    dtq_tb_job jobs[$];
-    logic [31:0] count;
+    dtq_tb_job        jobs  [$];
+    logic      [31:0] count;
     bring_up();
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDz, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
@@ -1205,7 +1205,7 @@ module dtq_tb_top;
   // Cancel during traceback with a job waiting for pages, then reuse the id
   task automatic test_cancel_traceback();
     dtq_tb_job victim;
-    dtq_tb_job jobs[$];
+    dtq_tb_job jobs   [$];
     bring_up();
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDz, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
@@ -1228,11 +1228,11 @@ module dtq_tb_top;
 
   // Two LOADs before a slice start: the second is refused
   task automatic test_table_two_loads();
-    logic [31:0] value;
-    bit accepted;
-    int result;
-    dtq_tb_tables set2 = make_set(2, 10);
-    dtq_tb_tables set3 = make_set(3, 8);
+    logic         [31:0] value;
+    bit                  accepted;
+    int                  result;
+    dtq_tb_tables        set2 = make_set(2, 10);
+    dtq_tb_tables        set3 = make_set(3, 8);
     bring_up();
     void'(issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
@@ -1272,12 +1272,12 @@ module dtq_tb_top;
   task automatic test_table_slice_before_load();
     dtq_tb_job job;
     dtq_tb_job follower;
-    int result;
+    int        result;
     bring_up();
     void'(issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
     env.apb.write(RegStatus, 32'h0008_0000);
-    job = issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 4);
+    job      = issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 4);
     follower = issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 0, 4);
     wait_cycles(300);
     expect_waiting(job, follower, "set 4 not loaded");
@@ -1289,7 +1289,7 @@ module dtq_tb_top;
 
   // A LOAD that meets an AXI error response, then a good LOAD
   task automatic test_table_axi_error();
-    int result;
+    int        result;
     dtq_tb_job job;
     dtq_tb_job follower;
     bring_up();
@@ -1300,7 +1300,7 @@ module dtq_tb_top;
     if (result != LoadBusError)
       dtq_tb_log::error($sformatf("LOAD with SLVERR gave result %0d", result));
     expect_reg(RegIrqRaw, 32'h3, 32'h2, "LOAD_ERROR after SLVERR");
-    job = issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 2);
+    job      = issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 2);
     follower = issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 0, 2);
     wait_cycles(300);
     expect_waiting(job, follower, "set 2 failed to load");
@@ -1323,18 +1323,18 @@ module dtq_tb_top;
   // A slice start waits for a set whose LOAD then fails on an AXI error, and
   // binds only to the image of the later LOAD that succeeds
   task automatic test_table_load_fail_waiting();
-    int result;
+    int        result;
     dtq_tb_job job;
     dtq_tb_job follower;
-    dtq_tb_job more[$];
-    bit accepted;
+    dtq_tb_job more     [$];
+    bit        accepted;
     bring_up();
     void'(issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
     env.set_ready(ReadyRandom, 60);
 
     // Slice start for set 5 before any LOAD of it
-    job = issue(ProfileDense, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 5);
+    job      = issue(ProfileDense, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 5);
     follower = issue(ProfileDense, 4, 3, 1, 30, MethodRdoq, 0, 0, 31, 0, 5);
     for (int i = 0; i < 4; i++)
       more.push_back(issue(ProfileRandom, 3, 2 + i % 2, 0, 30, i % 4, 0, 1, 31, 0, 5));
@@ -1369,10 +1369,10 @@ module dtq_tb_top;
   // A slice start waits for a set that no bank holds any more, and a LOAD of
   // another set is accepted and finishes while it waits
   task automatic test_table_load_other_waiting();
-    int result;
+    int        result;
     dtq_tb_job job;
     dtq_tb_job follower;
-    bit accepted;
+    bit        accepted;
     bring_up();
     env.set_ready(ReadyRandom, 70);
     void'(issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 1));
@@ -1383,7 +1383,7 @@ module dtq_tb_top;
     // Set 1 sits swapped out in the other bank, and a LOAD of set 3 removes it
     env.load(make_set(3, 10), 3, result);
     if (result != LoadOk) dtq_tb_log::error($sformatf("LOAD of set 3 gave %0d", result));
-    job = issue(ProfileDense, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 1);
+    job      = issue(ProfileDense, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 1);
     follower = issue(ProfileDense, 3, 4, 2, 30, MethodSdh, 0, 1, 31, 0, 1);
     wait_cycles(200);
     expect_waiting(job, follower, "set 1 removed by a LOAD");
@@ -1433,7 +1433,7 @@ module dtq_tb_top;
 
   // Slice start returning to the previous set while a LOAD is pending
   task automatic test_table_swap_back();
-    int result;
+    int        result;
     dtq_tb_job back;
     dtq_tb_job follower;
     bring_up();
@@ -1454,7 +1454,7 @@ module dtq_tb_top;
       begin
         int bursts = env.axi.bursts;
         while (env.axi.bursts == bursts) @(negedge clk);
-        back = issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 1);
+        back     = issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 1);
         follower = issue(ProfileRandom, 3, 3, 0, 30, MethodDq, 0, 1, 31, 0, 1);
       end
     join
@@ -1606,7 +1606,7 @@ module dtq_tb_top;
       for (int l = 0; l < NumLanes; l++)
       for (int s = 0; s < NumSlots; s++) begin
         longint slot_turns = 0;
-        real share;
+        real    share;
         foreach (total[k]) slot_turns += env.probe.turns[l][s][k];
         share = slot_turns > 0 ? 100.0 * real'(env.probe.turns[l][s][c]) / real'(slot_turns) : 0.0;
         if (share < least) least = share;
@@ -1653,8 +1653,8 @@ module dtq_tb_top;
     end
     foreach (jobs[i]) begin
       dtq_tb_job job = jobs[i];
-      longint marks[Parts+1];
-      int size;
+      longint    marks         [Parts+1];
+      int        size;
       if (job.met_cycle < 0 || job.accept_cycle < 0) continue;
       residence_sum += job.met_cycle - job.accept_cycle;
       count++;
@@ -1741,22 +1741,22 @@ module dtq_tb_top;
   // them. That gives the sustained figure without the fill and the drain.
   task automatic test_throughput(bit lists = 0);
     localparam int Batches = 6;
-    dtq_tb_job batch[Batches][$];
-    longint coefs[Batches];
-    longint last_beat[Batches];
-    longint start;
-    longint finish;
-    longint measured;
-    longint total;
-    real sustained;
-    real lowest;
-    real overall;
-    int lowest_batch;
-    longint residence_sum;
-    longint residence_min;
-    longint residence_max;
-    int residence_count;
-    dtq_tb_job measured_jobs[$];
+    dtq_tb_job batch           [Batches] [$];
+    longint    coefs           [Batches];
+    longint    last_beat       [Batches];
+    longint    start;
+    longint    finish;
+    longint    measured;
+    longint    total;
+    real       sustained;
+    real       lowest;
+    real       overall;
+    int        lowest_batch;
+    longint    residence_sum;
+    longint    residence_min;
+    longint    residence_max;
+    int        residence_count;
+    dtq_tb_job measured_jobs   [      $];
     if (lists) begin
       if (!lists_present) begin
         dtq_tb_log::error("table_image_b10_lists.hex not found, no scaling lists to run");
@@ -1808,8 +1808,8 @@ module dtq_tb_top;
     // Batches two to five together, and each of them alone
     measured = 0;
     for (int b = 1; b <= 4; b++) measured += coefs[b];
-    sustained = real'(measured) / real'(last_beat[4] - last_beat[0]);
-    lowest = 1.0e9;
+    sustained    = real'(measured) / real'(last_beat[4] - last_beat[0]);
+    lowest       = 1.0e9;
     lowest_batch = 0;
     for (int b = 1; b <= 4; b++) begin
       real rate = real'(coefs[b]) / real'(last_beat[b] - last_beat[b-1]);
@@ -1817,7 +1817,7 @@ module dtq_tb_top;
           "NOTE: throughput of batch %0d alone, %0d coefficients in %0d cycles, %.3f per cycle",
           b + 1, coefs[b], last_beat[b] - last_beat[b-1], rate);
       if (rate < lowest) begin
-        lowest = rate;
+        lowest       = rate;
         lowest_batch = b + 1;
       end
     end
@@ -1840,7 +1840,7 @@ module dtq_tb_top;
     for (int b = 1; b <= 4; b++)
       foreach (batch[b][i]) begin
         dtq_tb_job job = batch[b][i];
-        longint residence = job.met_cycle - job.accept_cycle;
+        longint    residence = job.met_cycle - job.accept_cycle;
         if (job.desc.log2w != 5 || job.desc.log2h != 5 || job.met_cycle < 0) continue;
         if (residence_count == 0 || residence < residence_min) residence_min = residence;
         if (residence > residence_max) residence_max = residence;
@@ -1961,11 +1961,11 @@ module dtq_tb_top;
   // Two finished blocks of one slot waiting behind a 32x32 traceback
   task automatic test_finish_queue();
     dtq_tb_job big;
-    dtq_tb_job others[$];
-    dtq_tb_job chain[$];
-    int lane;
-    int slot;
-    int in_slot = 0;
+    dtq_tb_job others      [$];
+    dtq_tb_job chain       [$];
+    int        lane;
+    int        slot;
+    int        in_slot = 0;
     bring_up();
     env.set_ready(ReadyNinety);
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
@@ -2032,21 +2032,21 @@ module dtq_tb_top;
   // uncommitted. The cancel follows the other slot's first block start after
   // the hand-off, and no sooner than a set delay into the traceback.
   task automatic test_cancel_traceback_start();
-    int delays[2] = '{64, 4};
+    int delays    [2] = '{64, 4};
     int cases = 0;
     bring_up();
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
     for (int round = 0; round < 2; round++) begin
-      dtq_tb_job big;
-      dtq_tb_job others[$];
-      dtq_tb_job chain[$];
-      dtq_tb_job start;
+      dtq_tb_job   big;
+      dtq_tb_job   others [$];
+      dtq_tb_job   chain  [$];
+      dtq_tb_job   start;
       dtq_metric_t metric;
-      int lane;
-      int slot;
-      longint push;
-      bit done;
+      int          lane;
+      int          slot;
+      longint      push;
+      bit          done;
       push = -1;
       done = 0;
       env.set_ready(ReadyStall);
@@ -2139,11 +2139,11 @@ module dtq_tb_top;
   // and leave it idle with the least free ring space, so a dispatch by ring
   // space would put the small jobs behind a 32x32.
   task automatic test_dispatch_free_first();
-    dtq_tb_job jobs[$];
-    dtq_tb_job quick[2];
-    bit idle_slot[2][NumLanes][NumSlots];
-    dtq_tb_job busy[2][NumLanes][NumSlots];
-    int free_tiles[2][NumLanes];
+    dtq_tb_job jobs      [$];
+    dtq_tb_job quick     [2];
+    bit        idle_slot [2] [NumLanes] [NumSlots];
+    dtq_tb_job busy      [2] [NumLanes] [NumSlots];
+    int        free_tiles[2] [NumLanes];
     bring_up();
     env.set_ready(ReadyNinety);
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
@@ -2157,12 +2157,12 @@ module dtq_tb_top;
     while (jobs[$].last_pos_cycle < 0 && now() < jobs[$].first_pos_cycle + 400) @(negedge clk);
 
     for (int k = 0; k < 2; k++) begin
-      bit any_idle;
-      bit any_busy;
+      bit    any_idle;
+      bit    any_busy;
       string lanes;
       any_idle = 0;
       any_busy = 0;
-      lanes = "";
+      lanes    = "";
       quick[k] = issue(ProfileDense, 2, k == 0 ? 2 : 3, 0, 30 + k, MethodCycle[k]);
 
       // State of the lanes when the job's block is in, just before its dispatch
@@ -2280,9 +2280,9 @@ module dtq_tb_top;
   // Chains in one slot that alternate method, transform skip, QP
   // and scaling list, on the set with non-flat lists
   task automatic test_chain_alternate();
-    int lists[$];
-    int qps[6] = '{22, 37, 30, 42, 26, 34};
-    int sizes[4][2] = '{'{2, 2}, '{3, 3}, '{2, 3}, '{3, 2}};
+    int lists     [$];
+    int qps       [6] = '{22, 37, 30, 42, 26, 34};
+    int sizes     [4]                             [2] = '{'{2, 2}, '{3, 3}, '{2, 3}, '{3, 2}};
     int total = 0;
     int pairs = 0;
     if (!lists_present) begin
@@ -2301,11 +2301,11 @@ module dtq_tb_top;
     for (int wave = 0; wave < 2; wave++) begin
       dtq_tb_job chain[$];
       for (int i = 0; i < 21; i++) begin
-        int n = 21 * wave + i;
-        int size = (n + n / 4) % 4;
-        bit ts = (n + n / 4) % 2;
-        int scaling_id = (n % 3 == 2) ? 31 : lists[(n+n/3)%lists.size()];
-        int comp = (n % 5 == 3) ? 1 + (n / 5) % 2 : 0;
+        int              n = 21 * wave + i;
+        int              size = (n + n / 4) % 4;
+        bit              ts = (n + n / 4) % 2;
+        int              scaling_id = (n % 3 == 2) ? 31 : lists[(n+n/3)%lists.size()];
+        int              comp = (n % 5 == 3) ? 1 + (n / 5) % 2 : 0;
         dtq_tb_profile_e profile = (n % 7 == 6) ? ProfileRandom : ProfileDense;
         chain.push_back(new_job(
                         profile,
@@ -2384,14 +2384,14 @@ module dtq_tb_top;
     /*verilator no_inline_task*/
     longint marks[ResidenceSteps];
     residence_marks(job, marks);
-    entry = -1;
+    entry       = -1;
     exit_cycles = -1;
     for (int i = 1; i < ResidenceSteps; i++)
     if (marks[i] < 0) begin
       dtq_tb_log::error($sformatf("%s: %s not observed, %s", name, residence_steps[i], job.name()));
       return 0;
     end
-    entry = marks[3] - marks[2];
+    entry       = marks[3] - marks[2];
     exit_cycles = marks[8] - marks[4];
     $display(
         "NOTE: %s intervals: input %0d, last input beat to first loop position %0d, loop %0d, last position to traceback hand-off %0d, hand-off to first level beat %0d, level beats %0d, last level beat to metric beat %0d",
@@ -2416,10 +2416,10 @@ module dtq_tb_top;
 
   task automatic test_residence_32x32();
     dtq_tb_job job;
-    longint entry;
-    longint exit_cycles;
-    longint marks[ResidenceSteps];
-    string text = "";
+    longint    entry;
+    longint    exit_cycles;
+    longint    marks       [ResidenceSteps];
+    string     text = "";
     bring_up();
     env.set_ready(ReadyAlways);
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
@@ -2431,7 +2431,7 @@ module dtq_tb_top;
     if (job.accept_cycle < 0)
       dtq_tb_log::error("residence_32x32: descriptor accepted not observed");
     foreach (marks[i])
-    text = {text, $sformatf("%s %0d, ", residence_steps[i], marks[i] - job.accept_cycle)};
+      text = {text, $sformatf("%s %0d, ", residence_steps[i], marks[i] - job.accept_cycle)};
     $display(
         "NOTE: residence of a dense 32x32 DQ job in an idle design, cycles after the descriptor transfer: %smetric beat is the residence",
         text);
@@ -2445,9 +2445,9 @@ module dtq_tb_top;
   // Every method runs the transform-skip scalar quantizer, and the figure is
   // the worst of the four.
   task automatic test_residence_ts_32x32();
-    int methods[4] = '{MethodDz, MethodRdoq, MethodSdh, MethodDq};
+    int     methods           [4] = '{MethodDz, MethodRdoq, MethodSdh, MethodDq};
     longint worst_exit = -1;
-    int worst_method = -1;
+    int     worst_method = -1;
     bring_up();
     env.set_ready(ReadyAlways);
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
@@ -2456,8 +2456,8 @@ module dtq_tb_top;
 
     foreach (methods[m]) begin
       dtq_tb_job job = issue(ProfileDense, 5, 5, 0, 30, methods[m], 1);
-      longint entry;
-      longint exit_cycles;
+      longint    entry;
+      longint    exit_cycles;
       env.wait_idle(20000);
       if (!check_residence(
               $sformatf("residence_ts_32x32 method %0d", methods[m]), job, entry, exit_cycles
@@ -2501,8 +2501,8 @@ module dtq_tb_top;
     string text = "";
     foreach (env.probe.watch_log[i]) begin
       dtq_tb_turn_t t = env.probe.watch_log[i];
-      dtq_tb_job job;
-      string what;
+      dtq_tb_job    job;
+      string        what;
       if (t.cycle < a || t.cycle > b) continue;
       if (!t.issued) begin
         text = {
@@ -2530,14 +2530,14 @@ module dtq_tb_top;
   endfunction
 
   task automatic test_chain_small();
-    string gap_names[5] = '{"1 turn", "2 turns", "3 turns", "4 turns", "more than 4"};
-    int gaps[5] = '{0, 0, 0, 0, 0};
-    int checked = 0;
-    int pairs = 0;
-    int count = 0;
+    string  gap_names    [5] = '{"1 turn", "2 turns", "3 turns", "4 turns", "more than 4"};
+    int     gaps         [5] = '{0, 0, 0, 0, 0};
+    int     checked = 0;
+    int     pairs = 0;
+    int     count = 0;
     longint worst = -1;
-    string failure = "";
-    string text = "";
+    string  failure = "";
+    string  text = "";
     bring_up();
     env.set_ready(ReadyNinety);
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
@@ -2545,25 +2545,25 @@ module dtq_tb_top;
 
     for (int wave = 0; wave < ChainWaves; wave++) begin
       dtq_tb_job first;
-      dtq_tb_job longs[$];
-      dtq_tb_job fills[$];
-      dtq_tb_job chain[$];
-      dtq_tb_job started[$];
-      int group = ChainGroup + 1 + wave;
-      int lane;
-      int slot;
-      int outside = 0;
+      dtq_tb_job longs                         [$];
+      dtq_tb_job fills                         [$];
+      dtq_tb_job chain                         [$];
+      dtq_tb_job started                       [$];
+      int        group = ChainGroup + 1 + wave;
+      int        lane;
+      int        slot;
+      int        outside = 0;
 
       // Layout: one 32x32 ahead, eleven behind it, then the first chain job
       // and the second entries of the other slots
       first = issue(ProfileDense, 5, 5, 0, 26 + wave, MethodCycle[wave%4], 0, 1'(wave % 2));
       wait_started(first, 4000);
       if (first.lane < 0) return;
-      lane = first.lane;
-      slot = first.slot;
-      env.probe.watch_log = {};
+      lane                 = first.lane;
+      slot                 = first.slot;
+      env.probe.watch_log  = {};
       env.probe.open_first = {};
-      env.probe.open_last = {};
+      env.probe.open_last  = {};
       env.probe.watch_slot = slot;
       env.probe.watch_lane = lane;
       wait_cycles(ChainLead);
@@ -2612,13 +2612,13 @@ module dtq_tb_top;
       for (int i = 1; i < started.size(); i++) begin
         dtq_tb_job prev = started[i-1];
         dtq_tb_job next = started[i];
-        longint a = prev.last_pos_cycle;
-        longint b = env.probe.first_position(next);
-        longint turns;
-        bit loaded;
-        bit full;
-        int bin;
-        string line;
+        longint    a = prev.last_pos_cycle;
+        longint    b = env.probe.first_position(next);
+        longint    turns;
+        bit        loaded;
+        bit        full;
+        int        bin;
+        string     line;
         if (prev.group != group || next.group != group || a < 0 || b < 0) continue;
         pairs++;
         turns = (b - a + 1) / 2;
@@ -2688,9 +2688,9 @@ module dtq_tb_top;
 
   // A run of descriptors on consecutive cycles while the design has room
   task automatic check_run(ref dtq_tb_job run[$], input string what);
-    int stalls = 0;
+    int     stalls = 0;
     longint first_stall = -1;
-    bit done = 0;
+    bit     done = 0;
     foreach (run[i]) env.issuer.push(run[i]);
     fork
       begin
@@ -2765,7 +2765,7 @@ module dtq_tb_top;
   // Dense 16x16 into an idle lane, first input beat to last level out
   task automatic test_latency();
     dtq_tb_job job;
-    longint latency;
+    longint    latency;
     bring_up();
     void'(issue(ProfileDense, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
@@ -2788,21 +2788,21 @@ module dtq_tb_top;
   // One block of the quality run, drawn from its own seed
   function automatic dtq_tb_job quality_job(int set_id, int unsigned block_seed, bit slice_start);
     /*verilator no_inline_task*/
-    dtq_tb_rng rng = new();
-    dtq_tb_tables t = env.sb.sets[set_id];
-    int low = -6 * (t.bit_depth - 8);
-    int comp;
-    int limit;
-    int log2w;
-    int log2h;
-    int qp;
-    int method;
-    int scaling_id;
-    int pick;
-    bit ts;
-    bit intra;
+    dtq_tb_rng       rng = new();
+    dtq_tb_tables    t = env.sb.sets[set_id];
+    int              low = -6 * (t.bit_depth - 8);
+    int              comp;
+    int              limit;
+    int              log2w;
+    int              log2h;
+    int              qp;
+    int              method;
+    int              scaling_id;
+    int              pick;
+    bit              ts;
+    bit              intra;
     dtq_tb_profile_e profile;
-    dtq_tb_job job;
+    dtq_tb_job       job;
     rng.seed(block_seed);
     pick = int'(rng.range(99));
     comp = (pick < 60) ? 0 : (pick < 80) ? 1 : 2;
@@ -2846,15 +2846,15 @@ module dtq_tb_top;
   // list and profile, with random output backpressure. Each completed job is
   // written to the quality dump.
   task automatic test_quality();
-    int blocks;
-    string out;
-    int kinds[$] = '{10, 8};
-    dtq_tb_tables tables[$];
-    int block = 0;
-    int slice = 0;
-    int result;
-    int readiness[4] = '{30, 55, 80, 95};
-    longint started;
+    int           blocks;
+    string        out;
+    int           kinds     [$] = '{10, 8};
+    dtq_tb_tables tables    [$];
+    int           block = 0;
+    int           slice = 0;
+    int           result;
+    int           readiness [4] = '{30, 55, 80, 95};
+    longint       started;
     if (!$value$plusargs("blocks=%d", blocks)) blocks = 10000;
     if (!$value$plusargs("quality_out=%s", out)) out = "";
     if (!max_cycles_given) max_cycles = 400 * longint'(blocks) + 200000;
@@ -2871,8 +2871,8 @@ module dtq_tb_top;
     end
     env.reset(8);
     wait_cycles(4);
-    started = longint'(tb_if.cycle);
-    env.src.gap_percent = 10;
+    started                = longint'(tb_if.cycle);
+    env.src.gap_percent    = 10;
     env.issuer.gap_percent = 5;
     while (block < blocks) begin
       int index = slice % tables.size();
@@ -2907,12 +2907,12 @@ module dtq_tb_top;
   // Checkers against the model alone, with no traffic through the design
   task automatic test_model_crosscheck();
     /*verilator no_inline_task*/
-    dtq_tb_job job;
-    dtq_tb_tables sets[3];
+    dtq_tb_job     job;
+    dtq_tb_tables  sets          [3];
     dtq_tb_block_t model_recon;
-    int order[$];
-    int expect_dz[5] = '{6, 3, 8, 0, -2};
-    int errors_before;
+    int            order         [$];
+    int            expect_dz     [5] = '{6, 3, 8, 0, -2};
+    int            errors_before;
     sets[1] = make_set(1, 10);
     sets[2] = make_set(2, 8);
     for (int s = 1; s <= 2; s++) begin
@@ -3009,10 +3009,10 @@ module dtq_tb_top;
   localparam int SummaryPause = 120;
 
   task automatic test_dispatch_early_block();
-    int qps[6] = '{-12, 0, 12, 24, 36, 48};
-    int methods[2] = '{MethodDq, MethodRdoq};
-    dtq_tb_job watched[$];
-    int ahead = 0;
+    int        qps       [6] = '{-12, 0, 12, 24, 36, 48};
+    int        methods   [2] = '{MethodDq, MethodRdoq};
+    dtq_tb_job watched   [$];
+    int        ahead = 0;
     bring_up();
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
@@ -3037,7 +3037,7 @@ module dtq_tb_top;
     // Only the last tile significant
     for (int i = 0; i < 4; i++) begin
       dtq_tb_job job = new_job(ProfileZero, 5, 5, 0, 22 + 5 * i, i < 2 ? MethodDq : MethodSdh);
-      real step = step_of(job.desc, 10);
+      real       step = step_of(job.desc, 10);
       for (int y = 28; y < 32; y++)
       for (int x = 28; x < 32; x++)
       job.coef[y*32+x] = clamp16((x % 2 ? 1.0 : -1.0) * step * (1.5 + 0.25 * (y - 28)));
@@ -3078,11 +3078,11 @@ module dtq_tb_top;
   // a 4x4 block right behind it. The 4x4 must take the lane's other slot,
   // not wait behind the 32x32.
   task automatic test_dispatch_unreported_slot();
-    dtq_tb_job jobs[$];
+    dtq_tb_job jobs            [$];
     dtq_tb_job big;
     dtq_tb_job follower;
-    int idle_lane = -1;
-    int others_busy = 0;
+    int        idle_lane = -1;
+    int        others_busy = 0;
     bring_up();
     env.set_ready(ReadyNinety);
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
@@ -3099,7 +3099,7 @@ module dtq_tb_top;
     // Lane with both slots idle, and every other slot running
     for (int l = 0; l < NumLanes; l++) begin
       dtq_tb_job job;
-      int n = env.probe.running(l, 0, job) + env.probe.running(l, 1, job);
+      int        n = env.probe.running(l, 0, job) + env.probe.running(l, 1, job);
       if (n == 0 && idle_lane < 0) idle_lane = l;
       else others_busy += n;
     end
@@ -3110,7 +3110,7 @@ module dtq_tb_top;
                         others_busy
                         ));
 
-    big = issue(ProfileDense, 5, 5, 0, 30, MethodDq);
+    big      = issue(ProfileDense, 5, 5, 0, 30, MethodDq);
     follower = issue(ProfileDense, 2, 2, 0, 31, MethodRdoq);
     wait_started(big, 3000);
     wait_started(follower, 3000);
@@ -3135,11 +3135,11 @@ module dtq_tb_top;
   // below a last position in CG 1, so that the rate must give CG 0 its
   // inferred group flag free of cost
   task automatic test_rate_cg0_flag();
-    int methods[4] = '{MethodDq, MethodRdoq, MethodSdh, MethodDz};
-    int order[$];
-    dtq_tb_job jobs[2][4][$];
-    int reached[2][4];
-    string text = "";
+    int        methods   [4] = '{MethodDq, MethodRdoq, MethodSdh, MethodDz};
+    int        order     [$];
+    dtq_tb_job jobs      [2]                                                [4] [$];
+    int        reached   [2]                                                [4];
+    string     text = "";
     bring_up();
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
@@ -3149,7 +3149,7 @@ module dtq_tb_top;
       for (int m = 0; m < 4; m++)
         for (int v = 0; v < 6; v++) begin
           dtq_tb_job job = new_job(ProfileZero, 3, 3, 0, 22 + 3 * v, methods[m], 0, 1'(v % 2));
-          real amplitude = step_of(job.desc, 10) * (1.3 + 0.4 * v);
+          real       amplitude = step_of(job.desc, 10) * (1.3 + 0.4 * v);
           if (c == 0) begin
             job.coef[order[0]]  = clamp16(amplitude);
             job.coef[order[48]] = clamp16(v % 2 ? amplitude : -amplitude);
@@ -3166,7 +3166,7 @@ module dtq_tb_top;
       reached[c][m] = 0;
       foreach (jobs[c][m][i]) begin
         dtq_tb_job job = jobs[c][m][i];
-        int coded[4] = '{0, 0, 0, 0};
+        int        coded               [4] = '{0, 0, 0, 0};
         for (int k = 0; k < 64; k++) if (job.got_level[order[k]] != 0) coded[k/16]++;
         if (c == 0 && coded[0] > 0 && coded[1] == 0 && coded[2] == 0 && coded[3] > 0)
           reached[c][m]++;
@@ -3257,11 +3257,11 @@ module dtq_tb_top;
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDz, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
     for (int round = 0; round < 4; round++) begin
-      dtq_tb_job victim;
-      dtq_tb_job waiting[$];
+      dtq_tb_job   victim;
+      dtq_tb_job   waiting    [$];
       dtq_metric_t metric;
-      string stage;
-      bit after_page;
+      string       stage;
+      bit          after_page;
       env.set_ready(ReadyStall);
       void'(issue(ProfileDense, 2, 2, 0, 30, MethodRdoq));
       victim = issue(ProfileDense, 5, 5, 0, 28 + round, round[0] ? MethodRdoq : MethodDq);
@@ -3315,10 +3315,10 @@ module dtq_tb_top;
 
   task automatic run_test(string name);
     string base = name;
-    int length = name.len();
+    int    length = name.len();
     if (length > 7 && name.substr(length - 7, length - 1) == "_scalar") begin
       scalar_only = 1;
-      base = name.substr(0, length - 8);
+      base        = name.substr(0, length - 8);
       if (!has_scalar_variant(base)) begin
         dtq_tb_log::error($sformatf("test %s has no scalar variant", base));
         return;
@@ -3412,7 +3412,7 @@ module dtq_tb_top;
     $readmemh({case_dir, "/table_image_b8.hex"}, image_b8);
     begin
       int fd;
-      fd = $fopen({case_dir, "/table_image_b10_lists.hex"}, "r");
+      fd            = $fopen({case_dir, "/table_image_b10_lists.hex"}, "r");
       lists_present = fd != 0;
       if (fd != 0) begin
         $fclose(fd);
@@ -3445,7 +3445,7 @@ module dtq_tb_top;
   // so that one of them meets a JOB_ERROR event in its cycle
   task automatic test_irq_clear_event();
     logic [31:0] value;
-    int started;
+    int          started;
     bring_up();
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDz, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
@@ -3477,17 +3477,17 @@ module dtq_tb_top;
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDz, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
     for (int round = 0; round < 4; round++) begin
-      dtq_tb_job jobs[$];
-      bit sent[$];
-      int left;
-      longint deadline;
+      dtq_tb_job jobs     [$];
+      bit        sent     [$];
+      int        left;
+      longint    deadline;
       env.set_ready(ReadyStall);
       void'(issue(ProfileDense, 2, 2, 0, 30, MethodRdoq));
       for (int i = 0; i < 24; i++) begin
         jobs.push_back(issue(ProfileDense, 5, 5, 0, 30, round[0] ? MethodRdoq : MethodDq));
         sent.push_back(0);
       end
-      left = jobs.size();
+      left     = jobs.size();
       deadline = now() + 30000;
       while (now() < deadline && left > 0) begin
         @(negedge clk);
@@ -3525,7 +3525,7 @@ module dtq_tb_top;
   // saturates at 2^48 - 1 for every job above the lowest QPs
   task automatic test_lambda_saturation();
     dtq_tb_tables t = make_set(2, 10);
-    int result;
+    int           result;
     for (int i = 0; i < 76; i++) begin
       t.words[12+2*i] = 32'h0001_0000;
       t.words[13+2*i] = 32'hFFFF_FFFF;
@@ -3539,8 +3539,19 @@ module dtq_tb_top;
     env.set_ready(ReadyNinety);
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodRdoq, 0, 1, 31, 1, 2));
     for (int i = 0; i < 24; i++)
-    void'(issue(ProfileRandom, 2 + i % 4, 2 + (i / 4) % 4, i % 3, 20 + (43 * i) / 23, 1 + i % 3, 0,
-                i % 2, 31, 0, 2));
+      void'(issue(
+          ProfileRandom,
+          2 + i % 4,
+          2 + (i / 4) % 4,
+          i % 3,
+          20 + (43 * i) / 23,
+          1 + i % 3,
+          0,
+          i % 2,
+          31,
+          0,
+          2
+      ));
     env.wait_idle(400000);
   endtask
 
@@ -3608,12 +3619,12 @@ module dtq_tb_top;
   endtask
 
   task automatic test_cancel_metric_waiting();
-    int sizes[MetricRounds][2] = '{'{3, 3}, '{2, 2}, '{4, 4}, '{3, 2}};
+    int          sizes           [MetricRounds][2] = '{'{3, 3}, '{2, 2}, '{4, 4}, '{3, 2}};
     dtq_metric_t metric;
-    string what;
-    int offered = 0;
-    int behind = 0;
-    int after_tiles = 0;
+    string       what;
+    int          offered = 0;
+    int          behind = 0;
+    int          after_tiles = 0;
     bring_up();
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDz, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
@@ -3623,9 +3634,9 @@ module dtq_tb_top;
     for (int round = 0; round < MetricRounds; round++) begin
       dtq_tb_job head;
       dtq_tb_job job;
-      dtq_tb_job queued[3];
-      int log2w = sizes[round][0];
-      int log2h = sizes[round][1];
+      dtq_tb_job queued                  [3];
+      int        log2w = sizes[round][0];
+      int        log2h = sizes[round][1];
 
       // Own metric beat offered: the tile streams hold the head job's tiles,
       // so the job's first TVALID is its metric beat
@@ -3796,7 +3807,7 @@ module dtq_tb_top;
                              ref bit corrected, output bit waited, output longint dispatched);
     longint deadline = now() + 20000;
     longint predicted = -1;
-    waited = 0;
+    waited     = 0;
     dispatched = -1;
     while (env.probe.dispatch_log.size() < index && now() < deadline) @(negedge clk);
     while (job.first_coef_cycle < 0 && now() < deadline) @(negedge clk);
@@ -3826,22 +3837,22 @@ module dtq_tb_top;
   endtask
 
   task automatic test_dispatch_report_offer();
-    int sizes[4][2] = '{'{3, 3}, '{3, 2}, '{2, 3}, '{4, 2}};
-    int distance[$];
-    int waited_count = 0;
-    int near_report = 0;
+    int     sizes            [4] [2] = '{'{3, 3}, '{3, 2}, '{2, 3}, '{4, 2}};
+    int     distance         [$];
+    int     waited_count = 0;
+    int     near_report = 0;
     longint correction = 0;
-    bit corrected = 0;
-    string text = "";
+    bit     corrected = 0;
+    string  text = "";
     bring_up();
     env.set_ready(ReadyAlways);
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
 
     for (int wave = 0; wave < OfferWaves; wave++) begin
-      dtq_tb_job larges[$];
-      dtq_tb_job probes[$];
-      int first = env.probe.dispatch_log.size();
+      dtq_tb_job larges                                [$];
+      dtq_tb_job probes                                [$];
+      int        first = env.probe.dispatch_log.size();
 
       // 32x32 and 32x16 blocks in the slots, 16x16 blocks queued behind them
       for (int i = 0; i < NumLaneSlots; i++)
@@ -3867,8 +3878,8 @@ module dtq_tb_top;
       end
 
       foreach (probes[k]) begin
-        int target = OfferTargets[(OfferProbes*wave+k)%6];
-        bit waited;
+        int     target = OfferTargets[(OfferProbes*wave+k)%6];
+        bit     waited;
         longint dispatched;
         offer_probe(probes[k], first + larges.size() + k, target, correction, corrected, waited,
                     dispatched);
@@ -3959,22 +3970,22 @@ module dtq_tb_top;
   endfunction
 
   task automatic test_soak_random();
-    dtq_tb_shape_t shapes[$];
-    dtq_tb_job jobs[$];
-    dtq_tb_soak_cancel_t cancels[$];
-    int strangers = 0;
-    int percents[SoakPhases];
-    int phase_cycles[SoakPhases];
-    int phase = 0;
-    longint phase_end;
-    longint started;
-    longint deadline;
-    longint coefficients = 0;
-    int methods[2][4] = '{'{0, 0, 0, 0}, '{0, 0, 0, 0}};
-    int sent = 0;
-    int on_valid = 0;
-    logic [31:0] done_count;
-    logic [31:0] drop_count;
+    dtq_tb_shape_t              shapes           [         $];
+    dtq_tb_job                  jobs             [         $];
+    dtq_tb_soak_cancel_t        cancels          [         $];
+    int                         strangers = 0;
+    int                         percents         [SoakPhases];
+    int                         phase_cycles     [SoakPhases];
+    int                         phase = 0;
+    longint                     phase_end;
+    longint                     started;
+    longint                     deadline;
+    longint                     coefficients = 0;
+    int                         methods          [         2] [4] = '{'{0, 0, 0, 0}, '{0, 0, 0, 0}};
+    int                         sent = 0;
+    int                         on_valid = 0;
+    logic                [31:0] done_count;
+    logic                [31:0] drop_count;
     bring_up();
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
@@ -4016,7 +4027,7 @@ module dtq_tb_top;
       methods[shapes[i].ts][method]++;
       if ($urandom_range(99) < SoakCancelPercent) begin
         dtq_tb_soak_cancel_t c;
-        int kind = $urandom_range(3);
+        int                  kind = $urandom_range(3);
         c.job = job;
         c.on_valid = kind == 3;
         c.delay = kind == 0 ? $urandom_range(40) : kind == 1 ? $urandom_range(600, 41) :
@@ -4027,7 +4038,7 @@ module dtq_tb_top;
       end
     end
     foreach (percents[p]) begin
-      percents[p] = $urandom_range(95, 30);
+      percents[p]     = $urandom_range(95, 30);
       phase_cycles[p] = $urandom_range(8000, 1000);
     end
     foreach (methods[t, m])
@@ -4036,7 +4047,7 @@ module dtq_tb_top;
                           "soak_random: no job of method %0d with transform skip %0d", m, t));
 
     // Traffic
-    env.src.gap_percent = 20;
+    env.src.gap_percent    = 20;
     env.issuer.gap_percent = 10;
     env.set_ready(ReadyRandom, percents[0]);
     phase_end = now() + phase_cycles[0];

@@ -16,10 +16,10 @@ module dtq_coef_pages_check
     input logic [JobIdW-1:0] take_job_i,
     input logic [       1:0] take_index_i,
 
-    input logic                              end_valid_i,
-    input logic [     JobIdW-1:0]            end_job_i,
-    input logic                              end_hold_i,
-    input logic [            2:0]            end_credits_i,
+    input logic              end_valid_i,
+    input logic [JobIdW-1:0] end_job_i,
+    input logic              end_hold_i,
+    input logic [       2:0] end_credits_i,
 
     input logic              cancel_free_valid_i,
     input logic [JobIdW-1:0] cancel_free_job_i,
@@ -41,20 +41,20 @@ module dtq_coef_pages_check
   // ===========================================================================
   // A page is in the pool or owned by one job, from the take of the spare
   // until the end of a block that returns it, a cancel free or a reader free.
-  logic [NumPages-1:0]                             owned_q;
-  logic [NumPages-1:0]                             pool_q;
-  logic [ NumJobs-1:0][MaxJobPages-1:0]            taken_q;
-  logic [ NumJobs-1:0][MaxJobPages-1:0][PageW-1:0] table_q;
-  logic [ NumJobs-1:0]                             holds_q;
-  logic [ NumJobs-1:0][             2:0]           hold_count_q;
-  logic [PageCountW-1:0]                           credits_q;
-  logic [    WaitW-1:0]                            rd_wait_q;
+  logic [  NumPages-1:0]                             owned_q;
+  logic [  NumPages-1:0]                             pool_q;
+  logic [   NumJobs-1:0][MaxJobPages-1:0]            taken_q;
+  logic [   NumJobs-1:0][MaxJobPages-1:0][PageW-1:0] table_q;
+  logic [   NumJobs-1:0]                             holds_q;
+  logic [   NumJobs-1:0][            2:0]            hold_count_q;
+  logic [PageCountW-1:0]                             credits_q;
+  logic [     WaitW-1:0]                             rd_wait_q;
 
   // Reader free granted in this cycle
-  logic                                  rd_grant;
-  logic [JobIdW-1:0]                     rd_job;
-  logic                                  rd_multi;
-  logic                                  rd_unasked;
+  logic                                              rd_grant;
+  logic [    JobIdW-1:0]                             rd_job;
+  logic                                              rd_multi;
+  logic                                              rd_unasked;
 
   always_comb begin
     rd_grant = 1'b0;
@@ -70,10 +70,10 @@ module dtq_coef_pages_check
   end
 
   // Releases of this cycle
-  logic                cancel_release;
-  logic                rd_release;
-  logic [NumPages-1:0] release_mask;
-  logic [NumPages-1:0] take_mask;
+  logic                  cancel_release;
+  logic                  rd_release;
+  logic [  NumPages-1:0] release_mask;
+  logic [  NumPages-1:0] take_mask;
   logic [PageCountW-1:0] credits;
 
   assign cancel_release = cancel_free_valid_i && holds_q[cancel_free_job_i];
@@ -161,18 +161,21 @@ module dtq_coef_pages_check
   // ===========================================================================
   // Properties
   // ===========================================================================
-  CoefSpareUnowned : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !spare_valid_o || !owned_q[spare_page_o]);
-  CoefSpareShown : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  CoefSpareUnowned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !spare_valid_o || !owned_q[spare_page_o]);
+  CoefSpareShown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       ((pool_q & ~owned_q) == '0) || spare_valid_o);
-  CoefTableShown : assert property (@(posedge clk_i) disable iff (!rst_ni) table_ok);
-  CoefCreditsOnce : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  CoefTableShown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) table_ok);
+  CoefCreditsOnce :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       (pages_freed_valid_o == (credits_q != '0))
       && (!pages_freed_valid_o || (pages_freed_count_o == credits_q)));
-  CoefReaderGrant : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !rd_multi && !rd_unasked);
-  CoefReaderProgress : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(rd_wait_q) < NumLanes);
+  CoefReaderGrant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rd_multi && !rd_unasked);
+  CoefReaderProgress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(rd_wait_q) < NumLanes);
 
 endmodule
 

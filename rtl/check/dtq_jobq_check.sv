@@ -8,9 +8,9 @@ module dtq_jobq_check
   import dtq_pkg::*;
 #(
     // Cycles a dispatchable job may wait with a slot ready and every ring empty
-    parameter int unsigned DispBound   = NumJobs + 3,
+    parameter int unsigned DispBound    = NumJobs + 3,
     // Cycles a finished head job may wait for its retirement
-    parameter int unsigned RetireBound = 3,
+    parameter int unsigned RetireBound  = 3,
     // Cycles an abandon may stay pending while its job is not offered
     parameter int unsigned AbandonBound = 2 * NumJobs - 1
 ) (
@@ -39,7 +39,7 @@ module dtq_jobq_check
     input logic          [NumLaneSlots-1:0] disp_ready_i,
     input dtq_dispatch_t                    disp_o,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic          [  RingCountW-1:0] ring_free_i    [NumLanes],
+    input logic          [  RingCountW-1:0] ring_free_i [NumLanes],
 
     input logic               abandon_valid_o,
     input logic [ JobIdW-1:0] abandon_job_o,
@@ -93,9 +93,9 @@ module dtq_jobq_check
   assign alloc_job = tail_seen_q;
 
   always_comb begin
-    alloc_mask  = '0;
-    retire_mask = '0;
-    alloc_mask[alloc_job] = alloc;
+    alloc_mask                = '0;
+    retire_mask               = '0;
+    alloc_mask[alloc_job]     = alloc;
     retire_mask[retire_job_o] = retire_valid_o;
   end
 
@@ -128,7 +128,7 @@ module dtq_jobq_check
   // At most two descriptors are taken and not yet shown in the ring: one in the
   // input register and one admitted in the cycle before.
   logic            desc_fire;
-  logic [TagW-1:0] tag_fifo_q[2];
+  logic [TagW-1:0] tag_fifo_q   [2];
   logic [     1:0] tag_count_q;
   logic            tag_overflow;
 
@@ -166,7 +166,7 @@ module dtq_jobq_check
   logic [NumJobs-1:0] consumed_q;
   logic [NumJobs-1:0] dispatched_q;
   logic [NumJobs-1:0] abandoned_q;
-  logic [NumJobs-1:0] done_q      [3];
+  logic [NumJobs-1:0] done_q       [3];
   logic [NumJobs-1:0] held_q;
   logic [NumJobs-1:0] ok_prev_q;
   logic               busy_q;
@@ -366,7 +366,7 @@ module dtq_jobq_check
       disp_wait_q   <= '0;
       retire_wait_q <= '0;
     end else begin
-      disp_wait_q   <= disp_wait ? disp_wait_q + WaitW'(disp_wait_q < WaitW'(DispBound)) : '0;
+      disp_wait_q <= disp_wait ? disp_wait_q + WaitW'(disp_wait_q < WaitW'(DispBound)) : '0;
       retire_wait_q <= retire_wait ? retire_wait_q + WaitW'(retire_wait_q < WaitW'(RetireBound)) : '0;
     end
   end
@@ -375,73 +375,92 @@ module dtq_jobq_check
   // Properties
   // ===========================================================================
   // Admission
-  JobqTailStep : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  JobqTailStep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !alloc || (tail_o == tail_seen_q + JobIdW'(1)));
-  JobqAllocFree : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !alloc || !live_q[alloc_job]);
-  JobqAllocAccepted : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  JobqAllocFree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !alloc || !live_q[alloc_job]);
+  JobqAllocAccepted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !alloc || ((tag_count_q != '0) && (job_info_o[alloc_job].tag == tag_fifo_q[0])));
-  JobqAcceptedBound : assert property (@(posedge clk_i) disable iff (!rst_ni) !tag_overflow);
-  JobqRingShown : assert property (@(posedge clk_i) disable iff (!rst_ni) shown == live);
-  JobqHeadShown : assert property (@(posedge clk_i) disable iff (!rst_ni) head_o == head_q);
+  JobqAcceptedBound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !tag_overflow);
+  JobqRingShown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) shown == live);
+  JobqHeadShown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_o == head_q);
 
   // Announcement
-  JobqAnnounceOnce : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  JobqAnnounceOnce :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !blk_job_valid_o || (live[blk_job_o.job] && !announced_q[blk_job_o.job]));
-  JobqAnnounceOrder : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !blk_job_valid_o || ann_order_ok);
+  JobqAnnounceOrder :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !blk_job_valid_o || ann_order_ok);
 
   // Dispatch
-  JobqDispOneSlot : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  JobqDispOneSlot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       (disp_valid_o & (disp_valid_o - 1'b1)) == '0);
-  JobqDispOnce : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  JobqDispOnce :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !disp_fire || (live[disp_job] && !dispatched_q[disp_job]));
-  JobqDispOrder : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !disp_fire || disp_order_ok);
-  JobqDispAnnounced : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  JobqDispOrder :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !disp_fire || disp_order_ok);
+  JobqDispAnnounced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !disp_fire || (announced_q[disp_job] && !ann_drop_q[disp_job]));
-  JobqOfferOk : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !offer_new || ok_prev_q[disp_job]);
-  JobqDispProgress : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      disp_wait_q < WaitW'(DispBound));
+  JobqOfferOk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !offer_new || ok_prev_q[disp_job]);
+  JobqDispProgress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) disp_wait_q < WaitW'(DispBound));
 
   // Abandon
-  JobqAbandonOnce : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  JobqAbandonOnce :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !abandon_valid_o || (live[abandon_job_o] && !abandoned_q[abandon_job_o]));
-  JobqAbandonStatus : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  JobqAbandonStatus :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !abandon_valid_o || cancelled[abandon_job_o]
       || (len_error[abandon_job_o] && dispatched_q[abandon_job_o]));
-  JobqAbandonNotOffered : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !abandon_valid_o || !offered_abandon);
+  JobqAbandonNotOffered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !abandon_valid_o || !offered_abandon);
   // The status changes at least one cycle ahead of the abandon
-  JobqAbandonAfterStatus : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  JobqAbandonAfterStatus :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !abandon_valid_o || !ok_prev_q[abandon_job_o]);
-  JobqAbandonBound : assert property (@(posedge clk_i) disable iff (!rst_ni) !abandon_late);
+  JobqAbandonBound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !abandon_late);
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane_copy
-    JobqLaneAbandonCopy : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    JobqLaneAbandonCopy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
         (lane_abandon_valid_o[l] == abandon_valid_o)
         && (!abandon_valid_o || (lane_abandon_job_o[l] == abandon_job_o)));
   end
 
   // Cancel outcome
-  JobqCancelOutcome : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  JobqCancelOutcome :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       ((cancel_done_o || cancel_drop_o) == cancel_fire_q) && !(cancel_done_o && cancel_drop_o));
-  JobqCancelDoneMatch : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cancel_done_o == (newly_cancelled != '0));
+  JobqCancelDoneMatch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cancel_done_o == (newly_cancelled != '0));
 
   // Retirement
-  JobqRetireOrder : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  JobqRetireOrder :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !retire_valid_o || (retire_job_o == head_q));
-  JobqRetireDone : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !retire_valid_o || retire_ok);
-  JobqRetireDispatched : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  JobqRetireDone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !retire_valid_o || retire_ok);
+  JobqRetireDispatched :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !retire_valid_o || !status_ok[head_q] || dispatched_q[head_q]);
-  JobqRetireAbandoned : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  JobqRetireAbandoned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !retire_valid_o || (abandoned_q[head_q] == abandon_due));
-  JobqRetireNotAbandoning : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  JobqRetireNotAbandoning :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !retire_valid_o || !abandon_valid_o || (abandon_job_o != retire_job_o));
-  JobqRetireProgress : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      retire_wait_q < WaitW'(RetireBound));
+  JobqRetireProgress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire_wait_q < WaitW'(RetireBound));
 
 endmodule
 

@@ -137,18 +137,21 @@ module dtq_surv_check
   // ===========================================================================
   // Properties
   // ===========================================================================
-  SurvGrantOne : assert property (@(posedge clk_i) disable iff (!rst_ni) !gnt_multi);
-  SurvGrantRequested : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (gnt & ~req) == '0);
-  SurvGrantPagesFree : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (taken & ~free_q) == '0);
-  SurvGrantPagesDistinct : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      &new_distinct);
-  SurvOneOwner : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  SurvGrantOne :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !gnt_multi);
+  SurvGrantRequested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt & ~req) == '0);
+  SurvGrantPagesFree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (taken & ~free_q) == '0);
+  SurvGrantPagesDistinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &new_distinct);
+  SurvOneOwner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !writing_overlap && ((writing_any & owed_q) == '0));
-  SurvFreeShown : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      free_pages_o == free_now);
-  SurvGrantWhenFree : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  SurvFreeShown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_pages_o == free_now);
+  SurvGrantWhenFree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(|req) || (32'(free_count) < MaxJobPages) || (|gnt));
 
 endmodule

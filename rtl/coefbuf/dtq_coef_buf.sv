@@ -339,7 +339,8 @@ module dtq_coef_buf
   // Assertions
   // ---------------------------------------------------------------------------
   `DTQ_ASSERT(OneGrantPerReader, $countones(rd_grant) == $countones(bank_grant))
-  `DTQ_ASSERT(WrittenAfterStart, written_valid && blk_start_valid_o |-> written_job != blk_start_job_o)
+  `DTQ_ASSERT(WrittenAfterStart,
+              written_valid && blk_start_valid_o |-> written_job != blk_start_job_o)
 
 `ifndef SYNTHESIS
   // Blocks that ended with a length error are never read

@@ -166,8 +166,8 @@ module dtq_coef_pages
   end
 
   assign freed_mask = cancel_mask | writer_mask | reader_mask;
-  assign refill = first_valid && (!spare_valid_q || take_i);
-  assign free_d = (free_q & ~(refill ? (NumPages'(1) << first_page) : '0)) | freed_mask;
+  assign refill     = first_valid && (!spare_valid_q || take_i);
+  assign free_d     = (free_q & ~(refill ? (NumPages'(1) << first_page) : '0)) | freed_mask;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -63,7 +63,7 @@ module dtq_coef_reader
   assign rd_req_ready_o = alive_q && rd_req_valid_i && idle[rd_req_i.slot];
 
   always_comb begin
-    start = '0;
+    start                = '0;
     start[rd_req_i.slot] = rd_req_valid_i && rd_req_ready_o;
   end
 
@@ -82,7 +82,7 @@ module dtq_coef_reader
   assign row_o        = rd_row[bank_sel];
 
   always_comb begin
-    rd_grant = '0;
+    rd_grant           = '0;
     rd_grant[bank_sel] = bank_grant_i;
   end
 
@@ -106,7 +106,7 @@ module dtq_coef_reader
   end
 
   always_comb begin
-    resp_valid = '0;
+    resp_valid                   = '0;
     resp_valid[bank_resp_slot_q] = bank_resp_valid_i;
   end
 

@@ -144,20 +144,20 @@ module dtq_coef_walker
   logic                            entry_ready;
   dtq_coef_rd_entry_t              entry_head;
 
-  assign start_lw    = cg_log(req_i.hdr.cgs_w);
-  assign start_lh    = cg_log(req_i.hdr.cgs_h);
+  assign start_lw = cg_log(req_i.hdr.cgs_w);
+  assign start_lh = cg_log(req_i.hdr.cgs_h);
   assign start_count = (CgIdxW + 1)'(1) << ({1'b0, start_lw} + {1'b0, start_lh});
-  assign start_top   = CgIdxW'(start_count - 1'b1);
+  assign start_top = CgIdxW'(start_count - 1'b1);
 
-  assign raster    = CgIdxW'({3'b000, y_q} << lw_q) | CgIdxW'(x_q);
-  assign credit    = inflight_q < InflightW'(ReaderDepth);
-  assign sum_done  = info_q.any_sig ? (scan_q == info_q.last_cg + 1'b1) : (scan_q == '0);
+  assign raster = CgIdxW'({3'b000, y_q} << lw_q) | CgIdxW'(x_q);
+  assign credit = inflight_q < InflightW'(ReaderDepth);
+  assign sum_done = info_q.any_sig ? (scan_q == info_q.last_cg + 1'b1) : (scan_q == '0);
   assign tile_done = forward_q ? (scan_q == top_q) : (scan_q == '0);
 
   assign rd_valid_o = written_i[job_q] && ((state_q == WalkSum) || ((state_q == WalkRead) && credit));
   // The bank is offset by the page so that runs of one-tile blocks spread
-  assign rd_bank_o  = raster[1:0] ^ pages_q[raster[5:4]][1:0];
-  assign rd_row_o   = {pages_q[raster[5:4]], raster[3:2]};
+  assign rd_bank_o = raster[1:0] ^ pages_q[raster[5:4]][1:0];
+  assign rd_row_o = {pages_q[raster[5:4]], raster[3:2]};
   assign push_empty = (state_q == WalkEmpty);
 
   // Transform skip walks the whole region forward and reads no tile for its sum alone

@@ -47,13 +47,13 @@ module dtq_coef_writer
     output logic [   SumSqW-1:0] wr_sumsq_o,
 
     // Block matched, last tile, and last tile written
-    output logic                     blk_start_valid_o,
-    output logic [       JobIdW-1:0] blk_start_job_o,
-    output logic                     last_tile_valid_o,
-    output logic [       JobIdW-1:0] last_tile_job_o,
-    output logic [        TileW-1:0] last_tile_o,
-    output logic                     written_valid_o,
-    output logic [       JobIdW-1:0] written_job_o,
+    output logic              blk_start_valid_o,
+    output logic [JobIdW-1:0] blk_start_job_o,
+    output logic              last_tile_valid_o,
+    output logic [JobIdW-1:0] last_tile_job_o,
+    output logic [ TileW-1:0] last_tile_o,
+    output logic              written_valid_o,
+    output logic [JobIdW-1:0] written_job_o,
 
     // Block done
     output logic                       blk_done_valid_o,

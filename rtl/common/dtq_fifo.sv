@@ -5,10 +5,10 @@
 `include "dtq_assert.svh"
 
 module dtq_fifo #(
-    parameter int unsigned Depth = 4,
-    parameter int unsigned Width = 8,
-    localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1,
-    localparam int unsigned CntW = $clog2(Depth + 1)
+    parameter  int unsigned Depth = 4,
+    parameter  int unsigned Width = 8,
+    localparam int unsigned PtrW  = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned CntW  = $clog2(Depth + 1)
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -18,13 +18,13 @@ module dtq_fifo #(
     output logic             out_valid_o,
     input  logic             out_ready_i,
     output logic [Width-1:0] out_data_o,
-    output logic [CntW-1:0]  count_o
+    output logic [ CntW-1:0] count_o
 );
 
-  logic [Width-1:0] mem_q[Depth];
-  logic [PtrW-1:0]  rd_ptr_q;
-  logic [PtrW-1:0]  wr_ptr_q;
-  logic [CntW-1:0]  count_q;
+  logic [Width-1:0] mem_q    [Depth];
+  logic [ PtrW-1:0] rd_ptr_q;
+  logic [ PtrW-1:0] wr_ptr_q;
+  logic [ CntW-1:0] count_q;
   logic             push;
   logic             pop;
 

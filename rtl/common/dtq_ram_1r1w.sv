@@ -5,11 +5,11 @@
 `include "dtq_assert.svh"
 
 module dtq_ram_1r1w #(
-    parameter int unsigned Depth = 64,
-    parameter int unsigned Width = 64,
-    parameter bit WriteStage = 1'b0,
-    parameter bit ReadStage = 1'b0,
-    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Depth      = 64,
+    parameter  int unsigned Width      = 64,
+    parameter  bit          WriteStage = 1'b0,
+    parameter  bit          ReadStage  = 1'b0,
+    localparam int unsigned AddrW      = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -146,7 +146,7 @@ module dtq_ram_1r1w #(
     assign rdata_o = Width'(rdata_padded);
   end else begin : g_model
     // A read of the address written in the same cycle returns the old word
-    logic [Width-1:0] mem_q[Depth];
+    logic [Width-1:0] mem_q   [Depth];
     logic [Width-1:0] rdata_q;
 
     always_ff @(posedge clk_i) begin

@@ -5,8 +5,8 @@
 `include "dtq_assert.svh"
 
 module dtq_ram_1rw #(
-    parameter int unsigned Depth = 256,
-    parameter int unsigned Width = 256,
+    parameter  int unsigned Depth = 256,
+    parameter  int unsigned Width = 256,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
@@ -26,14 +26,14 @@ module dtq_ram_1rw #(
 
   if (UseMacro) begin : g_macro
     // 256 x 256 macros for tile-wide words, 256 x 32 slices otherwise
-    localparam bit          Wide      = (Width % 256 == 0);
-    localparam int unsigned SliceW    = Wide ? 256 : 32;
-    localparam int unsigned Slices    = (Width + SliceW - 1) / SliceW;
-    localparam int unsigned PaddedW   = Slices * SliceW;
+    localparam bit Wide = (Width % 256 == 0);
+    localparam int unsigned SliceW = Wide ? 256 : 32;
+    localparam int unsigned Slices = (Width + SliceW - 1) / SliceW;
+    localparam int unsigned PaddedW = Slices * SliceW;
 
     logic [PaddedW-1:0] wdata_padded;
     logic [PaddedW-1:0] rdata_padded;
-    logic [7:0]         addr_ext;
+    logic [        7:0] addr_ext;
 
     assign wdata_padded = PaddedW'(wdata_i);
     assign addr_ext     = 8'(addr_i);
@@ -63,7 +63,7 @@ module dtq_ram_1rw #(
 `endif
     end
   end else begin : g_model
-    logic [Width-1:0] mem_q[Depth];
+    logic [Width-1:0] mem_q   [Depth];
     logic [Width-1:0] rdata_q;
 
     always_ff @(posedge clk_i) begin

@@ -41,7 +41,7 @@ module dtq_job_dispatch
     output dtq_dispatch_t                        disp_o,
     output logic                                 disp_reported_o,
     output dtq_scaling_list_t                    disp_list_o,
-    input  logic              [      StageW-1:0] slot_left_i [NumLaneSlots],
+    input  logic              [      StageW-1:0] slot_left_i    [NumLaneSlots],
 
     // Scaling list read
     output logic                    sl_rd_en_o,

@@ -51,7 +51,7 @@ module dtq_job_queue
     output dtq_dispatch_t                        disp_o,
     output logic                                 disp_reported_o,
     output dtq_scaling_list_t                    disp_list_o,
-    input  logic              [      StageW-1:0] slot_left_i [NumLaneSlots],
+    input  logic              [      StageW-1:0] slot_left_i    [NumLaneSlots],
 
     // Scaling list read
     output logic                    sl_rd_en_o,
@@ -69,8 +69,8 @@ module dtq_job_queue
     // Abandon broadcast, to the output unit and one copy per lane
     output logic               abandon_valid_o,
     output logic [ JobIdW-1:0] abandon_job_o,
-    output logic               lane_abandon_valid_o [NumLanes],
-    output logic [ JobIdW-1:0] lane_abandon_job_o   [NumLanes],
+    output logic               lane_abandon_valid_o[NumLanes],
+    output logic [ JobIdW-1:0] lane_abandon_job_o  [NumLanes],
     input  logic [NumJobs-1:0] jobs_held_i,
 
     // Output unit
@@ -448,13 +448,13 @@ module dtq_job_queue
         bank_count_q[b] <= '0;
       end
     end else begin
-      tail_q    <= tail_q + JobIdW'(admit);
-      head_q    <= head_q + JobIdW'(retire);
-      ann_ptr_q <= ann_ptr_q + JobIdW'(blk_job_valid_o);
-      blk_ptr_q <= blk_ptr_q + JobIdW'(blk_fire);
+      tail_q     <= tail_q + JobIdW'(admit);
+      head_q     <= head_q + JobIdW'(retire);
+      ann_ptr_q  <= ann_ptr_q + JobIdW'(blk_job_valid_o);
+      blk_ptr_q  <= blk_ptr_q + JobIdW'(blk_fire);
       disp_ptr_q <= disp_ptr_q + JobIdW'(disp_choose || disp_pass);
-      count_q   <= count_q + RingCntW'(admit) - RingCntW'(retire);
-      credits_q <= PageCountW'(credits_sum);
+      count_q    <= count_q + RingCntW'(admit) - RingCntW'(retire);
+      credits_q  <= PageCountW'(credits_sum);
       if (admit && chk_swap) begin
         active_bank_q <= chk_bank;
       end
@@ -693,8 +693,11 @@ module dtq_job_queue
   `DTQ_ASSERT_HANDSHAKE(CancelInHandshake, cancel_valid_i, cancel_ready_o, cancel_tag_i)
   `DTQ_ASSERT(ListBankHeld, disp_busy |-> bank_busy_o[bank_q[disp_job]])
   `DTQ_ASSERT(DispBlockStarted, disp_busy |-> started_q[disp_job])
-  `DTQ_ASSERT(StartBeforeDone, blk_done_valid_i && (status_q[blk_ptr_q] == StatusOk) |-> started_q[blk_ptr_q])
-  `DTQ_ASSERT(StartOfAnnounced, blk_start_valid_i |-> valid_q[blk_start_job_i] && announced_q[blk_start_job_i] && !blk_done_q[blk_start_job_i])
+  `DTQ_ASSERT(StartBeforeDone,
+              blk_done_valid_i && (status_q[blk_ptr_q] == StatusOk) |-> started_q[blk_ptr_q])
+  `DTQ_ASSERT(
+      StartOfAnnounced,
+      blk_start_valid_i |-> valid_q[blk_start_job_i] && announced_q[blk_start_job_i] && !blk_done_q[blk_start_job_i])
   `DTQ_ASSERT(ReadyLowAfterReset, !init_q |-> !desc_ready_o && !cancel_ready_o)
 
   // Ring pointers

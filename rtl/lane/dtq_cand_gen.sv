@@ -56,7 +56,7 @@ module dtq_cand_gen
   function automatic logic [256*RwW-1:0] rw_table();
     longint unsigned weight;
     for (int unsigned i = 0; i < 256; i++) begin
-      weight = (i == 0) ? 64'd1 : 64'(i);
+      weight               = (i == 0) ? 64'd1 : 64'(i);
       rw_table[i*RwW+:RwW] = RwW'((64'd1 << (19 + 32'(log2_floor8(8'(weight))))) / weight);
     end
   endfunction
@@ -543,20 +543,20 @@ module dtq_cand_gen
   // A set-up record takes its configuration from the entry, which no later
   // set-up can overwrite while a record of the entry is in flight
   always_comb begin
-    out_o            = '0;
-    out_o.slot       = meta_q[Stages-1].slot;
-    out_o.parity     = meta_q[Stages-1].parity;
-    out_o.job        = meta_q[Stages-1].job;
-    out_o.setup      = meta_q[Stages-1].setup;
-    out_o.scan_pos   = meta_q[Stages-1].scan_pos;
-    out_o.pos_x      = meta_q[Stages-1].pos_x;
-    out_o.pos_y      = meta_q[Stages-1].pos_y;
-    out_o.blk_first  = meta_q[Stages-1].blk_first;
-    out_o.cg_first   = meta_q[Stages-1].cg_first;
-    out_o.cg_last    = meta_q[Stages-1].cg_last;
-    out_o.blk_last   = meta_q[Stages-1].blk_last;
-    out_o.coef       = meta_q[Stages-1].coef;
-    out_o.weight     = weight_q[Stages-1];
+    out_o           = '0;
+    out_o.slot      = meta_q[Stages-1].slot;
+    out_o.parity    = meta_q[Stages-1].parity;
+    out_o.job       = meta_q[Stages-1].job;
+    out_o.setup     = meta_q[Stages-1].setup;
+    out_o.scan_pos  = meta_q[Stages-1].scan_pos;
+    out_o.pos_x     = meta_q[Stages-1].pos_x;
+    out_o.pos_y     = meta_q[Stages-1].pos_y;
+    out_o.blk_first = meta_q[Stages-1].blk_first;
+    out_o.cg_first  = meta_q[Stages-1].cg_first;
+    out_o.cg_last   = meta_q[Stages-1].cg_last;
+    out_o.blk_last  = meta_q[Stages-1].blk_last;
+    out_o.coef      = meta_q[Stages-1].coef;
+    out_o.weight    = weight_q[Stages-1];
     if (meta_q[Stages-1].setup) begin
       out_o.cfg = out_cfg;
     end else begin

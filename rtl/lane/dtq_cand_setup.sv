@@ -86,31 +86,31 @@ module dtq_cand_setup
   // ---------------------------------------------------------------------------
   // Block set-up, held per slot and block parity
   // ---------------------------------------------------------------------------
-  logic                                 setup_go;
-  dtq_job_flags_t                       setup_flags;
-  entry_t                               in_entry;
-  entry_t                               out_entry;
-  logic                                 setup_valid_q;
-  entry_t                               setup_entry_q;
-  dtq_lane_cfg_t                        setup_lane_q;
-  cand_mode_e                           setup_mode_q;
-  logic                                 setup_flat_q;
-  logic           [       RaW-1:0]      setup_recip_q;
-  logic           [    ScaleW-1:0]      setup_scale_q;
-  logic signed    [           6:0]      setup_exact_shift_q;
-  logic signed    [           6:0]      setup_v_shift_q;
-  logic           [           8:0]      setup_dz_q;
-  logic           [          15:0]      setup_il_mant_q;
-  logic signed    [           9:0]      setup_il_exp_q;
-  logic           [          15:0]      setup_ds_mant_q;
-  logic signed    [           9:0]      setup_ds_exp_q;
-  logic           [           4:0]      setup_mag_bits_q;
-  logic           [           3:0]      setup_region_q;
-  logic           [CostPointW-1:0]      setup_fb;
-  cand_cfg_t                            cfg_q               [NumEntries];
-  dtq_lane_cfg_t                        lane_cfg_q          [NumEntries];
-  logic           [NumEntries-1:0]      configured_q;
-  logic           [NumEntries-1:0]      pending_q;
+  logic                            setup_go;
+  dtq_job_flags_t                  setup_flags;
+  entry_t                          in_entry;
+  entry_t                          out_entry;
+  logic                            setup_valid_q;
+  entry_t                          setup_entry_q;
+  dtq_lane_cfg_t                   setup_lane_q;
+  cand_mode_e                      setup_mode_q;
+  logic                            setup_flat_q;
+  logic           [       RaW-1:0] setup_recip_q;
+  logic           [    ScaleW-1:0] setup_scale_q;
+  logic signed    [           6:0] setup_exact_shift_q;
+  logic signed    [           6:0] setup_v_shift_q;
+  logic           [           8:0] setup_dz_q;
+  logic           [          15:0] setup_il_mant_q;
+  logic signed    [           9:0] setup_il_exp_q;
+  logic           [          15:0] setup_ds_mant_q;
+  logic signed    [           9:0] setup_ds_exp_q;
+  logic           [           4:0] setup_mag_bits_q;
+  logic           [           3:0] setup_region_q;
+  logic           [CostPointW-1:0] setup_fb;
+  cand_cfg_t                       cfg_q               [NumEntries];
+  dtq_lane_cfg_t                   lane_cfg_q          [NumEntries];
+  logic           [NumEntries-1:0] configured_q;
+  logic           [NumEntries-1:0] pending_q;
 
   assign in_entry = {in_slot_i, in_parity_i};
   assign out_entry = {out_slot_i, out_parity_i};
@@ -187,8 +187,8 @@ module dtq_cand_setup
     // Fields of the cost point
     if (setup_valid_q) begin
       lane_cfg_q[setup_entry_q].rate_shift <= cost_rate_shift(setup_fb);
-      cfg_q[setup_entry_q].zero_shift <= setup_il_exp_q + 10'(signed'({5'b0, setup_fb}));
-      cfg_q[setup_entry_q].dist_shift <= cost_dist_shift(setup_ds_exp_q, setup_fb);
+      cfg_q[setup_entry_q].zero_shift      <= setup_il_exp_q + 10'(signed'({5'b0, setup_fb}));
+      cfg_q[setup_entry_q].dist_shift      <= cost_dist_shift(setup_ds_exp_q, setup_fb);
     end
   end
 

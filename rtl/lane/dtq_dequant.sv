@@ -317,10 +317,10 @@ module dtq_dequant
   logic             res_held_valid;
   dtq_result_tile_t res_held;
 
-  assign res_push = s3_valid_q && s3_meta_q.half && (res_held_valid || !res_ready_i);
+  assign res_push    = s3_valid_q && s3_meta_q.half && (res_held_valid || !res_ready_i);
   assign res_valid_o = res_held_valid || (s3_valid_q && s3_meta_q.half);
-  assign res_o = res_held_valid ? res_held : res_push_data;
-  assign res_pop = res_valid_o && res_ready_i;
+  assign res_o       = res_held_valid ? res_held : res_push_data;
+  assign res_pop     = res_valid_o && res_ready_i;
 
   dtq_fifo #(
       .Depth(ResDepth),

@@ -122,7 +122,7 @@ module dtq_group_cost
 
   // The summary is complete in the cycle after the CG's second beat
   always_comb begin
-    c0_scan = '0;
+    c0_scan        = '0;
     c0_scan.parity = ^sum_odd_q;
     for (int i = TileCoefs - 1; i >= 0; i--) begin
       if (sum_nz_q[i]) begin

@@ -21,7 +21,7 @@ module dtq_lane
     input  logic                             rep_valid_i,
     input  logic              [  JobIdW-1:0] rep_job_i,
     input  dtq_blk_info_t                    rep_info_i,
-    output logic              [  StageW-1:0] slot_left_o [NumSlots],
+    output logic              [  StageW-1:0] slot_left_o    [NumSlots],
 
     // CG reader
     output logic                       rd_req_valid_o,

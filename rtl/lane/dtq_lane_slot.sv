@@ -21,9 +21,9 @@ module dtq_lane_slot
     input  dtq_scaling_list_t disp_list_i,
 
     // Block reports of the coefficient writer, length errors excluded
-    input logic                rep_valid_i,
-    input logic [JobIdW-1:0]   rep_job_i,
-    input dtq_blk_info_t       rep_info_i,
+    input logic                       rep_valid_i,
+    input logic          [JobIdW-1:0] rep_job_i,
+    input dtq_blk_info_t              rep_info_i,
 
     // Reader request, presented on the lane's shared port
     output logic        req_valid_o,
@@ -153,7 +153,7 @@ module dtq_lane_slot
   logic              [          1:0]                    rep_hit;
   logic              [          1:0]                    apply;
   dtq_blk_info_t     [          1:0]                    apply_info;
-  logic              [          1:0][     CgIdxW:0]     apply_cgs;
+  logic              [          1:0][         CgIdxW:0] apply_cgs;
 
   assign dispatch = disp_valid_i && disp_ready_o;
   assign disp_ready_o = out_of_reset_q && (state_q[fill_q] == EntryFree);
@@ -171,8 +171,8 @@ module dtq_lane_slot
   // Transform skip runs over the whole region, other blocks from their last possible CG
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      logic take_disp;
-      logic ts;
+      logic            take_disp;
+      logic            ts;
       logic [CgIdxW:0] region;
       take_disp = dispatch && (fill_q == 1'(p));
       rep_hit[p] = rep_valid_i && (rep_job_i == disp_q[p].job) && (state_q[p] == EntryWait);
@@ -277,7 +277,7 @@ module dtq_lane_slot
     state_d = state_q;
     for (int p = 0; p < 2; p++) begin
       logic setup_now;
-      setup_now = issue_setup && (set_par == 1'(p));
+      setup_now       = issue_setup && (set_par == 1'(p));
       setup_done_d[p] = setup_done_q[p] || setup_now;
       unique case (state_q[p])
         EntryFree: begin
@@ -337,7 +337,7 @@ module dtq_lane_slot
       // pages follow the request, so that a block waiting behind the running
       // one does not hold survivor pages early.
       if (apply[p]) begin
-        state_d[p] = apply_info[p].any_sig ? EntryAlloc : EntryRequest;
+        state_d[p]      = apply_info[p].any_sig ? EntryAlloc : EntryRequest;
         setup_done_d[p] = 1'b0;
       end
 
@@ -430,8 +430,8 @@ module dtq_lane_slot
       end
 
       for (int p = 0; p < 2; p++) begin
-        state_q[p]      <= state_d[p];
-        run_q[p]        <= (state_d[p] == EntryRun);
+        state_q[p] <= state_d[p];
+        run_q[p] <= (state_d[p] == EntryRun);
         setup_q[p]      <= ((state_d[p] == EntryAlloc) || (state_d[p] == EntrySetup)) && !setup_done_d[p];
         setup_done_q[p] <= setup_done_d[p];
 
@@ -569,13 +569,14 @@ module dtq_lane_slot
       tile_take && tile_load && disp_q[tile_own_q].params.hdr.ts && !tile_i.first |-> tile_i.cg_scan == next_cg)
   `DTQ_ASSERT(IssueInRegion, issue_pos |-> ({1'b0, rec_o.scan_pos} < {region_cgs, 4'd0}))
   `DTQ_ASSERT(PositionOfRunningEntry, issue_pos |-> state_q[tile_par_q] == EntryRun)
-  `DTQ_ASSERT(SetupOfWaitingEntry,
-              issue_setup |-> state_q[set_par] inside {EntryAlloc, EntrySetup})
+  `DTQ_ASSERT(SetupOfWaitingEntry, issue_setup |-> state_q[set_par] inside {EntryAlloc, EntrySetup})
   for (genvar p = 0; p < 2; p++) begin : g_report_assert
     `DTQ_ASSERT(ReportOnce,
                 rep_valid_i && (rep_job_i == disp_q[p].job) |-> state_q[p] inside {EntryFree, EntryWait, EntryDrain})
   end
-  `DTQ_ASSERT(RequestOfReportedEntry, req_valid_o |-> state_q[req_par] inside {EntryRequest, EntryAlloc, EntrySetup, EntryRun, EntryDrain})
+  `DTQ_ASSERT(
+      RequestOfReportedEntry,
+      req_valid_o |-> state_q[req_par] inside {EntryRequest, EntryAlloc, EntrySetup, EntryRun, EntryDrain})
   `DTQ_ASSERT(
       FinishIntoWaitingEntry,
       fin_valid_i |-> (state_q[fin_parity_i] == EntryLoop) && (disp_q[fin_parity_i].job == fin_job_i))
@@ -601,7 +602,9 @@ module dtq_lane_slot
   `DTQ_COVER(BothEntriesQueued, queued_o == 2'b11)
   `DTQ_COVER(AbandonQueued, hit[0] && state_q[0] == EntryQueued)
   `DTQ_COVER(AbandonWaiting, hit[0] && state_q[0] == EntryWait)
-  `DTQ_COVER(ReportWhileOffered, disp_valid_i && !dispatch && rep_valid_i && (rep_job_i == disp_i.job))
-  `DTQ_COVER(ReportAtDispatch, dispatch && !disp_reported_i && rep_valid_i && (rep_job_i == disp_i.job))
+  `DTQ_COVER(ReportWhileOffered,
+             disp_valid_i && !dispatch && rep_valid_i && (rep_job_i == disp_i.job))
+  `DTQ_COVER(ReportAtDispatch,
+             dispatch && !disp_reported_i && rep_valid_i && (rep_job_i == disp_i.job))
 
 endmodule

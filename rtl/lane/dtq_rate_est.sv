@@ -139,13 +139,13 @@ module dtq_rate_est
 
   typedef logic [BlkW-1:0] blk_t;
 
-  dtq_lane_cfg_t                       cfg_q     [NumBlks];
-  logic          [CostPointW-1:0]      point_q   [NumBlks];
-  logic          [   NumBlks-1:0]      set_up_q;
-  blk_t                                blk_a;
-  logic                                setup_a;
-  logic                                cfg_write;
-  logic                                blk_end_a;
+  dtq_lane_cfg_t                  cfg_q     [NumBlks];
+  logic          [CostPointW-1:0] point_q   [NumBlks];
+  logic          [   NumBlks-1:0] set_up_q;
+  blk_t                           blk_a;
+  logic                           setup_a;
+  logic                           cfg_write;
+  logic                           blk_end_a;
 
   assign blk_a     = {cand_i.slot, cand_i.parity};
   assign setup_a   = cand_valid_i && cand_i.setup;
@@ -283,29 +283,29 @@ module dtq_rate_est
   assign group_y = dtq_last_group(cand_i.pos_y);
 
   always_comb begin
-    a_d                = '0;
-    a_d.hdr.slot       = cand_i.slot;
-    a_d.hdr.parity     = cand_i.parity;
-    a_d.hdr.job        = cand_i.job;
-    a_d.hdr.setup      = cand_i.setup;
-    a_d.hdr.blk_first  = cand_i.blk_first;
-    a_d.hdr.cg_x       = cand_i.pos_x[PosW-1:2];
-    a_d.hdr.cg_y       = cand_i.pos_y[PosW-1:2];
-    a_d.hdr.dc_cg      = (cand_i.scan_pos[ScanPosW-1:4] == '0);
-    a_d.hdr.cg_pos     = cand_i.scan_pos[3:0];
-    a_d.hdr.cg_first   = cand_i.cg_first;
-    a_d.hdr.cg_last    = cand_i.cg_last;
-    a_d.hdr.blk_last   = cand_i.blk_last;
-    a_d.hdr.coef       = cand_i.coef;
-    a_d.hdr.weight     = cand_i.weight;
-    a_d.hdr.zero_ok    = cand_i.zero_ok;
-    a_d.ts             = ts_a;
-    a_d.lvl_valid      = lvl_valid_a;
-    a_d.lvl            = lvl_a;
-    a_d.qerr           = qerr_a;
-    a_d.qerr_zero      = cand_i.qerr_zero;
-    a_d.dist_zero      = cand_i.dist_zero;
-    a_d.dist_lvl       = dist_a;
+    a_d               = '0;
+    a_d.hdr.slot      = cand_i.slot;
+    a_d.hdr.parity    = cand_i.parity;
+    a_d.hdr.job       = cand_i.job;
+    a_d.hdr.setup     = cand_i.setup;
+    a_d.hdr.blk_first = cand_i.blk_first;
+    a_d.hdr.cg_x      = cand_i.pos_x[PosW-1:2];
+    a_d.hdr.cg_y      = cand_i.pos_y[PosW-1:2];
+    a_d.hdr.dc_cg     = (cand_i.scan_pos[ScanPosW-1:4] == '0);
+    a_d.hdr.cg_pos    = cand_i.scan_pos[3:0];
+    a_d.hdr.cg_first  = cand_i.cg_first;
+    a_d.hdr.cg_last   = cand_i.cg_last;
+    a_d.hdr.blk_last  = cand_i.blk_last;
+    a_d.hdr.coef      = cand_i.coef;
+    a_d.hdr.weight    = cand_i.weight;
+    a_d.hdr.zero_ok   = cand_i.zero_ok;
+    a_d.ts            = ts_a;
+    a_d.lvl_valid     = lvl_valid_a;
+    a_d.lvl           = lvl_a;
+    a_d.qerr          = qerr_a;
+    a_d.qerr_zero     = cand_i.qerr_zero;
+    a_d.dist_zero     = cand_i.dist_zero;
+    a_d.dist_lvl      = dist_a;
     for (int q = 0; q < 2; q++) begin
       for (int c = 0; c < 2; c++) begin
         for (int k = 0; k < NumRiceParams; k++) begin
@@ -391,7 +391,7 @@ module dtq_rate_est
       for (int c = 0; c < 2; c++) begin
         for (int g = 0; g < NumGtxClasses; g++) begin
           logic [MagW-1:0] lv;
-          lv = a_q.lvl[q][c];
+          lv                  = a_q.lvl[q][c];
           flag_sum_b[q][c][g] = RateSumW'(conv_b[24+6*g+((lv>MagW'(1))?1 : 0)]);
           if (lv > MagW'(1)) begin
             flag_sum_b[q][c][g] = flag_sum_b[q][c][g] + RateSumW'(conv_b[24+6*g+2+int'(lv[0])])

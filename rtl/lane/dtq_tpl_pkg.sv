@@ -136,9 +136,9 @@ package dtq_tpl_pkg;
 
   // Sig and gt1 class, predictor and sign class from the left and above levels
   function automatic ts_class_t ts_classes(input ts_level_t left, input ts_level_t above);
-    ts_class_t c;
-    logic [1:0] plus;
-    logic [1:0] minus;
+    ts_class_t       c;
+    logic      [1:0] plus;
+    logic      [1:0] minus;
     plus   = 2'(left.mag != '0 && !left.neg) + 2'(above.mag != '0 && !above.neg);
     minus  = 2'(left.mag != '0 && left.neg) + 2'(above.mag != '0 && above.neg);
     c.nl   = plus + minus;

@@ -390,7 +390,7 @@ module dtq_trellis
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
       setup_start[e] = s1_setup && (s1_entry == entry_t'(e));
-      drop_set[e] = present_q[e] && abandon_hit(cfg_q[e].job);
+      drop_set[e]    = present_q[e] && abandon_hit(cfg_q[e].job);
     end
   end
 

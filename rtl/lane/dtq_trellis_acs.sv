@@ -100,7 +100,7 @@ module dtq_trellis_acs
       for (int c = 0; c < 3; c++) begin
         tpl_sum_t sum;
         edge_level[3*s+c] = (c == 0) ? '0 : s1_i.pos.lvl[q][c-1];
-        sum = s1_i.base[s];
+        sum               = s1_i.base[s];
         if (cur_is_tap) begin
           sum = sum_add(sum, tap_value(clip_mag(edge_level[3*s+c])));
         end
@@ -110,7 +110,7 @@ module dtq_trellis_acs
     for (int c = 0; c < 2; c++) begin
       tpl_sum_t sum;
       edge_level[EdgeFirst0+c] = s1_i.pos.lvl[0][c];
-      sum = '0;
+      sum                      = '0;
       if (cur_is_tap) begin
         sum = tap_value(clip_mag(edge_level[EdgeFirst0+c]));
       end

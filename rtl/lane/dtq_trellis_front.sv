@@ -72,10 +72,10 @@ module dtq_trellis_front
   // CG, so these classes are known before that level is decided
   always_comb begin
     for (int s = 0; s < NumCodedStates; s++) begin
-      tpl_sum_t sum;
-      tpl_sum_t skip_sum;
-      mag_t [HaloW-1:0] src_halo;
-      mag_t [HaloW-1:0] skip_halo;
+      tpl_sum_t             sum;
+      tpl_sum_t             skip_sum;
+      mag_t     [HaloW-1:0] src_halo;
+      mag_t     [HaloW-1:0] skip_halo;
       src_halo  = rd_anc_u_i[s] ? '0 : front_halo_o[rd_anc_i[s]];
       skip_halo = front_halo_o[s];
       if (adj_r_i) begin

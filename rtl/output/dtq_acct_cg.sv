@@ -97,10 +97,10 @@ module dtq_acct_cg
   logic                    head_live;
 
   assign tile_ready_o = (count_q != QueueCountW'(QueueDepth));
-  assign push = tile_valid_i && tile_ready_o;
-  assign head = queue_q[rd_ptr_q];
-  assign head_valid = (count_q != '0);
-  assign head_live = jobs_live_i[head.job];
+  assign push         = tile_valid_i && tile_ready_o;
+  assign head         = queue_q[rd_ptr_q];
+  assign head_valid   = (count_q != '0);
+  assign head_live    = jobs_live_i[head.job];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -189,14 +189,14 @@ module dtq_acct_cg
   assign step_need[0] = !act_ts_i && (head.cg_x != '0);
   assign step_need[1] = !act_ts_i && at_right && (head.cg_y != '0);
   assign step_need[2] = act_ts_i || (at_right && at_bottom);
-  assign step_left = step_need & ~step_done_q;
-  assign step_pick = step_left & ~(step_left - 3'd1);
-  assign cost_enable = rows_ready_i && !settle_busy_i;
-  assign issue = head_act && (step_left != '0) && cost_enable;
-  assign head_finish = head_act && ((step_left == '0) || (issue && (step_left == step_pick)));
+  assign step_left    = step_need & ~step_done_q;
+  assign step_pick    = step_left & ~(step_left - 3'd1);
+  assign cost_enable  = rows_ready_i && !settle_busy_i;
+  assign issue        = head_act && (step_left != '0) && cost_enable;
+  assign head_finish  = head_act && ((step_left == '0) || (issue && (step_left == step_pick)));
 
   // Dead tiles are dropped at the head
-  assign pop = head_valid && (!head_live || head_finish);
+  assign pop          = head_valid && (!head_live || head_finish);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -256,18 +256,18 @@ module dtq_acct_settle
     end
   end
 
-  assign last_read_o = last_read_q;
+  assign last_read_o   = last_read_q;
   assign last_read_y_o = last_read_y_q;
-  assign last_bank_o = settle_q.hdr.bank;
+  assign last_bank_o   = settle_q.hdr.bank;
   assign last_chroma_o = (settle_q.hdr.comp != CompY);
   assign settle_busy_o = settle_busy_q;
   assign settle_take_o = settle_take;
-  assign pipe_flush_o = pipe_flush;
+  assign pipe_flush_o  = pipe_flush;
 
   // A result of a job cancelled meanwhile never reaches the metric table
-  assign result_live = jobs_live_i[result_q.job];
-  assign res_valid_o = result_valid_q && result_live;
-  assign res_o = result_q;
+  assign result_live   = jobs_live_i[result_q.job];
+  assign res_valid_o   = result_valid_q && result_live;
+  assign res_o         = result_q;
 
   always_comb begin
     jobs_held_o = '0;

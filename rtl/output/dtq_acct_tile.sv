@@ -117,9 +117,9 @@ module dtq_acct_tile
       a6[r]  = (mag[r] > MagnitudeW'(63)) ? A6W'(63) : A6W'(mag[r]);
     end
     for (int unsigned r = 0; r < TileCoefs; r++) begin
-      logic [A6W-1:0] near[5];
-      int unsigned x;
-      int unsigned y;
+      logic        [A6W-1:0] near[5];
+      int unsigned           x;
+      int unsigned           y;
       x           = r % 4;
       y           = r / 4;
       near[0]     = neighbour(a6, in_right_i, in_below_i, x + 1, y);
@@ -155,10 +155,10 @@ module dtq_acct_tile
       cg_nonzero = cg_nonzero || (mag[r] != '0);
     end
     cg_zero_scan = (in_cg_x_i == '0) && (in_cg_y_i == '0);
-    cg_coded = ts_i ? (cg_nonzero || in_ts_inferred_i) : (cg_nonzero || cg_zero_scan);
+    cg_coded     = ts_i ? (cg_nonzero || in_ts_inferred_i) : (cg_nonzero || cg_zero_scan);
 
-    first_nz = '0;
-    last_nz = '0;
+    first_nz     = '0;
+    last_nz      = '0;
     for (int n = TileCoefs - 1; n >= 0; n--) begin
       if (mag[CgScanRaster[n]] != '0) begin
         first_nz = 4'(n);
@@ -175,10 +175,10 @@ module dtq_acct_tile
       tail_pos[r] = !ts_i && cg_nonzero && (CgRasterScan[r] >= last_nz);
     end
 
-    side.ts = ts_i;
-    side.hold = !ts_i && !cg_nonzero && !cg_zero_scan;
+    side.ts      = ts_i;
+    side.hold    = !ts_i && !cg_nonzero && !cg_zero_scan;
     side.nonzero = !ts_i && cg_nonzero;
-    side.hide = sdh_i && cg_nonzero && ((last_nz - first_nz) > 4'd3);
+    side.hide    = sdh_i && cg_nonzero && ((last_nz - first_nz) > 4'd3);
     if (ts_i) begin
       side.csbf_on      = !in_ts_inferred_i;
       side.tail_csbf_on = 1'b0;
@@ -193,11 +193,11 @@ module dtq_acct_tile
   // Transform-skip template: left and above levels, signed
   always_comb begin
     for (int unsigned r = 0; r < TileCoefs; r++) begin
-      logic signed [CoefW-1:0] left;
-      logic signed [CoefW-1:0] above;
-      logic [MagnitudeW-1:0] left_mag;
-      logic [MagnitudeW-1:0] above_mag;
-      logic signed [2:0] sign_sum;
+      logic signed [     CoefW-1:0] left;
+      logic signed [     CoefW-1:0] above;
+      logic        [MagnitudeW-1:0] left_mag;
+      logic        [MagnitudeW-1:0] above_mag;
+      logic signed [           2:0] sign_sum;
       left        = (r % 4 != 0) ? in_level_i[r-1] : in_ts_left_i[r/4];
       above       = (r >= 4) ? in_level_i[r-4] : in_ts_above_i[r%4];
       left_mag    = left[CoefW-1] ? MagnitudeW'(-left) : MagnitudeW'(left);
@@ -361,11 +361,11 @@ module dtq_acct_tile
   // ===========================================================================
   // Stage C: table entries and bypass bits
   // ===========================================================================
-  logic [RateW-1:0] c_entry_q[TileCoefs][NumTerms];
-  logic [BypassW-1:0] c_bypass_q[TileCoefs];
+  logic [    RateW-1:0] c_entry_q     [TileCoefs] [NumTerms];
+  logic [  BypassW-1:0] c_bypass_q    [TileCoefs];
   logic [TileCoefs-1:0] c_tail_q;
-  logic [RateW-1:0] c_csbf_q;
-  logic [RateW-1:0] c_tail_csbf_q;
+  logic [    RateW-1:0] c_csbf_q;
+  logic [    RateW-1:0] c_tail_csbf_q;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned r = 0; r < TileCoefs; r++) begin

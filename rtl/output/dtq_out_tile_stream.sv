@@ -77,20 +77,20 @@ module dtq_out_tile_stream
   logic                            pop;
   logic                            pop_last;
 
-  assign seek_info = job_info_i[job_q];
+  assign seek_info   = job_info_i[job_q];
   assign abandon_hit = abandoned_i[job_q] || (abandon_valid_i && (abandon_job_i == job_q));
-  assign seek_live = (state_q == WalkSeek) && seek_info.valid && !done_o[job_q];
-  assign seek_drop = seek_live && ((seek_info.status != StatusOk) || abandon_hit);
-  assign seek_start = seek_live && !seek_drop && seek_info.dispatched;
-  assign run_stop = (state_q == WalkRun) && (abandon_hit || (seek_info.status != StatusOk));
+  assign seek_live   = (state_q == WalkSeek) && seek_info.valid && !done_o[job_q];
+  assign seek_drop   = seek_live && ((seek_info.status != StatusOk) || abandon_hit);
+  assign seek_start  = seek_live && !seek_drop && seek_info.dispatched;
+  assign run_stop    = (state_q == WalkRun) && (abandon_hit || (seek_info.status != StatusOk));
 
-  assign credit_ok = (credit_q != CreditW'(Depth));
-  assign tile_ready = written_i[lane_q][addr_q];
-  assign issue = (state_q == WalkRun) && !run_stop && tile_ready && credit_ok;
-  assign issue_last = issue && (left_q == RegionTilesW'(1));
+  assign credit_ok   = (credit_q != CreditW'(Depth));
+  assign tile_ready  = written_i[lane_q][addr_q];
+  assign issue       = (state_q == WalkRun) && !run_stop && tile_ready && credit_ok;
+  assign issue_last  = issue && (left_q == RegionTilesW'(1));
 
   always_comb begin
-    rd_req_o = '0;
+    rd_req_o         = '0;
     rd_req_o[lane_q] = issue;
   end
   assign rd_addr_o = addr_q;

@@ -75,7 +75,7 @@ module dtq_qp_scale
   function automatic logic [NumScales*Ia2W-1:0] ia2_table();
     longint unsigned square;
     for (int unsigned i = 0; i < NumScales; i++) begin
-      square = longint'(level_scale(4'(i)) * level_scale(4'(i)));
+      square                  = longint'(level_scale(4'(i)) * level_scale(4'(i)));
       ia2_table[i*Ia2W+:Ia2W] = Ia2W'(((64'd1 << 31) / square + 64'd1) >> 1);
     end
   endfunction

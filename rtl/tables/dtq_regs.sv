@@ -242,7 +242,7 @@ module dtq_regs
   // ---------------------------------------------------------------------------
   // Event counters
   // ---------------------------------------------------------------------------
-  logic [CounterW-1:0]    counter_q[NumCounters];
+  logic [   CounterW-1:0] counter_q      [NumCounters];
   logic [NumCounters-1:0] counter_events;
 
   assign counter_clear = wr && (addr == AddrCtrl) && pwdata_i[0];

@@ -15,32 +15,32 @@ module dtq_coef_buf_tb;
 
   always #5 clk = ~clk;
 
-  logic                                          coef_tvalid = 1'b0;
-  logic                                          coef_tready;
-  logic          [       AxisW-1:0]              coef_tdata = '0;
-  logic          [        TagW-1:0]              coef_tid = '0;
-  logic                                          coef_tlast = 1'b0;
-  logic                                          coef_tuser = 1'b0;
-  logic                                          blk_job_valid = 1'b0;
-  dtq_blk_job_t                                  blk_job = '0;
-  logic                                          blk_start_valid;
-  logic          [      JobIdW-1:0]              blk_start_job;
-  logic                                          blk_done_valid;
-  logic          [      JobIdW-1:0]              blk_done_job;
-  logic                                          blk_done_len_err;
-  dtq_blk_info_t                                 blk_done_info;
-  logic                                          pages_freed_valid;
-  logic          [  PageCountW-1:0]              pages_freed_count;
-  logic                                          cancel_free_valid = 1'b0;
-  logic          [      JobIdW-1:0]              cancel_free_job = '0;
-  logic          [    NumLanes-1:0]              rd_req_valid = '0;
-  logic          [    NumLanes-1:0]              rd_req_ready;
-  dtq_rd_req_t   [    NumLanes-1:0]              rd_req = '0;
-  logic          [NumLaneSlots-1:0]              tile_valid;
-  logic          [NumLaneSlots-1:0]              tile_ready = '0;
-  dtq_tile_t     [NumLaneSlots-1:0]              tile;
-  logic                                          tid_mismatch;
-  logic                                          len_error;
+  logic                             coef_tvalid = 1'b0;
+  logic                             coef_tready;
+  logic          [       AxisW-1:0] coef_tdata = '0;
+  logic          [        TagW-1:0] coef_tid = '0;
+  logic                             coef_tlast = 1'b0;
+  logic                             coef_tuser = 1'b0;
+  logic                             blk_job_valid = 1'b0;
+  dtq_blk_job_t                     blk_job = '0;
+  logic                             blk_start_valid;
+  logic          [      JobIdW-1:0] blk_start_job;
+  logic                             blk_done_valid;
+  logic          [      JobIdW-1:0] blk_done_job;
+  logic                             blk_done_len_err;
+  dtq_blk_info_t                    blk_done_info;
+  logic                             pages_freed_valid;
+  logic          [  PageCountW-1:0] pages_freed_count;
+  logic                             cancel_free_valid = 1'b0;
+  logic          [      JobIdW-1:0] cancel_free_job = '0;
+  logic          [    NumLanes-1:0] rd_req_valid = '0;
+  logic          [    NumLanes-1:0] rd_req_ready;
+  dtq_rd_req_t   [    NumLanes-1:0] rd_req = '0;
+  logic          [NumLaneSlots-1:0] tile_valid;
+  logic          [NumLaneSlots-1:0] tile_ready = '0;
+  dtq_tile_t     [NumLaneSlots-1:0] tile;
+  logic                             tid_mismatch;
+  logic                             len_error;
 
   dtq_coef_buf u_dut (
       .clk_i              (clk),
@@ -76,8 +76,8 @@ module dtq_coef_buf_tb;
   // ---------------------------------------------------------------------------
   // Results
   // ---------------------------------------------------------------------------
-  int passed = 0;
-  int failed = 0;
+  int     passed = 0;
+  int     failed = 0;
   longint cycle = 0;
 
   function automatic void check(input bit ok, input string what);
@@ -95,49 +95,49 @@ module dtq_coef_buf_tb;
   // Job model
   // ---------------------------------------------------------------------------
   class job_c;
-    int id;
-    int tag;
-    int lw;
-    int lh;
-    bit ts;
-    bit drop;
-    int thr;
-    int scaling_id;
-    bit bank;
-    int n;
-    int need;
-    logic signed [15:0] coef[64][16];
-    int scan_of[64];
-    int raster_of[64];
-    int max_mag;
-    bit any_sig;
-    int last_cg;
-    longint sumsq[64];
+    int                 id;
+    int                 tag;
+    int                 lw;
+    int                 lh;
+    bit                 ts;
+    bit                 drop;
+    int                 thr;
+    int                 scaling_id;
+    bit                 bank;
+    int                 n;
+    int                 need;
+    logic signed [15:0] coef       [64] [16];
+    int                 scan_of    [64];
+    int                 raster_of  [64];
+    int                 max_mag;
+    bit                 any_sig;
+    int                 last_cg;
+    longint             sumsq      [64];
 
     function new(int id, int tag, int lw, int lh, bit ts, int mode);
       int w;
       int h;
       int s;
       int target;
-      this.id = id;
-      this.tag = tag;
-      this.lw = lw;
-      this.lh = lh;
-      this.ts = ts;
-      this.drop = 1'b0;
-      this.thr = $urandom_range(1, 60);
+      this.id         = id;
+      this.tag        = tag;
+      this.lw         = lw;
+      this.lh         = lh;
+      this.ts         = ts;
+      this.drop       = 1'b0;
+      this.thr        = $urandom_range(1, 60);
       this.scaling_id = $urandom_range(0, 27);
-      this.bank = 1'($urandom_range(0, 1));
-      n = 1 << (lw + lh);
-      need = (n + 15) / 16;
-      w = 1 << lw;
-      h = 1 << lh;
-      s = 0;
+      this.bank       = 1'($urandom_range(0, 1));
+      n               = 1 << (lw + lh);
+      need            = (n + 15) / 16;
+      w               = 1 << lw;
+      h               = 1 << lh;
+      s               = 0;
       for (int d = 0; d <= w + h - 2; d++) begin
         for (int y = h - 1; y >= 0; y--) begin
           if (d - y >= 0 && d - y < w) begin
             scan_of[y*w+d-y] = s;
-            raster_of[s] = y * w + d - y;
+            raster_of[s]     = y * w + d - y;
             s++;
           end
         end
@@ -152,8 +152,8 @@ module dtq_coef_buf_tb;
               case ($urandom_range(
                   0, 9
               ))
-                0: coef[r][i] = -16'sd32768;
-                1: coef[r][i] = 16'sd32767;
+                0:       coef[r][i] = -16'sd32768;
+                1:       coef[r][i] = 16'sd32767;
                 default: coef[r][i] = 16'($urandom);
               endcase
             end
@@ -200,32 +200,32 @@ module dtq_coef_buf_tb;
 
     function dtq_blk_job_t blk();
       dtq_blk_job_t b;
-      b = '0;
-      b.job = JobIdW'(id);
-      b.tag = TagW'(tag);
-      b.cgs_w = 4'(1 << lw);
-      b.cgs_h = 4'(1 << lh);
+      b          = '0;
+      b.job      = JobIdW'(id);
+      b.tag      = TagW'(tag);
+      b.cgs_w    = 4'(1 << lw);
+      b.cgs_h    = 4'(1 << lh);
       b.zero_thr = 16'(thr);
-      b.drop = drop;
+      b.drop     = drop;
       return b;
     endfunction
 
     function dtq_rd_req_t rd(int slot);
       dtq_rd_req_t q;
-      q = '0;
-      q.slot = 1'(slot);
-      q.job = JobIdW'(id);
-      q.hdr.tag = TagW'(tag);
-      q.hdr.ts = ts;
-      q.hdr.log2w = 3'(lw + 2);
-      q.hdr.log2h = 3'(lh + 2);
-      q.hdr.cgs_w = 4'(1 << lw);
-      q.hdr.cgs_h = 4'(1 << lh);
+      q                = '0;
+      q.slot           = 1'(slot);
+      q.job            = JobIdW'(id);
+      q.hdr.tag        = TagW'(tag);
+      q.hdr.ts         = ts;
+      q.hdr.log2w      = 3'(lw + 2);
+      q.hdr.log2h      = 3'(lh + 2);
+      q.hdr.cgs_w      = 4'(1 << lw);
+      q.hdr.cgs_h      = 4'(1 << lh);
       q.hdr.scaling_id = 5'(scaling_id);
-      q.hdr.bank = bank;
-      q.info.max_mag = 15'(max_mag);
-      q.info.any_sig = any_sig;
-      q.info.last_cg = 6'(last_cg);
+      q.hdr.bank       = bank;
+      q.info.max_mag   = 15'(max_mag);
+      q.info.any_sig   = any_sig;
+      q.info.last_cg   = 6'(last_cg);
       return q;
     endfunction
   endclass
@@ -233,19 +233,19 @@ module dtq_coef_buf_tb;
   // ---------------------------------------------------------------------------
   // Monitors
   // ---------------------------------------------------------------------------
-  int credits = NumPages;
-  int mismatches = 0;
-  int len_errors = 0;
-  int done_count = 0;
-  int start_count = 0;
-  int cut_count = 0;
-  bit started[NumJobs];
-  longint last_beat_cycle;
-  longint report_cycle;
-  bit done_seen[NumJobs];
-  bit done_err[NumJobs];
-  dtq_blk_info_t done_info[NumJobs];
-  bit rst_seen = 1'b1;
+  int            credits = NumPages;
+  int            mismatches = 0;
+  int            len_errors = 0;
+  int            done_count = 0;
+  int            start_count = 0;
+  int            cut_count = 0;
+  bit            started            [NumJobs];
+  longint        last_beat_cycle;
+  longint        report_cycle;
+  bit            done_seen          [NumJobs];
+  bit            done_err           [NumJobs];
+  dtq_blk_info_t done_info          [NumJobs];
+  bit            rst_seen = 1'b1;
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -263,7 +263,7 @@ module dtq_coef_buf_tb;
       if (blk_done_valid) begin
         check(started[blk_done_job], $sformatf("report of matched job %0d", blk_done_job));
         started[blk_done_job] = 1'b0;
-        report_cycle = cycle;
+        report_cycle          = cycle;
         done_count++;
         done_seen[blk_done_job] = 1'b1;
         done_err[blk_done_job]  = blk_done_len_err;
@@ -299,7 +299,7 @@ module dtq_coef_buf_tb;
     coef_tid    = TagW'(tid);
     coef_tlast  = last;
     coef_tuser  = user;
-    guard = 0;
+    guard       = 0;
     do begin
       @(negedge clk);
       guard++;
@@ -373,21 +373,21 @@ module dtq_coef_buf_tb;
           "%s: last_cg %0d expected %0d", name, done_info[j.id].last_cg, j.last_cg));
   endtask
 
-  bit abort_reads = 1'b0;
-  int reads_cut = 0;
-  int ready_pct = 70;
+  bit     abort_reads = 1'b0;
+  int     reads_cut = 0;
+  int     ready_pct = 70;
   longint read_accept_cycle;
   longint read_first_cycle;
   longint read_last_cycle;
 
   // Reads a job on a lane slot and checks every tile record
   task automatic read_job(input job_c j, input int lane, input int slot, input string name);
-    int ls;
-    int count;
-    int guard;
-    int seq[$];
+    int     ls;
+    int     count;
+    int     guard;
+    int     seq     [$];
     longint skipped;
-    ls = NumSlots * lane + slot;
+    ls      = NumSlots * lane + slot;
     skipped = 0;
     // Transform skip presents the whole region forward and skips no tile
     if (j.any_sig && j.ts) begin
@@ -422,16 +422,16 @@ module dtq_coef_buf_tb;
     #1;
     rd_req_valid[lane] = 1'b0;
 
-    count = 0;
-    guard = 0;
+    count              = 0;
+    guard              = 0;
     while (count < seq.size() && guard < 5000 && !abort_reads) begin
       tile_ready[ls] = ($urandom_range(0, 99) < ready_pct);
       @(negedge clk);
       if (tile_valid[ls] && tile_ready[ls]) begin
         dtq_tile_t t;
-        int s;
-        int r;
-        bit ok;
+        int        s;
+        int        r;
+        bit        ok;
         t = tile[ls];
         s = seq[count];
         ok = (t.job == JobIdW'(j.id)) && (t.first == (count == 0)) &&
@@ -496,8 +496,8 @@ module dtq_coef_buf_tb;
       started[k]   = 1'b0;
     end
     rd_req_valid = '0;
-    tile_ready = '0;
-    rst_n = 1'b1;
+    tile_ready   = '0;
+    rst_n        = 1'b1;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -508,8 +508,8 @@ module dtq_coef_buf_tb;
 
   function automatic job_c new_job(input int lw, input int lh, input bit ts, input int mode);
     job_c j;
-    j = new(next_id, next_tag, lw, lh, ts, mode);
-    next_id = (next_id + 1) % NumJobs;
+    j        = new(next_id, next_tag, lw, lh, ts, mode);
+    next_id  = (next_id + 1) % NumJobs;
     next_tag = (next_tag + 1) % 256;
     return j;
   endfunction
@@ -615,7 +615,7 @@ module dtq_coef_buf_tb;
     job_c j;
     int   count_before;
     count_before = mismatches;
-    j = new_job(2, 1, 1'b0, 1);
+    j            = new_job(2, 1, 1'b0, 1);
     fork
       announce(j);
       begin
@@ -647,9 +647,9 @@ module dtq_coef_buf_tb;
     int   credit_before;
 
     // Short block
-    count_before = len_errors;
+    count_before  = len_errors;
     credit_before = credits;
-    j = new_job(3, 3, 1'b0, 0);
+    j             = new_job(3, 3, 1'b0, 0);
     fork
       announce(j);
       send_block(j, j.tag, 20, 19);
@@ -662,7 +662,7 @@ module dtq_coef_buf_tb;
 
     // Long block, the beats after the expected count are discarded
     count_before = len_errors;
-    j = new_job(1, 1, 1'b0, 0);
+    j            = new_job(1, 1, 1'b0, 0);
     fork
       announce(j);
       send_block(j, j.tag, 7, 6);
@@ -678,8 +678,8 @@ module dtq_coef_buf_tb;
       job_c a;
       job_c b;
       count_before = len_errors;
-      a = new_job(2, 2, 1'b0, 0);
-      b = new_job(2, 2, 1'b0, 1);
+      a            = new_job(2, 2, 1'b0, 0);
+      b            = new_job(2, 2, 1'b0, 1);
       fork
         begin
           announce(a);
@@ -709,8 +709,8 @@ module dtq_coef_buf_tb;
 
     // Drop job: consumed, no pages, no length check
     credit_before = credits;
-    j = new_job(3, 3, 1'b0, 0);
-    j.drop = 1'b1;
+    j             = new_job(3, 3, 1'b0, 0);
+    j.drop        = 1'b1;
     fork
       announce(j);
       send_block(j, j.tag, 5, 4);
@@ -787,13 +787,13 @@ module dtq_coef_buf_tb;
       join
       check_done(held[k], "cancel of another job");
     end
-    b = new_job(3, 3, 1'b0, 1);
-    c = new_job(0, 1, 1'b0, 0);
-    target = '{held[0], held[1], c, held[2], held[3]};
+    b       = new_job(3, 3, 1'b0, 1);
+    c       = new_job(0, 1, 1'b0, 0);
+    target  = '{held[0], held[1], c, held[2], held[3]};
 
     // One cancel on each chosen beat of b
     gap_pct = 0;
-    met = 0;
+    met     = 0;
     fork
       begin
         announce(b);
@@ -805,8 +805,8 @@ module dtq_coef_buf_tb;
         int point;
         int guard;
         beat_index = 0;
-        point = 0;
-        guard = 0;
+        point      = 0;
+        guard      = 0;
         while (beat_index < b.n && guard < 5000) begin
           @(negedge clk);
           if (coef_tvalid && coef_tready && (beat_index > 0 || coef_tuser)) begin
@@ -861,7 +861,7 @@ module dtq_coef_buf_tb;
       job_c j;
       int   credit_before;
       credit_before = credits;
-      j = new_job(k, 2, 1'b0, 1);
+      j             = new_job(k, 2, 1'b0, 1);
       fork
         announce(j);
         send_block(j, j.tag, j.n, j.n - 1);
@@ -986,13 +986,13 @@ module dtq_coef_buf_tb;
       begin
         settle(40);
         do_reset();
-        done_before = done_count;
+        done_before     = done_count;
         mismatch_before = mismatches;
       end
     join
     next_id = 0;
     // The source went on with the old block; the next one must be clean
-    k = new_job(2, 2, 1'b0, 1);
+    k       = new_job(2, 2, 1'b0, 1);
     run_job(k, 0, 0, "after reset in mid-block");
     check(done_count == done_before + 1, "reset in mid-block: old tail not taken as a block");
     check(mismatches == mismatch_before, "reset in mid-block: tail discarded without event");
@@ -1037,7 +1037,7 @@ module dtq_coef_buf_tb;
       announce(jobs[k]);
     end
     stall_count = 0;
-    counting = 1'b1;
+    counting    = 1'b1;
     for (int k = 0; k < 4; k++) send_block(jobs[k], jobs[k].tag, jobs[k].n, jobs[k].n - 1);
     counting = 1'b0;
     check(stall_count == 0, $sformatf("one beat per cycle (%0d stalls)", stall_count));
@@ -1055,13 +1055,13 @@ module dtq_coef_buf_tb;
   localparam int CopyLatency = 6;
 
   task automatic test_report_to_tile();
-    job_c dense[3];
+    job_c   dense    [3];
     longint beat_end;
-    gap_pct = 0;
+    gap_pct   = 0;
     ready_pct = 100;
-    dense[0] = new_job(3, 3, 1'b0, 0);
-    dense[1] = new_job(0, 0, 1'b0, 0);
-    dense[2] = new_job(1, 0, 1'b0, 0);
+    dense[0]  = new_job(3, 3, 1'b0, 0);
+    dense[1]  = new_job(0, 0, 1'b0, 0);
+    dense[2]  = new_job(1, 0, 1'b0, 0);
     for (int k = 0; k < 2; k++) begin
       fork
         announce(dense[k]);
@@ -1071,12 +1071,16 @@ module dtq_coef_buf_tb;
       check_done(dense[k], "report to tile");
       check(dense[k].last_cg == dense[k].n - 1, "report to tile: block is dense");
       check(report_cycle - beat_end == ReportLatency, $sformatf(
-            "report %0d cycles after the last beat, expected %0d", report_cycle - beat_end,
-            ReportLatency));
+            "report %0d cycles after the last beat, expected %0d",
+            report_cycle - beat_end,
+            ReportLatency
+            ));
       read_job(dense[k], 2, k, "report to tile");
       check(read_first_cycle - beat_end <= CopyLatency, $sformatf(
             "first tile %0d cycles after the last beat, at most %0d expected",
-            read_first_cycle - beat_end, CopyLatency));
+            read_first_cycle - beat_end,
+            CopyLatency
+            ));
       settle(10);
     end
     fork
@@ -1094,7 +1098,7 @@ module dtq_coef_buf_tb;
     read_job(dense[2], 3, 0, "report to tile, copy taken");
     read_job(dense[0], 3, 1, "report to tile, copy taken");
     settle(10);
-    gap_pct = 20;
+    gap_pct   = 20;
     ready_pct = 70;
   endtask
 
@@ -1152,10 +1156,10 @@ module dtq_coef_buf_tb;
 
     settle(20);
     check(start_count > 0 && start_count == done_count + cut_count, $sformatf(
-          "blocks matched %0d, reported %0d, cut by a reset %0d", start_count, done_count,
-          cut_count));
-    $display("NOTE: %0d blocks matched, %0d reported, %0d cut by a reset", start_count,
-             done_count, cut_count);
+          "blocks matched %0d, reported %0d, cut by a reset %0d", start_count, done_count, cut_count
+          ));
+    $display("NOTE: %0d blocks matched, %0d reported, %0d cut by a reset", start_count, done_count,
+             cut_count);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -71,8 +71,7 @@ module tb_cand_gen;
 
   // List weight of a position: 16 for transform skip and id 31, else the matrix entry at
   // (x * 2^ls / 2^lw, y * 2^ls / 2^lh), with the DC value at (0, 0) for ids 14 to 27
-  function automatic int list_weight_ref(dtq_dispatch_t d, dtq_scaling_list_t l,
-                                         dtq_cand_in_t c);
+  function automatic int list_weight_ref(dtq_dispatch_t d, dtq_scaling_list_t l, dtq_cand_in_t c);
     int id, ls, column, row;
     id = int'(d.params.hdr.scaling_id);
     if (d.params.hdr.ts || id >= 28) return 16;
@@ -147,10 +146,10 @@ module tb_cand_gen;
       if (ka != int'((v + 8 * longint'(d.params.q.dz_offset)) >> 12) && ka <= 32767) exact_ups++;
       if (ka > 32767) ka = 32767;
       if (ka >= 1) begin
-        valid[0][ka%2] = 1'b1;
+        valid[0][ka%2]  = 1'b1;
         levels[0][ka%2] = ka;
-        recon[0][ka%2] = ka;
-        r.zero_ok = 1'b0;
+        recon[0][ka%2]  = ka;
+        r.zero_ok       = 1'b0;
       end
     end else if (mode == 1) begin
       ka = int'((num + 512 * den) / (1024 * den));
@@ -190,11 +189,11 @@ module tb_cand_gen;
           diff = longint'(v) - longint'(recon[q][p] << 12);
           dc   = (diff < 0) ? longint'(-diff) : longint'(diff);
           if (dc > 16383) dc = 16383;
-          d2 = (dc * dc) >> 12;
+          d2                 = (dc * dc) >> 12;
           r.cand[q][p].valid = 1'b1;
           r.cand[q][p].level = 15'(levels[q][p]);
-          r.cand[q][p].cost = 48'(shl48(d2 * sp, shd));
-          r.cand[q][p].qerr = 16'((diff > 32767) ? 32767 : ((diff < -32768) ? -32768 : diff));
+          r.cand[q][p].cost  = 48'(shl48(d2 * sp, shd));
+          r.cand[q][p].qerr  = 16'((diff > 32767) ? 32767 : ((diff < -32768) ? -32768 : diff));
         end
       end
     end
@@ -317,9 +316,10 @@ module tb_cand_gen;
         tc = turnover_q.pop_front();
         check_hand(hand.pop_front());
         if (out_rec !== e || (cycle - ic) != CandLatency) begin
-          $display("FAIL %s slot %0d parity %0d job %0d step %0d coef %0d weight %0d/%0d latency %0d",
-                   e.setup ? "set-up" : "position", e.slot, e.parity, e.job, e.setup_step,
-                   $signed(e.coef), out_rec.weight, e.weight, cycle - ic);
+          $display(
+              "FAIL %s slot %0d parity %0d job %0d step %0d coef %0d weight %0d/%0d latency %0d",
+              e.setup ? "set-up" : "position", e.slot, e.parity, e.job, e.setup_step,
+              $signed(e.coef), out_rec.weight, e.weight, cycle - ic);
           $display("  header got %h exp %h", {out_rec.slot, out_rec.parity, out_rec.job,
                                               out_rec.setup, out_rec.setup_step, out_rec.blk_first,
                                               out_rec.blk_last}, {
@@ -353,7 +353,7 @@ module tb_cand_gen;
   // other cycle, as the lane issues them. Each record keeps the dispatch
   // record of its own block.
   typedef struct {
-    dtq_cand_in_t  c;
+    dtq_cand_in_t      c;
     dtq_dispatch_t     d;
     dtq_scaling_list_t l;
     hand_t             h;
@@ -467,7 +467,7 @@ module tb_cand_gen;
       default: begin
         // Near or on a half step: |c| = n * w * a / 2^(E + 1)
         longint unsigned step2;
-        int e1;
+        int              e1;
         e1 = int'(d.params.q.bd_shift) - int'(d.params.q.shift_p) + 1;
         step2 = longint'(weight_ref(d, l, c)) *
             longint'(level_scale[d.params.q.gamma][d.params.q.rem_m]);
@@ -500,16 +500,16 @@ module tb_cand_gen;
   // that block waits for a tile.
   task automatic add_block(int slot, dtq_dispatch_t d, int positions, int insert_at = -1,
                            bit turnover = 1'b0);
-    bit parity;
-    item_t it;
-    item_t steps[SetupSteps];
+    bit                parity;
+    item_t             it;
+    item_t             steps  [SetupSteps];
     dtq_scaling_list_t list;
     blocks_added++;
-    list = random_list();
-    parity = next_parity[slot];
+    list              = random_list();
+    parity            = next_parity[slot];
     next_parity[slot] = !parity;
     for (int step = 0; step < SetupSteps; step++) begin
-      steps[step] = setup_item(slot, parity, d, step);
+      steps[step]          = setup_item(slot, parity, d, step);
       steps[step].turnover = turnover;
     end
     if (insert_at >= 0) begin
@@ -555,8 +555,8 @@ module tb_cand_gen;
     turnover_q.push_back(it.turnover);
     if (!it.c.setup && it.d.params.hdr.ts) ts_records++;
     if (!it.c.setup && !v_close(it.d, it.l, it.c)) begin
-      $display("FAIL v off its definition, coef %0d weight %0d", $signed(it.c.coef),
-               weight_ref(it.d, it.l, it.c));
+      $display("FAIL v off its definition, coef %0d weight %0d", $signed(it.c.coef), weight_ref(
+               it.d, it.l, it.c));
       failed++;
     end
   endtask
@@ -626,17 +626,17 @@ module tb_cand_gen;
         '{'{2, 1, 1}, '{2, 1, 1}, '{2, 3, 1}, '{0, 0, 1}, '{0, 1, 1}}
     };
     for (int m = 0; m < 5; m++) begin
-      d                    = random_job(0);
-      d.params.hdr.ts      = 1'b1;
-      d.params.hdr.log2w   = 3'd2;
-      d.params.hdr.log2h   = 3'd3;
-      d.params.hdr.method  = methods[m];
-      d.params.q.dq        = 1'b0;
-      d.params.q.gamma     = 1'b0;
-      d.params.q.shift_p   = 4'd2;
-      d.params.q.rem_m     = 3'd4;
-      d.params.q.bd_shift  = 4'd10;
-      d.params.q.dz_offset = 9'(offsets[m]);
+      d                       = random_job(0);
+      d.params.hdr.ts         = 1'b1;
+      d.params.hdr.log2w      = 3'd2;
+      d.params.hdr.log2h      = 3'd3;
+      d.params.hdr.method     = methods[m];
+      d.params.q.dq           = 1'b0;
+      d.params.q.gamma        = 1'b0;
+      d.params.q.shift_p      = 4'd2;
+      d.params.q.rem_m        = 3'd4;
+      d.params.q.bd_shift     = 4'd10;
+      d.params.q.dz_offset    = 9'(offsets[m]);
       d.params.hdr.scaling_id = 5'd20;
       add_block(0, d, 3);
       add_block(1, d, 2);
@@ -664,11 +664,11 @@ module tb_cand_gen;
     dtq_dispatch_t first, second, third;
     for (int variant = 0; variant < 2; variant++) begin
       for (int rep = 0; rep < 4; rep++) begin
-        first = make_job(MethodDq, 1'b0, 22, 10, 4, 4);
-        second = make_job(MethodRdoq, 1'b1, 37, 10, 3, 3);
-        third = make_job(MethodDz, 1'b0, 45, 8, 5, 2);
+        first                          = make_job(MethodDq, 1'b0, 22, 10, 4, 4);
+        second                         = make_job(MethodRdoq, 1'b1, 37, 10, 3, 3);
+        third                          = make_job(MethodDz, 1'b0, 45, 8, 5, 2);
         second.params.q.inv_lambda_exp = 8'(-30);
-        third.params.q.dist_scale_exp = 8'(-50);
+        third.params.q.dist_scale_exp  = 8'(-50);
         add_block(0, first, 16, -1, 1'b1);
         add_block(0, second, 16, (variant == 1) ? 8 : -1, 1'b1);
         add_block(0, third, 16, (variant == 1) ? 10 : -1, 1'b1);
@@ -759,8 +759,8 @@ module tb_cand_gen;
                blocks_added, blocks_checked, blocks_lost);
       failed++;
     end
-    $display("blocks: %0d added, %0d checked, %0d cut by the reset", blocks_added,
-             blocks_checked, blocks_lost);
+    $display("blocks: %0d added, %0d checked, %0d cut by the reset", blocks_added, blocks_checked,
+             blocks_lost);
     $display("levels set by the exact compare %0d", exact_ups);
     $display("transform-skip records %0d", ts_records);
     $display("set-up records %0d, back-to-back block records %0d", setup_passed, turnover_passed);

@@ -337,14 +337,14 @@ module tb_dequant;
     state        = 0;
     total        = 0;
     for (int k = 0; k < 5; k++) begin
-      t.level[raster[k]] = 16'(levels[k]);
+      t.level[raster[k]]  = 16'(levels[k]);
       t.weight[raster[k]] = 8'd16;
-      t.state[raster[k]] = 2'(state);
-      t.coef[raster[k]] = 16'(multiples[k] * step);
-      r.level[raster[k]] = 16'(levels[k]);
-      r.state[raster[k]] = 2'(state);
-      r.recon[raster[k]] = 16'(multiples[k] * step);
-      state = next_state[state][levels[k]&1];
+      t.state[raster[k]]  = 2'(state);
+      t.coef[raster[k]]   = 16'(multiples[k] * step);
+      r.level[raster[k]]  = 16'(levels[k]);
+      r.state[raster[k]]  = 2'(state);
+      r.recon[raster[k]]  = 16'(multiples[k] * step);
+      state               = next_state[state][levels[k]&1];
     end
     for (int i = 0; i < 16; i++) begin
       if (t.weight[i] == 0) t.weight[i] = 8'd16;

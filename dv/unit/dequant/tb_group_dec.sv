@@ -83,13 +83,13 @@ module tb_group_dec;
   function automatic longint move_cost(dtq_dispatch_t d, dtq_decided_t it, bit down);
     longint w, sw, wn, sp, x, rate;
     int fb, shd;
-    fb = cost_point_ref(d);
-    w = (it.weight == 0) ? 1 : longint'(it.weight);
-    sw = floor_log2(w);
-    wn = w << (7 - sw);
-    sp = (wn * wn * longint'(d.params.q.dist_scale_mant)) >> 16;
-    shd = 2 * int'(sw) + int'(d.params.q.dist_scale_exp) + fb - 10;
-    x = down ? 4096 + 2 * longint'(it.qerr) : 4096 - 2 * longint'(it.qerr);
+    fb   = cost_point_ref(d);
+    w    = (it.weight == 0) ? 1 : longint'(it.weight);
+    sw   = floor_log2(w);
+    wn   = w << (7 - sw);
+    sp   = (wn * wn * longint'(d.params.q.dist_scale_mant)) >> 16;
+    shd  = 2 * int'(sw) + int'(d.params.q.dist_scale_exp) + fb - 10;
+    x    = down ? 4096 + 2 * longint'(it.qerr) : 4096 - 2 * longint'(it.qerr);
     rate = longint'(down ? it.rate_down : it.rate_up);
     rate = (fb >= 8) ? (rate <<< (fb - 8)) : (rate >>> (8 - fb));
     if (fb < 8) low_fb_moves++;
@@ -383,9 +383,9 @@ module tb_group_dec;
         int p;
         p = int'($urandom % 12);
         for (int k = 0; k < 16; k++) blk_items[cg][k].level = 0;
-        blk_items[cg][p].level = 16'sd1;
+        blk_items[cg][p].level          = 16'sd1;
         blk_items[cg][p+3+(cg%2)].level = 16'sd2;
-        blk_coded[cg] = 1'b1;
+        blk_coded[cg]                   = 1'b1;
       end
       // Case B: levels 1, 1, 1 at f, f + 1 and beyond f + 5, where lowering
       // the first nonzero to zero is allowed and made the cheapest move
@@ -413,7 +413,7 @@ module tb_group_dec;
       for (int cg = num_cgs - 1; cg >= 0; cg--) begin
         for (int k = 15; k >= 0; k--) begin
           blk_items[cg][k].state = 2'(state);
-          state = next_state[state][blk_items[cg][k].level[0]];
+          state                  = next_state[state][blk_items[cg][k].level[0]];
         end
       end
     end
@@ -468,12 +468,12 @@ module tb_group_dec;
 
   function automatic int pick_style(int n);
     case (n % 9)
-      1: return 5;
-      3: return 2;
-      5: return 3;
-      6: return 4;
-      7: return 6;
-      8: return 7;
+      1:       return 5;
+      3:       return 2;
+      5:       return 3;
+      6:       return 4;
+      7:       return 6;
+      8:       return 7;
       default: return 0;
     endcase
   endfunction

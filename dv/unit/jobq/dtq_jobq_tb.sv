@@ -599,7 +599,7 @@ module dtq_jobq_tb;
     pages_freed_valid = (ret_acc != 0);
     pages_freed_count = PageCountW'(ret_acc);
     m_credits += ret_acc;
-    ret_acc = 0;
+    ret_acc         = 0;
 
     // Blocks
     blk_done_valid  = 1'b0;
@@ -733,12 +733,12 @@ module dtq_jobq_tb;
 
     // Table loader: the target is the bank that is not active
     if (load_req && load_phase == 0) begin
-      load_target = 1 - int'(m_active);
-      bank_state[load_target].ready = 1'b0;
+      load_target                     = 1 - int'(m_active);
+      bank_state[load_target].ready   = 1'b0;
       bank_state[load_target].loading = 1'b1;
-      bank_state[load_target].set_id = SetIdW'(load_set);
-      load_phase = 1;
-      load_count = 0;
+      bank_state[load_target].set_id  = SetIdW'(load_set);
+      load_phase                      = 1;
+      load_count                      = 0;
     end else if (load_phase == 1) begin
       if (!bank_busy[load_target]) begin
         load_count++;
@@ -939,7 +939,10 @@ module dtq_jobq_tb;
             "ring base %0d of job %0d, expected %0d", disp.ring_base, m_offer_job, m_offer_base));
       check(disp_reported == m_offer_rep && disp.info == m_offer_info, $sformatf(
             "block report of offered job %0d: reported %0d, expected %0d",
-            m_offer_job, disp_reported, m_offer_rep));
+            m_offer_job,
+            disp_reported,
+            m_offer_rep
+            ));
     end
 
     // The choice of this cycle, or a pass over a job that is not dispatched
@@ -950,21 +953,21 @@ module dtq_jobq_tb;
       int free;
       int lane_of;
       fires = (m_offer_slot >= 0) && disp_ready[m_offer_slot];
-      j = m_dptr;
-      best = -1;
+      j     = m_dptr;
+      best  = -1;
       if (m_valid[j] && !m_issued[j]) begin
         if (m_status[j] != StatusOk) begin
           m_issued[j] = 1;
-          m_dptr = (m_dptr + 1) % NumJobs;
+          m_dptr      = (m_dptr + 1) % NumJobs;
         end else if (m_started[j] && (m_offer_slot < 0 || fires)) begin
           best_free = 0;
           for (int s = 0; s < NumLaneSlots; s++) begin
             lane_of = s / NumSlots;
-            free = int'(ring_free[lane_of]) - m_pend[lane_of];
+            free    = int'(ring_free[lane_of]) - m_pend[lane_of];
             if (disp_ready[s] && s != m_offer_slot && free >= m_tiles[j]) begin
               if (best < 0 || int'(slot_left[s]) < int'(slot_left[best])
                   || (slot_left[s] == slot_left[best] && free > best_free)) begin
-                best = s;
+                best      = s;
                 best_free = free;
               end
             end
@@ -973,13 +976,13 @@ module dtq_jobq_tb;
       end
       if (best >= 0) begin
         if (dc_mode != 0 && j == dc_job) dc_choice_at = cycle;
-        lane_of = best / NumSlots;
-        m_issued[j] = 1;
-        m_dptr = (m_dptr + 1) % NumJobs;
+        lane_of      = best / NumSlots;
+        m_issued[j]  = 1;
+        m_dptr       = (m_dptr + 1) % NumJobs;
         m_offer_slot = best;
-        m_offer_job = j;
+        m_offer_job  = j;
         m_offer_base = (int'(ring_base[lane_of]) + m_pend[lane_of]) % RingTiles;
-        m_offer_new = 1;
+        m_offer_new  = 1;
         m_pend[lane_of] += m_tiles[j];
         // A report in the cycle of the choice goes into the offer
         if (blk_done_valid && blk_active == j) begin
@@ -999,7 +1002,7 @@ module dtq_jobq_tb;
 
     // ---- 5a. Announcement ---------------------------------------------------
     if (blk_job_valid) begin
-      j = int'(blk_job.job);
+      j     = int'(blk_job.job);
       found = 0;
       for (int k = 0; k < m_count; k++) begin
         int e = (m_head + k) % NumJobs;
@@ -1040,7 +1043,7 @@ module dtq_jobq_tb;
             && !commit[k]) begin
           check(!found, "a cancel matches one job at most");
           found = 1;
-          j = k;
+          j     = k;
         end
       end
       if (found) begin
@@ -1071,7 +1074,7 @@ module dtq_jobq_tb;
 
     // ---- 5d. Block consumed -------------------------------------------------
     if (blk_done_valid) begin
-      j = blk_active;
+      j            = blk_active;
       m_blkdone[j] = 1;
       m_info[j]    = blk_done_info;
       if (blk_done_len_err && m_status[j] == StatusOk) begin
@@ -1107,7 +1110,7 @@ module dtq_jobq_tb;
     // ---- 5f. Dispatch -------------------------------------------------------
     check($onehot0(disp_valid), "one dispatch slot at a time");
     if (offer_new_now && disp_valid != '0) begin
-      j = int'(disp.job);
+      j     = int'(disp.job);
       found = 0;
       for (int k = 0; k < m_count; k++) begin
         int e = (m_head + k) % NumJobs;
@@ -1372,17 +1375,17 @@ module dtq_jobq_tb;
   endtask
 
   task automatic apply_reset(input int hold);
-    run_models = 0;
-    rst_n = 1'b0;
-    desc_valid = 1'b0;
-    cancel_valid = 1'b0;
-    qp_resp_valid = 1'b0;
-    blk_done_valid = 1'b0;
-    blk_start_valid = 1'b0;
+    run_models        = 0;
+    rst_n             = 1'b0;
+    desc_valid        = 1'b0;
+    cancel_valid      = 1'b0;
+    qp_resp_valid     = 1'b0;
+    blk_done_valid    = 1'b0;
+    blk_start_valid   = 1'b0;
     pages_freed_valid = 1'b0;
-    disp_ready = '0;
-    jobs_held = '0;
-    commit = '0;
+    disp_ready        = '0;
+    jobs_held         = '0;
+    commit            = '0;
     for (int k = 0; k < 3; k++) stream_done[k] = '0;
     repeat (hold) begin
       @(negedge clk);
@@ -1403,63 +1406,63 @@ module dtq_jobq_tb;
   // ===========================================================================
   // Scenario
   // ===========================================================================
-  int tag_next;
-  int dup_tag;
-  int first_tag;
-  bit found_all;
+  int        tag_next;
+  int        dup_tag;
+  int        first_tag;
+  bit        found_all;
   dtq_desc_t d0;
 
   // Slot choice case: positions left per slot, free tiles per lane, and the
   // slots the rule gives for ten jobs of 16 tiles
-  int choice_left[NumLaneSlots] = '{50, 60, 5, 5, 5, 5, 5, 0, 2, 2, 0, 1};
-  int choice_free[NumLanes] = '{256, 100, 200, 200, 40, 20};
-  int choice_slot[10] = '{10, 8, 9, 4, 6, 5, 2, 3, 0, 1};
+  int        choice_left[NumLaneSlots] = '{50, 60, 5, 5, 5, 5, 5, 0, 2, 2, 0, 1};
+  int        choice_free[    NumLanes] = '{256, 100, 200, 200, 40, 20};
+  int        choice_slot[          10] = '{10, 8, 9, 4, 6, 5, 2, 3, 0, 1};
 
   initial begin
-    passed = 0;
-    failed = 0;
-    cancelled_seen = 0;
-    drops_seen = 0;
-    dones_seen = 0;
-    abandons_seen = 0;
-    self_returns = 0;
-    cfree_seen = 0;
-    errors_seen = 0;
-    deferred_seen = 0;
-    blocks_started = 0;
-    blocks_done = 0;
-    len_abandons = 0;
-    early_disp = 0;
-    blocks_lost = 0;
-    blk_active = -1;
-    late_cancel_at = -1;
-    ann_cancel_tag = -1;
-    stream_delay_max = 6;
-    blk_cancel_tag = -1;
-    blk_cancel_at = -1;
-    dc_mode = 0;
-    dc_tag = -1;
-    dc_job = -1;
-    rst_n = 1'b0;
-    run_models = 0;
-    desc_valid = 1'b0;
-    desc = '0;
-    cancel_valid = 1'b0;
-    cancel_tag = '0;
-    qp_resp_valid = 1'b0;
-    qp_resp_job = '0;
-    qp_resp = '0;
-    blk_done_valid = 1'b0;
-    blk_done_job = '0;
-    blk_start_valid = 1'b0;
-    blk_start_job = '0;
-    blk_done_len_err = 1'b0;
-    blk_done_info = '0;
+    passed            = 0;
+    failed            = 0;
+    cancelled_seen    = 0;
+    drops_seen        = 0;
+    dones_seen        = 0;
+    abandons_seen     = 0;
+    self_returns      = 0;
+    cfree_seen        = 0;
+    errors_seen       = 0;
+    deferred_seen     = 0;
+    blocks_started    = 0;
+    blocks_done       = 0;
+    len_abandons      = 0;
+    early_disp        = 0;
+    blocks_lost       = 0;
+    blk_active        = -1;
+    late_cancel_at    = -1;
+    ann_cancel_tag    = -1;
+    stream_delay_max  = 6;
+    blk_cancel_tag    = -1;
+    blk_cancel_at     = -1;
+    dc_mode           = 0;
+    dc_tag            = -1;
+    dc_job            = -1;
+    rst_n             = 1'b0;
+    run_models        = 0;
+    desc_valid        = 1'b0;
+    desc              = '0;
+    cancel_valid      = 1'b0;
+    cancel_tag        = '0;
+    qp_resp_valid     = 1'b0;
+    qp_resp_job       = '0;
+    qp_resp           = '0;
+    blk_done_valid    = 1'b0;
+    blk_done_job      = '0;
+    blk_start_valid   = 1'b0;
+    blk_start_job     = '0;
+    blk_done_len_err  = 1'b0;
+    blk_done_info     = '0;
     pages_freed_valid = 1'b0;
     pages_freed_count = '0;
-    disp_ready = '0;
-    jobs_held = '0;
-    commit = '0;
+    disp_ready        = '0;
+    jobs_held         = '0;
+    commit            = '0;
     for (int k = 0; k < 3; k++) stream_done[k] = '0;
     for (int l = 0; l < NumLanes; l++) begin
       ring_free[l] = RingCountW'(RingTiles);
@@ -1508,20 +1511,20 @@ module dtq_jobq_tb;
     send(make_desc(tag_next++, 1, 3, 0, 30, 3, 0), StatusSizeError);
     send(make_desc(tag_next++, 3, 7, 0, 30, 3, 0), StatusSizeError);
     send(make_desc(tag_next++, 6, 5, 1, 30, 3, 0), StatusSizeError);
-    d0 = make_desc(tag_next++, 3, 6, 0, 30, 3, 0);
+    d0    = make_desc(tag_next++, 3, 6, 0, 30, 3, 0);
     d0.ts = 1'b1;
     send(d0, StatusSizeError);
     send(make_desc(tag_next++, 3, 3, 3, 30, 3, 0), StatusFieldError);
-    d0 = make_desc(tag_next++, 3, 3, 0, 30, 3, 0);
+    d0        = make_desc(tag_next++, 3, 3, 0, 30, 3, 0);
     d0.method = 3'd5;
     send(d0, StatusFieldError);
-    d0 = make_desc(tag_next++, 3, 3, 0, 30, 3, 0);
+    d0            = make_desc(tag_next++, 3, 3, 0, 30, 3, 0);
     d0.scaling_id = 5'd28;
     send(d0, StatusFieldError);
-    d0 = make_desc(tag_next++, 3, 3, 0, 30, 3, 0);
+    d0            = make_desc(tag_next++, 3, 3, 0, 30, 3, 0);
     d0.scaling_id = 5'd30;
     send(d0, StatusFieldError);
-    d0 = make_desc(tag_next++, 3, 3, 0, 30, 3, 0);
+    d0            = make_desc(tag_next++, 3, 3, 0, 30, 3, 0);
     d0.scaling_id = 5'd27;
     send(d0, StatusOk);
     send(make_desc(tag_next++, 3, 3, 0, -13, 3, 0), StatusQpError);
@@ -1577,10 +1580,10 @@ module dtq_jobq_tb;
     // ---- Cancels --------------------------------------------------------------
     // Cancel in the same cycle as the first TVALID loses
     base_cancelled = cancelled_seen;
-    base_drops = drops_seen;
-    race_tag = tag_next;
-    race_mode = 0;
-    race_armed = 1;
+    base_drops     = drops_seen;
+    race_tag       = tag_next;
+    race_mode      = 0;
+    race_armed     = 1;
     send(make_desc(tag_next++, 3, 3, 0, 30, 3, 0), StatusOk);
     wait_idle(3000, "cancel racing commit");
     check(!race_armed, "race cancel was driven");
@@ -1666,7 +1669,7 @@ module dtq_jobq_tb;
     // cycles after the transfer, and the job retires in a later cycle.
     for (int mode = 1; mode <= 3; mode++) begin
       int base_dones;
-      base_dones = dones_seen;
+      base_dones    = dones_seen;
       base_abandons = abandons_seen;
       for (int s = 0; s < NumLaneSlots; s++) slot_enable[s] = 0;
       dc_cancel_at   = -100;
@@ -2009,8 +2012,8 @@ module dtq_jobq_tb;
           case ($urandom_range(
               2, 0
           ))
-            0: left_val[s] = 0;
-            1: left_val[s] = $urandom_range(40, 0);
+            0:       left_val[s] = 0;
+            1:       left_val[s] = $urandom_range(40, 0);
             default: left_val[s] = $urandom_range(2047, 0);
           endcase
         end
@@ -2029,7 +2032,7 @@ module dtq_jobq_tb;
         for (int b = 0; b < NumBanks; b++) bank_state[b] = '0;
         apply_reset(3);
         desc_valid = 1'b1;
-        desc = make_desc(1, 3, 3, 0, 30, 3, 0);
+        desc       = make_desc(1, 3, 3, 0, 30, 3, 0);
         @(posedge clk);
         #1;
         check(desc_ready, "descriptor taken in the second cycle after reset");
@@ -2057,9 +2060,13 @@ module dtq_jobq_tb;
     check(cancelled_seen >= 5, $sformatf("cancelled jobs completed (%0d)", cancelled_seen));
     check(blocks_done + blocks_lost == blocks_started, $sformatf(
           "every matched block consumed: %0d matched, %0d consumed, %0d cut by a reset",
-          blocks_started, blocks_done, blocks_lost));
+          blocks_started,
+          blocks_done,
+          blocks_lost
+          ));
     check(early_disp >= 20, $sformatf("jobs offered before their block report (%0d)", early_disp));
-    check(len_abandons >= 1, $sformatf("length errors of chosen jobs abandoned (%0d)", len_abandons));
+    check(len_abandons >= 1, $sformatf("length errors of chosen jobs abandoned (%0d)", len_abandons
+          ));
     check(errors_seen >= 30, $sformatf("error jobs completed (%0d)", errors_seen));
     check_credits_full("random part");
 

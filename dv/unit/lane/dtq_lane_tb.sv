@@ -45,30 +45,30 @@ module dtq_lane_tb;
   // ===========================================================================
   // Design under test
   // ===========================================================================
-  logic                            clk;
-  logic                            rst_n;
-  logic             [NumSlots-1:0] disp_valid;
-  logic             [NumSlots-1:0] disp_ready;
-  dtq_dispatch_t                   disp;
-  dtq_scaling_list_t               disp_list;
-  logic                            rd_req_valid;
-  logic                            rd_req_ready;
-  dtq_rd_req_t                     rd_req;
-  logic             [NumSlots-1:0] tile_valid;
-  logic             [NumSlots-1:0] tile_ready;
-  dtq_tile_t        [NumSlots-1:0] tile;
-  logic                            rate_wr_valid;
-  dtq_rate_wr_t                    rate_wr;
-  logic                            abandon_valid;
-  logic             [  JobIdW-1:0] abandon_job;
-  logic             [ NumJobs-1:0] jobs_held;
-  logic                            res_valid;
-  logic                            res_ready;
-  dtq_result_tile_t                res;
-  logic                            done_valid;
-  logic                            done_ready;
-  dtq_blk_done_t                   done;
-  logic [StageW-1:0] slot_left[NumSlots];
+  logic                             clk;
+  logic                             rst_n;
+  logic              [NumSlots-1:0] disp_valid;
+  logic              [NumSlots-1:0] disp_ready;
+  dtq_dispatch_t                    disp;
+  dtq_scaling_list_t                disp_list;
+  logic                             rd_req_valid;
+  logic                             rd_req_ready;
+  dtq_rd_req_t                      rd_req;
+  logic              [NumSlots-1:0] tile_valid;
+  logic              [NumSlots-1:0] tile_ready;
+  dtq_tile_t         [NumSlots-1:0] tile;
+  logic                             rate_wr_valid;
+  dtq_rate_wr_t                     rate_wr;
+  logic                             abandon_valid;
+  logic              [  JobIdW-1:0] abandon_job;
+  logic              [ NumJobs-1:0] jobs_held;
+  logic                             res_valid;
+  logic                             res_ready;
+  dtq_result_tile_t                 res;
+  logic                             done_valid;
+  logic                             done_ready;
+  dtq_blk_done_t                    done;
+  logic              [  StageW-1:0] slot_left     [NumSlots];
 
   dtq_lane #(
       .LaneId(2)
@@ -233,7 +233,7 @@ module dtq_lane_tb;
       for (int j = 0; j < c; j++) any_coded |= s.coded[b.cg_x[j]][b.cg_y[j]];
       inferred = (c == b.num_cg - 1) && !any_coded;
       // The flags of the CGs left and above stay fixed inside the CG
-      nc = lane_ts_coded(start, cx - 1, cy) + lane_ts_coded(start, cx, cy - 1);
+      nc       = lane_ts_coded(start, cx - 1, cy) + lane_ts_coded(start, cx, cy - 1);
       for (int n = 0; n < 16; n++) begin
         int     gp;
         int     x;
@@ -245,28 +245,28 @@ module dtq_lane_tb;
         longint best_cost;
         int     best;
         longint g1;
-        gp = 16 * c + n;
-        x = 4 * cx + ScanX[n];
-        y = 4 * cy + ScanY[n];
-        sign = (b.coef[gp] < 0) ? -1 : 1;
+        gp       = 16 * c + n;
+        x        = 4 * cx + ScanX[n];
+        y        = 4 * cy + ScanY[n];
+        sign     = (b.coef[gp] < 0) ? -1 : 1;
         zero_sum = sat_cost(zero_sum + b.dzero[gp]);
         zero_all &= b.zero_ok[gp];
 
         // Candidates by magnitude, smallest first
         count = 0;
         if (b.zero_ok[gp]) begin
-          cand[count] = 0;
+          cand[count]       = 0;
           distortion[count] = b.dzero[gp];
           count++;
         end
         for (int p = 0; p < 2; p++) begin
           if (b.cv[gp][p] && b.cl[gp][p] != 0) begin
-            cand[count] = b.cl[gp][p];
+            cand[count]       = b.cl[gp][p];
             distortion[count] = b.cd[gp][p];
             if (count > 0 && cand[count-1] > cand[count]) begin
-              cand[count] = cand[count-1];
-              distortion[count] = distortion[count-1];
-              cand[count-1] = b.cl[gp][p];
+              cand[count]         = cand[count-1];
+              distortion[count]   = distortion[count-1];
+              cand[count-1]       = b.cl[gp][p];
               distortion[count-1] = b.cd[gp][p];
             end
             count++;
@@ -298,12 +298,12 @@ module dtq_lane_tb;
           for (int j = 0; j < 16; j++) next.level[4*cx+ScanX[j]][4*cy+ScanY[j]] = 0;
           next.coded[cx][cy] = 1'b0;
         end else begin
-          next = s;
+          next             = s;
           next.level[x][y] = sign * cand[best];
           if (n == 15) next.coded[cx][cy] = 1'b1;
         end
         next.cost = best_cost;
-        s = next;
+        s         = next;
       end
     end
     for (int c = 0; c < b.num_cg; c++) begin
@@ -337,71 +337,71 @@ module dtq_lane_tb;
     dtq_dispatch_t     disp;
     dtq_scaling_list_t list;
     int                list_id;
-    int            slot             = -1;
-    int            parity           = -1;
-    int            slot_index;
-    int            positions;
-    int            issued;
-    bit            first_issued;
-    bit            last_issued;
-    int            setup_steps;
-    int            setup_out;
-    int            tiles_taken;
-    bit            requested;
-    bit            handed_off;
-    int            res_tiles;
-    bit            done_got;
-    outcome_e      outcome          = OutcomeLive;
-    plan_e         plan_phase       = PlanNone;
-    int            plan_count;
-    int            plan_wait;
-    time           disp_time;
-    time           abandon_time;
-    time           handoff_time;
-    time           last_issue_time;
-    time           done_time;
-    bit            tile_shown;
-    time           tile_time;
+    int                slot                      = -1;
+    int                parity                    = -1;
+    int                slot_index;
+    int                positions;
+    int                issued;
+    bit                first_issued;
+    bit                last_issued;
+    int                setup_steps;
+    int                setup_out;
+    int                tiles_taken;
+    bit                requested;
+    bit                handed_off;
+    int                res_tiles;
+    bit                done_got;
+    outcome_e          outcome                   = OutcomeLive;
+    plan_e             plan_phase                = PlanNone;
+    int                plan_count;
+    int                plan_wait;
+    time               disp_time;
+    time               abandon_time;
+    time               handoff_time;
+    time               last_issue_time;
+    time               done_time;
+    bit                tile_shown;
+    time               tile_time;
     // Outputs held not ready for this many cycles from the block's hand-off
-    int            stall_cycles;
+    int                stall_cycles;
     // Decided beats as they enter the group decision
-    int            beats;
-    bit            beats_done;
-    time           first_beat_time;
-    time           last_beat_time;
-    time           prev_last_beat;
-    int            bt_level         [MaxPos];
-    int            bt_state         [MaxPos];
-    int            bt_qerr          [MaxPos];
-    int            bt_up            [MaxPos];
-    int            bt_down          [MaxPos];
-    int            bt_coef          [MaxPos];
-    int            bt_weight        [MaxPos];
-    bit            bt_coded         [64];
+    int                beats;
+    bit                beats_done;
+    time               first_beat_time;
+    time               last_beat_time;
+    time               prev_last_beat;
+    int                bt_level        [MaxPos];
+    int                bt_state        [MaxPos];
+    int                bt_qerr         [MaxPos];
+    int                bt_up           [MaxPos];
+    int                bt_down         [MaxPos];
+    int                bt_coef         [MaxPos];
+    int                bt_weight       [MaxPos];
+    bit                bt_coded        [    64];
   endclass
 
-  lane_blk_c pending         [       $];
-  int        pending_slot    [       $];
-  lane_blk_c by_job          [ NumJobs];
-  bit        id_taken        [ NumJobs];
-  time       id_free_at      [ NumJobs];
-  time       id_abandoned_at [ NumJobs];
+  lane_blk_c pending            [       $];
+  int        pending_slot       [       $];
+  lane_blk_c by_job             [ NumJobs];
+  bit        id_taken           [ NumJobs];
+  time       id_free_at         [ NumJobs];
+  time       id_abandoned_at    [ NumJobs];
   int        id_next;
-  int        reuse_ids       [       $];
-  lane_blk_c live            [       $];
-  lane_blk_c slot_blocks     [NumSlots] [     $];
-  lane_blk_c rd_order        [NumSlots] [     $];
-  lane_blk_c finish_order    [       $];
-  lane_blk_c res_order       [       $];
-  lane_blk_c done_order      [       $];
-  lane_blk_c late_pool       [       $];
-  int        slot_dispatches [NumSlots];
-  int        parity_base     [NumSlots];
-  int        idle_cycles     [NumSlots];
-  int        res_level       [ NumJobs] [MaxPos];
-  int        done_nz         [ NumJobs];
+  int        reuse_ids          [       $];
+  lane_blk_c live               [       $];
+  lane_blk_c slot_blocks        [NumSlots] [     $];
+  lane_blk_c rd_order           [NumSlots] [     $];
+  lane_blk_c finish_order       [       $];
+  lane_blk_c res_order          [       $];
+  lane_blk_c done_order         [       $];
+  lane_blk_c late_pool          [       $];
+  int        slot_dispatches    [NumSlots];
+  int        parity_base        [NumSlots];
+  int        idle_cycles        [NumSlots];
+  int        res_level          [ NumJobs] [MaxPos];
+  int        done_nz            [ NumJobs];
   // Next position each block must issue, by block serial
-  int        next_gp         [int];
+  int        next_gp            [int];
 
   // Counts
   int        n_dispatched;
@@ -413,7 +413,7 @@ module dtq_lane_tb;
   int        n_two_in_slot;
   int        n_reused;
   time       reuse_gap_min;
-  int        aband_phase     [       6];
+  int        aband_phase        [       6];
   int        aband_older;
   int        aband_younger;
   int        aband_alone;
@@ -424,7 +424,7 @@ module dtq_lane_tb;
   int        total_nz;
   bit        allow_abandon;
   bit        turn_check;
-  lane_blk_c turn_prev       [NumSlots];
+  lane_blk_c turn_prev          [NumSlots];
   int        turn_checked;
   int        turn_worst;
   bit        drained;
@@ -440,7 +440,7 @@ module dtq_lane_tb;
   int        rate_spans;
   int        rate_gaps;
   time       last_blk_beat_time;
-  lane_blk_c all_blocks      [       $];
+  lane_blk_c all_blocks         [       $];
   longint    stall_until;
   int        both_queued_cycles;
 
@@ -533,10 +533,10 @@ module dtq_lane_tb;
       d.params.q.dq       = 1'b0;
       d.params.q.bd_shift = 4'd10;
     end
-    b.ts              = ts;
+    b.ts                    = ts;
 
     // Half the blocks take a random list; flat ones are sent weights of 16 as the job queue does
-    b.list_id = ($urandom_range(0, 1) == 0) ? 31 : $urandom_range(0, 27);
+    b.list_id               = ($urandom_range(0, 1) == 0) ? 31 : $urandom_range(0, 27);
     d.params.hdr.scaling_id = 5'(b.list_id);
     if (ts || b.list_id == 31) begin
       b.list.weight = {ListEntries{8'd16}};
@@ -789,16 +789,25 @@ module dtq_lane_tb;
     end
     idx = b.beats;
     c   = idx / 2;
-    check(b.handed_off && idx < 2 * b.num_cg && int'(bt.cg_scan) == c && int'(bt.half) == idx % 2 &&
+    check(
+        b.handed_off && idx < 2 * b.num_cg && int'(bt.cg_scan) == c && int'(bt.half) == idx % 2 &&
               int'(bt.cg_x) == b.cg_x[c % 64] && int'(bt.cg_y) == b.cg_y[c % 64] &&
-              bt.blk_last == (idx == 2 * b.num_cg - 1), $sformatf(
-          "job %0d beat %0d: CG %0d half %0d at %0d,%0d, last %0d", bt.job, idx, bt.cg_scan,
-          bt.half, bt.cg_x, bt.cg_y, bt.blk_last));
+              bt.blk_last == (idx == 2 * b.num_cg - 1),
+        $sformatf(
+        "job %0d beat %0d: CG %0d half %0d at %0d,%0d, last %0d",
+        bt.job,
+        idx,
+        bt.cg_scan,
+        bt.half,
+        bt.cg_x,
+        bt.cg_y,
+        bt.blk_last
+        ));
     if (idx == 0) begin
       b.first_beat_time = $time;
       b.prev_last_beat  = last_blk_beat_time;
-      check(u_lane.beat_hdr.disp.job == bt.job, $sformatf("job %0d header with its first beat",
-                                                            bt.job));
+      check(u_lane.beat_hdr.disp.job == bt.job, $sformatf(
+            "job %0d header with its first beat", bt.job));
     end
     for (int i = 0; i < TbBeatItems && idx < 2 * b.num_cg; i++) begin
       int p;
@@ -894,10 +903,23 @@ module dtq_lane_tb;
       end
       check(ok, $sformatf(
             "job %0d pos %0d beat level %0d state %0d qerr %0d rates %0d %0d coef %0d weight %0d, expected %0d %0d %0d %0d %0d %0d %0d",
-            b.job, p, b.bt_level[p], b.bt_state[p], b.bt_qerr[p], b.bt_up[p], b.bt_down[p],
-            b.bt_coef[p], b.bt_weight[p], b.exp_level[p], b.exp_state[p], b.exp_qerr[p],
-            b.exp_up[p], b.exp_down[p], (p < coded_end) ? b.coef[p] : 0,
-            (p < coded_end) ? b.weight[p] : 0));
+            b.job,
+            p,
+            b.bt_level[p],
+            b.bt_state[p],
+            b.bt_qerr[p],
+            b.bt_up[p],
+            b.bt_down[p],
+            b.bt_coef[p],
+            b.bt_weight[p],
+            b.exp_level[p],
+            b.exp_state[p],
+            b.exp_qerr[p],
+            b.exp_up[p],
+            b.exp_down[p],
+            (p < coded_end) ? b.coef[p] : 0,
+            (p < coded_end) ? b.weight[p] : 0
+            ));
     end
     if (!b.ts) begin
       for (int c = 0; c < b.num_cg; c++) begin
@@ -939,14 +961,22 @@ module dtq_lane_tb;
       b.setup_out++;
       return;
     end
-    gp = int'(r.scan_pos);
+    gp            = int'(r.scan_pos);
     b.zero_ok[gp] = r.zero_ok;
-    b.dzero[gp] = longint'(r.dist_zero);
-    b.qzero[gp] = int'($signed(r.qerr_zero));
-    b.weight[gp] = int'(r.weight);
+    b.dzero[gp]   = longint'(r.dist_zero);
+    b.qzero[gp]   = int'($signed(r.qerr_zero));
+    b.weight[gp]  = int'(r.weight);
     check(int'(r.weight) == list_weight_ref(b, int'(r.pos_x), int'(r.pos_y)), $sformatf(
-          "job %0d pos %0d,%0d list %0d weight %0d, expected %0d", r.job, r.pos_x, r.pos_y,
-          b.list_id, r.weight, list_weight_ref(b, int'(r.pos_x), int'(r.pos_y))));
+          "job %0d pos %0d,%0d list %0d weight %0d, expected %0d",
+          r.job,
+          r.pos_x,
+          r.pos_y,
+          b.list_id,
+          r.weight,
+          list_weight_ref(
+              b, int'(r.pos_x), int'(r.pos_y)
+          )
+          ));
     list_checked++;
     for (int p = 0; p < 2; p++) begin
       b.cv[gp][p]  = r.cand[0][p].valid;
@@ -1263,8 +1293,8 @@ module dtq_lane_tb;
     id_free_at[b.job]      = $time + IdQuarantine * Period;
     id_abandoned_at[b.job] = $time;
     reuse_ids.push_back(b.job);
-    abandon_valid          = 1'b1;
-    abandon_job       = JobIdW'(b.job);
+    abandon_valid = 1'b1;
+    abandon_job   = JobIdW'(b.job);
   endtask
 
   // At most one abandon per cycle; abandon_job carries noise while idle
@@ -1453,16 +1483,16 @@ module dtq_lane_tb;
   // Run until every block has ended and the lane holds no job, feeding
   // random blocks; returns early for a reset at cycle reset_at
   task automatic run_traffic(int feed, int max_cycles, int reset_at = -1);
-    bit disp_take[NumSlots];
-    bit tile_take[NumSlots];
-    bit rd_take;
-    int quiet;
-    int cyc;
+    bit  disp_take   [NumSlots];
+    bit  tile_take   [NumSlots];
+    bit  rd_take;
+    int  quiet;
+    int  cyc;
     time stall_limit;
-    drained = 1'b0;
-    quiet = 0;
+    drained       = 1'b0;
+    quiet         = 0;
     last_end_time = $time;
-    stall_limit = 200000 * Period;
+    stall_limit   = 200000 * Period;
     for (cyc = 0; cyc < max_cycles; cyc++) begin
       if (cyc == reset_at) begin
         reset_in_traffic();
@@ -1592,58 +1622,58 @@ module dtq_lane_tb;
     int  main_abandoned;
     int  count_base;
     time latency;
-    ts_done         = 0;
-    rst_n           = 1'b0;
-    disp_valid      = '0;
-    disp            = '0;
-    disp_list       = '0;
-    list_checked    = 0;
-    rd_req_ready    = 1'b0;
-    tile_valid      = '0;
-    tile            = '0;
-    rate_wr_valid   = 1'b0;
-    rate_wr         = '0;
-    abandon_valid   = 1'b0;
-    abandon_job     = '0;
-    res_ready       = 1'b0;
-    done_ready      = 1'b0;
-    allow_abandon   = 1'b1;
-    turn_check      = 1'b0;
-    turn_checked    = 0;
-    turn_worst      = 0;
-    bp_fixed        = 1'b0;
-    bp_full         = 1'b0;
-    rate_check      = 1'b0;
-    rate_first_worst = 0;
-    rate_span_worst = 0;
-    rate_gap_worst  = 0;
-    rate_spans      = 0;
-    rate_gaps       = 0;
+    ts_done            = 0;
+    rst_n              = 1'b0;
+    disp_valid         = '0;
+    disp               = '0;
+    disp_list          = '0;
+    list_checked       = 0;
+    rd_req_ready       = 1'b0;
+    tile_valid         = '0;
+    tile               = '0;
+    rate_wr_valid      = 1'b0;
+    rate_wr            = '0;
+    abandon_valid      = 1'b0;
+    abandon_job        = '0;
+    res_ready          = 1'b0;
+    done_ready         = 1'b0;
+    allow_abandon      = 1'b1;
+    turn_check         = 1'b0;
+    turn_checked       = 0;
+    turn_worst         = 0;
+    bp_fixed           = 1'b0;
+    bp_full            = 1'b0;
+    rate_check         = 1'b0;
+    rate_first_worst   = 0;
+    rate_span_worst    = 0;
+    rate_gap_worst     = 0;
+    rate_spans         = 0;
+    rate_gaps          = 0;
     last_blk_beat_time = 0;
-    n_started       = 0;
-    stall_until     = 0;
+    n_started          = 0;
+    stall_until        = 0;
     both_queued_cycles = 0;
-    aband_running   = 0;
-    aband_zero_fill = 0;
-    beats_checked   = 0;
-    bp_left         = 0;
-    id_next         = 0;
-    n_dispatched    = 0;
-    n_checked       = 0;
-    n_abandoned     = 0;
-    n_lost_reset    = 0;
-    n_late          = 0;
-    n_blind         = 0;
-    n_two_in_slot   = 0;
-    n_reused        = 0;
-    reuse_gap_min   = '1;
-    aband_older     = 0;
-    aband_younger   = 0;
-    aband_alone     = 0;
-    aband_traceback = 0;
-    aband_results   = 0;
-    total_nz        = 0;
-    aband_phase     = '{default: 0};
+    aband_running      = 0;
+    aband_zero_fill    = 0;
+    beats_checked      = 0;
+    bp_left            = 0;
+    id_next            = 0;
+    n_dispatched       = 0;
+    n_checked          = 0;
+    n_abandoned        = 0;
+    n_lost_reset       = 0;
+    n_late             = 0;
+    n_blind            = 0;
+    n_two_in_slot      = 0;
+    n_reused           = 0;
+    reuse_gap_min      = '1;
+    aband_older        = 0;
+    aband_younger      = 0;
+    aband_alone        = 0;
+    aband_traceback    = 0;
+    aband_results      = 0;
+    total_nz           = 0;
+    aband_phase        = '{default: 0};
     for (int s = 0; s < NumSlots; s++) begin
       rd_busy[s]         = 1'b0;
       rd_job[s]          = 0;
@@ -1653,7 +1683,7 @@ module dtq_lane_tb;
       idle_cycles[s]     = 0;
     end
     for (int j = 0; j < NumJobs; j++) begin
-      by_job[j]     = null;
+      by_job[j]          = null;
       id_taken[j]        = 1'b0;
       id_free_at[j]      = 0;
       id_abandoned_at[j] = 0;
@@ -1670,7 +1700,7 @@ module dtq_lane_tb;
         rate_wr.bank  = 1'(bk);
         rate_wr.row   = RateRowAddrW'(r);
         for (int e = 0; e < RateEntries; e++) begin
-          rate_tab[bk][r][e] = (bk == 0) ? $urandom_range(0, 1500) : 256 * $urandom_range(0, 3);
+          rate_tab[bk][r][e]     = (bk == 0) ? $urandom_range(0, 1500) : 256 * $urandom_range(0, 3);
           rate_wr.data[16*e+:16] = 16'(rate_tab[bk][r][e]);
         end
       end
@@ -1801,10 +1831,12 @@ module dtq_lane_tb;
     run_traffic(0, 400000);
     rate_check = 1'b0;
     bp_full    = 1'b0;
-    $display("traceback rate: first beat at most %0d cycles after the hand-off of a block not queued",
-             rate_first_worst);
-    $display("traceback rate: %0d queued blocks, first beat at most %0d cycles after the previous last",
-             rate_gaps, rate_gap_worst);
+    $display(
+        "traceback rate: first beat at most %0d cycles after the hand-off of a block not queued",
+        rate_first_worst);
+    $display(
+        "traceback rate: %0d queued blocks, first beat at most %0d cycles after the previous last",
+        rate_gaps, rate_gap_worst);
     $display("traceback rate: %0d dense 32x32 blocks, last beat at most %0d cycles after the start",
              rate_spans, rate_span_worst);
     check(rate_spans >= 5 && rate_gaps > 0, $sformatf(
@@ -1816,7 +1848,7 @@ module dtq_lane_tb;
     begin
       lane_blk_c b;
       int        queued_base;
-      queued_base         = both_queued_cycles;
+      queued_base    = both_queued_cycles;
       b              = make_block(8);
       b.stall_cycles = 600;
       pending.push_back(b);
@@ -1829,7 +1861,8 @@ module dtq_lane_tb;
       run_traffic(0, 400000);
       $display("traceback stalled: both entries of a slot queued for %0d cycles",
                both_queued_cycles - queued_base);
-      check(both_queued_cycles > queued_base, "both entries of a slot wait for the stalled traceback");
+      check(both_queued_cycles > queued_base,
+            "both entries of a slot wait for the stalled traceback");
     end
 
     // Abandons of dense 32x32 blocks at set cycles after their hand-off, each
@@ -1860,8 +1893,8 @@ module dtq_lane_tb;
     // Every block started is checked, abandoned or lost to the reset; an
     // abandoned block that sent a beat sent its whole block
     begin
-      int ended[4] = '{0, 0, 0, 0};
-      int started  = 0;
+      int ended       [4] = '{0, 0, 0, 0};
+      int started = 0;
       foreach (all_blocks[i]) begin
         lane_blk_c b;
         b = all_blocks[i];
@@ -1875,11 +1908,12 @@ module dtq_lane_tb;
                 "abandoned job %0d sent %0d beats of %0d", b.job, b.beats, 2 * b.num_cg));
         end
       end
-      $display("%0d blocks started: %0d checked, %0d abandoned, %0d lost to the reset",
-               n_started, ended[OutcomeChecked], ended[OutcomeAbandoned], ended[OutcomeReset]);
-      check(started == n_started && ended[OutcomeLive] == 0 &&
+      $display("%0d blocks started: %0d checked, %0d abandoned, %0d lost to the reset", n_started,
+               ended[OutcomeChecked], ended[OutcomeAbandoned], ended[OutcomeReset]);
+      check(
+          started == n_started && ended[OutcomeLive] == 0 &&
                 ended[OutcomeChecked] + ended[OutcomeAbandoned] + ended[OutcomeReset] == n_started,
-            $sformatf("%0d blocks started, every one accounted for", n_started));
+          $sformatf("%0d blocks started, every one accounted for", n_started));
       check(all_blocks.size() == n_dispatched, $sformatf(
             "%0d blocks dispatched, %0d tracked", n_dispatched, all_blocks.size()));
     end
@@ -1914,8 +1948,9 @@ module dtq_lane_tb;
     $display("%0d results of abandoned blocks after the abandon", aband_results);
     $display("%0d dispatches into a slot that still held a block, %0d offers to a busy slot",
              n_two_in_slot, n_blind);
-    $display("%0d abandoned ids dispatched again as soon as free, %0d cycles after the abandon at least",
-             n_reused, reuse_gap_min / Period);
+    $display(
+        "%0d abandoned ids dispatched again as soon as free, %0d cycles after the abandon at least",
+        n_reused, reuse_gap_min / Period);
     check(n_reused > 0, $sformatf("%0d abandoned ids dispatched again", n_reused));
     $display("%0d blocks had their decided beats checked", beats_checked);
     $display("%0d per-cycle invariant failures", invariant_fails);

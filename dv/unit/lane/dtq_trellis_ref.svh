@@ -13,63 +13,63 @@ const int ScanY[16] = '{0, 1, 0, 2, 1, 0, 3, 2, 1, 0, 3, 2, 1, 3, 2, 3};
 // Blocks and the reference trellis
 // ===========================================================================
 class blk_c;
-  bit abandoned;
-  bit finished;
+  bit     abandoned;
+  bit     finished;
   // Abandon planned at creation: 0 none, 1 in its slot, 2 after the push
-  int plan;
-  int plan_delay;
+  int     plan;
+  int     plan_delay;
   // State an abandon in the entry waits for: 0 any, 1 set-up, 2 final node, 3 push
-  int plan_state;
-  int age;
-  bit started;
-  bit checked;
-  bit recs_checked;
-  bit recs_done;
+  int     plan_state;
+  int     age;
+  bit     started;
+  bit     checked;
+  bit     recs_checked;
+  bit     recs_done;
   longint abandon_cycle;
-  int job;
-  int serial;
-  int cgs_w;
-  int cgs_h;
-  int log2w;
-  int log2h;
-  int last_cg;
-  int num_cg;
-  int rshift;
-  bit chroma;
-  bit sdh;
-  bit dz;
-  bit dq;
-  bit bank;
-  bit empty;
-  bit ts;
-  int cg_x[64];
-  int cg_y[64];
+  int     job;
+  int     serial;
+  int     cgs_w;
+  int     cgs_h;
+  int     log2w;
+  int     log2h;
+  int     last_cg;
+  int     num_cg;
+  int     rshift;
+  bit     chroma;
+  bit     sdh;
+  bit     dz;
+  bit     dq;
+  bit     bank;
+  bit     empty;
+  bit     ts;
+  int     cg_x          [    64];
+  int     cg_y          [    64];
   // Inputs by global scan position
-  int coef[MaxPos];
-  int weight[MaxPos];
-  bit zero_ok[MaxPos];
-  bit cv[MaxPos][2];
-  int cl[MaxPos][2];
-  longint cd[MaxPos][2];
-  int cq[MaxPos][2];
+  int     coef          [MaxPos];
+  int     weight        [MaxPos];
+  bit     zero_ok       [MaxPos];
+  bit     cv            [MaxPos] [2];
+  int     cl            [MaxPos] [2];
+  longint cd            [MaxPos] [2];
+  int     cq            [MaxPos] [2];
   // Quantizer 1 of DQ blocks
-  bit cv1[MaxPos][2];
-  int cl1[MaxPos][2];
-  longint cd1[MaxPos][2];
-  longint dzero[MaxPos];
-  int qzero[MaxPos];
+  bit     cv1           [MaxPos] [2];
+  int     cl1           [MaxPos] [2];
+  longint cd1           [MaxPos] [2];
+  longint dzero         [MaxPos];
+  int     qzero         [MaxPos];
   // Expected outputs by global scan position
-  int exp_level[MaxPos];
-  int exp_qerr[MaxPos];
-  int exp_up[MaxPos];
-  int exp_down[MaxPos];
-  int exp_state[MaxPos];
-  bit exp_coded[64];
+  int     exp_level     [MaxPos];
+  int     exp_qerr      [MaxPos];
+  int     exp_up        [MaxPos];
+  int     exp_down      [MaxPos];
+  int     exp_state     [MaxPos];
+  bit     exp_coded     [    64];
   // Expected survivor records of transform-skip blocks, forward order
-  int exp_kind[MaxPos];
-  int exp_rec_level[MaxPos];
-  int exp_rec_qerr[MaxPos];
-  longint exp_cost[MaxPos];
+  int     exp_kind      [MaxPos];
+  int     exp_rec_level [MaxPos];
+  int     exp_rec_qerr  [MaxPos];
+  longint exp_cost      [MaxPos];
 endclass
 
 // One path of the reference trellis
@@ -253,11 +253,11 @@ task automatic run_model(blk_c b);
   for (int c = b.last_cg; c >= 0; c--) begin
     int cx;
     int cy;
-    cx = b.cg_x[c];
-    cy = b.cg_y[c];
+    cx      = b.cg_x[c];
+    cy      = b.cg_y[c];
     start_s = s;
-    zsum = 0;
-    zall = 1'b1;
+    zsum    = 0;
+    zall    = 1'b1;
     for (int n = 15; n >= 0; n--) begin
       int     gp;
       int     x;
@@ -304,15 +304,15 @@ task automatic run_model(blk_c b);
         end
       end
       if (lvv[1] && lv[1] < lv[0]) begin
-        int ti;
+        int     ti;
         longint tl;
-        ti = lv[0];
+        ti    = lv[0];
         lv[0] = lv[1];
         lv[1] = ti;
-        tl = ld[0];
+        tl    = ld[0];
         ld[0] = ld[1];
         ld[1] = tl;
-        ti = lq[0];
+        ti    = lq[0];
         lq[0] = lq[1];
         lq[1] = ti;
       end
@@ -336,8 +336,8 @@ task automatic run_model(blk_c b);
         longint g1;
         classes(s, b, x, y, cls, g, k);
         csbf_on = (n == 0) && (c != 0) && (s.left_u_cg != c);
-        ctx = (cg_is_coded(s, b, cx + 1, cy) || cg_is_coded(s, b, cx, cy + 1)) ? 1 : 0;
-        g1 = csbf_on ? conv(rate_tab[b.bank][14][(b.chroma?4 : 0)+2*ctx+1], b.rshift) : 0;
+        ctx     = (cg_is_coded(s, b, cx + 1, cy) || cg_is_coded(s, b, cx, cy + 1)) ? 1 : 0;
+        g1      = csbf_on ? conv(rate_tab[b.bank][14][(b.chroma?4 : 0)+2*ctx+1], b.rshift) : 0;
         if (b.zero_ok[gp]) begin
           valid[1] = 1'b1;
           cost[1]  = s.cost + b.dzero[gp] + coef_cost(row, 0, 1, cls, g, k, b.rshift) + g1;
@@ -354,9 +354,9 @@ task automatic run_model(blk_c b);
         for (int i = 1; i < 4; i++) begin
           int m;
           int rm;
-          m = lvl[i];
-          rm = coef_rate(row, m, 1, cls, g, k);
-          up[i] = sat16(coef_rate(row, m + 1, 1, cls, g, k) - rm);
+          m       = lvl[i];
+          rm      = coef_rate(row, m, 1, cls, g, k);
+          up[i]   = sat16(coef_rate(row, m + 1, 1, cls, g, k) - rm);
           down[i] = (m == 0) ? 0 : sat16(coef_rate(row, m - 1, 1, cls, g, k) - rm);
         end
       end
@@ -400,17 +400,17 @@ task automatic run_model(blk_c b);
         if (valid[i] && (best < 0 || cost[i] < cost[best])) best = i;
       end
 
-      nu = u;
+      nu       = u;
       nu.reach = u.reach && b.zero_ok[gp];
-      nu.cost = u.cost + b.dzero[gp];
+      nu.cost  = u.cost + b.dzero[gp];
 
       if (best < 0) begin
-        ns = s;
+        ns       = s;
         ns.reach = 1'b0;
       end else begin
         if (best == 0) ns = start_s;
         else if (best >= 4) begin
-          ns = u;
+          ns           = u;
           ns.left_u_cg = c;
         end else ns = s;
         ns.reach = 1'b1;
@@ -418,10 +418,10 @@ task automatic run_model(blk_c b);
         if (best == 0) begin
           for (int j = 0; j < 16; j++) begin
             ns.mag[4*cx+ScanX[j]][4*cy+ScanY[j]] = 0;
-            ns.level[16*c+j] = 0;
-            ns.qerr[16*c+j]  = 0;
-            ns.up[16*c+j]    = 0;
-            ns.down[16*c+j]  = 0;
+            ns.level[16*c+j]                     = 0;
+            ns.qerr[16*c+j]                      = 0;
+            ns.up[16*c+j]                        = 0;
+            ns.down[16*c+j]                      = 0;
           end
         end else begin
           ns.mag[x][y] = lvl[best];
@@ -432,7 +432,7 @@ task automatic run_model(blk_c b);
         end
         if (n == 0) begin
           ns.cg_coded[cx][cy] = (best != 0);
-          ns.cgc[c] = (best != 0);
+          ns.cgc[c]           = (best != 0);
         end
       end
       s = ns;
@@ -471,8 +471,8 @@ const int DqNext[4][2] = '{'{0, 2}, '{2, 0}, '{1, 3}, '{3, 1}};
 
 function automatic longint last_cost(blk_c b, int x, int y);
   longint lc;
-  int gx;
-  int gy;
+  int     gx;
+  int     gy;
   gx = group_idx(x);
   gy = group_idx(y);
   lc = conv(rate_tab[b.bank][10+(b.chroma?2 : 0)][10*(b.log2w-2)+gx], b.rshift) +
@@ -492,39 +492,39 @@ function automatic longint dq_coef_cost(int row[RateEntries], int a, bit sig_on,
 endfunction
 
 task automatic run_model_dq(blk_c b);
-  path_t s[4];
-  path_t u;
-  path_t start[4];
-  path_t ns[4];
+  path_t  s      [4];
+  path_t  u;
+  path_t  start  [4];
+  path_t  ns     [4];
   longint zsum;
-  bit zall;
-  int best_t;
+  bit     zall;
+  int     best_t;
   for (int t = 0; t < 4; t++) begin
-    s[t] = '{default: 0};
-    s[t].reach = 1'b0;
+    s[t]           = '{default: 0};
+    s[t].reach     = 1'b0;
     s[t].left_u_cg = -1;
   end
-  u = '{default: 0};
-  u.reach = 1'b1;
-  u.cost = 0;
+  u           = '{default: 0};
+  u.reach     = 1'b1;
+  u.cost      = 0;
   u.left_u_cg = -1;
   for (int c = b.last_cg; c >= 0; c--) begin
     int cx;
     int cy;
-    cx = b.cg_x[c];
-    cy = b.cg_y[c];
+    cx    = b.cg_x[c];
+    cy    = b.cg_y[c];
     start = s;
-    zsum = 0;
-    zall = 1'b1;
+    zsum  = 0;
+    zall  = 1'b1;
     for (int n = 15; n >= 0; n--) begin
-      int gp;
-      int x;
-      int y;
-      int row[RateEntries];
+      int     gp;
+      int     x;
+      int     y;
+      int     row[RateEntries];
       // Candidates per quantizer: magnitude and distortion, zero first
-      int qn[2];
-      int qa[2][3];
-      longint qd[2][3];
+      int     qn [          2];
+      int     qa [          2] [3];
+      longint qd [          2] [3];
       gp  = 16 * c + n;
       x   = 4 * cx + ScanX[n];
       y   = 4 * cy + ScanY[n];
@@ -536,11 +536,11 @@ task automatic run_model_dq(blk_c b);
         if (b.zero_ok[gp]) begin
           qa[q][0] = 0;
           qd[q][0] = b.dzero[gp];
-          qn[q] = 1;
+          qn[q]    = 1;
         end
         for (int p = 0; p < 2; p++) begin
-          bit v;
-          int l;
+          bit     v;
+          int     l;
           longint d;
           v = (q == 0) ? b.cv[gp][p] : b.cv1[gp][p];
           l = (q == 0) ? b.cl[gp][p] : b.cl1[gp][p];
@@ -555,12 +555,12 @@ task automatic run_model_dq(blk_c b);
         for (int i = 0; i < qn[q]; i++) begin
           for (int j = i + 1; j < qn[q]; j++) begin
             if (qa[q][j] < qa[q][i]) begin
-              int ti;
+              int     ti;
               longint td;
-              ti = qa[q][i];
+              ti       = qa[q][i];
               qa[q][i] = qa[q][j];
               qa[q][j] = ti;
-              td = qd[q][i];
+              td       = qd[q][i];
               qd[q][i] = qd[q][j];
               qd[q][j] = td;
             end
@@ -583,7 +583,7 @@ task automatic run_model_dq(blk_c b);
           // Skip edge into t counts as an edge from source t, ranked first
           if (src == t && n == 0 && c != 0 && start[t].reach && start[t].left_u_cg != c && zall)
           begin
-            int ctx;
+            int     ctx;
             longint cost;
             ctx = (cg_is_coded(start[t], b, cx + 1, cy) || cg_is_coded(start[t], b, cx, cy + 1)) ?
                 1 : 0;
@@ -598,12 +598,12 @@ task automatic run_model_dq(blk_c b);
             end
           end
           if (s[src].reach) begin
-            int q;
-            int ss;
-            int cls;
-            int g;
-            int k;
-            int ctx;
+            int     q;
+            int     ss;
+            int     cls;
+            int     g;
+            int     k;
+            int     ctx;
             longint g1;
             q  = src >> 1;
             ss = (src == 0) ? 0 : src - 1;
@@ -647,7 +647,7 @@ task automatic run_model_dq(blk_c b);
         end
 
         if (!found) begin
-          ns[t] = s[t];
+          ns[t]       = s[t];
           ns[t].reach = 1'b0;
         end else begin
           if (bkind == 1) begin
@@ -659,7 +659,7 @@ task automatic run_model_dq(blk_c b);
               ns[t].st[16*c+j] = ((t == 1 || t == 2) && (j % 2 == 0)) ? 3 - t : t;
             end
           end else if (bkind == 2) begin
-            ns[t] = u;
+            ns[t]           = u;
             ns[t].left_u_cg = c;
           end else begin
             ns[t] = s[bsrc];
@@ -673,13 +673,13 @@ task automatic run_model_dq(blk_c b);
           end
           if (n == 0) begin
             ns[t].cg_coded[cx][cy] = (bkind != 1);
-            ns[t].cgc[c] = (bkind != 1);
+            ns[t].cgc[c]           = (bkind != 1);
           end
         end
       end
       u.reach = u.reach && b.zero_ok[gp];
-      u.cost = u.cost + b.dzero[gp];
-      s = ns;
+      u.cost  = u.cost + b.dzero[gp];
+      s       = ns;
     end
   end
 
@@ -691,7 +691,7 @@ task automatic run_model_dq(blk_c b);
   if (best_t >= 0 && u.reach && u.cost < s[best_t].cost) best_t = -1;
   for (int i = 0; i < 16 * b.num_cg; i++) begin
     bit in_path;
-    in_path = (best_t >= 0) && (i < 16 * (b.last_cg + 1));
+    in_path        = (best_t >= 0) && (i < 16 * (b.last_cg + 1));
     b.exp_level[i] = in_path ? s[best_t].level[i] : 0;
     b.exp_state[i] = in_path ? s[best_t].st[i] : 0;
     b.exp_qerr[i]  = 0;
@@ -715,8 +715,8 @@ localparam int KindSkip = 3;
 function automatic longint ts_coef_cost(int row[RateEntries], int v, int nl, int pred, int sc,
                                         int rs);
   longint r;
-  int a;
-  int b;
+  int     a;
+  int     b;
   a = (v < 0) ? -v : v;
   r = conv(row[2*nl+((a>0)?1 : 0)], rs);
   if (a == 0) return r;
@@ -729,17 +729,17 @@ function automatic longint ts_coef_cost(int row[RateEntries], int v, int nl, int
 endfunction
 
 task automatic run_model_ts(blk_c b);
-  int     lev[MaxPos];
-  int     qe[MaxPos];
-  bit     cgc[64];
-  int     at[32][32];
-  int     cg_of[8][8];
+  int     lev        [     MaxPos];
+  int     qe         [     MaxPos];
+  bit     cgc        [         64];
+  int     at         [         32] [32];
+  int     cg_of      [          8] [ 8];
   longint cost;
   longint start_cost;
   longint zsum;
   bit     zall;
   bit     any_before;
-  int     row[RateEntries];
+  int     row        [RateEntries];
   for (int c = 0; c < b.num_cg; c++) begin
     cg_of[b.cg_x[c]][b.cg_y[c]] = c;
     for (int n = 0; n < 16; n++) at[4*b.cg_x[c]+ScanX[n]][4*b.cg_y[c]+ScanY[n]] = 16 * c + n;
@@ -751,15 +751,15 @@ task automatic run_model_ts(blk_c b);
     int cy;
     int nc;
     bit inferred;
-    cx = b.cg_x[c];
-    cy = b.cg_y[c];
+    cx         = b.cg_x[c];
+    cy         = b.cg_y[c];
     start_cost = cost;
-    zsum = 0;
-    zall = 1'b1;
+    zsum       = 0;
+    zall       = 1'b1;
     any_before = 1'b0;
     for (int j = 0; j < c; j++) any_before |= cgc[j];
     inferred = (c == b.num_cg - 1) && !any_before;
-    nc = 0;
+    nc       = 0;
     if (cx > 0) nc += cgc[cg_of[cx-1][cy]];
     if (cy > 0) nc += cgc[cg_of[cx][cy-1]];
     for (int n = 0; n < 16; n++) begin
@@ -778,38 +778,38 @@ task automatic run_model_ts(blk_c b);
       int     best;
       int     best_mag;
       int     best_qerr;
-      int     mags[3];
-      longint dists[3];
-      int     qerrs[3];
+      int     mags      [3];
+      longint dists     [3];
+      int     qerrs     [3];
       int     count;
       gp = 16 * c + n;
       x  = 4 * cx + ScanX[n];
       y  = 4 * cy + ScanY[n];
       zsum += b.dzero[gp];
       zall &= b.zero_ok[gp];
-      left  = (x > 0) ? lev[at[x-1][y]] : 0;
+      left = (x > 0) ? lev[at[x-1][y]] : 0;
       above = (y > 0) ? lev[at[x][y-1]] : 0;
-      nl    = ((left != 0) ? 1 : 0) + ((above != 0) ? 1 : 0);
+      nl = ((left != 0) ? 1 : 0) + ((above != 0) ? 1 : 0);
       pred  = ((left < 0) ? -left : left) > ((above < 0) ? -above : above) ?
           ((left < 0) ? -left : left) : ((above < 0) ? -above : above);
       sgn   = ((left > 0) ? 1 : 0) - ((left < 0) ? 1 : 0) + ((above > 0) ? 1 : 0)
           - ((above < 0) ? 1 : 0);
-      sc    = (sgn == 0) ? 0 : (sgn > 0) ? 1 : 2;
-      neg   = (b.coef[gp] < 0);
-      g1    = (n == 15 && !inferred) ? conv(row[22+2*nc+1], b.rshift) : 0;
+      sc = (sgn == 0) ? 0 : (sgn > 0) ? 1 : 2;
+      neg = (b.coef[gp] < 0);
+      g1 = (n == 15 && !inferred) ? conv(row[22+2*nc+1], b.rshift) : 0;
 
       // Candidates by magnitude: zero, then the nonzero ones smallest first
       count = 0;
       if (b.zero_ok[gp]) begin
         mags[count]  = 0;
-        dists[count]  = b.dzero[gp];
+        dists[count] = b.dzero[gp];
         qerrs[count] = b.qzero[gp];
         count++;
       end
       for (int p = 0; p < 2; p++) begin
         if (b.cv[gp][p] && b.cl[gp][p] != 0) begin
           mags[count]  = b.cl[gp][p];
-          dists[count]  = b.cd[gp][p];
+          dists[count] = b.cd[gp][p];
           qerrs[count] = b.cq[gp][p];
           count++;
         end
@@ -819,13 +819,13 @@ task automatic run_model_ts(blk_c b);
           if (mags[j] < mags[i]) begin
             int     ti;
             longint tl;
-            ti = mags[i];
-            mags[i] = mags[j];
-            mags[j] = ti;
-            tl = dists[i];
+            ti       = mags[i];
+            mags[i]  = mags[j];
+            mags[j]  = ti;
+            tl       = dists[i];
             dists[i] = dists[j];
             dists[j] = tl;
-            ti = qerrs[i];
+            ti       = qerrs[i];
             qerrs[i] = qerrs[j];
             qerrs[j] = ti;
           end
@@ -833,12 +833,12 @@ task automatic run_model_ts(blk_c b);
       end
 
       // Skip edge first in rank, then the coded edges; ties to the earlier
-      best = -1;
+      best      = -1;
       best_cost = 0;
-      best_mag = 0;
+      best_mag  = 0;
       best_qerr = 0;
       if (n == 15 && !inferred && zall) begin
-        best = 0;
+        best      = 0;
         best_cost = start_cost + zsum + conv(row[22+2*nc], b.rshift);
       end
       for (int i = 0; i < count; i++) begin
@@ -846,18 +846,18 @@ task automatic run_model_ts(blk_c b);
         ec = cost + dists[i] + g1 +
             ts_coef_cost(row, neg ? -mags[i] : mags[i], nl, pred, sc, b.rshift);
         if (best < 0 || ec < best_cost) begin
-          best = 1 + i;
+          best      = 1 + i;
           best_cost = ec;
-          best_mag = mags[i];
+          best_mag  = mags[i];
           best_qerr = qerrs[i];
         end
       end
 
-      cost = best_cost;
-      b.exp_cost[gp] = cost;
-      b.exp_kind[gp] = (best == 0) ? KindSkip : KindCoded;
+      cost                = best_cost;
+      b.exp_cost[gp]      = cost;
+      b.exp_kind[gp]      = (best == 0) ? KindSkip : KindCoded;
       b.exp_rec_level[gp] = best_mag;
-      b.exp_rec_qerr[gp] = best_qerr;
+      b.exp_rec_qerr[gp]  = best_qerr;
       if (best == 0) begin
         for (int j = 16 * c; j < 16 * c + 16; j++) begin
           lev[j] = 0;

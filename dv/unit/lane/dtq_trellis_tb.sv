@@ -174,8 +174,8 @@ module dtq_trellis_tb;
   int hw_serial = -1;
 
   // Edge statistics by destination state and rank slot, printed at the end
-  int win_count[2][4][6];
-  int tie_count[2];
+  int win_count       [2] [4][6];
+  int tie_count       [2];
 
   always @(posedge clk) begin
     if (rst_n && u_trellis.s1_valid_q) begin
@@ -356,11 +356,11 @@ module dtq_trellis_tb;
   // ===========================================================================
   // Stimulus
   // ===========================================================================
-  blk_c blocks[$];
-  blk_c done_q[$];
-  int next_blk;
-  int beat_idx;
-  int blocks_done;
+  blk_c   blocks      [$];
+  blk_c   done_q      [$];
+  int     next_blk;
+  int     beat_idx;
+  int     blocks_done;
   longint cycle;
 
   // Block entries of each slot, by parity
@@ -372,49 +372,49 @@ module dtq_trellis_tb;
   localparam int EntDrain = 5;
   localparam int DrainCycles = 12;
 
-  blk_c ent_blk[2][2];
-  int ent_state[2][2];
-  int ent_step[2][2];
-  int ent_pos[2][2];
-  bit ent_pages[2][2];
-  bit ent_coded[2][2];
-  int ent_final[2][2];
-  int ent_drain[2][2];
-  int ent_stall[2][2];
-  int ent_since[2][2];
-  int ent_prev[2][2];
-  int fill_ptr[2];
-  bit ent_freed[2][2];
-  bit ent_finished[2][2];
-  longint ent_fin_cycle[2][2];
+  blk_c   ent_blk                   [2] [2];
+  int     ent_state                 [2] [2];
+  int     ent_step                  [2] [2];
+  int     ent_pos                   [2] [2];
+  bit     ent_pages                 [2] [2];
+  bit     ent_coded                 [2] [2];
+  int     ent_final                 [2] [2];
+  int     ent_drain                 [2] [2];
+  int     ent_stall                 [2] [2];
+  int     ent_since                 [2] [2];
+  int     ent_prev                  [2] [2];
+  int     fill_ptr                  [2];
+  bit     ent_freed                 [2] [2];
+  bit     ent_finished              [2] [2];
+  longint ent_fin_cycle             [2] [2];
 
   // Entries (2 * slot + parity) of each slot in dispatch order until their
   // last position is issued, and finished entries in finish order
-  int order_q[2][$];
-  int fin_order[$];
+  int     order_q                   [2] [$];
+  int     fin_order                 [$];
 
   // Block accounting: every started block is either checked or abandoned on
   // purpose, never both and never neither
-  int abandon_count;
-  int started_count;
-  int checked_count;
-  int ts_count;
-  int ts_rec_count;
+  int     abandon_count;
+  int     started_count;
+  int     checked_count;
+  int     ts_count;
+  int     ts_rec_count;
 
   // Turnover cover: set-up steps in a turn the running block left free, first
   // positions in the slot's next turn after the previous block's last, and
   // set-up steps right after a block's last position
-  int cover_setup_beside;
-  int cover_back_to_back;
-  int cover_setup_after_last;
-  int cover_abandon_state[6];
-  int cover_abandon_setup;
-  int cover_setup_after_abandon;
-  int cover_stage_dropped;
-  int cover_final_dropped;
-  int cover_parity_blocks[2][2];
-  int cover_push_after_final;
-  bit last_turn_was_last[2];
+  int     cover_setup_beside;
+  int     cover_back_to_back;
+  int     cover_setup_after_last;
+  int     cover_abandon_state       [6];
+  int     cover_abandon_setup;
+  int     cover_setup_after_abandon;
+  int     cover_stage_dropped;
+  int     cover_final_dropped;
+  int     cover_parity_blocks       [2] [2];
+  int     cover_push_after_final;
+  bit     last_turn_was_last        [2];
 
   function automatic void drive_cand(blk_c b, int slot, int parity, int k);
     int c;
@@ -530,12 +530,12 @@ module dtq_trellis_tb;
 
   // Node cost of transform-skip blocks after every stage, and coverage of the
   // template cases that only the transform-skip path has
-  int cost_idx[2][2];
+  int cost_idx           [2] [2];
   int ts_cover_skip;
   int ts_cover_inferred;
   int ts_cover_adj_left;
   int ts_cover_adj_above;
-  int ts_cover_remap[3];
+  int ts_cover_remap     [3];
 
   always @(posedge clk) begin
     if (rst_n && u_trellis.s2_take) begin
@@ -861,7 +861,7 @@ module dtq_trellis_tb;
         rate_wr.bank  = 1'(bk);
         rate_wr.row   = RateRowAddrW'(r);
         for (int e = 0; e < RateEntries; e++) begin
-          rate_tab[bk][r][e] = (bk == 0) ? $urandom_range(0, 1500) : 256 * $urandom_range(0, 3);
+          rate_tab[bk][r][e]     = (bk == 0) ? $urandom_range(0, 1500) : 256 * $urandom_range(0, 3);
           rate_wr.data[16*e+:16] = 16'(rate_tab[bk][r][e]);
         end
       end
@@ -898,10 +898,10 @@ module dtq_trellis_tb;
         p = int'(fin_parity);
         b = ent_blk[s][p];
         if (ent_state[s][p] == EntFin && !b.abandoned && fin_job == JobIdW'(b.job)) begin
-          ent_coded[s][p] = fin_coded;
-          ent_final[s][p] = int'(fin_state);
-          ent_state[s][p] = EntPush;
-          ent_finished[s][p] = 1'b1;
+          ent_coded[s][p]     = fin_coded;
+          ent_final[s][p]     = int'(fin_state);
+          ent_state[s][p]     = EntPush;
+          ent_finished[s][p]  = 1'b1;
           ent_fin_cycle[s][p] = cycle;
           fin_order.push_back(2 * s + p);
           if (b.ts) begin
@@ -981,8 +981,8 @@ module dtq_trellis_tb;
           blk_c b;
           b = blocks[next_blk];
           next_blk++;
-          b.started = 1'b1;
-          b.age = 0;
+          b.started         = 1'b1;
+          b.age             = 0;
           dispatched[b.job] = 1'b1;
           started_count++;
           if (b.ts) ts_count++;

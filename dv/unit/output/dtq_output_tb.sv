@@ -223,9 +223,9 @@ module dtq_output_tb;
     for (int i = 0; i < count; i++) begin
       int keep;
       unique case (density)
-        0: keep = 0;
-        1: keep = ($urandom_range(99) < 5);
-        2: keep = ($urandom_range(99) < 30);
+        0:       keep = 0;
+        1:       keep = ($urandom_range(99) < 5);
+        2:       keep = ($urandom_range(99) < 30);
         default: keep = ($urandom_range(99) < 80);
       endcase
       levels[seq][i] = keep ? shortint'(random_magnitude()) : 16'sd0;
@@ -313,10 +313,10 @@ module dtq_output_tb;
 
   // DQ state of every position, from 0 at the last position down to DC
   task automatic make_states(input int seq);
-    const int StateNext[4][2] = '{'{0, 2}, '{2, 0}, '{1, 3}, '{3, 1}};
-    int cgs = tiles_of(seq);
-    int state = 0;
-    bit seen = 1'b0;
+    const int StateNext           [4][2] = '{'{0, 2}, '{2, 0}, '{1, 3}, '{3, 1}};
+    int       cgs = tiles_of(seq);
+    int       state = 0;
+    bit       seen = 1'b0;
     for (int i = 0; i < MaxCoefs; i++) states[seq][i] = 0;
     if (jobs[seq].method != int'(MethodDq) || jobs[seq].ts) return;
     for (int k = cgs - 1; k >= 0; k--) begin
@@ -329,7 +329,7 @@ module dtq_output_tb;
         if (magnitude != 0) seen = 1'b1;
         if (seen) begin
           states[seq][index] = byte'(state);
-          state = StateNext[state][magnitude&1];
+          state              = StateNext[state][magnitude&1];
         end
       end
     end
@@ -402,24 +402,24 @@ module dtq_output_tb;
     num_cgs = (jobs[seq].width / 4) * (jobs[seq].height / 4);
     unique case (pattern)
       // All zero
-      0: ;
+      0:       ;
       // CG N-1 alone, so its flag is inferred
-      1: fill_cg(seq, num_cgs - 1, 40, 6);
+      1:       fill_cg(seq, num_cgs - 1, 40, 6);
       // CG 0 alone, so CG N-1 codes a zero flag
-      2: fill_cg(seq, 0, 40, 6);
+      2:       fill_cg(seq, 0, 40, 6);
       // CG N-2 alone
-      3: fill_cg(seq, (num_cgs > 1) ? num_cgs - 2 : 0, 40, 6);
+      3:       fill_cg(seq, (num_cgs > 1) ? num_cgs - 2 : 0, 40, 6);
       // CG 0 and CG N-1, zeros between
       4: begin
         fill_cg(seq, 0, 30, 6);
         fill_cg(seq, num_cgs - 1, 30, 6);
       end
       // One level at the last position of the region
-      5: levels[seq][jobs[seq].width*jobs[seq].height-1] = shortint'(random_magnitude());
+      5:       levels[seq][jobs[seq].width*jobs[seq].height-1] = shortint'(random_magnitude());
       // Dense, with escape codes
-      6: for (int k = 0; k < num_cgs; k++) fill_cg(seq, k, 90, 0);
+      6:       for (int k = 0; k < num_cgs; k++) fill_cg(seq, k, 90, 0);
       // Small magnitudes that meet their predictors
-      7: for (int k = 0; k < num_cgs; k++) fill_cg(seq, k, 50, 3);
+      7:       for (int k = 0; k < num_cgs; k++) fill_cg(seq, k, 50, 3);
       // Every CG but N-1
       default: for (int k = 0; k < num_cgs - 1; k++) fill_cg(seq, k, 20, 4);
     endcase
@@ -428,9 +428,9 @@ module dtq_output_tb;
 
   function automatic logic [AxisW-1:0] tile_of(input int seq, input int index, input bit recon);
     logic [AxisW-1:0] data;
-    int cgs_w = jobs[seq].width / 4;
-    int cx = index % cgs_w;
-    int cy = index / cgs_w;
+    int               cgs_w = jobs[seq].width / 4;
+    int               cx = index % cgs_w;
+    int               cy = index / cgs_w;
     for (int i = 0; i < 16; i++) begin
       int x = 4 * cx + i % 4;
       int y = 4 * cy + i / 4;
@@ -441,9 +441,9 @@ module dtq_output_tb;
 
   function automatic logic [2*TileCoefs-1:0] states_of(input int seq, input int index);
     logic [2*TileCoefs-1:0] data;
-    int cgs_w = jobs[seq].width / 4;
-    int cx = index % cgs_w;
-    int cy = index / cgs_w;
+    int                     cgs_w = jobs[seq].width / 4;
+    int                     cx = index % cgs_w;
+    int                     cy = index / cgs_w;
     for (int i = 0; i < 16; i++) begin
       data[2*i+:2] = 2'(states[seq][(4*cy+i/4)*jobs[seq].width+4*cx+i%4]);
     end
@@ -597,7 +597,7 @@ module dtq_output_tb;
       if (lvl_fire) begin
         int n;
         lvl_ptr = skip_tileless(lvl_ptr);
-        n = tiles_of(lvl_ptr);
+        n       = tiles_of(lvl_ptr);
         check(lvl_tid == TagW'(jobs[lvl_ptr].tag), $sformatf("level tid job %0d", lvl_ptr));
         check(lvl_tdata == tile_of(lvl_ptr, lvl_tile, 1'b0), $sformatf(
               "level data job %0d tile %0d", lvl_ptr, lvl_tile));
@@ -612,7 +612,7 @@ module dtq_output_tb;
       if (rec_fire) begin
         int n;
         rec_ptr = skip_tileless(rec_ptr);
-        n = tiles_of(rec_ptr);
+        n       = tiles_of(rec_ptr);
         check(rec_tid == TagW'(jobs[rec_ptr].tag), $sformatf("recon tid job %0d", rec_ptr));
         check(rec_tdata == tile_of(rec_ptr, rec_tile, 1'b1), $sformatf(
               "recon data job %0d tile %0d", rec_ptr, rec_tile));
@@ -672,10 +672,10 @@ module dtq_output_tb;
 
       // Retirement: the pulse set last cycle has been taken
       if (retire_valid) begin
-        entry = int'(retire_job);
-        job_info[entry] = '0;
+        entry            = int'(retire_job);
+        job_info[entry]  = '0;
         entry_seq[entry] = -1;
-        head = head + 1'b1;
+        head             = head + 1'b1;
         count--;
         retired++;
         retire_valid = 1'b0;
@@ -734,7 +734,7 @@ module dtq_output_tb;
               trail_cancels++;
             end
           end
-          cancel_apply = entry;
+          cancel_apply                     = entry;
           jobs[entry_seq[entry]].cancelled = 1'b1;
           cancel_count++;
           entry_pending[entry] = 1'b1;
@@ -817,7 +817,7 @@ module dtq_output_tb;
         if (lane_seq[l] < 0 && lane_queue[l].size() > 0) begin
           int n;
           lane_seq[l] = lane_queue[l].pop_front();
-          n = tiles_of(lane_seq[l]);
+          n           = tiles_of(lane_seq[l]);
           for (int t = 0; t < n; t++) begin
             int cx;
             int cy;
@@ -837,16 +837,16 @@ module dtq_output_tb;
           if (!lane_tiles_done[l] && lane_gap[l] == 0) begin
             int index;
             int cgs_w;
-            index = lane_order[l][lane_next[l]];
-            cgs_w = jobs[seq].width / 4;
-            res_valid[l]  = 1'b1;
-            res[l].job    = JobIdW'(job);
-            res[l].lane   = LaneW'(l);
-            res[l].cg_x   = CgPosW'(index % cgs_w);
-            res[l].cg_y   = CgPosW'(index / cgs_w);
-            res[l].level  = tile_of(seq, index, 1'b0);
-            res[l].recon  = tile_of(seq, index, 1'b1);
-            res[l].state  = states_of(seq, index);
+            index        = lane_order[l][lane_next[l]];
+            cgs_w        = jobs[seq].width / 4;
+            res_valid[l] = 1'b1;
+            res[l].job   = JobIdW'(job);
+            res[l].lane  = LaneW'(l);
+            res[l].cg_x  = CgPosW'(index % cgs_w);
+            res[l].cg_y  = CgPosW'(index / cgs_w);
+            res[l].level = tile_of(seq, index, 1'b0);
+            res[l].recon = tile_of(seq, index, 1'b1);
+            res[l].state = states_of(seq, index);
             if (res_ready[l]) begin
               lane_gap[l] = 1;
               lane_next[l]++;
@@ -879,7 +879,7 @@ module dtq_output_tb;
             done[l].last_y         = PosW'(jobs[seq].last_y);
             if (done_ready[l]) begin
               done_cycle[seq] = traffic_cycle;
-              lane_seq[l] = -1;
+              lane_seq[l]     = -1;
             end
           end
         end
@@ -892,7 +892,7 @@ module dtq_output_tb;
     if (cancel_apply >= 0) begin
       #1;
       job_info[cancel_apply].status = StatusCancelled;
-      cancel_apply = -1;
+      cancel_apply                  = -1;
     end
   end
 
@@ -914,7 +914,7 @@ module dtq_output_tb;
   // ===========================================================================
   // Rate rows from the table image
   // ===========================================================================
-  int unsigned image[ImageWords];
+  int unsigned image     [ImageWords];
   int unsigned swap_image[ImageWords];
 
   task automatic load_rate_rows();
@@ -937,7 +937,7 @@ module dtq_output_tb;
     rate_wr_valid = 1'b0;
 
     // A second set for the table swap: every rate entry raised by 5/256 bit
-    swap_image = image;
+    swap_image    = image;
     swap_image[1] = (image[1] & ~32'h0000_0f00) | (32'(SwapSet) << 8);
     for (int row = 0; row < HeldRows; row++) begin
       for (int w = 0; w < RowWords; w++) begin

@@ -11,64 +11,64 @@ module tb_qp_scale;
   localparam int NumQpIdx = 76;
   localparam int WatchdogCycles = 100_000;
 
-  logic                                           clk;
-  logic                                           rst_n;
+  logic                            clk;
+  logic                            rst_n;
 
   // ---------------------------------------------------------------------------
   // DUT ports
   // ---------------------------------------------------------------------------
-  logic                                           req_valid;
-  logic              [   JobIdW-1:0]              req_job;
-  dtq_desc_t                                      req_desc;
-  logic                                           req_bank;
-  logic                                           resp_valid;
-  logic              [   JobIdW-1:0]              resp_job;
-  dtq_job_t                                       resp;
-  logic              [          8:0]              dz_intra;
-  logic              [          8:0]              dz_inter;
-  dtq_slice_params_t                              slice_params  [NumBanks];
-  logic                                           cqp_rd_en;
-  logic                                           cqp_rd_bank;
-  logic                                           cqp_rd_comp;
-  logic              [          6:0]              cqp_rd_idx;
-  logic signed       [          6:0]              cqp_rd_data;
-  logic                                           lam_rd_en;
-  logic                                           lam_rd_bank;
-  logic              [          6:0]              lam_rd_idx;
-  logic              [         63:0]              lam_rd_data;
-  logic              [  WeightW-1:0]              sl_min        [NumBanks] [NumScalingLists];
+  logic                            req_valid;
+  logic              [ JobIdW-1:0] req_job;
+  dtq_desc_t                       req_desc;
+  logic                            req_bank;
+  logic                            resp_valid;
+  logic              [ JobIdW-1:0] resp_job;
+  dtq_job_t                        resp;
+  logic              [        8:0] dz_intra;
+  logic              [        8:0] dz_inter;
+  dtq_slice_params_t               slice_params[NumBanks];
+  logic                            cqp_rd_en;
+  logic                            cqp_rd_bank;
+  logic                            cqp_rd_comp;
+  logic              [        6:0] cqp_rd_idx;
+  logic signed       [        6:0] cqp_rd_data;
+  logic                            lam_rd_en;
+  logic                            lam_rd_bank;
+  logic              [        6:0] lam_rd_idx;
+  logic              [       63:0] lam_rd_data;
+  logic              [WeightW-1:0] sl_min      [NumBanks] [NumScalingLists];
 
   dtq_qp_scale dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .req_valid_i    (req_valid),
-      .req_job_i      (req_job),
-      .req_desc_i     (req_desc),
-      .req_bank_i     (req_bank),
-      .resp_valid_o   (resp_valid),
-      .resp_job_o     (resp_job),
-      .resp_o         (resp),
-      .dz_intra_i     (dz_intra),
-      .dz_inter_i     (dz_inter),
-      .slice_params_i (slice_params),
-      .cqp_rd_en_o    (cqp_rd_en),
-      .cqp_rd_bank_o  (cqp_rd_bank),
-      .cqp_rd_comp_o  (cqp_rd_comp),
-      .cqp_rd_idx_o   (cqp_rd_idx),
-      .cqp_rd_data_i  (cqp_rd_data),
-      .lam_rd_en_o    (lam_rd_en),
-      .lam_rd_bank_o  (lam_rd_bank),
-      .lam_rd_idx_o   (lam_rd_idx),
-      .lam_rd_data_i  (lam_rd_data),
-      .sl_min_i       (sl_min)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .req_valid_i   (req_valid),
+      .req_job_i     (req_job),
+      .req_desc_i    (req_desc),
+      .req_bank_i    (req_bank),
+      .resp_valid_o  (resp_valid),
+      .resp_job_o    (resp_job),
+      .resp_o        (resp),
+      .dz_intra_i    (dz_intra),
+      .dz_inter_i    (dz_inter),
+      .slice_params_i(slice_params),
+      .cqp_rd_en_o   (cqp_rd_en),
+      .cqp_rd_bank_o (cqp_rd_bank),
+      .cqp_rd_comp_o (cqp_rd_comp),
+      .cqp_rd_idx_o  (cqp_rd_idx),
+      .cqp_rd_data_i (cqp_rd_data),
+      .lam_rd_en_o   (lam_rd_en),
+      .lam_rd_bank_o (lam_rd_bank),
+      .lam_rd_idx_o  (lam_rd_idx),
+      .lam_rd_data_i (lam_rd_data),
+      .sl_min_i      (sl_min)
   );
 
   // ---------------------------------------------------------------------------
   // Table store model, one-cycle read latency
   // ---------------------------------------------------------------------------
-  int     chroma_tab[NumBanks][              2] [NumQpIdx];
-  longint kappa_tab [NumBanks][       NumQpIdx];
-  longint ikappa_tab[NumBanks][       NumQpIdx];
+  int     chroma_tab[NumBanks][       2] [NumQpIdx];
+  longint kappa_tab [NumBanks][NumQpIdx];
+  longint ikappa_tab[NumBanks][NumQpIdx];
 
   always_ff @(posedge clk) begin
     if (cqp_rd_en) begin
@@ -186,8 +186,8 @@ module tb_qp_scale;
     end else begin
       rho = 64'd1 << 14;
     end
-    ds = ikappa * rho;
-    r = '0;
+    ds         = ikappa * rho;
+    r          = '0;
     r.q.lambda = shl48(ka, 2 * e - 8);
     norm16(il, mant, sh);
     r.q.inv_lambda_mant = 16'(mant);
@@ -337,11 +337,11 @@ module tb_qp_scale;
     expect_t e;
     @(negedge clk);
     req_valid = 1'b1;
-    req_desc = d;
-    req_bank = 1'(bank);
-    req_job = 5'(job);
-    e.job = job;
-    e.exp = reference(d, bank);
+    req_desc  = d;
+    req_bank  = 1'(bank);
+    req_job   = 5'(job);
+    e.job     = job;
+    e.exp     = reference(d, bank);
     e.literal = literal;
     if (literal.valid) literal_issued++;
     pending.push_back(e);
@@ -442,7 +442,7 @@ module tb_qp_scale;
       slice_params[1].cr_qp_offset = (pass == 0) ? 5'sd0 : -5'sd12;
       foreach (ts_min_values[i]) begin
         int min_qp;
-        min_qp = ts_min_values[i];
+        min_qp                    = ts_min_values[i];
         slice_params[1].ts_min_qp = 7'(min_qp);
         drain();
 

@@ -272,7 +272,7 @@ module dtq_tables_tb;
                    araddr, b.beats);
         end
         short_burst_seen = (b.beats < 16 - int'(araddr[7:4]));
-        next_ar_addr = longint'(araddr) + 16 * b.beats;
+        next_ar_addr     = longint'(araddr) + 16 * b.beats;
         if (arsize != 3'd4 || arburst != 2'b01 || arid != 4'd0 || arcache != 4'b0010 ||
             arprot != 3'b010) begin
           protocol_errors++;
@@ -350,17 +350,17 @@ module dtq_tables_tb;
   logic [RateRowW-1:0] exp_rows      [ $];
 
   function automatic void put_word(longint base, int word_index, logic [31:0] value);
-    longint beat = (base >> 4) + longint'(word_index / 4);
-    logic [127:0] b = mem_read(beat);
+    longint         beat = (base >> 4) + longint'(word_index / 4);
+    logic   [127:0] b = mem_read(beat);
     b[32*(word_index%4)+:32] = value;
-    mem[beat] = b;
+    mem[beat]                = b;
   endfunction
 
   function automatic void put_byte(longint base, int byte_index, logic [7:0] value);
-    longint beat = (base >> 4) + longint'(byte_index / 16);
-    logic [127:0] b = mem_read(beat);
+    longint         beat = (base >> 4) + longint'(byte_index / 16);
+    logic   [127:0] b = mem_read(beat);
     b[8*(byte_index%16)+:8] = value;
-    mem[beat] = b;
+    mem[beat]               = b;
   endfunction
 
   // Writes a well-formed image with random tables and returns its length
@@ -492,7 +492,7 @@ module dtq_tables_tb;
     wr(RegLoadAddrLo, addr[31:0]);
     wr(RegLoadAddrHi, 32'(addr[39:32]));
     wr(RegLoadLength, 32'(length));
-    next_ar_addr = addr;
+    next_ar_addr     = addr;
     short_burst_seen = 1'b0;
     wr(RegLoadCmd, 32'h8000_0000 | 32'(set_id));
   endtask
@@ -574,9 +574,9 @@ module dtq_tables_tb;
   task automatic do_reset();
     int bad = 0;
     #1;
-    rst_n = 1'b0;
+    rst_n       = 1'b0;
     active_bank = 1'b0;
-    bank_busy = '0;
+    bank_busy   = '0;
     repeat (3) begin
       @(negedge clk);
       if (pready || arvalid || rready) bad++;
@@ -679,7 +679,7 @@ module dtq_tables_tb;
   endtask
 
   task automatic test_refused();
-    int length;
+    int     length;
     longint base = 40'h12_3456_7800;
     length = build_image(base, 7, 3);
     rate_seen.delete();
@@ -701,16 +701,16 @@ module dtq_tables_tb;
   endtask
 
   task automatic test_busy_bank();
-    int length;
-    int ar_before;
-    bit target;
-    logic [31:0] st;
-    longint base = 40'h00_0001_0010;
+    int            length;
+    int            ar_before;
+    bit            target;
+    logic   [31:0] st;
+    longint        base = 40'h00_0001_0010;
     target = !active_bank;
     length = build_image(base, 3, 2);
     rate_seen.delete();
     bank_busy[target] = 1'b1;
-    ar_before = ar_count;
+    ar_before         = ar_count;
     start_load(base, length, 3);
     repeat (50) @(posedge clk);
     check(ar_count == ar_before && !arvalid, "no read while the target bank is busy");
@@ -726,11 +726,11 @@ module dtq_tables_tb;
   endtask
 
   task automatic test_bus_error(input int beat);
-    int length;
-    bit target;
+    int     length;
+    bit     target;
     longint base = 40'h00_0002_0000;
-    target = !active_bank;
-    length = build_image(base, 5, 4);
+    target        = !active_bank;
+    length        = build_image(base, 5, 4);
     err_beat_addr = base + 16 * beat;
     wr(RegIrqStatus, 32'h1F);
     start_load(base, length, 5);
@@ -745,9 +745,9 @@ module dtq_tables_tb;
   endtask
 
   task automatic test_malformed(input int kind);
-    int length;
-    bit target;
-    int expected;
+    int     length;
+    bit     target;
+    int     expected;
     longint base = 40'h00_0003_0000;
     target   = !active_bank;
     length   = build_image(base, 6, 5);
@@ -768,7 +768,7 @@ module dtq_tables_tb;
         expected = ResBadCommand;
       end
       default: begin
-        base = base + 4;
+        base     = base + 4;
         expected = ResBadCommand;
       end
     endcase
@@ -795,7 +795,7 @@ module dtq_tables_tb;
     @(posedge clk);
     #1;
     active_bank = !active_bank;
-    swap = 1'b0;
+    swap        = 1'b0;
     rd_check(RegStatus, 32'h0009_0000 | (32'(active_bank) << 16), 32'h0009_0000,
              "SWAP_SEEN and ACTIVE_BANK after swap");
     rd_check(RegIrqRaw, 32'(1 << IrqBankSwap), '1, "BANK_SWAP pending");
@@ -806,8 +806,8 @@ module dtq_tables_tb;
   endtask
 
   task automatic test_load_during_swap();
-    int length;
-    bit old_active;
+    int     length;
+    bit     old_active;
     longint base = 40'h00_0005_0040;
     old_active = active_bank;
     check(bank_state[!old_active].ready, "other bank ready before swap and load");
@@ -816,9 +816,9 @@ module dtq_tables_tb;
     wr(RegLoadAddrLo, base[31:0]);
     wr(RegLoadAddrHi, 32'(base[39:32]));
     wr(RegLoadLength, 32'(length));
-    next_ar_addr = base;
+    next_ar_addr     = base;
     short_burst_seen = 1'b0;
-    swap_in_access = 1'b1;
+    swap_in_access   = 1'b1;
     wr(RegLoadCmd, 32'h8000_000B);
     swap_in_access = 1'b0;
     check(active_bank != old_active, "swap happened");
@@ -890,9 +890,9 @@ module dtq_tables_tb;
   endtask
 
   task automatic test_reset_mid_load();
-    int length;
+    int     length;
     longint base = 40'h00_0006_0000;
-    length = build_image(base, 2, 8);
+    length      = build_image(base, 2, 8);
     r_stall_pct = 60;
     start_load(base, length, 2);
     repeat (150) @(posedge clk);

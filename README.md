@@ -67,13 +67,13 @@ SystemVerilog for one 400 MHz clock on ASAP7.
 The test command is `make -j4 --output-sync=target ci` (lint, test, elab,
 formal, mutants and coverage), which `.ci/run` calls. It needs Verilator with
 `verilator_coverage`, Yosys with the slang front end and `yosys-abc`,
-SymbiYosys with Bitwuzla, eqy, GCC, Python 3 and NumPy. The gate-level
+SymbiYosys with Bitwuzla, eqy, Verible, GCC, Python 3 and NumPy. The gate-level
 targets also need Icarus Verilog, and synthesis and layout need the OpenROAD
 flow in `FLOW_HOME`.
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the whole design |
+| `make lint` | Verilator `-Wall` and slang on the whole design, and a Verible format check of every RTL and testbench source |
 | `make test` | Reference-model checks, unit testbenches and the top-level test list, all from random initial state, and a 500-block quality subset |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net, no unwrapped array above 4,096 bits |
 | `make coverage` | Line, branch and cover-point coverage over the top-level list and the unit testbenches |
