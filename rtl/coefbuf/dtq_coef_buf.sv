@@ -75,6 +75,9 @@ module dtq_coef_buf
   logic                                               last_tile_valid;
   logic [     JobIdW-1:0]                             last_tile_job;
   logic [      TileW-1:0]                             last_tile;
+  logic                                               first_tile_valid;
+  logic [     JobIdW-1:0]                             first_tile_job;
+  logic [      TileW-1:0]                             first_tile;
   logic                                               written_valid;
   logic [     JobIdW-1:0]                             written_job;
 
@@ -112,6 +115,9 @@ module dtq_coef_buf
       .last_tile_valid_o  (last_tile_valid),
       .last_tile_job_o    (last_tile_job),
       .last_tile_o        (last_tile),
+      .first_tile_valid_o (first_tile_valid),
+      .first_tile_job_o   (first_tile_job),
+      .first_tile_o       (first_tile),
       .written_valid_o    (written_valid),
       .written_job_o      (written_job),
       .blk_done_valid_o   (blk_done_valid_o),
@@ -147,22 +153,28 @@ module dtq_coef_buf
   );
 
   // ---------------------------------------------------------------------------
-  // Written blocks and the last tile
+  // Written blocks and the held tiles
   // ---------------------------------------------------------------------------
   // A block is reported before its last tile reaches the SRAM, so a walker
-  // reads nothing until its job's written bit is set. The top tile of the
-  // latest whole block is kept here, so a dense block's first tile can go
-  // to its lane without the SRAM round trip.
+  // reads nothing until its job's written bit is set. The top and first
+  // tiles of the latest whole block are kept here, so the first tile of a
+  // dense block, reverse or forward, can go to its lane without the SRAM
+  // round trip.
   logic [NumJobs-1:0] written_q;
   logic               top_valid_q;
   logic [ JobIdW-1:0] top_job_q;
   logic [  TileW-1:0] top_tile_q;
+  logic               first_valid_q;
+  logic [ JobIdW-1:0] first_job_q;
+  logic [  TileW-1:0] first_tile_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      written_q   <= '0;
-      top_valid_q <= 1'b0;
-      top_job_q   <= '0;
+      written_q     <= '0;
+      top_valid_q   <= 1'b0;
+      top_job_q     <= '0;
+      first_valid_q <= 1'b0;
+      first_job_q   <= '0;
     end else begin
       if (blk_start_valid_o) begin
         written_q[blk_start_job_o] <= 1'b0;
@@ -174,12 +186,19 @@ module dtq_coef_buf
         top_valid_q <= 1'b1;
         top_job_q   <= last_tile_job;
       end
+      if (first_tile_valid) begin
+        first_valid_q <= 1'b1;
+        first_job_q   <= first_tile_job;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (last_tile_valid) begin
       top_tile_q <= last_tile;
+    end
+    if (first_tile_valid) begin
+      first_tile_q <= first_tile;
     end
   end
 
@@ -319,6 +338,9 @@ module dtq_coef_buf
         .top_valid_i      (top_valid_q),
         .top_job_i        (top_job_q),
         .top_tile_i       (top_tile_q),
+        .first_valid_i    (first_valid_q),
+        .first_job_i      (first_job_q),
+        .first_tile_i     (first_tile_q),
         .bank_valid_o     (rd_valid[l]),
         .bank_o           (rd_bank[l]),
         .row_o            (rd_row[l]),

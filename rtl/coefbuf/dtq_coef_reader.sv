@@ -18,11 +18,14 @@ module dtq_coef_reader
     // Page table
     input logic [NumJobs-1:0][MaxJobPages-1:0][PageW-1:0] page_table_i,
 
-    // Written blocks and the top tile of the latest block
+    // Written blocks and the held tiles of the latest block
     input logic [NumJobs-1:0] written_i,
     input logic               top_valid_i,
     input logic [ JobIdW-1:0] top_job_i,
     input logic [  TileW-1:0] top_tile_i,
+    input logic               first_valid_i,
+    input logic [ JobIdW-1:0] first_job_i,
+    input logic [  TileW-1:0] first_tile_i,
 
     // SRAM read
     output logic                 bank_valid_o,
@@ -115,29 +118,32 @@ module dtq_coef_reader
   // ---------------------------------------------------------------------------
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot
     dtq_coef_walker u_walker (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .start_i     (start[s]),
-        .req_i       (rd_req_i),
-        .pages_i     (page_table_i[rd_req_i.job]),
-        .written_i   (written_i),
-        .top_valid_i (top_valid_i),
-        .top_job_i   (top_job_i),
-        .top_tile_i  (top_tile_i),
-        .idle_o      (idle[s]),
-        .rd_valid_o  (rd_valid[s]),
-        .rd_bank_o   (rd_bank[s]),
-        .rd_row_o    (rd_row[s]),
-        .rd_grant_i  (rd_grant[s]),
-        .resp_valid_i(resp_valid[s]),
-        .resp_tile_i (bank_resp_tile_i),
-        .resp_sumsq_i(bank_resp_sumsq_i),
-        .tile_valid_o(tile_valid_o[s]),
-        .tile_ready_i(tile_ready_i[s]),
-        .tile_o      (tile_o[s]),
-        .free_valid_o(free_valid[s]),
-        .free_job_o  (free_job[s]),
-        .free_ready_i(free_ready[s])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .start_i      (start[s]),
+        .req_i        (rd_req_i),
+        .pages_i      (page_table_i[rd_req_i.job]),
+        .written_i    (written_i),
+        .top_valid_i  (top_valid_i),
+        .top_job_i    (top_job_i),
+        .top_tile_i   (top_tile_i),
+        .first_valid_i(first_valid_i),
+        .first_job_i  (first_job_i),
+        .first_tile_i (first_tile_i),
+        .idle_o       (idle[s]),
+        .rd_valid_o   (rd_valid[s]),
+        .rd_bank_o    (rd_bank[s]),
+        .rd_row_o     (rd_row[s]),
+        .rd_grant_i   (rd_grant[s]),
+        .resp_valid_i (resp_valid[s]),
+        .resp_tile_i  (bank_resp_tile_i),
+        .resp_sumsq_i (bank_resp_sumsq_i),
+        .tile_valid_o (tile_valid_o[s]),
+        .tile_ready_i (tile_ready_i[s]),
+        .tile_o       (tile_o[s]),
+        .free_valid_o (free_valid[s]),
+        .free_job_o   (free_job[s]),
+        .free_ready_i (free_ready[s])
     );
   end
 

@@ -19,11 +19,14 @@ module dtq_coef_walker
     input  logic        [MaxJobPages-1:0][PageW-1:0] pages_i,
     output logic                                     idle_o,
 
-    // Written blocks and the top tile of the latest block
+    // Written blocks and the held tiles of the latest block
     input logic [NumJobs-1:0] written_i,
     input logic               top_valid_i,
     input logic [ JobIdW-1:0] top_job_i,
     input logic [  TileW-1:0] top_tile_i,
+    input logic               first_valid_i,
+    input logic [ JobIdW-1:0] first_job_i,
+    input logic [  TileW-1:0] first_tile_i,
 
     // SRAM read
     output logic                 rd_valid_o,
@@ -139,6 +142,7 @@ module dtq_coef_walker
   logic                            tile_done;
   logic                            push_empty;
   logic                            start_top_tile;
+  logic                            start_first_tile;
   logic                            pop;
   logic                            entry_valid;
   logic                            entry_ready;
@@ -171,16 +175,25 @@ module dtq_coef_walker
   assign start_top_tile = start_i && !start_forward && !start_sum
       && top_valid_i && (top_job_i == req_i.job);
 
-  // Scan position below the top, the walk's next read in that case
+  // A transform-skip block starts at its first tile, likewise from the
+  // buffer's copy
+  assign start_first_tile = start_i && start_forward && first_valid_i && (first_job_i == req_i.job);
+
+  // Scan positions below the top and above the first tile, the walk's next
+  // read in those cases
   logic [CgPosW-1:0] start_x_max;
   logic [CgPosW-1:0] start_y_max;
   logic [CgPosW-1:0] start_prev_x;
   logic [CgPosW-1:0] start_prev_y;
+  logic [CgPosW-1:0] start_next_x;
+  logic [CgPosW-1:0] start_next_y;
 
   assign start_x_max  = CgPosW'((1 << start_lw) - 1);
   assign start_y_max  = CgPosW'((1 << start_lh) - 1);
   assign start_prev_x = (start_y_max != '0) ? start_x_max : start_x_max - 1'b1;
   assign start_prev_y = (start_y_max != '0) ? start_y_max - 1'b1 : '0;
+  assign start_next_x = (start_y_max != '0) ? '0 : CgPosW'(1);
+  assign start_next_y = (start_y_max != '0) ? CgPosW'(1) : '0;
 
   assign idle_o       = (state_q == WalkIdle);
   assign free_valid_o = (state_q == WalkFree);
@@ -223,6 +236,13 @@ module dtq_coef_walker
               x_q     <= start_prev_x;
               y_q     <= start_prev_y;
               scan_q  <= start_top - 1'b1;
+              state_q <= (start_top == '0) ? WalkFree : WalkRead;
+            end
+            if (start_first_tile) begin
+              first_q <= 1'b0;
+              x_q     <= start_next_x;
+              y_q     <= start_next_y;
+              scan_q  <= CgIdxW'(1);
               state_q <= (start_top == '0) ? WalkFree : WalkRead;
             end
           end
@@ -293,7 +313,8 @@ module dtq_coef_walker
         skipped_q <= skipped_q + SkipW'(resp_sumsq_i);
       end
       inflight_q <= inflight_q + InflightW'((state_q == WalkRead) && rd_grant_i)
-          + InflightW'(push_empty) + InflightW'(start_top_tile) - InflightW'(pop);
+          + InflightW'(push_empty) + InflightW'(start_top_tile) + InflightW'(start_first_tile)
+          - InflightW'(pop);
     end
   end
 
@@ -332,9 +353,17 @@ module dtq_coef_walker
       entry_in.last    = (start_top == '0);
       entry_in.coef    = top_tile_i;
     end
+    if (start_first_tile) begin
+      entry_in.cg_scan = '0;
+      entry_in.cg_x    = '0;
+      entry_in.cg_y    = '0;
+      entry_in.first   = 1'b1;
+      entry_in.last    = (start_top == '0);
+      entry_in.coef    = first_tile_i;
+    end
   end
 
-  assign entry_push = push_empty || start_top_tile || (pend_q && !pend_sum_q);
+  assign entry_push = push_empty || start_top_tile || start_first_tile || (pend_q && !pend_sum_q);
 
   dtq_fifo #(
       .Depth(ReaderDepth),
@@ -378,6 +407,7 @@ module dtq_coef_walker
   `DTQ_ASSERT(StartWhenIdle, start_i |-> idle_o)
   `DTQ_ASSERT(EntryNoOverflow, entry_push |-> entry_ready)
   `DTQ_ASSERT(TopTileAlone, start_top_tile |-> !pend_q && !push_empty)
+  `DTQ_ASSERT(FirstTileAlone, start_first_tile |-> !pend_q && !push_empty && !start_top_tile)
   `DTQ_ASSERT(InflightInRange, 32'(inflight_q) <= ReaderDepth)
   `DTQ_ASSERT(ResponseExpected, resp_valid_i |-> pend_q)
   `DTQ_ASSERT(GrantOnRequest, rd_grant_i |-> rd_valid_o)
@@ -386,8 +416,11 @@ module dtq_coef_walker
   `DTQ_ASSERT_KNOWN(TileValidKnown, tile_valid_o)
   `DTQ_COVER(EmptyBlock, push_empty)
   `DTQ_COVER(TopTileCopy, start_top_tile)
+  `DTQ_COVER(FirstTileCopy, start_first_tile)
   `DTQ_ASSERT(ForwardReadsNoSum, (state_q == WalkSum) |-> !forward_q)
-  `DTQ_ASSERT(ForwardFromFirstTile, start_i && start_forward |=> (scan_q == '0))
+  `DTQ_ASSERT(ForwardFromFirstTile,
+              start_i && start_forward && !start_first_tile |=> (scan_q == '0))
+  `DTQ_ASSERT(ForwardAfterFirstCopy, start_first_tile |=> (scan_q == CgIdxW'(1)))
   `DTQ_COVER(ForwardWalk, (state_q == WalkRead) && forward_q && rd_grant_i)
   `DTQ_COVER(ForwardSparse, start_i && start_forward && (req_i.info.last_cg < start_top))
 

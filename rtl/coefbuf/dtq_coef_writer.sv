@@ -46,12 +46,15 @@ module dtq_coef_writer
     output logic [    TileW-1:0] wr_tile_o,
     output logic [   SumSqW-1:0] wr_sumsq_o,
 
-    // Block matched, last tile, and last tile written
+    // Block matched, last and first tiles, and last tile written
     output logic              blk_start_valid_o,
     output logic [JobIdW-1:0] blk_start_job_o,
     output logic              last_tile_valid_o,
     output logic [JobIdW-1:0] last_tile_job_o,
     output logic [ TileW-1:0] last_tile_o,
+    output logic              first_tile_valid_o,
+    output logic [JobIdW-1:0] first_tile_job_o,
+    output logic [ TileW-1:0] first_tile_o,
     output logic              written_valid_o,
     output logic [JobIdW-1:0] written_job_o,
 
@@ -480,8 +483,22 @@ module dtq_coef_writer
   assign last_tile_job_o   = beat0_q.job;
   assign last_tile_o       = data0_q;
 
-  assign written_valid_o   = beat5_q.valid && beat5_q.stop;
-  assign written_job_o     = beat5_q.job;
+  // The first beat is CG 0, where a forward walk begins. It is kept here
+  // and offered when its block ends whole, one cycle after the top tile.
+  logic [TileW-1:0] first_tile_q;
+
+  always_ff @(posedge clk_i) begin
+    if (beat0_q.valid && beat0_q.start && beat0_q.store) begin
+      first_tile_q <= data0_q;
+    end
+  end
+
+  assign first_tile_valid_o = beat1_q.valid && beat1_q.stop && beat1_q.hold && beat1_q.store;
+  assign first_tile_job_o   = beat1_q.job;
+  assign first_tile_o       = first_tile_q;
+
+  assign written_valid_o    = beat5_q.valid && beat5_q.stop;
+  assign written_job_o      = beat5_q.job;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -1102,6 +1102,149 @@ module dtq_coef_buf_tb;
     ready_pct = 70;
   endtask
 
+  // A transform-skip block read from its report: the first tile comes from
+  // the buffer's copy of the DC tile. A block that ends whole in between
+  // takes the copy, and one that ends with a length error or dropped by a
+  // cancel leaves it.
+  int first_copies = 0;
+
+  for (genvar l = 0; l < NumLanes; l++) begin : g_first_copy
+    for (genvar s = 0; s < NumSlots; s++) begin : g_slot
+      always @(negedge clk) begin
+        if (rst_n && u_dut.g_reader[l].u_reader.g_slot[s].u_walker.start_first_tile) begin
+          first_copies++;
+        end
+      end
+    end
+  end
+
+  task automatic test_first_tile_copy();
+    job_c   forward;
+    job_c   other;
+    job_c   single;
+    longint beat_end;
+    int     copies_before;
+    bit     seen;
+    gap_pct   = 0;
+    ready_pct = 100;
+
+    // Copy used, dense and sparse
+    for (int mode = 0; mode < 2; mode++) begin
+      forward = new_job(3, 3, 1'b1, (mode == 0) ? 0 : 3);
+      fork
+        announce(forward);
+        send_block(forward, forward.tag, forward.n, forward.n - 1);
+      join
+      beat_end = last_beat_cycle;
+      check_done(forward, "first tile copy");
+      copies_before = first_copies;
+      read_job(forward, 1, mode, "first tile copy");
+      check(first_copies == copies_before + 1, $sformatf(
+            "first tile copy mode %0d: taken from the copy", mode));
+      check(read_first_cycle - beat_end <= CopyLatency, $sformatf(
+            "first tile copy mode %0d: first tile %0d cycles after the last beat, at most %0d",
+            mode,
+            read_first_cycle - beat_end,
+            CopyLatency
+            ));
+      settle(10);
+    end
+
+    // Copy displaced by a one-tile transform-skip block, which then uses it
+    forward = new_job(3, 3, 1'b1, 0);
+    single  = new_job(0, 0, 1'b1, 0);
+    fork
+      begin
+        announce(forward);
+        announce(single);
+      end
+      begin
+        send_block(forward, forward.tag, forward.n, forward.n - 1);
+        send_block(single, single.tag, single.n, single.n - 1);
+      end
+    join
+    check_done(forward, "first tile copy displaced");
+    check_done(single, "first tile copy displaced");
+    copies_before = first_copies;
+    read_job(forward, 5, 0, "first tile copy displaced");
+    check(first_copies == copies_before, "first tile copy displaced: read from the SRAM");
+    read_job(single, 5, 1, "first tile copy of a one-tile block");
+    check(first_copies == copies_before + 1, "first tile copy of a one-tile block: taken");
+    settle(10);
+
+    // Copy displaced by a transform-coded block
+    forward = new_job(2, 3, 1'b1, 1);
+    other   = new_job(1, 1, 1'b0, 0);
+    fork
+      begin
+        announce(forward);
+        announce(other);
+      end
+      begin
+        send_block(forward, forward.tag, forward.n, forward.n - 1);
+        send_block(other, other.tag, other.n, other.n - 1);
+      end
+    join
+    check_done(forward, "first tile copy displaced by a transform-coded block");
+    check_done(other, "first tile copy displaced by a transform-coded block");
+    copies_before = first_copies;
+    read_job(forward, 0, 1, "first tile copy displaced by a transform-coded block");
+    read_job(other, 0, 0, "transform-coded block after a forward block");
+    check(first_copies == copies_before,
+          "first tile copy displaced by a transform-coded block: read from the SRAM");
+    settle(10);
+
+    // Copy kept over a short block
+    forward = new_job(3, 2, 1'b1, 0);
+    other   = new_job(2, 2, 1'b0, 0);
+    fork
+      begin
+        announce(forward);
+        announce(other);
+      end
+      begin
+        send_block(forward, forward.tag, forward.n, forward.n - 1);
+        send_block(other, other.tag, 5, 4);
+      end
+    join
+    check_done(forward, "first tile copy over a short block");
+    wait_done(other, seen);
+    check(seen && done_err[other.id], "first tile copy over a short block: length error");
+    copies_before = first_copies;
+    read_job(forward, 2, 0, "first tile copy over a short block");
+    check(first_copies == copies_before + 1, "first tile copy over a short block: taken");
+    settle(10);
+
+    // Copy kept over a block dropped by its cancel
+    forward = new_job(2, 2, 1'b1, 0);
+    other   = new_job(3, 3, 1'b1, 0);
+    fork
+      begin
+        announce(forward);
+        announce(other);
+      end
+      begin
+        send_block(forward, forward.tag, forward.n, forward.n - 1);
+        send_block(other, other.tag, other.n, other.n - 1);
+      end
+      begin
+        wait_done(forward, seen);
+        settle(20);
+        cancel(other.id);
+      end
+    join
+    check_done(forward, "first tile copy over a cancelled block");
+    wait_done(other, seen);
+    check(seen && !done_err[other.id] && (done_info[other.id] == '0),
+          "first tile copy over a cancelled block: dropped");
+    copies_before = first_copies;
+    read_job(forward, 4, 1, "first tile copy over a cancelled block");
+    check(first_copies == copies_before + 1, "first tile copy over a cancelled block: taken");
+    settle(20);
+    gap_pct   = 20;
+    ready_pct = 70;
+  endtask
+
   task automatic test_both_slots();
     job_c a;
     job_c b;
@@ -1147,6 +1290,7 @@ module dtq_coef_buf_tb;
     test_cancel_at_reader_free();
     test_write_during_reads();
     test_report_to_tile();
+    test_first_tile_copy();
     settle(20);
     check(credits == NumPages, "every credit returned before reset");
     test_reset_mid_block();
