@@ -284,17 +284,22 @@ belong to a later block.
 
 The report leads the write of the block's last tile into the SRAM by two
 cycles, so a reader issues no SRAM read for a job until the writer has
-written the job's last tile. The top tile of the latest block that ended
-without a length error is also held in a register beside the SRAM. When a
-reader accepts a request for a dense block (``any_sig`` high, ``last_cg`` =
-N-1, no transform skip) whose top tile that register still holds, it
+written the job's last tile. Two tiles of the latest block that ended
+without a length error are also held in registers beside the SRAM, its top
+tile (CG N-1, the last input beat) and its first tile (CG 0, the first input
+beat). When a reader accepts a request for a dense block (``any_sig`` high,
+``last_cg`` = N-1, no transform skip) whose top tile is still held, or for a
+transform-skip block that is not empty whose first tile is still held, it
 presents that tile in the next cycle without an SRAM read, and reads the
 remaining tiles from the SRAM. A lane slot that takes the report in cycle r
-sends its request in cycle r+1, so with the slot idle the dense block's
-first tile is presented 6 cycles after its last input beat, and its first
-loop position issues at most 8 cycles after that beat. The register holds one
-tile, so when another block ends within those cycles the first tile comes
-from the SRAM instead, after the write, and the first loop position is later.
+sends its request in cycle r+1, so with the slot idle the block's first
+tile is presented 6 cycles after its last input beat, and its first loop
+position issues at most 8 cycles after that beat. Each register holds the
+tile of one block, and a block that ends whole replaces both. When another
+block ends within those cycles, the first tile therefore comes from the
+SRAM instead, after the write, and the first loop position is later. A
+block that ends with a length error or is dropped leaves both registers as
+they were.
 
 The tile record carries no scaling weights. The job's scaling list reaches
 the lane with its dispatch record, and the lane's candidate generator derives

@@ -463,7 +463,7 @@ The tests are listed below.
      - A dense transform-skip 32x32 job of each method, one at a time, into
        an idle design with every output ready. It holds the same two budgets
        as ``residence_32x32`` and prints each job's intervals and the worst
-       exit figure. It is a known issue (section Limitations).
+       exit figure.
    * - ``chain_small``
      - In each of four waves a 32x32 takes one slot, eleven more take the
        other slots 800 cycles later and 16x16 jobs fill their second
@@ -1014,16 +1014,20 @@ The points below are not covered or are covered in part.
   assertion of the loop (``PresentJobsLive`` or ``PosOfPresentEntry``).
   ``cancel_early`` and ``cancel_traceback_start`` passed with it. No
   scoreboard comparison was shown to catch the fault on its own.
-* ``residence_ts_32x32`` misses the budget from the last input beat to the
-  first loop position and is listed as a known issue. On seeds 51 and 52
-  every method gave 180 cycles from the last loop position to the metric
-  beat (budget 200), and 10 or 11 cycles from the last input beat to the
-  first loop position (budget 8). Method 0 gave 11. The NOTE lines give 17
-  cycles to the traceback hand-off, 23 to the first level beat and 141 of
-  level beats, with the metric beat in the cycle of the last level beat.
-  Traceback reads two row pairs per transform-skip CG, as for a
-  transform-coded CG. The dense 32x32 DQ job of ``residence_32x32`` gave 7
-  and 180 on the same build.
+* ``residence_ts_32x32`` meets the budget from the last input beat to the
+  first loop position with no cycle to spare. On seeds 51 and 52
+  (``make -f dv/tb.mk tb-run TEST=residence_ts_32x32 SEED=51``) method 0
+  gave 7 cycles and methods 1 to 3 gave 8 (budget 8), and every method gave
+  180 cycles from the last loop position to the metric beat (budget 200).
+  The first tile comes from the coefficient buffer's copy of the block's
+  first tile. When a block ends whole in between, the first tile is read
+  from the SRAM instead, which gave 10 or 11 cycles before the copy was
+  added, as a transform-coded block misses the budget in that case. The
+  NOTE lines give 17 cycles to the traceback hand-off, 23 to the first
+  level beat and 141 of level beats, with the metric beat in the cycle of
+  the last level beat. Traceback reads two row pairs per transform-skip CG,
+  as for a transform-coded CG. The dense 32x32 DQ job of
+  ``residence_32x32`` gave 7 and 180 on the same build.
 * Coverage of the RTL's lines and branches, the formal proofs and the
   mutants have their own sections and targets.
 
