@@ -526,6 +526,19 @@ The tests are listed below.
        random backpressure on the three output streams, random gaps on the
        coefficient stream and cancels at random times, some of jobs in
        flight. The cancel counters must match the scoreboard.
+   * - ``cancel_traceback_sweep``
+     - 98 dense 32x32 jobs in two passes over the four methods, one in six
+       of them transform skip. Each is handed to the traceback of lane 0, 1
+       or 2 while a dense 32x32 or 32x16 starts in the other slot of that
+       lane within 64 cycles of the hand-off, and the next job of its own slot
+       starts within 64 cycles after it. Each is cancelled at one offset from
+       8 cycles before to 40 cycles after its traceback hand-off, timed on the
+       lane probes, with the outputs ready on every cycle or on 90% of cycles.
+       The outcome must follow the commit rule, the cancel counters must count
+       it, and both outcomes must occur.
+       A closing wave of three dense 32x32 jobs per lane must start the second
+       block of each shared slot within 16 cycles of the block before it, so
+       that no survivor page is missing, and every lane slot must end idle.
    * - ``throughput``
      - The fixed mix, eight seeds (section Measurements)
    * - ``throughput_lists``

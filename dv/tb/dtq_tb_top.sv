@@ -3386,6 +3386,7 @@ module dtq_tb_top;
       "cancel_metric_waiting":    test_cancel_metric_waiting();
       "dispatch_report_offer":    test_dispatch_report_offer();
       "soak_random":              test_soak_random();
+      "cancel_traceback_sweep":   test_cancel_traceback_sweep();
       default:                    dtq_tb_log::error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -4115,6 +4116,305 @@ module dtq_tb_top;
         "NOTE: soak_random: %0d jobs, %0d coefficients, %0d cycles; cancels sent %0d (%0d at a first TVALID, %0d of unused tags), honoured %0d, dropped %0d; %0d ready phases",
         jobs.size(), coefficients, now() - started, sent, on_valid, strangers, done_count,
         drop_count, phase + 1);
+  endtask
+
+  // ===========================================================================
+  // Cancel sweep over a traceback
+  // ===========================================================================
+  // Each round hands a dense 32x32 to the traceback of its lane and cancels it
+  // at one offset from the hand-off. Fillers issued near the end of its loop
+  // take the ten slots of the other lanes, so the dense partner after them
+  // goes to the other slot of the victim's lane and starts close to the
+  // hand-off, and the jobs behind it fill the victim's own slot and the
+  // fillers' second entries. Up to two 4x4 pilots ahead of the victim take
+  // the first lanes while it is dispatched, so it runs in lane 0, 1 or 2.
+  // The outputs run freely, so the victim's first TVALID comes early in its
+  // traceback and the later offsets lose.
+  //
+  // A cancel queued on a falling edge is driven from the next one, so each
+  // wait ends one cycle before the target cycle of the transfer. The hand-off
+  // is seen one cycle late, so offsets below 2 are timed from the last
+  // position with the shortest hand-off latency of the earlier rounds.
+  localparam int SweepFirst = -8;
+  localparam int SweepLast = 40;
+  localparam int SweepPasses = 2;
+  localparam int SweepLead = 120;
+  localparam int SweepFillers = 2 * NumLanes - 2;
+  localparam int SweepWindow = 64;
+  localparam int SweepGap = 16;
+
+  task automatic cancel_before_handoff(dtq_tb_job job, longint delay);
+    longint deadline = now() + StageWait;
+    while (job.last_pos_cycle < 0 && now() < deadline) @(negedge clk);
+    if (job.last_pos_cycle < 0)
+      $display("NOTE: %s passed no last position by the deadline, cancelled anyway", job.name());
+    else while (now() < job.last_pos_cycle + delay) @(negedge clk);
+    env.issuer.cancel(job.desc.tag, job, 0, 0);
+  endtask
+
+  // Largest gap between the last position of a block and the first position
+  // of the next block of its slot, over the blocks accepted from a cycle on
+  function automatic longint slot_follow_gap(longint from, output string where, output int lanes);
+    /*verilator no_inline_task*/
+    longint worst = -1;
+    bit     paired     [NumLanes];
+    where = "no pair";
+    lanes = 0;
+    for (int l = 0; l < NumLanes; l++)
+    for (int s = 0; s < NumSlots; s++)
+    for (int i = 1; i < env.probe.started[l][s].size(); i++) begin
+      dtq_tb_job earlier = env.probe.started[l][s][i-1];
+      dtq_tb_job later = env.probe.started[l][s][i];
+      longint    gap;
+      if (earlier.accept_cycle < from || earlier.last_pos_cycle < 0) continue;
+      gap = env.probe.first_position(later) - earlier.last_pos_cycle;
+      if (!paired[l]) lanes++;
+      paired[l] = 1;
+      if (gap > worst) begin
+        worst = gap;
+        where = $sformatf("%s after %s in %s", later.name(), earlier.name(), slot_name(l, s));
+      end
+    end
+    return worst;
+  endfunction
+
+  function automatic string sweep_place(dtq_tb_job job, longint handoff);
+    /*verilator no_inline_task*/
+    if (job.lane < 0) return $sformatf("%s in no slot", job.name());
+    return $sformatf(
+        "%s in %s from %0d (%0d from the hand-off)",
+        job.name(),
+        slot_name(
+            job.lane, job.slot
+        ),
+        env.probe.first_position(
+            job
+        ),
+        env.probe.first_position(
+            job
+        ) - handoff
+    );
+  endfunction
+
+  task automatic test_cancel_traceback_sweep();
+    int        offsets           [$];
+    int        honoured = 0;
+    int        dropped = 0;
+    int        same_cycle = 0;
+    int        beside = 0;
+    int        behind_count = 0;
+    int        least = SweepLast;
+    int        most = SweepFirst;
+    longint    latency = -1;
+    dtq_tb_job wave              [$];
+    longint    wave_start;
+    string     where;
+    longint    gap;
+    int        lanes;
+    bring_up();
+    void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
+    env.wait_idle(20000);
+    env.apb.write(RegCntCancelDone, 0);
+    env.apb.write(RegCntCancelDrop, 0);
+
+    // Offsets timed on the hand-off first, so the latency is known for the rest
+    for (int pass = 0; pass < SweepPasses; pass++) begin
+      for (int d = 2; d <= SweepLast; d++) offsets.push_back(d);
+      for (int d = SweepFirst; d < 2; d++) offsets.push_back(d);
+    end
+
+    foreach (offsets[round]) begin
+      int          offset = offsets[round];
+      int          pass = round / (SweepLast - SweepFirst + 1);
+      int          kind = round + 2 * pass;
+      bit          ts = kind % 6 == 5;
+      dtq_tb_job   victim;
+      dtq_tb_job   partner;
+      dtq_tb_job   behind                                      [$];
+      dtq_metric_t metric;
+      bit          expect_honoured;
+      bit          partner_running;
+      bit          behind_running = 0;
+      longint      handoff;
+      longint      actual;
+      env.set_ready(round % 3 == 2 ? ReadyNinety : ReadyAlways);
+      for (int i = 0; i < kind % 3; i++) void'(issue(ProfileDense, 2, 2, 0, 30, MethodCycle[i]));
+      victim = issue(
+          ProfileDense,
+          5,
+          5,
+          (kind % 5 == 3) ? 1 + pass : 0,
+          26 + kind % 12,
+          MethodCycle[kind%4],
+          ts,
+          1'(kind % 2)
+      );
+      wait_positions(victim, victim.count - SweepLead, 8000);
+
+      // Fillers, the partner, then the jobs behind
+      for (int i = 0; i < SweepFillers; i++)
+      void'(issue(
+          ProfileDense, 4, 4, (i % 4 == 3) ? 2 : 0, 24 + i, MethodCycle[(i+kind)%4], 0, 1'(i % 2)
+      ));
+      partner = issue(
+          ProfileDense,
+          5,
+          (kind % 4 == 1) ? 4 : 5,
+          0,
+          30 + kind % 8,
+          MethodCycle[(kind+1)%4],
+          0,
+          1'(kind % 2)
+      );
+      behind.push_back(
+          issue(ProfileDense, 5, round[0] ? 5 : 4, 0, 28 + kind % 5, MethodCycle[(kind+2)%4]));
+      behind.push_back(issue(ProfileDense, 4, 4, 0, 32, MethodCycle[(kind+3)%4], 1));
+      behind.push_back(issue(ProfileRandom, 3, 3, 1, 34, MethodCycle[kind%4]));
+      behind.push_back(issue(ProfileDense, 2, 3, 0, 30, MethodDq, 0, 0));
+
+      if (offset >= 2) cancel_in_traceback(victim, offset - 1);
+      else if (latency < 0)
+        dtq_tb_log::error(
+            "cancel_traceback_sweep: no hand-off latency measured before the early offsets");
+      else cancel_before_handoff(victim, latency + offset - 1);
+      env.wait_idle(100000);
+      wait_cycles(20);
+      if (env.sb.outstanding() > 0) begin
+        dtq_tb_log::error($sformatf(
+                          "cancel_traceback_sweep: round %0d left %0d jobs incomplete, sweep stopped",
+                          round,
+                          env.sb.outstanding()
+                          ));
+        break;
+      end
+
+      // Outcome by the commit rule, and the counters
+      metric = dtq_tb_scoreboard::unpack_metric(victim.got_metric);
+      expect_honoured = victim.cancel_sent &&
+          (victim.first_valid_cycle < 0 || victim.cancel_cycle < victim.first_valid_cycle);
+      if (!victim.cancel_sent || !victim.met_done)
+        dtq_tb_log::error($sformatf(
+                          "cancel_traceback_sweep: cancel of %s sent %0d, metric beat %0d",
+                          victim.name(),
+                          victim.cancel_sent,
+                          victim.met_done
+                          ));
+      else if (metric.status != (expect_honoured ? StatusCancelled : StatusOk))
+        dtq_tb_log::error($sformatf(
+                          "cancel_traceback_sweep: %s cancelled at cycle %0d, first TVALID %0d, status %0d",
+                          victim.name(),
+                          victim.cancel_cycle,
+                          victim.first_valid_cycle,
+                          metric.status
+                          ));
+      if (expect_honoured) honoured++;
+      else dropped++;
+      if (victim.cancel_cycle == victim.first_valid_cycle) same_cycle++;
+      expect_cancel_counts(expect_honoured, !expect_honoured, $sformatf(
+                           "cancel_traceback_sweep round %0d", round));
+
+      // Where the cancel met the victim, and the blocks beside and behind it.
+      // A cancel before the hand-off stops it, so the hand-off is then the
+      // last position plus the latency.
+      if (offset >= 2 && victim.tb_push_cycle >= 0 && victim.last_pos_cycle >= 0 &&
+          (latency < 0 || victim.tb_push_cycle - victim.last_pos_cycle < latency))
+        latency = victim.tb_push_cycle - victim.last_pos_cycle;
+      handoff = (victim.tb_push_cycle >= 0) ? victim.tb_push_cycle :
+          victim.last_pos_cycle + latency;
+      actual = victim.cancel_cycle - handoff;
+      if (actual < least) least = int'(actual);
+      if (actual > most) most = int'(actual);
+      partner_running = partner.lane == victim.lane && partner.slot == 1 - victim.slot &&
+          partner.first_pos_cycle >= 0 &&
+          env.probe.first_position(partner) <= victim.cancel_cycle &&
+          (partner.last_pos_cycle < 0 || partner.last_pos_cycle > victim.cancel_cycle);
+      if (partner_running) beside++;
+      foreach (behind[i])
+      if (behind[i].lane == victim.lane && behind[i].slot == victim.slot &&
+            behind[i].first_pos_cycle >= 0 &&
+            env.probe.first_position(
+              behind[i]
+          ) <= victim.cancel_cycle)
+        behind_running = 1;
+      if (behind_running) behind_count++;
+      $display(
+          "NOTE: cancel_traceback_sweep round %0d offset %0d: %s in %s, last position %0d, hand-off %0d, cancel %0d (%0d from the hand-off), first TVALID %0d, stage %s, %s; partner %s; behind %s%s",
+          round, offset, victim.name(), victim.lane >= 0 ? slot_name(victim.lane, victim.slot
+          ) : "no slot", victim.last_pos_cycle, victim.tb_push_cycle, victim.cancel_cycle, actual,
+          victim.first_valid_cycle, cancel_stage(victim), expect_honoured ? "honoured" : "dropped",
+          sweep_place(partner, handoff), sweep_place(behind[0], handoff),
+          behind_running ? ", a job behind it in its slot at the cancel" : "");
+      if (partner.lane != victim.lane || partner.slot != 1 - victim.slot ||
+          partner.first_pos_cycle < 0 ||
+          env.probe.first_position(
+              partner
+          ) < handoff - SweepWindow || env.probe.first_position(
+              partner
+          ) > handoff + SweepWindow)
+        dtq_tb_log::error($sformatf(
+                          "cancel_traceback_sweep round %0d: partner %s did not start in the other slot of the victim's lane within %0d cycles of the hand-off",
+                          round,
+                          partner.name(),
+                          SweepWindow
+                          ));
+      if (behind[0].lane != victim.lane || behind[0].slot != victim.slot ||
+          behind[0].first_pos_cycle < 0 ||
+          env.probe.first_position(
+              behind[0]
+          ) > handoff + SweepWindow)
+        dtq_tb_log::error($sformatf(
+                          "cancel_traceback_sweep round %0d: %s did not start in the victim's slot within %0d cycles of the hand-off",
+                          round,
+                          behind[0].name(),
+                          SweepWindow
+                          ));
+    end
+
+    // Every survivor page back. The third dense 32x32 of each lane takes the
+    // last four free pages while the first two hold theirs, so a page that a
+    // cancel did not return delays its start behind the block before it.
+    env.set_ready(ReadyAlways);
+    wave_start = now();
+    issue_long(3 * NumLanes, wave);
+    env.wait_idle(100000);
+    wait_cycles(50);
+    gap = slot_follow_gap(wave_start, where, lanes);
+    $display(
+        "NOTE: cancel_traceback_sweep: closing wave, %0d lanes ran two 32x32 blocks in one slot, largest gap between them %0d cycles (%s)",
+        lanes, gap, where);
+    if (lanes != NumLanes)
+      dtq_tb_log::error($sformatf(
+                        "cancel_traceback_sweep: %0d lanes ran two 32x32 blocks of the closing wave in one slot, expected %0d",
+                        lanes,
+                        NumLanes
+                        ));
+    if (gap > SweepGap)
+      dtq_tb_log::error($sformatf(
+                        "cancel_traceback_sweep: %s started %0d cycles after the block before it, so it waited for survivor pages",
+                        where,
+                        gap
+                        ));
+    for (int l = 0; l < NumLanes; l++)
+      for (int s = 0; s < NumSlots; s++)
+        if (tb_if.lane_busy[l][s] !== 2'b00)
+          dtq_tb_log::error($sformatf(
+                            "cancel_traceback_sweep: %s holds entries %b after the last job",
+                            slot_name(
+                                l, s
+                            ),
+                            tb_if.lane_busy[l][s]
+                            ));
+    expect_cancel_counts(0, 0, "cancel_traceback_sweep closing wave");
+
+    $display(
+        "NOTE: cancel_traceback_sweep: %0d rounds, cancels %0d to %0d cycles from the hand-off, %0d honoured, %0d dropped (%0d in the cycle of the first TVALID); partner running in the other slot at %0d cancels, a job behind in the victim's slot at %0d; hand-off %0d cycles after the last position",
+        offsets.size(), least, most, honoured, dropped, same_cycle, beside, behind_count, latency);
+    if (honoured == 0 || dropped == 0)
+      dtq_tb_log::error($sformatf(
+                        "cancel_traceback_sweep: %0d cancels honoured and %0d dropped, both outcomes expected",
+                        honoured,
+                        dropped
+                        ));
   endtask
 
   // verilator lint_on IMPURE
