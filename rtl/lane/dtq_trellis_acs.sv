@@ -62,6 +62,35 @@ module dtq_trellis_acs
   logic                                              cur_is_tap;
 
   // ---------------------------------------------------------------------------
+  // Source and candidate of the edge in each slot, by DQ flag
+  // ---------------------------------------------------------------------------
+  // Both are tables of constants indexed by the flag. Dividing the edge number
+  // by three at run time builds divider cells that synthesis prunes, leaving
+  // their outputs undriven.
+  typedef logic [1:0][NumCodedStates-1:0][NumSlotEdges-1:0][1:0] slot_table_t;
+
+  function automatic slot_table_t slot_table(input logic candidate);
+    int unsigned e;
+    for (int d = 0; d < 2; d++) begin
+      for (int t = 0; t < NumCodedStates; t++) begin
+        for (int i = 0; i < NumSlotEdges; i++) begin
+          e = slot_edge(d[0], 2'(t), 3'(i));
+          if (!candidate) begin
+            slot_table[d][t][i] = 2'(e / 3);
+          end else if (e >= EdgeFirst0) begin
+            slot_table[d][t][i] = 2'(e - EdgeFirst0 + 1);
+          end else begin
+            slot_table[d][t][i] = 2'(e % 3);
+          end
+        end
+      end
+    end
+  endfunction
+
+  localparam slot_table_t SlotSource = slot_table(1'b0);
+  localparam slot_table_t SlotCand = slot_table(1'b1);
+
+  // ---------------------------------------------------------------------------
   // Lowest cost per destination, ties to the lower slot
   // ---------------------------------------------------------------------------
   always_comb begin
@@ -139,14 +168,14 @@ module dtq_trellis_acs
           class_o[t] = edge_class[e];
           if (e >= EdgeFirst0) begin
             kind_o[t] = EdgeFirst;
-            cand_o[t] = 2'(e - EdgeFirst0 + 1);
+            cand_o[t] = SlotCand[s1_i.dq][t][i];
           end else if (e >= EdgeSkip0) begin
             kind_o[t]  = EdgeSkip;
             win_src[t] = 2'(t);
           end else begin
             kind_o[t]  = EdgeCoded;
-            win_src[t] = 2'(e / 3);
-            cand_o[t]  = 2'(e % 3);
+            win_src[t] = SlotSource[s1_i.dq][t][i];
+            cand_o[t]  = SlotCand[s1_i.dq][t][i];
           end
         end
       end
