@@ -21,10 +21,10 @@ module dtq_acct_settle
     input logic               act_abort_i,
     input logic [ JobIdW-1:0] act_job_i,
     input logic               tiles_done_i,
-    // Read by an assertion only
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic               head_valid_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Summary waiting for its block, read by the accountant's assertions
+    output logic              pend_valid_o,
+    output logic [JobIdW-1:0] pend_job_o,
 
     // Last-position reads of the rate-row copy
     output logic                last_read_o,
@@ -263,6 +263,8 @@ module dtq_acct_settle
   assign settle_busy_o = settle_busy_q;
   assign settle_take_o = settle_take;
   assign pipe_flush_o  = pipe_flush;
+  assign pend_valid_o  = pend_valid_q;
+  assign pend_job_o    = pend_q.job;
 
   // A result of a job cancelled meanwhile never reaches the metric table
   assign result_live   = jobs_live_i[result_q.job];
@@ -291,7 +293,6 @@ module dtq_acct_settle
   `DTQ_ASSERT(
       SummaryOfActiveBlock,
       (pend_valid_q && pend_live && act_valid_i && !act_abort_i) |-> (pend_q.job == act_job_i))
-  `DTQ_ASSERT(SummaryAfterTiles, (pend_valid_q && pend_live) |-> (act_valid_i || head_valid_i))
   `DTQ_ASSERT(
       LastInsideRegion,
       (settle_take && pend_q.any_nonzero) |-> ((32'(pend_q.last_x >> 2) < 32'(pend_q.hdr.cgs_w)) && (32'(pend_q.last_y >> 2) < 32'(pend_q.hdr.cgs_h))))

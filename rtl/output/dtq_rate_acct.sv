@@ -401,6 +401,8 @@ module dtq_rate_acct
   // Sums, summary and result
   // ===========================================================================
   logic [NumJobs-1:0] jobs_settling;
+  logic               pend_valid;
+  logic [ JobIdW-1:0] pend_job;
 
   dtq_acct_settle u_settle (
       .clk_i        (clk_i),
@@ -413,7 +415,8 @@ module dtq_rate_acct
       .act_abort_i  (act_abort),
       .act_job_i    (act_job_q),
       .tiles_done_i (tiles_done_q),
-      .head_valid_i (head_valid),
+      .pend_valid_o (pend_valid),
+      .pend_job_o   (pend_job),
       .last_read_o  (last_read),
       .last_read_y_o(last_read_y),
       .last_bank_o  (last_bank),
@@ -448,6 +451,8 @@ module dtq_rate_acct
   // Assertions
   // ===========================================================================
   `DTQ_ASSERT(FirstTileAtOrigin, start |-> ((head_cg_x == '0) && (head_cg_y == '0)))
+  `DTQ_ASSERT(SummaryAfterTiles,
+              (pend_valid && jobs_live[pend_job]) |-> (act_valid_q || head_valid))
   `DTQ_ASSERT(CopyRowExists, copy_re |-> (32'(copy_raddr[RowIdxW-1:0]) < RowGroupFlags + 1))
   `DTQ_COVER(AbandonWhileTrailing, act_abort && !tiles_done_q)
   `DTQ_COVER(NextBlockDuringSettle, start && settle_busy)
