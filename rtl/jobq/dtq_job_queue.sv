@@ -380,18 +380,21 @@ module dtq_job_queue
   // The broadcast is registered, because it fans out to every lane and
   // accountant, whose abandon paths are long. A picked job cannot be offered
   // in the next cycle, since a pending abandon is never chosen for dispatch.
+  // The job is loaded only with a valid, as in the lane copies, so it is
+  // unknown until the first abandon.
   logic              abandon_valid_q;
   logic [JobIdW-1:0] abandon_job_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      abandon_valid_q <= 1'b0;
-      abandon_job_q   <= '0;
-    end else begin
-      abandon_valid_q <= abandon_pick;
-      abandon_job_q   <= abandon_pick_job;
-    end
-  end
+  dtq_copy_reg #(
+      .T(logic [JobIdW-1:0])
+  ) u_abandon (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(abandon_pick),
+      .data_i (abandon_pick_job),
+      .valid_o(abandon_valid_q),
+      .data_o (abandon_job_q)
+  );
 
   assign abandon_valid_o = abandon_valid_q;
   assign abandon_job_o   = abandon_job_q;
