@@ -1081,7 +1081,7 @@ the ``DTQ_NUM_JOBS``, ``DTQ_NUM_LANES``, ``DTQ_NUM_PAGES`` and
      - Method
    * - ``dtq_jobq``
      - ``dtq_job_queue``
-     - 2 jobs, 1 lane (2 slots), 8 pages
+     - 2 jobs, 2 lanes (4 slots), 8 pages
      - Unbounded, ``abc pdr``
    * - ``dtq_jobq_order``
      - ``dtq_job_queue``
