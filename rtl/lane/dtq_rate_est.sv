@@ -351,28 +351,42 @@ module dtq_rate_est
   end
 
   // ---------------------------------------------------------------------------
-  // Stage B: entry conversion and partial sums
+  // Stage B: entry conversion and flag sums
   // ---------------------------------------------------------------------------
-  logic [CostPointW-1:0] fb_b;
-  conv_t [RateEntries-1:0] conv_b;
-  logic [1:0][1:0][NumGtxClasses-1:0][RateSumW-1:0] flag_sum_b;
-  logic [1:0][1:0][NumRiceParams-1:0][CostW-1:0] base_b;
-  logic [NumStateSets-1:0][NumCsbfClasses-1:0][NumSigClasses-1:0][1:0][RateSumW-1:0] sig_sum_b;
-  logic [CostW-1:0] last_cost_b;
-  logic [NumCsbfClasses-1:0][RateSumW-1:0] csbf_one_b;
-  logic [NumCsbfClasses-1:0][RateSumW-1:0] csbf_zero_b;
-  logic [1:0][NumTsRemaps-1:0][NumTsClasses-1:0][RateSumW-1:0] ts_flag_b;
-  logic [1:0][NumTsRemaps-1:0][CostW-1:0] ts_base_b;
-  logic [NumCsbfClasses-1:0][RateSumW-1:0] ts_skip_b;
-  logic [NumSigClasses-1:0][RateSumW-1:0] ts_one_b;
-  logic [NumTsClasses-1:0][NumSigClasses-1:0][1:0][RateSumW-1:0] ts_sig_b;
-  logic [CostW-1:0] zero_acc_b;
-  logic skip_ok_b;
-  logic [NumSlots-1:0][CostW-1:0] zero_acc_q;
-  logic [NumSlots-1:0] skip_ok_q;
+  // The RAM's read data arrives late in the cycle. The flag sums therefore
+  // add 16-bit entries, each floored on its own below a cost point of 8, and
+  // shift the sum up to the cost point, which equals the sum of the converted
+  // entries for cost points 0 to 24 with a shorter carry chain. The sig sums
+  // are formed in stage C from registered converted entries.
+  localparam int unsigned LowSumW = RateW + 2;
+  localparam int unsigned SigConvEntries = TsCsbfEntry + 2 * NumCsbfClasses;
+
+  typedef logic [LowSumW-1:0] low_sum_t;
+
+  logic   [    CostPointW-1:0]                                                   fb_b;
+  logic   [    CostPointW-1:0]                                                   down_b;
+  logic   [    CostPointW-1:0]                                                   up_b;
+  entry_t [   RateEntries-1:0]                                                   low_b;
+  conv_t  [   RateEntries-1:0]                                                   conv_b;
+  logic   [               1:0][            1:0][NumGtxClasses-1:0][RateSumW-1:0] flag_sum_b;
+  logic   [               1:0][            1:0][NumRiceParams-1:0][   CostW-1:0] base_b;
+  logic   [         CostW-1:0]                                                   last_cost_b;
+  logic   [NumCsbfClasses-1:0][   RateSumW-1:0]                                  csbf_one_b;
+  logic   [NumCsbfClasses-1:0][   RateSumW-1:0]                                  csbf_zero_b;
+  logic   [               1:0][NumTsRemaps-1:0][ NumTsClasses-1:0][RateSumW-1:0] ts_flag_b;
+  logic   [               1:0][NumTsRemaps-1:0][        CostW-1:0]               ts_base_b;
+  logic   [NumCsbfClasses-1:0][   RateSumW-1:0]                                  ts_skip_b;
+  logic   [         CostW-1:0]                                                   zero_acc_b;
+  logic                                                                          skip_ok_b;
+  logic   [      NumSlots-1:0][      CostW-1:0]                                  zero_acc_q;
+  logic   [      NumSlots-1:0]                                                   skip_ok_q;
 
   // Cost binary point of the slot, 0 to 24
-  assign fb_b = a_q.point;
+  assign fb_b   = a_q.point;
+
+  // Shift down below the entries' binary point, or up from it
+  assign down_b = (fb_b < CostPointW'(RateFracW)) ? CostPointW'(RateFracW) - fb_b : '0;
+  assign up_b   = (fb_b < CostPointW'(RateFracW)) ? '0 : fb_b - CostPointW'(RateFracW);
 
   // U8.8 entry to the cost domain, floor(e * 2^fb / 2^8)
   function automatic conv_t conv(input entry_t e, input logic [CostPointW-1:0] fb);
@@ -381,22 +395,31 @@ module dtq_rate_est
     return conv_t'(wide >> RateFracW);
   endfunction
 
+  // Sum of entries floored to the cost point, shifted up to it
+  function automatic logic [RateSumW-1:0] up_sum(input low_sum_t sum,
+                                                 input logic [CostPointW-1:0] up);
+    return RateSumW'(sum) << up;
+  endfunction
+
   always_comb begin
     for (int e = 0; e < RateEntries; e++) begin
-      conv_b[e] = conv(row_entry[e], fb_b);
+      low_b[e]  = row_entry[e] >> down_b;
+      conv_b[e] = conv_t'(conv_t'(low_b[e]) << up_b);
     end
 
     // gt1, parity and gt3 entries by gtx class
     for (int q = 0; q < 2; q++) begin
       for (int c = 0; c < 2; c++) begin
         for (int g = 0; g < NumGtxClasses; g++) begin
-          logic [MagW-1:0] lv;
-          lv                  = a_q.lvl[q][c];
-          flag_sum_b[q][c][g] = RateSumW'(conv_b[24+6*g+((lv>MagW'(1))?1 : 0)]);
+          logic     [MagW-1:0] lv;
+          low_sum_t            sum;
+          lv  = a_q.lvl[q][c];
+          sum = LowSumW'(low_b[24+6*g+((lv>MagW'(1))?1 : 0)]);
           if (lv > MagW'(1)) begin
-            flag_sum_b[q][c][g] = flag_sum_b[q][c][g] + RateSumW'(conv_b[24+6*g+2+int'(lv[0])])
-                + RateSumW'(conv_b[24+6*g+4+((lv > MagW'(3)) ? 1 : 0)]);
+            sum = sum + LowSumW'(low_b[24+6*g+2+int'(lv[0])])
+                + LowSumW'(low_b[24+6*g+4+((lv > MagW'(3)) ? 1 : 0)]);
           end
+          flag_sum_b[q][c][g] = up_sum(sum, up_b);
         end
         for (int k = 0; k < NumRiceParams; k++) begin
           base_b[q][c][k] = sat_add(a_q.dist_lvl[q][c], CostW'(a_q.bypass[q][c][k]) << fb_b);
@@ -414,16 +437,6 @@ module dtq_rate_est
       end
     end
 
-    for (int ss = 0; ss < NumStateSets; ss++) begin
-      for (int b = 0; b < NumCsbfClasses; b++) begin
-        for (int cl = 0; cl < NumSigClasses; cl++) begin
-          for (int v = 0; v < 2; v++) begin
-            sig_sum_b[ss][b][cl][v] = RateSumW'(conv_b[8*ss+2*cl+v]) + csbf_one_b[b];
-          end
-        end
-      end
-    end
-
     last_cost_b = CostW'(conv(a_q.last_x, fb_b)) + CostW'(conv(a_q.last_y, fb_b)) +
         (CostW'(a_q.suffix) << fb_b);
 
@@ -431,9 +444,7 @@ module dtq_rate_est
     skip_ok_b = (a_q.hdr.cg_first || skip_ok_q[a_q.hdr.slot]) && a_q.hdr.zero_ok;
   end
 
-  // Transform skip: flags of the coded value b per remap case and class nl,
-  // then the sig flag of a zero and the sign of a nonzero level, each with the
-  // group flag of class nc or without a flag
+  // Transform skip: flags of the coded value b per remap case and class nl
   always_comb begin
     for (int c = 0; c < 2; c++) begin
       for (int r = 0; r < NumTsRemaps; r++) begin
@@ -445,12 +456,14 @@ module dtq_rate_est
           coded = coded + 1'b1;
         end
         for (int nl = 0; nl < NumTsClasses; nl++) begin
-          ts_flag_b[c][r][nl] = RateSumW'(conv_b[TsSigEntry+2*nl+1])
-              + RateSumW'(conv_b[TsGt1Entry+2*nl+((coded>(MagW+1)'(1))?1 : 0)]);
+          low_sum_t sum;
+          sum = LowSumW'(low_b[TsSigEntry+2*nl+1])
+              + LowSumW'(low_b[TsGt1Entry+2*nl+((coded>(MagW+1)'(1))?1 : 0)]);
           if (coded > (MagW + 1)'(1)) begin
-            ts_flag_b[c][r][nl] = ts_flag_b[c][r][nl] + RateSumW'(conv_b[TsParEntry+int'(coded[0])])
-                + RateSumW'(conv_b[TsGt3Entry+((coded > (MagW + 1)'(3)) ? 1 : 0)]);
+            sum = sum + LowSumW'(low_b[TsParEntry+int'(coded[0])])
+                + LowSumW'(low_b[TsGt3Entry+((coded > (MagW + 1)'(3)) ? 1 : 0)]);
           end
+          ts_flag_b[c][r][nl] = up_sum(sum, up_b);
         end
         ts_base_b[c][r] = sat_add(a_q.dist_lvl[0][c], CostW'(a_q.ts_rem[c][r]) << fb_b);
       end
@@ -458,15 +471,6 @@ module dtq_rate_est
 
     for (int b = 0; b < NumCsbfClasses; b++) begin
       ts_skip_b[b] = RateSumW'(conv_b[TsCsbfEntry+2*b]);
-      ts_one_b[b]  = a_q.hdr.cg_last ? RateSumW'(conv_b[TsCsbfEntry+2*b+1]) : '0;
-    end
-    ts_one_b[NumSigClasses-1] = '0;
-    for (int i = 0; i < NumTsClasses; i++) begin
-      for (int g = 0; g < NumSigClasses; g++) begin
-        ts_sig_b[i][g][0] = RateSumW'(conv_b[TsSigEntry+2*i]) + ts_one_b[g];
-        ts_sig_b[i][g][1] = RateSumW'(conv_b[TsSignEntry+2*i+int'(a_q.hdr.coef[CoefW-1])])
-            + ts_one_b[g];
-      end
     end
   end
 
@@ -481,18 +485,19 @@ module dtq_rate_est
   end
 
   typedef struct packed {
-    stage_a_t                                                                          a;
-    logic [1:0][1:0][NumGtxClasses-1:0][RateSumW-1:0]                                  flag_sum;
-    logic [1:0][1:0][NumRiceParams-1:0][CostW-1:0]                                     base;
-    logic [NumStateSets-1:0][NumCsbfClasses-1:0][NumSigClasses-1:0][1:0][RateSumW-1:0] sig_sum;
-    logic [1:0][NumTsRemaps-1:0][NumTsClasses-1:0][RateSumW-1:0]                       ts_flag;
-    logic [1:0][NumTsRemaps-1:0][CostW-1:0]                                            ts_base;
-    logic [CostW-1:0]                                                                  last_cost;
-    logic [NumCsbfClasses-1:0][RateSumW-1:0]                                           csbf_zero;
-    logic [CostW-1:0]                                                                  zero_acc;
-    logic                                                                              skip_ok;
-    logic [NumSigClasses-1:0][1:0][RateW-1:0]                                          sig_entry;
-    logic [NumGtxClasses-1:0][NumGtxFlags-1:0][RateW-1:0]                              gtx_entry;
+    stage_a_t                                                    a;
+    logic [1:0][1:0][NumGtxClasses-1:0][RateSumW-1:0]            flag_sum;
+    logic [1:0][1:0][NumRiceParams-1:0][CostW-1:0]               base;
+    conv_t [SigConvEntries-1:0]                                  sig_conv;
+    logic [NumCsbfClasses-1:0][RateSumW-1:0]                     csbf_one;
+    logic [1:0][NumTsRemaps-1:0][NumTsClasses-1:0][RateSumW-1:0] ts_flag;
+    logic [1:0][NumTsRemaps-1:0][CostW-1:0]                      ts_base;
+    logic [CostW-1:0]                                            last_cost;
+    logic [NumCsbfClasses-1:0][RateSumW-1:0]                     csbf_zero;
+    logic [CostW-1:0]                                            zero_acc;
+    logic                                                        skip_ok;
+    logic [NumSigClasses-1:0][1:0][RateW-1:0]                    sig_entry;
+    logic [NumGtxClasses-1:0][NumGtxFlags-1:0][RateW-1:0]        gtx_entry;
   } stage_b_t;
 
   stage_b_t b_d;
@@ -504,19 +509,14 @@ module dtq_rate_est
     b_d.a         = a_q;
     b_d.flag_sum  = flag_sum_b;
     b_d.base      = base_b;
-    b_d.sig_sum   = sig_sum_b;
+    b_d.sig_conv  = conv_b[SigConvEntries-1:0];
+    b_d.csbf_one  = csbf_one_b;
     b_d.ts_flag   = ts_flag_b;
     b_d.ts_base   = ts_base_b;
     b_d.last_cost = last_cost_b;
-    b_d.csbf_zero = csbf_zero_b;
+    b_d.csbf_zero = a_q.ts ? ts_skip_b : csbf_zero_b;
     b_d.zero_acc  = zero_acc_b;
     b_d.skip_ok   = skip_ok_b;
-    if (a_q.ts) begin
-      b_d.csbf_zero = ts_skip_b;
-      for (int i = 0; i < NumTsClasses; i++) begin
-        b_d.sig_sum[0][i] = ts_sig_b[i];
-      end
-    end
     for (int cl = 0; cl < NumSigClasses; cl++) begin
       for (int v = 0; v < 2; v++) begin
         b_d.sig_entry[cl][v] = row_entry[2*cl+v];
@@ -544,8 +544,39 @@ module dtq_rate_est
   end
 
   // ---------------------------------------------------------------------------
-  // Stage C: full edge sums
+  // Stage C: sig sums and full edge sums
   // ---------------------------------------------------------------------------
+  logic [NumStateSets-1:0][NumCsbfClasses-1:0][NumSigClasses-1:0][1:0][RateSumW-1:0] sig_sum_c;
+  logic [NumSigClasses-1:0][RateSumW-1:0] ts_one_c;
+  logic [NumTsClasses-1:0][NumSigClasses-1:0][1:0][RateSumW-1:0] ts_sig_c;
+
+  // Sig entries with the group flag of class b, and for transform skip the
+  // sig flag of a zero and the sign of a nonzero level, each with the group
+  // flag of class nc or without a flag
+  always_comb begin
+    for (int ss = 0; ss < NumStateSets; ss++) begin
+      for (int b = 0; b < NumCsbfClasses; b++) begin
+        for (int cl = 0; cl < NumSigClasses; cl++) begin
+          for (int v = 0; v < 2; v++) begin
+            sig_sum_c[ss][b][cl][v] = RateSumW'(b_q.sig_conv[8*ss+2*cl+v]) + b_q.csbf_one[b];
+          end
+        end
+      end
+    end
+
+    for (int b = 0; b < NumCsbfClasses; b++) begin
+      ts_one_c[b] = b_q.a.hdr.cg_last ? RateSumW'(b_q.sig_conv[TsCsbfEntry+2*b+1]) : '0;
+    end
+    ts_one_c[NumSigClasses-1] = '0;
+    for (int i = 0; i < NumTsClasses; i++) begin
+      for (int g = 0; g < NumSigClasses; g++) begin
+        ts_sig_c[i][g][0] = RateSumW'(b_q.sig_conv[TsSigEntry+2*i]) + ts_one_c[g];
+        ts_sig_c[i][g][1] = RateSumW'(b_q.sig_conv[TsSignEntry+2*i+int'(b_q.a.hdr.coef[CoefW-1])])
+            + ts_one_c[g];
+      end
+    end
+  end
+
   dtq_pos_rec_t c_d;
   dtq_pos_rec_t c_q;
   logic         c_valid_q;
@@ -560,7 +591,7 @@ module dtq_rate_est
     c_d.qerr      = b_q.a.qerr;
     c_d.qerr_zero = b_q.a.qerr_zero;
     c_d.dist_zero = b_q.a.dist_zero;
-    c_d.cost_sig  = b_q.sig_sum;
+    c_d.cost_sig  = sig_sum_c;
     c_d.sig_entry = b_q.sig_entry;
     c_d.gtx_entry = b_q.gtx_entry;
     for (int q = 0; q < 2; q++) begin
@@ -573,6 +604,9 @@ module dtq_rate_est
       end
     end
     if (b_q.a.ts) begin
+      for (int i = 0; i < NumTsClasses; i++) begin
+        c_d.cost_sig[0][i] = ts_sig_c[i];
+      end
       for (int c = 0; c < 2; c++) begin
         for (int r = 0; r < NumTsRemaps; r++) begin
           for (int nl = 0; nl < NumTsClasses; nl++) begin
