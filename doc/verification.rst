@@ -527,15 +527,28 @@ The tests are listed below.
        coefficient stream and cancels at random times, some of jobs in
        flight. The cancel counters must match the scoreboard.
    * - ``cancel_traceback_sweep``
-     - 98 dense 32x32 jobs in two passes over the four methods, one in six
-       of them transform skip. Each is handed to the traceback of lane 0, 1
-       or 2 while a dense 32x32 or 32x16 starts in the other slot of that
-       lane within 64 cycles of the hand-off, and the next job of its own slot
-       starts within 64 cycles after it. Each is cancelled at one offset from
-       8 cycles before to 40 cycles after its traceback hand-off, timed on the
-       lane probes, with the outputs ready on every cycle or on 90% of cycles.
-       The outcome must follow the commit rule, the cancel counters must count
-       it, and both outcomes must occur.
+     - 106 dense 32x32 jobs over the four methods, 98 of them in two passes
+       of a sweep and eight closing jobs, with one in six of the sweep's jobs
+       transform skip. Pilots issued ahead of each job steer it by the
+       dispatch rule to one of the twelve lane slots, so that every lane slot
+       takes eight or nine jobs. Each job is handed to the traceback while a
+       dense 32x32 or 32x16 starts in the other slot of its lane within 64
+       cycles of the hand-off, and the next job of its own slot starts within
+       64 cycles after it. The sweep cancels each job at one offset from 8
+       cycles before to 40 cycles after its traceback hand-off, timed on the
+       lane probes, with the outputs ready on every cycle or on 90% of
+       cycles. Two regular and two transform-skip closing jobs are cancelled
+       in the cycle of their first TVALID, and as many one cycle before it.
+       An honoured cancel hides the cycle that the first TVALID would have
+       had, so the earlier cancel is timed with the distance from the
+       hand-off to the first TVALID that the dropped cancels of its form
+       measured, and counts only if that distance was the same in each of
+       them.
+       The outcome must follow the commit rule and the cancel counters must
+       count it. Every lane slot must see both outcomes, the offsets must
+       cover the whole range, and each form must have at least two cancels
+       in the cycle of the first TVALID and two one cycle before it. The test
+       prints the rounds and outcomes of each lane slot.
        A closing wave of three dense 32x32 jobs per lane must start the second
        block of each shared slot within 16 cycles of the block before it, so
        that no survivor page is missing, and every lane slot must end idle.

@@ -4122,14 +4122,25 @@ module dtq_tb_top;
   // Cancel sweep over a traceback
   // ===========================================================================
   // Each round hands a dense 32x32 to the traceback of its lane and cancels it
-  // at one offset from the hand-off. Fillers issued near the end of its loop
-  // take the ten slots of the other lanes, so the dense partner after them
-  // goes to the other slot of the victim's lane and starts close to the
-  // hand-off, and the jobs behind it fill the victim's own slot and the
-  // fillers' second entries. Up to two 4x4 pilots ahead of the victim take
-  // the first lanes while it is dispatched, so it runs in lane 0, 1 or 2.
-  // The outputs run freely, so the victim's first TVALID comes early in its
-  // traceback and the later offsets lose.
+  // at one offset from the hand-off. Pilots issued from idle just ahead of it
+  // steer it to one lane slot by the dispatch rule. For slot 0 of lane L, an
+  // 8x8 in slot 0 of each lane below L leaves slot 0 of L the first idle slot
+  // with the most ring space. For slot 1 of lane L, every lane takes a pilot
+  // in slot 0, a 16x8 but an 8x8 in L, so the idle slot 1 of L has the most
+  // ring space. Fillers issued near the end of its loop take the ten slots of
+  // the other lanes, so the dense partner after them goes to the other slot of
+  // the victim's lane and starts close to the hand-off, and the jobs behind it
+  // fill the victim's own slot and the fillers' second entries. The outputs
+  // run freely, so the victim's first TVALID comes early in its traceback and
+  // the later offsets lose.
+  //
+  // The offsets of a pass go to the twelve lane slots in turn, shifted by
+  // SweepShift from one pass to the next, so each lane slot meets both early
+  // and late offsets. Closing rounds add, for each transform form, cancels in
+  // the cycle of the first TVALID, sent by the issuer on that TVALID, and
+  // cancels one cycle before it. The latter are timed with the distance from
+  // the hand-off to the first TVALID that the lost cancels of that form
+  // measured, and count only if every such distance of the form was the same.
   //
   // A cancel queued on a falling edge is driven from the next one, so each
   // wait ends one cycle before the target cycle of the transfer. The hand-off
@@ -4138,10 +4149,28 @@ module dtq_tb_top;
   localparam int SweepFirst = -8;
   localparam int SweepLast = 40;
   localparam int SweepPasses = 2;
+  localparam int SweepShift = 7;
+  localparam int SweepClosing = 2;
+  localparam int SweepCaseLeast = 2;
   localparam int SweepLead = 120;
   localparam int SweepFillers = 2 * NumLanes - 2;
   localparam int SweepWindow = 64;
   localparam int SweepGap = 16;
+  localparam int SweepPlaces = NumLanes * NumSlots;
+
+  typedef enum int {
+    SweepTimed,
+    SweepOnValid,
+    SweepBeforeValid
+  } dtq_tb_sweep_e;
+
+  // A form of -1 leaves the transform form to the round number
+  typedef struct {
+    dtq_tb_sweep_e mode;
+    int            offset;
+    int            place;
+    int            form;
+  } dtq_tb_sweep_round_t;
 
   task automatic cancel_before_handoff(dtq_tb_job job, longint delay);
     longint deadline = now() + StageWait;
@@ -4196,59 +4225,107 @@ module dtq_tb_top;
     );
   endfunction
 
+  // Pilots that steer the next job to one lane slot from idle. They hold
+  // their ring space until they retire, long after that job is chosen.
+  function automatic void issue_pilots(int lane, int slot, int kind);
+    /*verilator no_inline_task*/
+    for (int l = 0; l < NumLanes; l++)
+    if (slot == 1 || l < lane)
+      void'(issue(
+          ProfileDense, (slot == 1 && l != lane) ? 4 : 3, 3, 0, 30, MethodCycle[(l+kind)%4]
+      ));
+  endfunction
+
+  function automatic dtq_tb_sweep_round_t sweep_round(dtq_tb_sweep_e mode, int offset, int place,
+                                                      int form);
+    /*verilator no_inline_task*/
+    dtq_tb_sweep_round_t r;
+    r.mode   = mode;
+    r.offset = offset;
+    r.place  = place % SweepPlaces;
+    r.form   = form;
+    return r;
+  endfunction
+
   task automatic test_cancel_traceback_sweep();
-    int        offsets           [$];
-    int        honoured = 0;
-    int        dropped = 0;
-    int        same_cycle = 0;
-    int        beside = 0;
-    int        behind_count = 0;
-    int        least = SweepLast;
-    int        most = SweepFirst;
-    longint    latency = -1;
-    dtq_tb_job wave              [$];
-    longint    wave_start;
-    string     where;
-    longint    gap;
-    int        lanes;
+    dtq_tb_sweep_round_t plan              [       $];
+    int                  honoured = 0;
+    int                  dropped = 0;
+    int                  beside = 0;
+    int                  behind_count = 0;
+    int                  least = SweepLast;
+    int                  most = SweepFirst;
+    longint              latency = -1;
+    int                  place_rounds      [NumLanes]             [NumSlots];
+    int                  place_honoured    [NumLanes]             [NumSlots];
+    int                  place_dropped     [NumLanes]             [NumSlots];
+    int                  same_cycle        [       2] = '{0, 0};
+    int                  one_early         [       2] = '{0, 0};
+    longint              reach_least       [       2] = '{-1, -1};
+    longint              reach_most        [       2] = '{-1, -1};
+    bit                  round_form        [       $];
+    bit                  round_honoured    [       $];
+    longint              round_actual      [       $];
+    dtq_tb_job           wave              [       $];
+    longint              wave_start;
+    string               where;
+    longint              gap;
+    int                  lanes;
     bring_up();
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
     env.apb.write(RegCntCancelDone, 0);
     env.apb.write(RegCntCancelDrop, 0);
-
-    // Offsets timed on the hand-off first, so the latency is known for the rest
-    for (int pass = 0; pass < SweepPasses; pass++) begin
-      for (int d = 2; d <= SweepLast; d++) offsets.push_back(d);
-      for (int d = SweepFirst; d < 2; d++) offsets.push_back(d);
+    foreach (place_rounds[l, s]) begin
+      place_rounds[l][s]   = 0;
+      place_honoured[l][s] = 0;
+      place_dropped[l][s]  = 0;
     end
 
-    foreach (offsets[round]) begin
-      int          offset = offsets[round];
+    // Offsets timed on the hand-off first, so the latency is known for the
+    // rest, then the closing rounds of each form
+    for (int pass = 0; pass < SweepPasses; pass++) begin
+      for (int d = 2; d <= SweepLast; d++)
+      plan.push_back(sweep_round(SweepTimed, d, d - SweepFirst + SweepShift * pass, -1));
+      for (int d = SweepFirst; d < 2; d++)
+      plan.push_back(sweep_round(SweepTimed, d, d - SweepFirst + SweepShift * pass, -1));
+    end
+    for (int form = 0; form < 2; form++)
+      for (int i = 0; i < SweepClosing; i++) begin
+        plan.push_back(sweep_round(SweepOnValid, 0, SweepShift * plan.size(), form));
+        plan.push_back(sweep_round(SweepBeforeValid, 0, SweepShift * plan.size(), form));
+      end
+
+    foreach (plan[round]) begin
+      int          offset = plan[round].offset;
+      int          lane = plan[round].place % NumLanes;
+      int          slot = plan[round].place / NumLanes;
       int          pass = round / (SweepLast - SweepFirst + 1);
       int          kind = round + 2 * pass;
-      bit          ts = kind % 6 == 5;
+      bit          ts = (plan[round].form < 0) ? kind % 6 == 5 : 1'(plan[round].form);
       dtq_tb_job   victim;
       dtq_tb_job   partner;
-      dtq_tb_job   behind                                      [$];
+      dtq_tb_job   behind                                                             [$];
       dtq_metric_t metric;
       bit          expect_honoured;
       bit          partner_running;
       bit          behind_running = 0;
       longint      handoff;
       longint      actual;
+      string       timing;
       env.set_ready(round % 3 == 2 ? ReadyNinety : ReadyAlways);
-      for (int i = 0; i < kind % 3; i++) void'(issue(ProfileDense, 2, 2, 0, 30, MethodCycle[i]));
+      issue_pilots(lane, slot, kind);
       victim = issue(
           ProfileDense,
           5,
           5,
-          (kind % 5 == 3) ? 1 + pass : 0,
+          (kind % 5 == 3) ? 1 + pass % 2 : 0,
           26 + kind % 12,
           MethodCycle[kind%4],
           ts,
           1'(kind % 2)
       );
+      ts = victim.desc.ts;
       wait_positions(victim, victim.count - SweepLead, 8000);
 
       // Fillers, the partner, then the jobs behind
@@ -4272,7 +4349,23 @@ module dtq_tb_top;
       behind.push_back(issue(ProfileRandom, 3, 3, 1, 34, MethodCycle[kind%4]));
       behind.push_back(issue(ProfileDense, 2, 3, 0, 30, MethodDq, 0, 0));
 
-      if (offset >= 2) cancel_in_traceback(victim, offset - 1);
+      // Cancel at the offset, on the first TVALID, or one cycle before it
+      if (plan[round].mode == SweepBeforeValid) begin
+        if (reach_least[ts] < 0)
+          dtq_tb_log::error($sformatf(
+                            "cancel_traceback_sweep round %0d: no first TVALID of a ts%0d victim measured yet",
+                            round,
+                            ts
+                            ));
+        else offset = int'(reach_least[ts]) - 1;
+      end
+      timing = $sformatf("offset %0d", offset);
+      if (plan[round].mode == SweepBeforeValid)
+        timing = $sformatf("offset %0d, one cycle before the first TVALID", offset);
+      if (plan[round].mode == SweepOnValid) begin
+        timing = "on the first TVALID";
+        env.issuer.cancel(victim.desc.tag, victim, 1, 0);
+      end else if (offset >= 2) cancel_in_traceback(victim, offset - 1);
       else if (latency < 0)
         dtq_tb_log::error(
             "cancel_traceback_sweep: no hand-off latency measured before the early offsets");
@@ -4309,7 +4402,7 @@ module dtq_tb_top;
                           ));
       if (expect_honoured) honoured++;
       else dropped++;
-      if (victim.cancel_cycle == victim.first_valid_cycle) same_cycle++;
+      if (victim.cancel_sent && victim.cancel_cycle == victim.first_valid_cycle) same_cycle[ts]++;
       expect_cancel_counts(expect_honoured, !expect_honoured, $sformatf(
                            "cancel_traceback_sweep round %0d", round));
 
@@ -4324,6 +4417,31 @@ module dtq_tb_top;
       actual = victim.cancel_cycle - handoff;
       if (actual < least) least = int'(actual);
       if (actual > most) most = int'(actual);
+      if (!expect_honoured && victim.tb_push_cycle >= 0 && victim.first_valid_cycle >= 0) begin
+        longint reach = victim.first_valid_cycle - victim.tb_push_cycle;
+        if (reach_least[ts] < 0 || reach < reach_least[ts]) reach_least[ts] = reach;
+        if (reach > reach_most[ts]) reach_most[ts] = reach;
+      end
+      round_form.push_back(ts);
+      round_honoured.push_back(expect_honoured);
+      round_actual.push_back(actual);
+      if (victim.lane >= 0) begin
+        place_rounds[victim.lane][victim.slot]++;
+        if (expect_honoured) place_honoured[victim.lane][victim.slot]++;
+        else place_dropped[victim.lane][victim.slot]++;
+      end
+      if (victim.lane != lane || victim.slot != slot)
+        $display(
+            "NOTE: cancel_traceback_sweep round %0d: %s aimed at %s ran in %s",
+            round,
+            victim.name(),
+            slot_name(
+                lane, slot
+            ),
+            victim.lane >= 0 ? slot_name(
+                victim.lane, victim.slot
+            ) : "no slot"
+        );
       partner_running = partner.lane == victim.lane && partner.slot == 1 - victim.slot &&
           partner.first_pos_cycle >= 0 &&
           env.probe.first_position(partner) <= victim.cancel_cycle &&
@@ -4338,8 +4456,8 @@ module dtq_tb_top;
         behind_running = 1;
       if (behind_running) behind_count++;
       $display(
-          "NOTE: cancel_traceback_sweep round %0d offset %0d: %s in %s, last position %0d, hand-off %0d, cancel %0d (%0d from the hand-off), first TVALID %0d, stage %s, %s; partner %s; behind %s%s",
-          round, offset, victim.name(), victim.lane >= 0 ? slot_name(victim.lane, victim.slot
+          "NOTE: cancel_traceback_sweep round %0d, %s: %s in %s, last position %0d, hand-off %0d, cancel %0d (%0d from the hand-off), first TVALID %0d, stage %s, %s; partner %s; behind %s%s",
+          round, timing, victim.name(), victim.lane >= 0 ? slot_name(victim.lane, victim.slot
           ) : "no slot", victim.last_pos_cycle, victim.tb_push_cycle, victim.cancel_cycle, actual,
           victim.first_valid_cycle, cancel_stage(victim), expect_honoured ? "honoured" : "dropped",
           sweep_place(partner, handoff), sweep_place(behind[0], handoff),
@@ -4406,15 +4524,60 @@ module dtq_tb_top;
                             ));
     expect_cancel_counts(0, 0, "cancel_traceback_sweep closing wave");
 
+    // Rounds and outcomes of each lane slot
     $display(
-        "NOTE: cancel_traceback_sweep: %0d rounds, cancels %0d to %0d cycles from the hand-off, %0d honoured, %0d dropped (%0d in the cycle of the first TVALID); partner running in the other slot at %0d cancels, a job behind in the victim's slot at %0d; hand-off %0d cycles after the last position",
-        offsets.size(), least, most, honoured, dropped, same_cycle, beside, behind_count, latency);
-    if (honoured == 0 || dropped == 0)
+        "NOTE: cancel_traceback_sweep: %0d rounds, cancels %0d to %0d cycles from the hand-off, %0d honoured, %0d dropped; partner running in the other slot at %0d cancels, a job behind in the victim's slot at %0d; hand-off %0d cycles after the last position",
+        plan.size(), least, most, honoured, dropped, beside, behind_count, latency);
+    $display("NOTE: cancel_traceback_sweep: lane slot      rounds  honoured  dropped");
+    foreach (place_rounds[l, s]) begin
+      $display("NOTE: cancel_traceback_sweep: %s %8d %9d %8d", slot_name(l, s), place_rounds[l][s],
+               place_honoured[l][s], place_dropped[l][s]);
+      if (place_honoured[l][s] == 0 || place_dropped[l][s] == 0)
+        dtq_tb_log::error($sformatf(
+                          "cancel_traceback_sweep: %s had %0d rounds, %0d honoured and %0d dropped, both outcomes expected",
+                          slot_name(
+                              l, s
+                          ),
+                          place_rounds[l][s],
+                          place_honoured[l][s],
+                          place_dropped[l][s]
+                          ));
+    end
+    if (least > SweepFirst || most < SweepLast)
       dtq_tb_log::error($sformatf(
-                        "cancel_traceback_sweep: %0d cancels honoured and %0d dropped, both outcomes expected",
-                        honoured,
-                        dropped
+                        "cancel_traceback_sweep: cancels %0d to %0d cycles from the hand-off, expected %0d to %0d",
+                        least,
+                        most,
+                        SweepFirst,
+                        SweepLast
                         ));
+
+    // Cancels at and one cycle before the first TVALID, by transform form
+    foreach (round_actual[i])
+      if (round_honoured[i] && reach_least[round_form[i]] >= 0 &&
+          reach_least[round_form[i]] == reach_most[round_form[i]] &&
+          round_actual[i] == reach_least[round_form[i]] - 1)
+        one_early[round_form[i]]++;
+    for (int form = 0; form < 2; form++) begin
+      $display(
+          "NOTE: cancel_traceback_sweep: ts%0d victims, first TVALID %0d to %0d cycles after the hand-off, %0d cancels in its cycle, %0d one cycle before it",
+          form, reach_least[form], reach_most[form], same_cycle[form], one_early[form]);
+      if (reach_least[form] < 0 || reach_least[form] != reach_most[form])
+        dtq_tb_log::error($sformatf(
+                          "cancel_traceback_sweep: first TVALID of ts%0d victims %0d to %0d cycles after the hand-off, so no cancel is known to come one cycle before it",
+                          form,
+                          reach_least[form],
+                          reach_most[form]
+                          ));
+      if (same_cycle[form] < SweepCaseLeast || one_early[form] < SweepCaseLeast)
+        dtq_tb_log::error($sformatf(
+                          "cancel_traceback_sweep: ts%0d victims had %0d cancels in the cycle of the first TVALID and %0d one cycle before it, expected %0d of each",
+                          form,
+                          same_cycle[form],
+                          one_early[form],
+                          SweepCaseLeast
+                          ));
+    end
   endtask
 
   // verilator lint_on IMPURE
