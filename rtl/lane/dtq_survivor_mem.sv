@@ -27,7 +27,7 @@ module dtq_survivor_mem
     input logic [NumSlots-1:0][1:0] entry_release_i,
     input logic [NumSlots-1:0][1:0] entry_abandon_i,
 
-    // Traceback reads, one row pair of a page
+    // Traceback reads, one row pair of a page, taken a cycle later
     input  logic                            rd_valid_i,
     input  logic          [  SurvPageW-1:0] rd_page_i,
     input  logic          [   SurvRowW-2:0] rd_pair_i,
@@ -229,11 +229,15 @@ module dtq_survivor_mem
     end
   end
 
-  // Both banks read the same pair, so one read returns eight stages
+  // Both banks read the same pair, so one read returns eight stages. The
+  // read is held once per macro column before it reaches the macros, because
+  // the traceback decides it from the abandon and the lane's hand-off in the
+  // same cycle, and one gate there could not drive every macro's pins.
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     dtq_ram_1r1w #(
-        .Depth(BankDepth),
-        .Width(SurvWordW)
+        .Depth    (BankDepth),
+        .Width    (SurvWordW),
+        .ReadStage(1'b1)
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -275,8 +279,9 @@ module dtq_survivor_mem
   `DTQ_ASSERT(WriteOwnPage, wr_valid_i |-> writing_q[wr_entry][wr_page])
   `DTQ_ASSERT(WriteNotOwed, row_done |-> !owed_q[wr_page] && !free_q[wr_page])
   `DTQ_ASSERT(ReadOwedPage, rd_valid_i |-> owed_q[rd_page_i] || released[rd_page_i])
-  `DTQ_ASSERT(ReadNotBeingWritten,
-              rd_valid_i && row_done |-> (wr_page != rd_page_i) || (wr_stage[7:3] != rd_pair_i))
+  `DTQ_ASSERT(ReadPageKept, rd_valid_i && free_valid_i |-> !free_mask_i[rd_page_i])
+  `DTQ_ASSERT(ReadNotBeingWritten, row_done && $past(rd_valid_i) |-> (wr_page != $past(rd_page_i)
+                                   ) || (wr_stage[7:3] != $past(rd_pair_i)))
   `DTQ_ASSERT(FreeOwedPage, free_valid_i |-> ((free_mask_i & ~owed_q) == '0))
   `DTQ_ASSERT(
       OwnersDisjoint,

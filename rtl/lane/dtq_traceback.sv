@@ -42,8 +42,8 @@ module dtq_traceback
   // ---------------------------------------------------------------------------
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueuePtrW = 2;
-  localparam int unsigned OutDepth = 4;
-  localparam int unsigned OutPtrW = 2;
+  localparam int unsigned OutDepth = 5;
+  localparam int unsigned OutPtrW = $clog2(OutDepth);
   localparam int unsigned BeatW = CgIdxW + 2;
   localparam int unsigned PairW = StageW - 4;
   localparam int unsigned ReadsW = StageW - 2;
@@ -160,12 +160,19 @@ module dtq_traceback
   logic          [      BeatW-1:0] total_q;
   logic          [     CgPosW-1:0] walk_x_q;
   logic          [     CgPosW-1:0] walk_y_q;
+  logic                            rd_take_q;
+  logic                            rd_take_end_q;
+  logic          [  SurvPageW-1:0] rd_take_page_q;
+  logic          [            1:0] rd_take_index_q;
+  logic                            rd_take_peek_q;
+  logic                            rd_take_last_q;
   logic                            rd_pend_q;
   logic                            rd_peek_q;
   logic                            rd_last_q;
   dtq_surv_rec_t [TbBeatItems-1:0] upper_rec_q;
   logic                            upper_valid_q;
   logic                            kill_run;
+  logic                            rd_out;
   logic                            space;
   logic                            space_read;
   logic                            hdr_space;
@@ -185,19 +192,21 @@ module dtq_traceback
   logic          [      OutPtrW:0] out_count;
 
   assign kill_run = run_q && abandon_valid_i && (abandon_job_i == cur_q.job);
+  assign rd_out = rd_take_q || rd_pend_q;
 
-  // A read or a fill beat reaches the FIFO two cycles later, pops not counted
-  assign space = (32'(out_count) + 32'(rd_pend_q) + 32'(item_valid)) < OutDepth;
+  // A fill beat reaches the FIFO two cycles later and a read three, pops not
+  // counted
+  assign space = (32'(out_count) + 32'(rd_take_q) + 32'(rd_pend_q) + 32'(item_valid)) < OutDepth;
 
   // A beat is formed from returning data, from the kept upper pair, or as a
   // zero beat once the reads are done; an abandon before the first beat ends
   // the block with none
   assign form_read = rd_pend_q && !rd_peek_q && !kill_run;
   assign upper_due = upper_valid_q && beat_q[0] && !kill_run;
-  assign upper_last = upper_due && (reads_left_q == '0) && !rd_pend_q && space;
+  assign upper_last = upper_due && (reads_left_q == '0) && !rd_out && space;
   assign form_upper = (upper_due && rd_pend_q && rd_peek_q) || upper_last;
   assign form_data = form_read || form_upper;
-  assign form_fill = run_q && (reads_left_q == '0) && !rd_pend_q && !upper_valid_q && space
+  assign form_fill = run_q && (reads_left_q == '0) && !rd_out && !upper_valid_q && space
       && !(kill_run && first_q);
   assign form = form_data || form_fill;
   assign form_last = (beat_q + 1'b1) == total_q;
@@ -214,8 +223,15 @@ module dtq_traceback
   // pair. The kept pair forms the second beat of the CG when the next upper
   // pair returns, so that read holds the FIFO entry of that beat. The last
   // kept pair of a block checks the FIFO itself, as a fill beat does.
+  //
+  // A read is decided one cycle before the survivor memory takes it into its
+  // address registers, and its data returns the cycle after that. The read
+  // continues the running block while it has reads left, and is otherwise
+  // the first read of the block that starts, so page and pair are chosen
+  // without the abandon and only the valid waits for it.
   logic                                  src_ts;
   logic [     StageW-1:0]                src_stages;
+  logic                                  rd_cont;
   logic [     ReadsW-1:0]                rd_left;
   logic [      PairW-1:0]                rd_pair;
   logic                                  rd_phase;
@@ -229,28 +245,29 @@ module dtq_traceback
 
   assign src_ts     = src.hdr.disp.params.hdr.ts;
   assign src_stages = src.job.empty ? '0 : src.job.stages;
+  assign rd_cont    = run_q && (reads_left_q != '0);
 
   always_comb begin
-    if (start) begin
-      rd_ts    = src_ts;
-      rd_pages = src.job.pages;
-      rd_phase = '0;
-      rd_left  = ReadsW'(src_stages >> 3);
-      rd_pair  = src_ts ? PairW'(1) : PairW'((src_stages >> 3) - 1'b1);
-    end else begin
+    if (rd_cont) begin
       rd_ts    = cur_q.ts;
       rd_pages = cur_q.pages;
       rd_phase = ts_phase_q;
       rd_left  = reads_left_q;
       rd_pair  = pair_q;
+    end else begin
+      rd_ts    = src_ts;
+      rd_pages = src.job.pages;
+      rd_phase = '0;
+      rd_left  = ReadsW'(src_stages >> 3);
+      rd_pair  = src_ts ? PairW'(1) : PairW'((src_stages >> 3) - 1'b1);
     end
   end
 
   // A block that starts as the previous one forms its last zero or kept beat
   // also counts that beat
-  assign space_read = (32'(out_count) + 32'(rd_pend_q) + 32'(item_valid) + 32'(form_fill)
-      + 32'(upper_last)) < OutDepth;
-  assign issue_rd = (start || (run_q && !kill_run)) && (rd_left != '0) && space_read;
+  assign space_read = (32'(out_count) + 32'(rd_take_q) + 32'(rd_pend_q) + 32'(item_valid)
+      + 32'(form_fill) + 32'(upper_last)) < OutDepth;
+  assign issue_rd = (rd_cont ? !kill_run : start) && (rd_left != '0) && space_read;
   assign rd_valid_o = issue_rd;
   assign rd_page_o = rd_pages[rd_pair[PairW-1:PairW-2]];
   assign rd_pair_o = rd_pair[SurvRowW-2:0];
@@ -408,29 +425,35 @@ module dtq_traceback
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queue_valid_q <= '0;
-      queue_dead_q  <= '0;
-      head_q        <= '0;
-      tail_q        <= '0;
-      run_q         <= 1'b0;
-      first_q       <= 1'b0;
-      reads_left_q  <= '0;
-      pair_q        <= '0;
-      ts_phase_q    <= '0;
-      held_q        <= '0;
-      node_q        <= '0;
-      skip_q        <= 1'b0;
-      ts_skip_q     <= 1'b0;
-      cg_coded_q    <= 1'b0;
-      fill_state_q  <= '0;
-      beat_q        <= '0;
-      total_q       <= '0;
-      walk_x_q      <= '0;
-      walk_y_q      <= '0;
-      rd_pend_q     <= 1'b0;
-      rd_peek_q     <= 1'b0;
-      rd_last_q     <= 1'b0;
-      upper_valid_q <= 1'b0;
+      queue_valid_q   <= '0;
+      queue_dead_q    <= '0;
+      head_q          <= '0;
+      tail_q          <= '0;
+      run_q           <= 1'b0;
+      first_q         <= 1'b0;
+      reads_left_q    <= '0;
+      pair_q          <= '0;
+      ts_phase_q      <= '0;
+      held_q          <= '0;
+      node_q          <= '0;
+      skip_q          <= 1'b0;
+      ts_skip_q       <= 1'b0;
+      cg_coded_q      <= 1'b0;
+      fill_state_q    <= '0;
+      beat_q          <= '0;
+      total_q         <= '0;
+      walk_x_q        <= '0;
+      walk_y_q        <= '0;
+      rd_take_q       <= 1'b0;
+      rd_take_end_q   <= 1'b0;
+      rd_take_page_q  <= '0;
+      rd_take_index_q <= '0;
+      rd_take_peek_q  <= 1'b0;
+      rd_take_last_q  <= 1'b0;
+      rd_pend_q       <= 1'b0;
+      rd_peek_q       <= 1'b0;
+      rd_last_q       <= 1'b0;
+      upper_valid_q   <= 1'b0;
     end else begin
       // Queue
       if (push) begin
@@ -450,16 +473,23 @@ module dtq_traceback
         end
       end
 
-      // Reads
-      rd_pend_q <= issue_rd;
-      rd_peek_q <= issue_rd && rd_peek;
-      rd_last_q <= issue_rd && (rd_left == ReadsW'(1));
+      // Reads, decided, taken and returning. The data of a read taken in
+      // the cycle its block is abandoned is not used.
+      rd_take_q <= issue_rd;
       if (issue_rd) begin
-        pair_q     <= pair_next;
-        ts_phase_q <= phase_next;
-        if (page_end) begin
-          held_q[rd_pair[PairW-1:PairW-2]] <= 1'b0;
-        end
+        rd_take_end_q   <= page_end;
+        rd_take_page_q  <= rd_page_o;
+        rd_take_index_q <= rd_pair[PairW-1:PairW-2];
+        rd_take_peek_q  <= rd_peek;
+        rd_take_last_q  <= (rd_left == ReadsW'(1));
+        pair_q          <= pair_next;
+        ts_phase_q      <= phase_next;
+      end
+      rd_pend_q <= rd_take_q && !kill_run;
+      rd_peek_q <= rd_take_q && rd_take_peek_q;
+      rd_last_q <= rd_take_q && rd_take_last_q;
+      if (rd_take_q && rd_take_end_q) begin
+        held_q[rd_take_index_q] <= 1'b0;
       end
       if (start) begin
         reads_left_q <= rd_left - ReadsW'(issue_rd);
@@ -523,9 +553,6 @@ module dtq_traceback
         total_q      <= BeatW'(src.job.cgs_w * src.job.cgs_h) << 1;
         walk_x_q     <= '0;
         walk_y_q     <= '0;
-        if (issue_rd && page_end) begin
-          held_q[rd_pair[PairW-1:PairW-2]] <= 1'b0;
-        end
       end
     end
   end
@@ -549,16 +576,14 @@ module dtq_traceback
     end
   end
 
-  // Pages back to the pool: each by its last read, by the abandon of the
-  // running block, or with a dropped queue entry
+  // Pages back to the pool: each in the cycle the memory takes its last
+  // read, by the abandon of the running block, or with a dropped queue entry.
+  // A page whose last read is taken in the cycle of the abandon is in both
+  // masks, and is freed once.
   always_comb begin
     free_mask_o = '0;
-    if (issue_rd && page_end) begin
-      free_mask_o = free_mask_o | page_mask(
-        rd_pages,
-        start ? src.job.num_pages : cur_q.num_pages,
-        MaxJobPages'(1) << rd_pair[PairW-1:PairW-2]
-      );
+    if (rd_take_q && rd_take_end_q) begin
+      free_mask_o[rd_take_page_q] = 1'b1;
     end
     if (kill_run) begin
       free_mask_o = free_mask_o | page_mask(cur_q.pages, cur_q.num_pages, held_q);
@@ -643,7 +668,12 @@ module dtq_traceback
   `DTQ_ASSERT(
       TsStagesCoverRegion,
       job_valid_i && !job_i.empty && hdr_i.disp.params.hdr.ts |-> 32'(job_i.stages) == 32'(job_i.cgs_w) * 32'(job_i.cgs_h) * 16)
-  `DTQ_ASSERT(ReadsBeforeFills, form_fill |-> (reads_left_q == '0) && !rd_pend_q)
+  `DTQ_ASSERT(ReadsBeforeFills, form_fill |-> (reads_left_q == '0) && !rd_out)
+  `DTQ_ASSERT(StartWithNoReadTaken, start |-> !rd_cont && !rd_take_q)
+  `DTQ_ASSERT(TakenPageHeld, rd_take_q && rd_take_end_q |-> held_q[rd_take_index_q])
+  `DTQ_ASSERT(
+      TakenPageOfBlock,
+      rd_take_q |-> run_q && (32'(rd_take_index_q) < 32'(cur_q.num_pages)) && (cur_q.pages[rd_take_index_q] == rd_take_page_q))
   `DTQ_ASSERT(NoReadPastBlock, run_q && !kill_run |-> beat_q != total_q)
   `DTQ_ASSERT(
       CodedPathHasEdge,
@@ -665,6 +695,8 @@ module dtq_traceback
   `DTQ_COVER(UpperAtBlockEnd, upper_last && form_last)
   `DTQ_COVER(UpperWaitsForRead, upper_due && !form_upper)
   `DTQ_COVER(AbandonWithUpperKept, kill_run && upper_valid_q)
+  `DTQ_COVER(AbandonWithReadTaken, kill_run && rd_take_q && first_q)
+  `DTQ_COVER(AbandonWithLastReadTaken, kill_run && rd_take_q && rd_take_end_q)
   `DTQ_COVER(StartWithoutQueue, bypass && issue_rd)
   `DTQ_COVER(StartAtEnding, start && ending)
   `DTQ_COVER(AbandonAfterFirstBeat, kill_run && !first_q && (beat_q != total_q))

@@ -141,6 +141,8 @@ module dtq_traceback_out
   logic                                                       hdr_wr_q;
   logic                                                       hdr_rd_q;
   logic              [         1:0]                           hdr_count_q;
+  logic              [ OutPtrW-1:0]                           out_rd_next;
+  logic              [ OutPtrW-1:0]                           out_wr_next;
   logic                                                       out_push;
   logic                                                       out_pop;
   logic                                                       out_first;
@@ -152,6 +154,10 @@ module dtq_traceback_out
   assign out_pop      = beat_valid_o && beat_ready_i;
   assign out_first    = (beat_o.cg_scan == '0) && !beat_o.half;
   assign out_count_o  = out_count_q;
+
+  // Pointers wrap at the depth, which need not be a power of two
+  assign out_rd_next  = (32'(out_rd_q) == OutDepth - 1) ? '0 : out_rd_q + 1'b1;
+  assign out_wr_next  = (32'(out_wr_q) == OutDepth - 1) ? '0 : out_wr_q + 1'b1;
 
   // A block's header is held from its start until its first beat leaves. A
   // block abandoned before its first beat takes its header back.
@@ -169,10 +175,10 @@ module dtq_traceback_out
       hdr_count_q <= '0;
     end else begin
       if (out_push) begin
-        out_wr_q <= out_wr_q + 1'b1;
+        out_wr_q <= out_wr_next;
       end
       if (out_pop) begin
-        out_rd_q <= out_rd_q + 1'b1;
+        out_rd_q <= out_rd_next;
       end
       out_count_q <= out_count_q + (OutPtrW + 1)'(out_push) - (OutPtrW + 1)'(out_pop);
       if (hdr_push_i) begin
@@ -206,8 +212,13 @@ module dtq_traceback_out
       jobs_held_o[item_beat_q.job] = 1'b1;
     end
     for (int e = 0; e < OutDepth; e++) begin
+      int unsigned slot;
+      slot = 32'(out_rd_q) + 32'(e);
+      if (slot >= OutDepth) begin
+        slot = slot - OutDepth;
+      end
       if (32'(e) < 32'(out_count_q)) begin
-        jobs_held_o[out_q[OutPtrW'(32'(out_rd_q)+e)].job] = 1'b1;
+        jobs_held_o[out_q[OutPtrW'(slot)].job] = 1'b1;
       end
     end
   end
@@ -216,6 +227,7 @@ module dtq_traceback_out
   // Assertions
   // ---------------------------------------------------------------------------
   `DTQ_ASSERT_HANDSHAKE(BeatHandshake, beat_valid_o, beat_ready_i, beat_o)
+  `DTQ_ASSERT(PointersInRange, (32'(out_rd_q) < OutDepth) && (32'(out_wr_q) < OutDepth))
   `DTQ_ASSERT(OutNoOverflow, out_push |-> (32'(out_count_q) < OutDepth) || out_pop)
   `DTQ_ASSERT(HeaderOfFirstBeat, beat_valid_o && out_first |-> hdr_count_q != '0)
   `DTQ_ASSERT(HeaderNoOverflow, hdr_push_i |-> hdr_space_o)
