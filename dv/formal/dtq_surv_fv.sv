@@ -67,6 +67,8 @@ module dtq_surv_fv
       .entry_pages_o  (entry_pages),
       .entry_release_i(entry_release_i),
       .entry_abandon_i(entry_abandon_i),
+      .rd_valid_i     (rd_valid_i),
+      .rd_page_i      (rd_page_i),
       .free_valid_i   (free_valid_i),
       .free_mask_i    (free_mask_i),
       .free_pages_o   (free_pages)
@@ -92,7 +94,9 @@ module dtq_surv_fv
   // ===========================================================================
   // Lane slot: an entry asks for 1 to 4 pages only while it holds none, and is
   // released or abandoned, never both, outside the cycle of its grant.
-  // Traceback: frees only pages owed to it.
+  // Traceback: frees only pages owed to it, decides a read only of a page
+  // owed to it or handed over in that cycle, and does not free that page in
+  // the cycle of the decision.
   logic [NumEntries-1:0] holds;
   logic [NumEntries-1:0] count_ok;
 
@@ -116,6 +120,11 @@ module dtq_surv_fv
   FreeOwed :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
       !free_valid_i || ((free_mask_i & ~u_check.owed_q) == '0));
+  ReadOwed :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) !rd_valid_i || u_check.rd_owed);
+  ReadPageKept :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      !(rd_valid_i && free_valid_i && free_mask_i[rd_page_i]));
 
   // ===========================================================================
   // Reachability
@@ -126,6 +135,9 @@ module dtq_surv_fv
   CoverAbandonWriting :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       (entry_abandon_i != '0) && ((entry_abandon_i & holds) == entry_abandon_i) && (u_check.owed_q != '0));
+  CoverFreeAtLastRead :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_check.rd_take_q && free_valid_i && free_mask_i[u_check.rd_take_page_q]);
   CoverReuse :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       (alloc_gnt != '0) && free_valid_i && (free_mask_i != '0));

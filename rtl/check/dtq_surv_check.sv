@@ -18,6 +18,9 @@ module dtq_surv_check
     input logic [NumSlots-1:0][1:0] entry_release_i,
     input logic [NumSlots-1:0][1:0] entry_abandon_i,
 
+    input logic                 rd_valid_i,
+    input logic [SurvPageW-1:0] rd_page_i,
+
     input logic                 free_valid_i,
     input logic [SurvPages-1:0] free_mask_i,
     input logic [SurvPages-1:0] free_pages_o
@@ -135,6 +138,39 @@ module dtq_surv_check
   end
 
   // ===========================================================================
+  // Reads
+  // ===========================================================================
+  // A read is decided on the ports and taken into the memory's address
+  // registers in the next cycle. Its page is owed to the traceback, or handed
+  // over, when the read is decided, and still owed when it is taken.
+  logic [SurvPages-1:0] released;
+  logic                 rd_take_q;
+  logic [SurvPageW-1:0] rd_take_page_q;
+  logic                 rd_owed;
+  logic                 rd_take_owed;
+
+  always_comb begin
+    released = '0;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (release_now[e]) begin
+        released = released | writing[e];
+      end
+    end
+    rd_owed      = (32'(rd_page_i) < SurvPages) && (owed_q[rd_page_i] || released[rd_page_i]);
+    rd_take_owed = (32'(rd_take_page_q) < SurvPages) && owed_q[rd_take_page_q];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_take_q      <= 1'b0;
+      rd_take_page_q <= '0;
+    end else begin
+      rd_take_q      <= rd_valid_i;
+      rd_take_page_q <= rd_page_i;
+    end
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
   SurvGrantOne :
@@ -150,6 +186,10 @@ module dtq_surv_check
       !writing_overlap && ((writing_any & owed_q) == '0));
   SurvFreeShown :
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_pages_o == free_now);
+  SurvReadOwed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rd_valid_i || rd_owed);
+  SurvReadTakenOwed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rd_take_q || rd_take_owed);
   SurvGrantWhenFree :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(|req) || (32'(free_count) < MaxJobPages) || (|gnt));
