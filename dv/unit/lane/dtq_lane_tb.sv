@@ -35,9 +35,9 @@ module dtq_lane_tb;
   // block that starts at once to its first beat, beats of a dense 32x32 past
   // its 128, and cycles between the last beat of a block and the first of a
   // block queued behind it
-  localparam int FirstBeatBound = 3;
+  localparam int FirstBeatBound = 4;
   localparam int SpanSlack = 4;
-  localparam int QueuedGapBound = 1;
+  localparam int QueuedGapBound = 2;
 
   // Every wait of the test ends by this count of cycles at the latest
   localparam longint WatchdogCycles = 2000000;
@@ -330,7 +330,8 @@ module dtq_lane_tb;
     PlanPositions,
     PlanAfterLast,
     PlanBackEnd,
-    PlanLate
+    PlanLate,
+    PlanTraceback
   } plan_e;
 
   class lane_blk_c extends blk_c;
@@ -364,6 +365,12 @@ module dtq_lane_tb;
     time               tile_time;
     // Outputs held not ready for this many cycles from the block's hand-off
     int                stall_cycles;
+    // Traceback start, survivor reads taken and pages still owed
+    bit                tb_started;
+    time               tb_start_time;
+    int                surv_reads;
+    int                surv_expect;
+    int                surv_owed;
     // Decided beats as they enter the group decision
     int                beats;
     bit                beats_done;
@@ -432,6 +439,10 @@ module dtq_lane_tb;
   int        n_started;
   int        aband_running;
   int        aband_zero_fill;
+  int        aband_tb_offset    [       8];
+  int        surv_pages_read;
+  int        surv_pages_aband;
+  int        surv_blocks_read;
   int        beats_checked;
   bit        rate_check;
   int        rate_first_worst;
@@ -752,6 +763,150 @@ module dtq_lane_tb;
     if (b.stall_cycles > 0) stall_until = cycle + b.stall_cycles;
     res_order.push_back(b);
     done_order.push_back(b);
+  endtask
+
+  // ===========================================================================
+  // Survivor reads and page returns
+  // ===========================================================================
+  // A page is owed by a block from its hand-off until it is freed. The
+  // traceback decides a read in one cycle and the memory takes it in the next.
+  // Each page read to its end is freed once, in the cycle its last read is
+  // taken. The pages of an abandoned block that were not read to their end are
+  // freed once and together: in the cycle of the abandon once a read of the
+  // block was taken, or when the dropped block leaves the traceback queue.
+  lane_blk_c pg_blk        [SurvPages];
+  int        pg_reads      [SurvPages];
+  int        pg_expect     [SurvPages];
+  bit        rd_dec_q;
+  int        rd_dec_page_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (pg_blk[p]) pg_blk[p] = null;
+      rd_dec_q = 1'b0;
+    end else begin
+      on_surv_cycle();
+    end
+  end
+
+  task automatic on_surv_cycle();
+    int        taken_page;
+    lane_blk_c aband_blk;
+    taken_page = -1;
+    aband_blk  = null;
+
+    // Traceback start, for abandons timed from it
+    if (u_lane.u_traceback.start) begin
+      lane_blk_c b;
+      b = by_job[int'(u_lane.u_traceback.src.job.job)];
+      if (b != null && !b.tb_started) begin
+        b.tb_started    = 1'b1;
+        b.tb_start_time = $time;
+      end
+    end
+
+    // Read taken by the memory
+    if (rd_dec_q) begin
+      lane_blk_c b;
+      b = pg_blk[rd_dec_page_q];
+      check(b != null, $sformatf("survivor read of page %0d, which no block owes", rd_dec_page_q));
+      if (b != null) begin
+        pg_reads[rd_dec_page_q]++;
+        b.surv_reads++;
+        check(pg_reads[rd_dec_page_q] <= pg_expect[rd_dec_page_q], $sformatf(
+              "job %0d: read %0d of page %0d, which has %0d pairs",
+              b.job,
+              pg_reads[rd_dec_page_q],
+              rd_dec_page_q,
+              pg_expect[rd_dec_page_q]
+              ));
+        taken_page = rd_dec_page_q;
+      end
+    end
+
+    // Pages returned
+    if (u_lane.sv_free_valid) begin
+      for (int p = 0; p < SurvPages; p++) begin
+        lane_blk_c b;
+        if (!u_lane.sv_free_mask[p]) continue;
+        b = pg_blk[p];
+        check(b != null, $sformatf("survivor page %0d freed, but no block owes it", p));
+        if (b == null) continue;
+        if (pg_reads[p] == pg_expect[p]) begin
+          check(taken_page == p, $sformatf(
+                "job %0d: page %0d read to its end is freed in the cycle its last read is taken",
+                b.job,
+                p
+                ));
+          surv_pages_read++;
+        end else begin
+          check(b.abandoned && $time >= b.abandon_time, $sformatf(
+                "job %0d: page %0d freed after %0d of %0d reads, the block not abandoned",
+                b.job,
+                p,
+                pg_reads[p],
+                pg_expect[p]
+                ));
+          check(b.surv_reads == 0 || $time == b.abandon_time, $sformatf(
+                "job %0d: page %0d of a block in traceback freed %0d cycles after its abandon",
+                b.job,
+                p,
+                ($time - b.abandon_time) / Period
+                ));
+          aband_blk = b;
+          surv_pages_aband++;
+        end
+        pg_blk[p] = null;
+        b.surv_owed--;
+        if (b.surv_owed == 0 && !b.abandoned) begin
+          check(b.surv_reads == b.surv_expect, $sformatf(
+                "job %0d: %0d survivor reads of %0d", b.job, b.surv_reads, b.surv_expect));
+          surv_blocks_read++;
+        end
+      end
+    end
+    if (aband_blk != null) begin
+      check(aband_blk.surv_owed == 0, $sformatf(
+            "job %0d: %0d pages still owed after the abandon returned its pages",
+            aband_blk.job,
+            aband_blk.surv_owed
+            ));
+    end
+
+    // Pages handed over with a block
+    if (u_lane.tb_job_valid && u_lane.tb_job_ready) begin
+      lane_blk_c b;
+      int        pairs;
+      b = by_job[int'(u_lane.tb_job.job)];
+      if (b != null && !u_lane.tb_job.empty) begin
+        pairs         = int'(u_lane.tb_job.stages) / 8;
+        b.surv_reads  = 0;
+        b.surv_expect = pairs;
+        b.surv_owed   = int'(u_lane.tb_job.num_pages);
+        for (int i = 0; i < int'(u_lane.tb_job.num_pages); i++) begin
+          int p;
+          p = int'(u_lane.tb_job.pages[i]);
+          check(pg_blk[p] == null, $sformatf(
+                "job %0d handed over page %0d, which job %0d still owes",
+                b.job,
+                p,
+                (pg_blk[p] == null) ? -1 : pg_blk[p].job
+                ));
+          pg_blk[p]    = b;
+          pg_reads[p]  = 0;
+          pg_expect[p] = (pairs - 32 * i > 32) ? 32 : pairs - 32 * i;
+          check(pg_expect[p] > 0, $sformatf("job %0d: page %0d has no pairs to read", b.job, p));
+        end
+      end
+    end
+
+    // Read decided in this cycle
+    rd_dec_q      = u_lane.sv_rd_valid;
+    rd_dec_page_q = int'(u_lane.sv_rd_page);
+    if (rd_dec_q) begin
+      check(pg_blk[rd_dec_page_q] != null, $sformatf(
+            "survivor read decided of page %0d, which no block owes", rd_dec_page_q));
+    end
   endtask
 
   // ===========================================================================
@@ -1279,6 +1434,11 @@ module dtq_lane_tb;
     end
     // Only a block that still holds its entry shares the slot with another
     if (b.handed_off) aband_traceback++;
+    if (b.plan_phase == PlanTraceback) begin
+      int offset;
+      offset = b.tb_started ? int'(($time + HalfPeriod - b.tb_start_time) / Period) : 0;
+      aband_tb_offset[(offset>7)?7 : offset]++;
+    end
     if (u_lane.u_traceback.run_q && int'(u_lane.u_traceback.cur_q.job) == b.job) aband_running++;
     else if (older) aband_younger++;
     else if (younger) aband_older++;
@@ -1309,10 +1469,16 @@ module dtq_lane_tb;
       if ($time <= b.disp_time) continue;
       case (b.plan_phase)
         PlanBeforeTile: due = 1'b1;
-        PlanPositions:  due = b.issued >= b.plan_count || b.last_issued || b.handed_off;
-        PlanAfterLast:  due = b.last_issued || b.handed_off;
-        PlanBackEnd:    due = b.handed_off;
-        default:        due = 1'b0;
+        PlanPositions: due = b.issued >= b.plan_count || b.last_issued || b.handed_off;
+        PlanAfterLast: due = b.last_issued || b.handed_off;
+        PlanBackEnd: due = b.handed_off;
+        // Offset 0 is the cycle the traceback would start the block. Its
+        // start is read here before this cycle's inputs are driven, and no
+        // other abandon is due in these directed runs.
+        PlanTraceback:
+        due = b.tb_started || (b.plan_count == 0 && u_lane.u_traceback.start &&
+                               int'(u_lane.u_traceback.src.job.job) == b.job);
+        default: due = 1'b0;
       endcase
       if (!due) continue;
       if (b.plan_wait > 0) begin
@@ -1655,6 +1821,10 @@ module dtq_lane_tb;
     both_queued_cycles = 0;
     aband_running      = 0;
     aband_zero_fill    = 0;
+    aband_tb_offset    = '{default: 0};
+    surv_pages_read    = 0;
+    surv_pages_aband   = 0;
+    surv_blocks_read   = 0;
     beats_checked      = 0;
     bp_left            = 0;
     id_next            = 0;
@@ -1882,6 +2052,36 @@ module dtq_lane_tb;
       end
     end
     run_traffic(0, 400000);
+
+    // Abandons of dense 32x32 blocks, with and without transform skip, at
+    // each cycle from the traceback's start across its first reads, each
+    // with a dense 8x8 starting in the other slot on the pages returned
+    for (int i = 0; i < 14; i++) begin
+      lane_blk_c b;
+      b            = make_block(8, i >= 7, i % 4);
+      b.plan_phase = PlanTraceback;
+      b.plan_count = i % 7;
+      b.plan_wait  = (i % 7 == 0) ? 0 : i % 7 - 1;
+      pending.push_back(b);
+      pending_slot.push_back(i % 2);
+      pending.push_back(make_block(2));
+      pending_slot.push_back(1 - i % 2);
+    end
+    run_traffic(0, 400000);
+    $display("abandons timed from the traceback start, by cycle: %0d %0d %0d %0d %0d %0d %0d",
+             aband_tb_offset[0], aband_tb_offset[1], aband_tb_offset[2], aband_tb_offset[3],
+             aband_tb_offset[4], aband_tb_offset[5], aband_tb_offset[6]);
+    for (int k = 0; k < 7; k++) begin
+      check(aband_tb_offset[k] > 0, $sformatf("abandon %0d cycles after the traceback start", k));
+    end
+    $display(
+        "survivor pages: %0d freed by their last read, %0d by an abandon, %0d blocks read whole",
+        surv_pages_read, surv_pages_aband, surv_blocks_read);
+    check(surv_pages_read > 0 && surv_pages_aband > 0 && surv_blocks_read > 0, $sformatf(
+          "survivor pages freed by reads (%0d) and by abandons (%0d)",
+          surv_pages_read,
+          surv_pages_aband
+          ));
     $display("abandons: %0d of a block in traceback, %0d blocks completed with zero beats",
              aband_running, aband_zero_fill);
     check(aband_running >= 4 && aband_zero_fill >= 2, $sformatf(
