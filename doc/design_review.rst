@@ -380,7 +380,7 @@ unit test directories under ``dv/unit``.
        cycle, and states its latency and header-queue depth in the sign data
        hiding specification, section Flow Control.
      - ``tb_group_dec`` at one beat per cycle; the rate segment of
-       ``dtq_lane_tb`` (a dense 32x32 ends at most 130 cycles after its
+       ``dtq_lane_tb`` (a dense 32x32 ends at most 131 cycles after its
        hand-off); top-level ``residence_32x32`` with its budget.
    * - 33
      - The accountant's held-back terms charged the inferred group flag of CG

@@ -474,20 +474,39 @@ or one cycle after the lower pair of the last CG of the block.
 The survivor memory of a lane is split into an even-row bank and an odd-row
 bank, each with one read and one write port. A survivor row holds four
 stages, so a read of one row pair (rows 2r and 2r + 1 of a page) gives the
-eight stages of one beat. The path through the eight stages is found in the
-cycle the pair returns, from the node at the pair's upper end, by chaining
-the node maps of the stages in three levels. The levels of the beat are
-formed in the next cycle, and the beat then enters a four-beat output FIFO.
-A processed CG takes two beat cycles, and a zero beat one cycle. A page is
-freed in the cycle the traceback reads its last row pair, which for a
-transform-skip block is the lower pair of the page's last CG. An abandon
+eight stages of one beat. The traceback decides each read one cycle before
+the memory takes it. The memory holds the read's enable and address in one
+register copy per macro column, so that no gate drives the address pins of
+every macro, and the pair returns in the cycle after the take. A read that
+continues the running block takes its page and pair from the traceback's
+registers, and the first read of a block takes them from the block that
+starts. Only the read's valid waits for the abandon.
+
+The path through the eight stages is found in the cycle the pair returns,
+from the node at the pair's upper end, by chaining the node maps of the
+stages in three levels. The levels of the beat are formed in the next cycle,
+and the beat then enters a five-beat output FIFO. A read is decided only
+when the FIFO has room for its beat and for every beat decided before it,
+pops not counted, which keeps one row pair per cycle. A processed CG takes
+two beat cycles, and a zero beat one cycle.
+
+A page is freed in the cycle the memory takes its last read, so no page is
+freed while a read of it is decided and not yet taken. For a
+transform-skip block the last read is the lower pair of the page's last CG.
+An abandon frees at once every page of the running block whose last read
+has not been taken. A page whose last read is taken in the cycle of the
+abandon is in both returns and is freed once. The pair of a read taken in
+that cycle returns after the block has ended and is not used. An abandon
 drops a kept pair with the rest of the block, and the abandon rules of
 section `Block Turnover`_ are unchanged.
 
 The timing with a group decision that takes a beat every cycle is given
 below. A block handed over to an idle traceback starts in the cycle of the
-hand-off, with the read of its first pair. A queued block starts in the
-cycle the previous block forms its last beat.
+hand-off, with the decision of its first read. A queued block starts in the
+cycle the previous block forms its last beat. The first two rows are bounds
+that the lane unit testbench (``dtq_lane_tb``, run by ``make test-unit``)
+holds for every block of its rate segment, and the last row is the largest
+span it measured there.
 
 .. list-table:: Traceback timing
    :header-rows: 1
@@ -496,12 +515,12 @@ cycle the previous block forms its last beat.
    * - Interval
      - Cycles
    * - Hand-off to an idle traceback, to the first beat offered
-     - 3 (4 for transform skip)
+     - 4 (5 for transform skip)
    * - Last beat of a block, to the first beat of a block queued behind it
-     - 1 (2 for transform skip)
+     - 2 (3 for transform skip)
    * - Hand-off of a dense 32x32 block to an idle traceback, to its last
        beat offered
-     - 130
+     - 131
 
 Each item carries the coefficient, its weight (both 0 in the CGs above the
 last possible CG), the signed level, the quantization error of the chosen
@@ -662,7 +681,7 @@ final node of every block with its slot, parity and job, and the lane stores
 it in the block's entry.
 
 Tracebacks run one at a time in the order the loops finish, and each page
-returns to the pool once the traceback has read its last row pair. An entry's
+returns to the pool in the cycle the memory takes its last read. An entry's
 pages are owed to the traceback from the cycle its block is handed over, and
 every page is freed exactly once, by the traceback's read or by the abandon.
 

@@ -1257,6 +1257,13 @@ block entry or owed to the traceback. Their properties are listed below.
        exactly once, by the traceback or by an abandon, and none is lost
    * - ``SurvGrantWhenFree``
      - a request is granted in its cycle when at least 4 pages are free
+   * - ``SurvReadOwed``
+     - a survivor read is decided only of a page owed to the traceback or
+       handed over in that cycle
+   * - ``SurvReadTakenOwed``
+     - a read taken into the memory's address registers, one cycle after its
+       decision, is still of a page owed to the traceback, so no page is
+       freed or written while a read of it is outstanding
 
 The coefficient-page harness assumes the writer's rules: the spare is taken
 only while offered, for the next page of a block whose job holds none, a
@@ -1266,7 +1273,11 @@ exactly its taken pages. A reader holds its free request and job until it
 is granted. The survivor harness assumes the lane slot's and the traceback's
 rules: an entry asks for 1 to 4 pages only while it holds none, it is never
 released and abandoned at once nor in the cycle of its grant, and the
-traceback frees only owed pages. The survivor RAM is replaced by a model
+traceback frees only owed pages. The traceback decides a read only of a page
+owed to it or handed over in that cycle, and never frees that page in the
+cycle of the decision. ``SurvReadOwed`` therefore restates an assumption in
+the proof and is checked against the traceback in simulation, while
+``SurvReadTakenOwed`` is proved. The survivor RAM is replaced by a model
 that returns zero, since its data play no part in ownership.
 
 Results
