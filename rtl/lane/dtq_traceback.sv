@@ -194,8 +194,8 @@ module dtq_traceback
   assign kill_run = run_q && abandon_valid_i && (abandon_job_i == cur_q.job);
   assign rd_out = rd_take_q || rd_pend_q;
 
-  // A fill beat reaches the FIFO two cycles later and a read three, pops not
-  // counted
+  // Beats on their way to the FIFO: a read while it is taken and while it
+  // returns, and any beat in the item stage; pops are not counted
   assign space = (32'(out_count) + 32'(rd_take_q) + 32'(rd_pend_q) + 32'(item_valid)) < OutDepth;
 
   // A beat is formed from returning data, from the kept upper pair, or as a
