@@ -267,6 +267,7 @@ module dtq_lane
   logic [NumEntries-1:0]                 queued;
   logic [NumEntries-1:0]                 head;
   logic [NumEntries-1:0]                 head_hit;
+  logic                                  head_abandon;
   logic [NumEntries-1:0][NumEntries-1:0] older_q;
   logic                                  push;
 
@@ -298,9 +299,13 @@ module dtq_lane
     end
   end
 
-  // The head is withheld in the cycle its job is abandoned
+  // The head is withheld in the cycle its job is abandoned. The abandon is
+  // compared with the head's job here rather than taken from the slots' entry
+  // matches, because this valid decides the traceback's survivor read in the
+  // same cycle. A queued head is the entry its slot's match would find.
   assign head_hit      = head & entry_hit;
-  assign tb_job_valid  = (head != '0) && (head_hit == '0);
+  assign head_abandon  = abandon_valid_i && (abandon_job_i == tb_job.job);
+  assign tb_job_valid  = (head != '0) && !head_abandon;
   assign push          = tb_job_valid && tb_job_ready;
   assign entry_release = push ? head : '0;
 
@@ -586,6 +591,7 @@ module dtq_lane
   `DTQ_ASSERT(OneIssuePerCycle, slot_issue[!issue_slot] == 1'b0)
   `DTQ_ASSERT(OneQueueHead, $onehot0(head))
   `DTQ_ASSERT(PushFromHead, push |-> tb_job.job == tb_hdr.disp.job)
+  `DTQ_ASSERT(HeadAbandonMatchesEntry, (head != '0) |-> head_abandon == (head_hit != '0))
   `DTQ_ASSERT(JobsHeldCoverEntries, jobs_covered)
   `DTQ_ASSERT(FinishOfKnownSlot, fin_valid |-> !$isunknown({fin_slot, fin_parity, fin_job}))
   `DTQ_ASSERT(PagesFreeWhenIdle, lane_idle |-> sv_free_pages == '1)
