@@ -65,6 +65,9 @@ module dtq_surv_fv
       .alloc_count_i  (alloc_count_i),
       .alloc_gnt_o    (alloc_gnt),
       .entry_pages_o  (entry_pages),
+      .wr_valid_i     (wr_valid_i),
+      .wr_slot_i      (wr_slot_i),
+      .wr_parity_i    (wr_parity_i),
       .entry_release_i(entry_release_i),
       .entry_abandon_i(entry_abandon_i),
       .rd_valid_i     (rd_valid_i),
@@ -94,6 +97,7 @@ module dtq_surv_fv
   // ===========================================================================
   // Lane slot: an entry asks for 1 to 4 pages only while it holds none, and is
   // released or abandoned, never both, outside the cycle of its grant.
+  // Loop: an entry does not write in the cycle it is released.
   // Traceback: frees only pages owed to it, decides a read only of a page
   // owed to it or handed over in that cycle, and does not free that page in
   // the cycle of the decision.
@@ -117,6 +121,9 @@ module dtq_surv_fv
   NoLeaveOnGrant :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
       ((entry_release_i | entry_abandon_i) & alloc_gnt) == '0);
+  WriteNotReleased :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      !(wr_valid_i && entry_release_i[wr_slot_i][wr_parity_i]));
   FreeOwed :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
       !free_valid_i || ((free_mask_i & ~u_check.owed_q) == '0));
@@ -138,6 +145,13 @@ module dtq_surv_fv
   CoverFreeAtLastRead :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       u_check.rd_take_q && free_valid_i && free_mask_i[u_check.rd_take_page_q]);
+  CoverLandAtRelease :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_check.land_q && (u_check.land_pages_q != '0)
+      && entry_release_i[u_check.land_entry_q[1]][u_check.land_entry_q[0]]);
+  CoverLandAtRegrant :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_check.land_q && ((u_check.land_pages_q & free_pages) != '0) && (alloc_gnt != '0));
   CoverReuse :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       (alloc_gnt != '0) && free_valid_i && (free_mask_i != '0));

@@ -15,6 +15,10 @@ module dtq_surv_check
     input logic [NumSlots-1:0][1:0]                                 alloc_gnt_o,
     input logic [NumSlots-1:0][1:0][MaxJobPages-1:0][SurvPageW-1:0] entry_pages_o,
 
+    input logic wr_valid_i,
+    input logic wr_slot_i,
+    input logic wr_parity_i,
+
     input logic [NumSlots-1:0][1:0] entry_release_i,
     input logic [NumSlots-1:0][1:0] entry_abandon_i,
 
@@ -28,6 +32,7 @@ module dtq_surv_check
 
   localparam int unsigned NumEntries = NumSlots * 2;
   localparam int unsigned FreeCountW = $clog2(SurvPages + 1);
+  localparam int unsigned EntryW = $clog2(NumEntries);
 
   // ===========================================================================
   // Page owners
@@ -171,6 +176,43 @@ module dtq_surv_check
   end
 
   // ===========================================================================
+  // Writes
+  // ===========================================================================
+  // A write lands in the macros in the cycle after it is presented. The
+  // entry is not released in a cycle it writes, so its pages are not yet owed
+  // when the write lands, and no other entry holds them then. An abandon may
+  // return them in the cycle of the write, and they can be granted again
+  // from the cycle the write lands.
+  logic [   EntryW-1:0] wr_entry;
+  logic                 land_q;
+  logic [   EntryW-1:0] land_entry_q;
+  logic [SurvPages-1:0] land_pages_q;
+  logic [SurvPages-1:0] land_others;
+
+  assign wr_entry = {wr_slot_i, wr_parity_i};
+
+  always_comb begin
+    land_others = '0;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (e != 32'(land_entry_q)) begin
+        land_others = land_others | writing[e];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      land_q       <= 1'b0;
+      land_entry_q <= '0;
+      land_pages_q <= '0;
+    end else begin
+      land_q       <= wr_valid_i;
+      land_entry_q <= wr_entry;
+      land_pages_q <= writing[wr_entry];
+    end
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
   SurvGrantOne :
@@ -190,6 +232,11 @@ module dtq_surv_check
   assert property (@(posedge clk_i) disable iff (!rst_ni) !rd_valid_i || rd_owed);
   SurvReadTakenOwed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !rd_take_q || rd_take_owed);
+  SurvWriteNotReleased :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !wr_valid_i || !release_now[wr_entry]);
+  SurvWriteLandsUnowed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !land_q || ((land_pages_q & (owed_q | land_others)) == '0));
   SurvGrantWhenFree :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(|req) || (32'(free_count) < MaxJobPages) || (|gnt));

@@ -229,15 +229,17 @@ module dtq_survivor_mem
     end
   end
 
-  // Both banks read the same pair, so one read returns eight stages. The
-  // read is held once per macro column before it reaches the macros, because
-  // the traceback decides it from the abandon and the lane's hand-off in the
-  // same cycle, and one gate there could not drive every macro's pins.
+  // Both banks read the same pair, so one read returns eight stages. Read
+  // and write are each held once per macro column before they reach the
+  // macros, because one gate could not drive the address pins of every macro.
+  // Both ports are late by the same cycle, so a row pair written before the
+  // cycle a read is decided is in the macro when the read is taken.
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     dtq_ram_1r1w #(
-        .Depth    (BankDepth),
-        .Width    (SurvWordW),
-        .ReadStage(1'b1)
+        .Depth     (BankDepth),
+        .Width     (SurvWordW),
+        .WriteStage(1'b1),
+        .ReadStage (1'b1)
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -256,6 +258,9 @@ module dtq_survivor_mem
   logic [SurvPages-1:0] writing_any;
   logic                 writing_overlap;
   logic [SurvPages-1:0] released;
+  logic                 land_valid_q;
+  logic [   EntryW-1:0] land_entry_q;
+  logic [SurvPageW-1:0] land_page_q;
 
   // A traceback may read a block's pages in the cycle they are handed over
   always_comb begin
@@ -276,12 +281,32 @@ module dtq_survivor_mem
     end
   end
 
+  // Row write in the write stage, landing in the macros this cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      land_valid_q <= 1'b0;
+      land_entry_q <= '0;
+      land_page_q  <= '0;
+    end else begin
+      land_valid_q <= row_done;
+      land_entry_q <= wr_entry;
+      land_page_q  <= wr_page;
+    end
+  end
+
+  // An entry is never released in a cycle it writes, so its last row lands
+  // before the traceback's first read is taken. An abandoned entry's last
+  // row may land while its page is free, but not after the page is granted.
   `DTQ_ASSERT(WriteOwnPage, wr_valid_i |-> writing_q[wr_entry][wr_page])
   `DTQ_ASSERT(WriteNotOwed, row_done |-> !owed_q[wr_page] && !free_q[wr_page])
+  `DTQ_ASSERT(WriteNotReleased, wr_valid_i |-> !entry_release_i[wr_slot_i][wr_parity_i])
+  `DTQ_ASSERT(
+      LandInOwnPage,
+      land_valid_q |-> !owed_q[land_page_q] && (writing_q[land_entry_q][land_page_q] || free_q[land_page_q]))
   `DTQ_ASSERT(ReadOwedPage, rd_valid_i |-> owed_q[rd_page_i] || released[rd_page_i])
   `DTQ_ASSERT(ReadPageKept, rd_valid_i && free_valid_i |-> !free_mask_i[rd_page_i])
-  `DTQ_ASSERT(ReadNotBeingWritten, row_done && $past(rd_valid_i) |-> (wr_page != $past(rd_page_i)
-                                   ) || (wr_stage[7:3] != $past(rd_pair_i)))
+  `DTQ_ASSERT(ReadNotBeingWritten,
+              row_done && rd_valid_i |-> (wr_page != rd_page_i) || (wr_stage[7:3] != rd_pair_i))
   `DTQ_ASSERT(FreeOwedPage, free_valid_i |-> ((free_mask_i & ~owed_q) == '0))
   `DTQ_ASSERT(
       OwnersDisjoint,
