@@ -474,13 +474,26 @@ or one cycle after the lower pair of the last CG of the block.
 The survivor memory of a lane is split into an even-row bank and an odd-row
 bank, each with one read and one write port. A survivor row holds four
 stages, so a read of one row pair (rows 2r and 2r + 1 of a page) gives the
-eight stages of one beat. The traceback decides each read one cycle before
-the memory takes it. The memory holds the read's enable and address in one
-register copy per macro column, so that no gate drives the address pins of
-every macro, and the pair returns in the cycle after the take. A read that
-continues the running block takes its page and pair from the traceback's
-registers, and the first read of a block takes them from the block that
-starts. Only the read's valid waits for the abandon.
+eight stages of one beat. The memory holds a row write's enable, address and
+data in one register copy per macro column, so that no gate drives the write
+pins of every macro, and the row lands in the macros in the cycle after the
+loop presents it. The traceback decides each read one cycle before the memory
+takes it. The memory holds the read's enable and address in the same way, and
+the pair returns in the cycle after the take. A read that continues the
+running block takes its page and pair from the traceback's registers, and the
+first read of a block takes them from the block that starts. Only the read's
+valid waits for the abandon.
+
+Writes and reads reach the macros one cycle late alike, so a row pair written
+in any cycle before the one in which a read of it is decided is in the macros
+when the read is taken. A read decided in the cycle of a write of its pair
+would return the old row, and the lane never makes one. The loop presents a
+block's last survivor row in the cycle of its final node, and the lane queues
+the entry in the next cycle, so an entry is never handed to the traceback in
+a cycle in which it writes. The first read of a block is therefore decided
+one cycle after its last write at the earliest, and that write lands in the
+cycle of the decision. The traceback timing below does not change with the
+write stage.
 
 The path through the eight stages is found in the cycle the pair returns,
 from the node at the pair's upper end, by chaining the node maps of the
@@ -684,6 +697,17 @@ Tracebacks run one at a time in the order the loops finish, and each page
 returns to the pool in the cycle the memory takes its last read. An entry's
 pages are owed to the traceback from the cycle its block is handed over, and
 every page is freed exactly once, by the traceback's read or by the abandon.
+
+A survivor row lands in the memory one cycle after the loop writes it, so a
+page must not change hands before the row has landed. An entry is never
+released in a cycle in which it writes, so its block is handed over in the
+cycle its last row lands at the earliest, and no read of its pages is taken
+before that row is in the macros. In the lane an abandon returns an entry's
+pages from Queued or at the end of its drain, which is never before the
+cycle its last row lands. The memory also allows an abandon in the cycle of
+a write. The row then lands while its page is free, or in the cycle the page
+is granted again, and the new owner writes its first row in a later cycle,
+so the late row never overwrites a row of the new owner.
 
 An abandon removes the job from the lane as follows. The lane keeps a dead
 bit for each job id. An abandon sets the bit of its job, and a dispatch of
