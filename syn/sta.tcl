@@ -25,11 +25,15 @@ report_checks -path_delay min -group_path_count 5 -endpoint_path_count 1 -format
 
 # Worst setup slack of every unit, reset pins left out: the first instance name of the endpoint's
 # path (u_*), and for a lane the lane's unit under it, lanes folded together
-# A unit missing from the list has no endpoint among the worst 20,000, so its
-# slack is above the last one printed.
+# A unit missing from the list has no endpoint among the worst STA_ENDPOINTS,
+# so its slack is above the last one printed.
+set endpoints 200000
+if {[info exists env(STA_ENDPOINTS)]} {
+  set endpoints $env(STA_ENDPOINTS)
+}
 set worst [dict create]
 set last_slack 0.0
-foreach path_end [find_timing_paths -path_delay max -group_path_count 20000 \
+foreach path_end [find_timing_paths -path_delay max -group_path_count $endpoints \
                     -endpoint_path_count 1 -sort_by_slack] {
   set pin [get_full_name [$path_end pin]]
   if {[regexp {/(SETN|RESETN)$} $pin]} {
