@@ -81,5 +81,12 @@ ifeq ($(DESIGN_NAME),dtq_out_ring)
 export HOLD_SLACK_MARGIN   = 20
 endif
 
+# The metric unit came out of global routing with +4.8 ps of hold slack,
+# about what the result ring lost in detailed routing, so its hold is
+# repaired with the same margin.
+ifeq ($(DESIGN_NAME),dtq_out_metric)
+export HOLD_SLACK_MARGIN   = 20
+endif
+
 # Per-corner slack and unrouted nets, written after the flow's final report
 export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/corner_report.tcl
