@@ -72,6 +72,20 @@ export IO_PLACER_H         = M4 M6
 export IO_PLACER_V         = M5 M7
 endif
 
+# The tile stream has 4,492 port bits, mostly the six lanes' ring data and
+# written flags and the job view, and on a die sized from its cells the pin
+# placer had 2,604 slots. Its die is sized from the pins as the job queue's
+# is. At 9.1 slots per um of edge a 185 um die gives about 6,700 slots, and
+# the pins fill two thirds of them.
+ifeq ($(DESIGN_NAME),dtq_out_tile_stream)
+export CORE_UTILIZATION    =
+export DIE_AREA            = 0 0 185 185
+export CORE_AREA           = 1.08 1.08 183.92 183.92
+export IO_PLACER_H         = M4 M6
+export IO_PLACER_V         = M5 M7
+export PLACE_PINS_ARGS     = -min_distance 4 -min_distance_in_tracks
+endif
+
 # The result ring's register files have a 50 ps hold time at their read
 # enable, and their clock pins sit about 20 ps later on the tree than the
 # flops that drive them. Hold repaired to zero on estimated parasitics came
