@@ -74,16 +74,18 @@ endif
 
 # The tile stream has 4,492 port bits, mostly the six lanes' ring data and
 # written flags and the job view, and on a die sized from its cells the pin
-# placer had 2,604 slots. Its die is sized from the pins as the job queue's
-# is. At 9.1 slots per um of edge a 185 um die gives about 6,700 slots, and
-# the pins fill two thirds of them.
+# placer had 2,604 slots. Its die is sized from the pins instead, with pins
+# two tracks apart on two layers per edge. That gives 18.2 slots per um of
+# edge, so a 100 um die has about 7,300 slots and the pins fill 62% of them.
+# With pins four tracks apart the die had to be 185 um wide, and detailed
+# routing of its long port wires ran out of memory at 16 GB.
 ifeq ($(DESIGN_NAME),dtq_out_tile_stream)
 export CORE_UTILIZATION    =
-export DIE_AREA            = 0 0 185 185
-export CORE_AREA           = 1.08 1.08 183.92 183.92
+export DIE_AREA            = 0 0 100 100
+export CORE_AREA           = 1.08 1.08 98.92 98.92
 export IO_PLACER_H         = M4 M6
 export IO_PLACER_V         = M5 M7
-export PLACE_PINS_ARGS     = -min_distance 4 -min_distance_in_tracks
+export PLACE_PINS_ARGS     = -min_distance 2 -min_distance_in_tracks
 endif
 
 # The result ring's register files have a 50 ps hold time at their read
