@@ -76,7 +76,7 @@ endif
 # written flags and the job view, and on a die sized from its cells the pin
 # placer had 2,604 slots. Its die is sized from the pins instead, with pins
 # two tracks apart on two layers per edge. That gives 18.2 slots per um of
-# edge, so a 100 um die has about 7,300 slots and the pins fill 62% of them.
+# edge, and a 100 um die has 7,176 slots, so the pins fill 63% of them.
 # With pins four tracks apart the die had to be 185 um wide, and detailed
 # routing of its long port wires ran out of memory at 16 GB.
 ifeq ($(DESIGN_NAME),dtq_out_tile_stream)
