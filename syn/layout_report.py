@@ -165,9 +165,9 @@ def main():
         verdict = layout.verdict()
         failed += verdict != "PASS"
         row = (layout.design, cell(values, "cells", "{:,}"), cell(values, "area", "{:,.1f}"),
-               cell(values, "util_pct", "{:.1f}"), cell(values, "setup_WC", "{:+.1f}"),
-               cell(values, "setup_BC", "{:+.1f}"), cell(values, "hold_WC", "{:+.1f}"),
-               cell(values, "hold_BC", "{:+.1f}"), cell(values, "drc", "{}"),
+               cell(values, "util_pct", "{:.1f}"), cell(values, "setup_WC", "{:+,.1f}"),
+               cell(values, "setup_BC", "{:+,.1f}"), cell(values, "hold_WC", "{:+,.1f}"),
+               cell(values, "hold_BC", "{:+,.1f}"), cell(values, "drc", "{}"),
                cell(values, "unrouted", "{}"), cell(values, "wall_h", "{:.2f}"),
                cell(values, "peak", "{:.1f}"), verdict)
         print("| " + " | ".join(row) + " |")
