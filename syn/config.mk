@@ -72,12 +72,35 @@ export IO_PLACER_H         = M4 M6
 export IO_PLACER_V         = M5 M7
 endif
 
+# The tile stream has 4,492 port bits, mostly the six lanes' ring data and
+# written flags and the job view, and on a die sized from its cells the pin
+# placer had 2,604 slots. Its die is sized from the pins instead, with pins
+# two tracks apart on two layers per edge. That gives 18.2 slots per um of
+# edge, and a 100 um die has 7,176 slots, so the pins fill 63% of them.
+# With pins four tracks apart the die had to be 185 um wide, and detailed
+# routing of its long port wires ran out of memory at 16 GB.
+ifeq ($(DESIGN_NAME),dtq_out_tile_stream)
+export CORE_UTILIZATION    =
+export DIE_AREA            = 0 0 100 100
+export CORE_AREA           = 1.08 1.08 98.92 98.92
+export IO_PLACER_H         = M4 M6
+export IO_PLACER_V         = M5 M7
+export PLACE_PINS_ARGS     = -min_distance 2 -min_distance_in_tracks
+endif
+
 # The result ring's register files have a 50 ps hold time at their read
 # enable, and their clock pins sit about 20 ps later on the tree than the
 # flops that drive them. Hold repaired to zero on estimated parasitics came
 # out at -4.6 ps at the fast corner after detailed routing, so hold is
 # repaired with a margin here.
 ifeq ($(DESIGN_NAME),dtq_out_ring)
+export HOLD_SLACK_MARGIN   = 20
+endif
+
+# The metric unit came out of global routing with +4.8 ps of hold slack,
+# about what the result ring lost in detailed routing, so its hold is
+# repaired with the same margin.
+ifeq ($(DESIGN_NAME),dtq_out_metric)
 export HOLD_SLACK_MARGIN   = 20
 endif
 
