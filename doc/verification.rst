@@ -454,16 +454,20 @@ The tests are listed below.
      - Back-to-back chains in one slot that alternate method, transform
        skip, QP and scaling list.
    * - ``residence_32x32``
-     - A dense 32x32 DQ job into an idle design with every output ready. A
+     - A dense 32x32 DQ job into an idle design with every output ready,
+       run twice with the descriptor accepted once on an even and once on
+       an odd cycle, as a slot's issue turn comes every other cycle. A
        ``NOTE`` line gives the cycles from the descriptor to each step of
-       the job. The test fails when the first loop position comes more than
-       8 cycles after the last input beat, or the metric beat more than 200
-       cycles after the last loop position (section Measurements).
+       each job. The test fails when either job's first loop position comes
+       more than 8 cycles after its last input beat, or its metric beat more
+       than 200 cycles after its last loop position (section Measurements),
+       or when the two descriptors were not accepted on different phases.
    * - ``residence_ts_32x32``
      - A dense transform-skip 32x32 job of each method, one at a time, into
-       an idle design with every output ready. It holds the same two budgets
-       as ``residence_32x32`` and prints each job's intervals and the worst
-       exit figure.
+       an idle design with every output ready, each method on both phases
+       as in ``residence_32x32``. It holds the same two budgets and the same
+       phase check, and prints each job's intervals and the worst entry and
+       exit figures of the eight jobs.
    * - ``chain_small``
      - In each of four waves a 32x32 takes one slot, eleven more take the
        other slots 800 cycles later and 16x16 jobs fill their second
@@ -808,14 +812,15 @@ run fails only on a scoreboard, checker or assertion error.
        position, and at most 200 from the last loop position to the
        metric beat
      - ``make -f dv/tb.mk tb-run TEST=residence_32x32``: one dense 32x32 DQ
-       job in an idle design with every output ready. These are the
+       job in an idle design with every output ready, accepted once on each
+       clock phase, and the worse of the two is held. These are the
        architecture's budgets for the turnover of a large job (section
        Budgets), not targets of the requirements.
    * - Residence of a dense transform-skip 32x32
      - the same two budgets
      - ``make -f dv/tb.mk tb-run TEST=residence_ts_32x32``: one dense
        transform-skip 32x32 job of each method in an idle design with every
-       output ready. The architecture gives these budgets for every dense
+       output ready, on each clock phase. The architecture gives these budgets for every dense
        1,024-coefficient job.
    * - Quality
      - at least 99% of 10,000 blocks within 0.1%
@@ -1040,20 +1045,24 @@ The points below are not covered or are covered in part.
   assertion of the loop (``PresentJobsLive`` or ``PosOfPresentEntry``).
   ``cancel_early`` and ``cancel_traceback_start`` passed with it. No
   scoreboard comparison was shown to catch the fault on its own.
-* ``residence_ts_32x32`` meets the budget from the last input beat to the
-  first loop position with no cycle to spare. On seeds 51 and 52
-  (``make -f dv/tb.mk tb-run TEST=residence_ts_32x32 SEED=51``) method 0
-  gave 7 cycles and methods 1 to 3 gave 8 (budget 8), and every method gave
-  180 cycles from the last loop position to the metric beat (budget 200).
-  The first tile comes from the coefficient buffer's copy of the block's
-  first tile. When a block ends whole in between, the first tile is read
-  from the SRAM instead, which gave 10 or 11 cycles before the copy was
-  added, as a transform-coded block misses the budget in that case. The
-  NOTE lines give 17 cycles to the traceback hand-off, 23 to the first
-  level beat and 141 of level beats, with the metric beat in the cycle of
-  the last level beat. Traceback reads two row pairs per transform-skip CG,
-  as for a transform-coded CG. The dense 32x32 DQ job of
-  ``residence_32x32`` gave 7 and 180 on the same build.
+* Both residence tests meet the budget from the last input beat to the
+  first loop position with no cycle to spare. A slot's issue turn comes
+  every other cycle, so a dense 32x32 job enters the loop 7 cycles after
+  its last input beat when its descriptor is accepted on one clock phase
+  and 8 on the other (budget 8). ``residence_ts_32x32`` with seed 51
+  (``make -f dv/tb.mk tb-run TEST=residence_ts_32x32 SEED=51``) gave 8 and
+  7 for every method and 181 cycles from the last loop position to the
+  metric beat on both phases (budget 200). ``residence_32x32`` with seed
+  42 (``make -f dv/tb.mk tb-run TEST=residence_32x32 SEED=42``) gave 8 and
+  7, and 180 on both phases, on the same build. The first tile comes from
+  the coefficient buffer's copy of the block's first tile. When a block
+  ends whole in between, the first tile is read from the SRAM instead,
+  which gave 10 or 11 cycles before the copy was added, as a
+  transform-coded block misses the budget in that case. For the
+  transform-skip jobs the NOTE lines give 17 cycles to the traceback
+  hand-off, 24 to the first level beat and 141 of level beats, with the
+  metric beat in the cycle of the last level beat. Traceback reads two row
+  pairs per transform-skip CG, as for a transform-coded CG.
 * Coverage of the RTL's lines and branches, the formal proofs and the
   mutants have their own sections and targets.
 

@@ -2414,69 +2414,130 @@ module dtq_tb_top;
     return 1;
   endfunction
 
+  // Arrival phases of a dense job. Each lane gives its two slots issue turns
+  // on alternate cycles, so a job ready off its slot's turn waits one cycle.
+  // Every residence job therefore runs once accepted on an even cycle and
+  // once on an odd one, and the budgets hold the worse of the two.
+  localparam int unsigned ArrivalPhases = 2;
+
+  // Quiet gap, then the next descriptor on the given cycle parity
+  task automatic wait_arrival_phase(int phase);
+    wait_cycles(100);
+    if (int'(tb_if.cycle % ArrivalPhases) != phase) wait_cycles(1);
+  endtask
+
+  // Both phases must have been measured, one descriptor on each parity
+  function automatic void check_arrival_phases(string name, longint accepts[ArrivalPhases]);
+    if (accepts[0] < 0 || accepts[1] < 0 || (accepts[1] - accepts[0]) % ArrivalPhases == 0)
+      dtq_tb_log::error($sformatf(
+                        "%s: descriptors accepted in cycles %0d and %0d, not one on each phase",
+                        name,
+                        accepts[0],
+                        accepts[1]
+                        ));
+  endfunction
+
   task automatic test_residence_32x32();
-    dtq_tb_job job;
-    longint    entry;
-    longint    exit_cycles;
-    longint    marks       [ResidenceSteps];
-    string     text = "";
+    longint accepts          [ArrivalPhases] = '{-1, -1};
+    longint worst_entry = -1;
+    longint worst_exit = -1;
     bring_up();
     env.set_ready(ReadyAlways);
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
-    wait_cycles(100);
-    job = issue(ProfileDense, 5, 5, 0, 30, MethodDq);
-    env.wait_idle(20000);
-    residence_marks(job, marks);
-    if (job.accept_cycle < 0)
-      dtq_tb_log::error("residence_32x32: descriptor accepted not observed");
-    foreach (marks[i])
+
+    for (int phase = 0; phase < ArrivalPhases; phase++) begin
+      dtq_tb_job job;
+      longint    entry;
+      longint    exit_cycles;
+      longint    marks       [ResidenceSteps];
+      string     text = "";
+      wait_arrival_phase(phase);
+      job = issue(ProfileDense, 5, 5, 0, 30, MethodDq);
+      env.wait_idle(20000);
+      accepts[phase] = job.accept_cycle;
+      residence_marks(job, marks);
+      if (job.accept_cycle < 0)
+        dtq_tb_log::error($sformatf(
+                          "residence_32x32 phase %0d: descriptor accepted not observed", phase));
+      foreach (marks[i])
       text = {text, $sformatf("%s %0d, ", residence_steps[i], marks[i] - job.accept_cycle)};
+      $display(
+          "NOTE: residence of a dense 32x32 DQ job in an idle design, phase %0d (accepted in cycle %0d), cycles after the descriptor transfer: %smetric beat is the residence",
+          phase, job.accept_cycle, text);
+      if (!check_residence($sformatf("residence_32x32 phase %0d", phase), job, entry, exit_cycles))
+        continue;
+      $display(
+          "MEASURE: residence_32x32 phase %0d, last input beat to first loop position %0d cycles (budget %0d), last loop position to metric beat %0d cycles (budget %0d), descriptor to metric beat %0d cycles",
+          phase, entry, EntryBudget, exit_cycles, ExitBudget, job.met_cycle - job.accept_cycle);
+      if (entry > worst_entry) worst_entry = entry;
+      if (exit_cycles > worst_exit) worst_exit = exit_cycles;
+    end
+
+    check_arrival_phases("residence_32x32", accepts);
     $display(
-        "NOTE: residence of a dense 32x32 DQ job in an idle design, cycles after the descriptor transfer: %smetric beat is the residence",
-        text);
-    void'(check_residence("residence_32x32", job, entry, exit_cycles));
+        "MEASURE: residence_32x32 seed %0d, worse of both phases: last input beat to first loop position %0d cycles (budget %0d), last loop position to metric beat %0d cycles (budget %0d)",
+        seed, worst_entry, EntryBudget, worst_exit, ExitBudget);
   endtask
 
   // ---------------------------------------------------------------------------
   // Residence of dense transform-skip 32x32 jobs
   // ---------------------------------------------------------------------------
-  // One job of each method goes into an idle design with every output ready.
-  // Every method runs the transform-skip scalar quantizer, and the figure is
-  // the worst of the four.
+  // One job of each method goes into an idle design with every output ready,
+  // once on each arrival phase. Every method runs the transform-skip scalar
+  // quantizer, and the figures are the worst of the eight jobs.
   task automatic test_residence_ts_32x32();
-    int     methods           [4] = '{MethodDz, MethodRdoq, MethodSdh, MethodDq};
+    int     methods                 [4] = '{MethodDz, MethodRdoq, MethodSdh, MethodDq};
     longint worst_exit = -1;
     int     worst_method = -1;
+    longint worst_entry = -1;
+    int     worst_entry_method = -1;
     bring_up();
     env.set_ready(ReadyAlways);
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
-    wait_cycles(100);
 
     foreach (methods[m]) begin
-      dtq_tb_job job = issue(ProfileDense, 5, 5, 0, 30, methods[m], 1);
-      longint    entry;
-      longint    exit_cycles;
-      env.wait_idle(20000);
-      if (!check_residence(
-              $sformatf("residence_ts_32x32 method %0d", methods[m]), job, entry, exit_cycles
-          ))
-        continue;
-      $display(
-          "MEASURE: residence_ts_32x32 method %0d, last loop position to metric beat %0d cycles (budget %0d), last input beat to first loop position %0d cycles (budget %0d), descriptor to metric beat %0d cycles",
-          methods[m], exit_cycles, ExitBudget, entry, EntryBudget,
-          job.met_cycle - job.accept_cycle);
-      if (exit_cycles > worst_exit) begin
-        worst_exit   = exit_cycles;
-        worst_method = methods[m];
+      longint accepts[ArrivalPhases] = '{-1, -1};
+      for (int phase = 0; phase < ArrivalPhases; phase++) begin
+        dtq_tb_job job;
+        longint    entry;
+        longint    exit_cycles;
+        wait_arrival_phase(phase);
+        job = issue(ProfileDense, 5, 5, 0, 30, methods[m], 1);
+        env.wait_idle(20000);
+        accepts[phase] = job.accept_cycle;
+        if (!check_residence(
+                $sformatf(
+                    "residence_ts_32x32 method %0d phase %0d", methods[m], phase
+                ),
+                job,
+                entry,
+                exit_cycles
+            ))
+          continue;
+        $display(
+            "MEASURE: residence_ts_32x32 method %0d phase %0d, last loop position to metric beat %0d cycles (budget %0d), last input beat to first loop position %0d cycles (budget %0d), descriptor to metric beat %0d cycles",
+            methods[m], phase, exit_cycles, ExitBudget, entry, EntryBudget,
+            job.met_cycle - job.accept_cycle);
+        if (exit_cycles > worst_exit) begin
+          worst_exit   = exit_cycles;
+          worst_method = methods[m];
+        end
+        if (entry > worst_entry) begin
+          worst_entry        = entry;
+          worst_entry_method = methods[m];
+        end
       end
-      wait_cycles(100);
+      check_arrival_phases($sformatf("residence_ts_32x32 method %0d", methods[m]), accepts);
     end
 
     $display(
         "MEASURE: residence_ts_32x32 seed %0d, most cycles from the last loop position to the metric beat %0d (method %0d), budget %0d",
         seed, worst_exit, worst_method, ExitBudget);
+    $display(
+        "MEASURE: residence_ts_32x32 seed %0d, most cycles from the last input beat to the first loop position %0d (method %0d), budget %0d",
+        seed, worst_entry, worst_entry_method, EntryBudget);
   endtask
 
   // ---------------------------------------------------------------------------
