@@ -339,6 +339,21 @@ module dtq_coef_buf_tb;
     done_seen[j.id] = 1'b0;
   endtask
 
+  // Announces two jobs and sends their blocks back to back, the second with
+  // second_beats beats
+  task automatic send_two(input job_c first, input job_c second, input int second_beats);
+    fork
+      begin
+        announce(first);
+        announce(second);
+      end
+      begin
+        send_block(first, first.tag, first.n, first.n - 1);
+        send_block(second, second.tag, second_beats, second_beats - 1);
+      end
+    join
+  endtask
+
   task automatic wait_done(input job_c j, output bit seen);
     int guard;
     guard = 0;
@@ -1153,16 +1168,7 @@ module dtq_coef_buf_tb;
     // Copy displaced by a one-tile transform-skip block, which then uses it
     forward = new_job(3, 3, 1'b1, 0);
     single  = new_job(0, 0, 1'b1, 0);
-    fork
-      begin
-        announce(forward);
-        announce(single);
-      end
-      begin
-        send_block(forward, forward.tag, forward.n, forward.n - 1);
-        send_block(single, single.tag, single.n, single.n - 1);
-      end
-    join
+    send_two(forward, single, single.n);
     check_done(forward, "first tile copy displaced");
     check_done(single, "first tile copy displaced");
     copies_before = first_copies;
@@ -1175,16 +1181,7 @@ module dtq_coef_buf_tb;
     // Copy displaced by a transform-coded block
     forward = new_job(2, 3, 1'b1, 1);
     other   = new_job(1, 1, 1'b0, 0);
-    fork
-      begin
-        announce(forward);
-        announce(other);
-      end
-      begin
-        send_block(forward, forward.tag, forward.n, forward.n - 1);
-        send_block(other, other.tag, other.n, other.n - 1);
-      end
-    join
+    send_two(forward, other, other.n);
     check_done(forward, "first tile copy displaced by a transform-coded block");
     check_done(other, "first tile copy displaced by a transform-coded block");
     copies_before = first_copies;
@@ -1197,16 +1194,7 @@ module dtq_coef_buf_tb;
     // Copy kept over a short block
     forward = new_job(3, 2, 1'b1, 0);
     other   = new_job(2, 2, 1'b0, 0);
-    fork
-      begin
-        announce(forward);
-        announce(other);
-      end
-      begin
-        send_block(forward, forward.tag, forward.n, forward.n - 1);
-        send_block(other, other.tag, 5, 4);
-      end
-    join
+    send_two(forward, other, 5);
     check_done(forward, "first tile copy over a short block");
     wait_done(other, seen);
     check(seen && done_err[other.id], "first tile copy over a short block: length error");
@@ -1219,14 +1207,7 @@ module dtq_coef_buf_tb;
     forward = new_job(2, 2, 1'b1, 0);
     other   = new_job(3, 3, 1'b1, 0);
     fork
-      begin
-        announce(forward);
-        announce(other);
-      end
-      begin
-        send_block(forward, forward.tag, forward.n, forward.n - 1);
-        send_block(other, other.tag, other.n, other.n - 1);
-      end
+      send_two(forward, other, other.n);
       begin
         wait_done(forward, seen);
         settle(20);
