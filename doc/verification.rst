@@ -1334,32 +1334,33 @@ measured by ``make formal`` with four proofs in parallel.
      - Time
    * - ``dtq_jobq``
      - Pass, unbounded
-     - 14 s
+     - 12 s
    * - ``dtq_jobq_order``
      - Pass, 20 steps
-     - 13 s
+     - 4 s
    * - ``dtq_jobq_ring4``
      - Pass, 16 steps
-     - 34 s
+     - 12 s
    * - ``dtq_jobq_cover``
      - Pass, every cover reached
-     - 98 s
+     - 23 s
    * - ``dtq_coef_pages``
      - Pass, unbounded
-     - 45 s
+     - 24 s
    * - ``dtq_coef_pages_cover``
      - Pass, every cover reached
-     - 2 s
+     - 1 s
    * - ``dtq_surv``
      - Pass, unbounded
-     - 12 s
+     - 6 s
    * - ``dtq_surv_cover``
      - Pass, every cover reached
-     - 3 s
+     - 1 s
 
-The run on the released RTL closed with ``formal: 8 passed, 0 failed``, four
-proofs at a time, beside a testbench build. Each proof's time-out in its
-``.sby`` file is between 300 and 600 seconds.
+The run on commit 4c3bbd6 closed with ``formal: 8 passed, 0 failed``, four
+proofs at a time, and the ``.ci/run`` of commit d5bec9a gave the same
+result. Each proof's time-out in its ``.sby`` file is between 300 and 600
+seconds.
 
 Four one-line faults, each applied once to a copy of its unit outside
 ``make formal``, were caught as listed below.
@@ -1689,10 +1690,10 @@ Results
 -------
 
 The figures below were measured by the ``make coverage`` step of one
-``.ci/run`` on a clean clone of commit 50e2f41 (``JOBS=8``), with every
+``.ci/run`` on a clean clone of commit d5bec9a (``JOBS=8``), with every
 top-level test and unit testbench built from the sources of that commit. The
-run was made on a machine shared with layout and gate-level jobs, and the
-coverage step took 1,502 s.
+run shared the machine with a layout and gate-level simulations, and the
+coverage step took 662 s.
 
 .. list-table:: Coverage measured by make coverage
    :header-rows: 1
@@ -1703,10 +1704,10 @@ coverage step took 1,502 s.
      - Measured
    * - Lines of ``rtl/``
      - at least 90%
-     - 98.5% (4,917 of 4,993)
+     - 98.3% (5,001 of 5,087)
    * - Branch points of ``rtl/``
      - at least 90%
-     - 97.6% (1,843 of 1,888)
+     - 97.7% (1,876 of 1,921)
    * - Cover points
      - all hit
      - 43 of 43 cover points met, 3 waived, no known issue
@@ -1715,7 +1716,7 @@ coverage step took 1,502 s.
      - 90 lines and 25 branch points in 15 ranges
    * - Top-level tests
      - all pass but ``known``
-     - 98 passed, 0 failed, 1 known issue (``residence_ts_32x32``)
+     - 100 passed, 0 failed, no known issue
    * - Unit testbenches
      - all pass
      - 10 of 10 passed
@@ -1760,8 +1761,11 @@ beat are honoured and rewrite the record. ``ReportWhileOffered``
 (``dtq_lane_slot``) is aimed at by ``dispatch_report_offer`` and has no hit,
 for the same reason as ``CoverDispOfferHeld``: an offer is taken in its
 first cycle at the top level, so a block report never meets an offer that
-waits. The hit counts of the last two were read from a top-level coverage
-build running the new tests, not from a whole coverage run.
+waits. ``AbandonWithLastReadTaken`` (``dtq_traceback``), an abandon in the
+cycle the survivor memory takes the last read of a page, has no hit at the
+top level. The lane unit testbench aims abandons at each cycle from the
+traceback start, but its hits are not counted in this figure. In all, 87 of
+the 89 cover properties of the RTL were hit.
 
 Cover point C4 does not see the bit depth of QP 63, which is set by the table
 image rather than at the ports, and C34 cannot see the chroma QP offsets or
