@@ -32,7 +32,9 @@ SystemVerilog for one 400 MHz clock on ASAP7.
 - 16,384-coefficient banked coefficient buffer in 64 pages, tag-checked block
   matching with TUSER resynchronization, sums of squares per tile, the last
   possible CG found on input and the block reported 4 cycles after its last
-  beat.
+  beat. The top and first tiles of the latest whole block are held in
+  registers, so a dense block's first tile reaches its lane without an SRAM
+  read in either scan direction.
 - QP derivation over -6(B-8) to 63 with chroma QP tables, transform-skip
   minimum QP, scaling lists resampled by nearest neighbour, and lambda in
   fixed point from a per-QP table.
@@ -87,50 +89,56 @@ flow in `FLOW_HOME`.
 ## Measured results
 
 The figures below were measured in this repository by the make target named
-beside each, on the RTL of commit d54e006, which is the RTL of this tree,
+beside each, on the RTL of commit 4c3bbd6, which is the RTL of this tree,
 unless a commit is named. The targets are the requirements' figures.
 
 This tree is not released as 1.0. A release needs every unit of the design
-laid out clean at both corners, and the Known issues below say which units
-are still open. The synthesized netlist of the one-lane top passes top-level
-tests (section Layout and gate level).
+laid out clean at both corners or listed as too large for this machine after
+two attempts, and the Known issues below say which units are still open.
+The synthesized netlists of this RTL pass the gate-level reset check and
+top-level tests (section Layout and gate level).
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Sustained throughput on the fixed mix, every output ready on 90% of cycles, batches two to five of six, added over eight seeds | at least 4.0 coefficients per cycle | 4.158 over eight seeds (921,600 coefficients in 221,651 cycles); slowest seed 4.008, slowest single batch 3.581 | `make test`, test `throughput` and its `combined` line |
-| The same with a scaling list on every job | at least 4.0 coefficients per cycle | 4.241 over eight seeds (921,600 coefficients in 217,302 cycles); slowest seed 4.087, slowest single batch 3.399 | `make test`, test `throughput_lists` and its `combined` line |
-| Latency of a dense 16x16 block into an idle lane, first input beat to last level | at most 720 cycles | 604 cycles for every method | `make test`, tests `latency` and `latency_scalar` |
+| Sustained throughput on the fixed mix, every output ready on 90% of cycles, batches two to five of six, added over eight seeds | at least 4.0 coefficients per cycle | 4.135 over eight seeds (921,600 coefficients in 222,881 cycles); slowest seed 3.935, slowest single batch 3.420 | `make test`, test `throughput` and its `combined` line |
+| The same with a scaling list on every job | at least 4.0 coefficients per cycle | 4.236 over eight seeds (921,600 coefficients in 217,564 cycles); slowest seed 4.082, slowest single batch 3.720 | `make test`, test `throughput_lists` and its `combined` line |
+| Latency of a dense 16x16 block into an idle lane, first input beat to last level | at most 720 cycles | 606 cycles for every method | `make test`, tests `latency` and `latency_scalar` |
 | Double-precision J within 0.1% of a double-precision trellis | 99% of 10,000 blocks | 99.88% (9,298 of 9,309 blocks of DQ, RDOQ and SDH; 11 misses printed) | `make quality` |
-| Post-synthesis setup slack at 400 MHz, ASAP7 slow corner, ideal clock | at least 0 | +182.3 ps for the whole design (lane internal path to the survivor read address), hold +47.7 ps, timed in full with the top of commit 35ea3be; the top of this RTL timed with models of the lane and the accountant, every unit at or above it (table under Synthesis) | `make synth` |
-| Top-level tests against the reference model | all pass | 100 passed, 0 failed, 1 known issue (`residence_ts_32x32`) | `make test` |
+| Post-synthesis setup slack at 400 MHz, ASAP7 slow corner, ideal clock | at least 0; the architecture's margin of +400 ps at every endpoint in a unit not laid out clean | +567.7 ps for the whole design, at a port (`desc_ready_o`), and +583.8 ps at the worst internal endpoint (the loop's stage 1 register); every unit at or above +567.7 ps; hold +47.7 ps | `make synth` (full linked timing, table under Synthesis) |
+| Top-level tests against the reference model | all pass | 102 passed, 0 failed, no known issue | `make test` |
 | Unit testbenches | all pass | 10 of 10 pass | `make test` |
-| Line and branch coverage of `rtl/` | 90% each, every cover point hit | 98.5% of lines (4,917 of 4,993) and 97.6% of branches (1,843 of 1,888), 43 of 43 cover points met and 3 waived, 90 lines and 25 branches excluded | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each, every cover point hit | 98.3% of lines (5,001 of 5,087) and 97.7% of branches (1,876 of 1,921), 43 of 43 cover points met and 3 waived, 90 lines and 25 branches excluded | `make coverage` |
 | Proofs | all pass | 8 passed, 0 failed: 3 unbounded proofs, 2 bounded at 20 and 16 steps, 3 cover runs | `make formal` |
 | Mutants (30 deliberate one-line faults) | every one killed, at most two waived | 28 killed, 1 proved equivalent by eqy (m24), 1 waived (m53) | `make mutants` |
-| Layout at 400 MHz, both corners | routed, no DRC, no negative slack | 10 units and parts complete and clean (table under Layout and gate level); `dtq_job_queue` not finished after two attempts; 6 more global-routed only or stopped at pin placement; the larger units not laid out | `make pnr`, `make pnr-report` |
+| Layout at 400 MHz, both corners | routed, no DRC, no negative slack | 14 units and parts complete and clean (table under Layout and gate level); `dtq_survivor_mem` routed clean but misses fast-corner hold by -77.3 ps after its RTL change; `dtq_traceback` not laid out since its RTL changed; `dtq_job_queue` not finished after two attempts; the larger units not laid out | `make pnr`, `make pnr-report` |
 
 The throughput tests run six shuffled batches of the fixed mix back to back.
 Each seed's line divides the coefficients of batches two to five by the
 cycles between the last beats of the first and fifth batches, and the
 `combined` line of `dv/tests.list` adds coefficients and cycles over the
-eight seeds, which is the figure held to 4.0. Single seeds of `throughput` span 4.008 to
-4.376 and single batches fall to 3.581, so one seed of six batches says
-little on its own. The same eight seeds gave 3.926 combined before the three
-changes described next.
+eight seeds, which is the figure held to 4.0. Single seeds of `throughput`
+span 3.935 to 4.362 and single batches fall to 3.420, so one seed of six
+batches says little on its own. The figure was 4.158 before the traceback's
+survivor reads were registered for timing (section Synthesis). Each read now
+reaches the survivor memory a cycle after it is decided, which adds a cycle
+between the last beat of a block and the first beat of the block queued
+behind it in the traceback, and a cycle from the hand-off of a block to an
+idle traceback to its first beat. The eight seeds moved by -117 to +779
+cycles each, because the extra cycle also reorders dispatch.
 
 The residence of a dense 32x32 DQ job in an idle design (test
 `residence_32x32`, which holds the budgets of the verification plan) is 64
-cycles of input, 7 from the last input beat to the first loop position
+cycles of input, 8 from the last input beat to the first loop position
 (budget 8), 2,047 in the loop, and 180 from the last loop position to the
-metric beat (budget 200): 17 to the traceback hand-off, 22 to the first
-level beat, 139 of level beats and 2 to the metric beat. Three changes gave
-this. Traceback reads a row pair of the survivor memory per cycle and follows
-eight stages per cycle, with the group decision and the dequantizer at the
-same rate. The rate accountant takes each result tile as the lane writes it
-and costs a CG once its right and below neighbours are in, so its result
-follows the block summary by 23 cycles at most. A job is dispatched once its
-block's first beat is matched, and the lane starts it when the block report
-comes 4 cycles after the last beat.
+metric beat (budget 200). The test's intervals after the loop are 17 cycles
+to the traceback hand-off, 23 more to the first level beat, 139 level beats
+and 2 cycles from the last level beat to the metric beat. The test runs the
+job on both phases of the slots' alternating issue turns, and the 8 cycles
+before the loop are those of the worse phase (7 on the other). A dense
+transform-skip 32x32 of each method (test `residence_ts_32x32`) takes 8 and
+7 cycles before the loop on the two phases and 181 after it, because the
+coefficient buffer now holds the first tile of the latest whole block as
+well as its top tile, so a forward walk starts without an SRAM read.
 
 ### Synthesis
 
@@ -142,83 +150,75 @@ netlists are linked and timed together at the slow corner with an ideal
 clock. The flow maps logic with its own ABC pass even with
 `SYNTH_ARGS = -noabc`, which only skips Yosys's own quick mapping, so the
 cell counts are of mapped ASAP7 cells. The table below gives the sizes of
-the netlists of this RTL (the lane synthesized at commit 0736558 and the
-accountant at commit 1f3a50a, whose RTL of those units is unchanged since,
-and the top at commit d54e006).
+the netlists of this RTL (the lane at commit 4c3bbd6, the top and the
+accountant at commit 6c7ff2d, whose RTL of those parts is that of this tree).
 
 | Part | Cells | Area | Macros |
 | --- | --- | --- | --- |
-| Top, own logic | 267,058 | 79,947.6 um2 | 4 `fakeram7_256x256`, 8 `fakeram7_256x32`, 114 `fakeregfile_128x64` |
-| Lane, one of six | 667,068 | 97,763.5 um2 | 50 `fakeregfile_128x64` |
-| Rate accountant, one of six | 148,430 | 21,578.7 um2 | 14 `fakeregfile_128x64` |
-| Whole design | 5,160,046 | 796,000.8 um2 | 498 `fakeregfile_128x64`, 4 `fakeram7_256x256`, 8 `fakeram7_256x32` |
+| Top, own logic | 269,682 | 80,440.4 um2 | 4 `fakeram7_256x256`, 8 `fakeram7_256x32`, 114 `fakeregfile_128x64` |
+| Lane, one of six | 663,053 | 97,266.8 um2 | 50 `fakeregfile_128x64` |
+| Rate accountant, one of six | 148,440 | 21,593.0 um2 | 14 `fakeregfile_128x64` |
+| Whole design | 5,138,640 | 793,599.1 um2 | 498 `fakeregfile_128x64`, 4 `fakeram7_256x256`, 8 `fakeram7_256x32` |
 
-The whole design meets 400 MHz with +182.3 ps of setup slack, and hold is
-met at +47.7 ps. The timing step of `make synth` (`syn/sta.tcl` on the three
-linked netlists) gave these figures on the top of commit 35ea3be with the
-same lane and accountant netlists. The top was synthesized again at commit
-d54e006, whose job queue drives the cancel counter from the cancel match
-(one register and one port more), and timed with extracted timing models of
-the lane and the accountant, because the full run needs 14.5 GB, which the
-layouts running beside it left no room for. That run reports every unit of
-the top positive (table below) and the worst top path into a lane at +431.9
-ps, as before, and the worst path of the design is inside the lane, whose
-netlist is unchanged. The full step lists only the units among its worst
-20,000 endpoints, so the figures of the other units in the table come from
-the timing-model runs and from the lane and the accountant timed alone.
-These agreed with the full run of 35ea3be to 0.1 ps on the paths both
-report. The recovery checks of the unbuffered reset tree are reported apart
-from the clock group, because the flow builds that tree only after
-placement.
+The whole design meets 400 MHz with +567.7 ps of setup slack, and hold is
+met at +47.7 ps. Every figure of the table below comes from one run of the
+timing step of `make synth` (`syn/sta.tcl` on the three linked netlists),
+which took 3 min 29 s and 14.8 GB. Its per-unit list takes the worst
+endpoint of each unit among the worst 200,000 endpoints of the design, and
+every unit has one there, so no row is a bound. The lane synthesis took 16
+min 38 s in 2.6 GB, the top 6 min 56 s and the accountant 2 min 46 s. The
+recovery checks of the unbuffered reset tree are reported apart from the
+clock group, because the flow builds that tree only after placement.
 
 | Unit | Worst setup slack | Endpoint |
 | --- | --- | --- |
-| `u_lane/u_survivor` | +182.3 ps | survivor `raddr_in` from the slot state |
-| `u_lane/u_rate_est` | +335.6 ps | `b_q` from a rate RAM read |
-| Lane inputs | +431.9 ps | `abandon_job_i` through the slot match and the traceback to the survivor read address |
-| `u_coef_buf` | +502.4 ps | a walker's `skipped_q` |
-| `u_qp_scale` | +547.5 ps | `s5_q` |
-| `u_output` | +556.8 ps | the metric unit's `part_q` |
-| Ports | +583.1 ps | `desc_ready_o` |
-| `u_lane/u_trellis` | +622.5 ps | `u_rec/surv_rec_o` |
-| `u_regs` | +750.7 ps | `counter_q` |
-| `u_lane/u_dequant` | +798.6 ps | `s3_err_q` |
-| `u_job_queue` | +879.7 ps | `credits_q` |
-| `u_table_store` | +891.0 ps | `sl_dc_rd_q` |
-| `u_lane/u_group_dec` | +931.1 ps | `u_cost/c2_sp_q` |
-| `u_lane/u_cand_gen` | +959.5 ps | `s2_sq_q` |
-| `u_table_loader` | +967.7 ps | `tbl_wr_o` |
-| `u_lane/u_traceback` | +1,105.3 ps | `u_out/hdr_q` |
-| Rate accountant, own paths | +1,186.2 ps | `u_tile/e_rate_q` |
+| Ports | +567.7 ps | `desc_ready_o` |
+| `u_lane/u_trellis` | +583.8 ps | the loop's stage 1 register `s1_q` |
+| `u_output` | +626.0 ps | the metric unit's `part_q` |
+| `u_coef_buf` | +652.7 ps | a walker's `skipped_q` |
+| `u_qp_scale` | +691.9 ps | `s5_q` |
+| `u_regs` | +716.5 ps | `counter_q` |
+| `u_lane/u_rate_est` | +729.0 ps | `b_q` |
+| `u_lane/u_group_dec` | +750.2 ps | `u_cost/c3_down_q` |
+| `u_table_store` | +832.3 ps | `sl_dc_rd_q` |
+| `u_lane/u_cand_gen` | +835.8 ps | `s9_prod_q` |
+| `u_lane/u_dequant` | +858.9 ps | `s5_sum_q` |
+| `u_table_loader` | +886.0 ps | `rate_row_q` |
+| `u_job_queue` | +954.3 ps | `credits_q` |
+| `u_lane/u_survivor` | +971.3 ps | `free_pages_o` |
+| Lane glue | +1,120.6 ps | the traceback queue's `older_q` |
+| `u_lane/u_slot` | +1,200.5 ps | `run_q` |
+| `u_lane/u_traceback` | +1,285.3 ps | `rd_take_page_q` |
+| Rate accountants | above +1,433.2 ps | no endpoint among the worst 200,000 |
 
-The previous whole-design run (lane of commit c8fcae1, top and
-accountant of commit 1f3a50a, linked in full, 14.5 GB for the timing) missed
-400 MHz by -899.7 ps at 3,239 endpoints. Every failing path started at the
-dispatcher's offer register and ran through the abandon broadcast, which the
-job queue formed from the offer with a compare per job and a 32-entry
-priority encoder (1,377 ps) and sent to six lanes and six accountants. In a
-lane it reached the survivor memory's read address through the slot's entry
-match and the traceback's page select, and in the output unit the metric
-arbiter's grant through the accountants' result valid. The broadcast now
-leaves the job queue from a register, one cycle later, with one kept
-register copy per lane (commits 4604af6 and 35ea3be). The lane took 1 h 38
-min and the top 24 min on a loaded machine, and the lane 1 h 0 min on the
-second run.
-
-The units below were synthesized alone (`make synth DESIGN_NAME=<unit>`) on
-the commit named beside each, and each meets 400 MHz.
+The previous full run, on a lane of commit c8fcae1, had its worst path at
++182.3 ps at the survivor memory's read address: one gate drove the address
+pins of all 36 survivor macros, behind about 1.9 ns of logic from the lane's
+abandon input through the slot match and the traceback's page select. The
+traceback now decides each read a cycle before the memory takes it, and the
+memory holds the read's enable and address, and likewise each row write, in
+one kept register copy per macro column, so no gate drives more than one
+column's pins. The rate estimator's `b_q` (+335.6 ps from a rate RAM read)
+now adds 16-bit table entries before it shifts them to the cost point, and
+forms the sig sums a stage later. The units below were synthesized alone
+(`make synth DESIGN_NAME=<unit>`) on the commit named beside each, where a
+port path takes the constraint file's input and output delays.
 
 | Unit | Cells | Worst setup slack | Commit |
 | --- | --- | --- | --- |
-| `dtq_output` with two lanes (`SYNTH_LANES=2`) | 357,020 with 63 `fakeregfile_128x64` | +422.0 ps at a port; +904.5 ps at the ring read copy register, the path that failed at -166.1 ps before | 1f3a50a |
-| `dtq_traceback` | 37,239 | +320.1 ps on a port path, +952.3 ps inside | 50e1047 |
-| `dtq_survivor_mem` | 7,411 with 36 `fakeregfile_128x64` | +91.7 ps at a macro write address | bcbcaf3 |
+| `dtq_survivor_mem` | 11,167 with 36 `fakeregfile_128x64` | +314.1 ps on a port-to-port path (`alloc_req_i` to `alloc_gnt_o`); +2,257.9 ps or more at every macro pin | dd5551f |
+| `dtq_traceback` | | +477.3 ps at the port `rd_page_o`, +929.4 ps inside | 2bfeb73 |
+| `dtq_rate_est` | 137,157 | +299.9 ps on a port path into stage A; +694.9 ps at `b_q` | aaa40f6 |
+| `dtq_coef_buf` | 117,769 | +532.8 ps at the port `coef_tready_o`; +1,019.5 ps or more on the paths of the held first tile | fd94624 |
+| `dtq_job_queue` | 28,044 | +116.4 ps on a port-to-port path (`bank_state_i` to `swap_o`) | 888ed7c |
 | `dtq_group_dec` | 133,490 | +768.1 ps | edec7a4 |
 | `dtq_dequant` | 62,672 | +821.1 ps | 388568b |
-| `dtq_lane_slot` | | +563.9 ps at a port | 97998e8 |
 | `dtq_trellis` | 195,960 | +177.6 ps | 66f6c4b |
-| `dtq_rate_est` | 145,085 with 14 `fakeregfile_128x64` | +115.7 ps | 66f6c4b |
 | `dtq_trellis_ts` | 17,765 | +777.9 ps | 66f6c4b |
+
+A port-to-port path of a unit alone carries the input and output delays of
+both ends, so in the linked design it is a path between two units, which
+the table above times.
 
 ### Layout and gate level
 
@@ -227,62 +227,72 @@ Each unit is laid out alone by `make pnr DESIGN_NAME=<unit>` from
 fast (BC) corners. Port delays are taken from the clock pin of one flip-flop
 of the unit, because the neighbouring units launch and capture on the same
 clock tree. `make pnr-report` reads each layout's reports and gives the
-table below. The units were laid out on the RTL of commit 4fbb93f
-(`dtq_trellis_ts` and `dtq_survivor_mem` on commit c8fcae1), which for each
-of them but the job queue is the RTL of this tree. The job queue has since
-gained the `cancel_done_o` register and port. Cells are the standard cells of the final
-layout, or after global routing where the layout did not finish. Wall time
-is the sum of the flow steps, and peak memory is that of the largest step.
+table below. Cells are the standard cells of the final layout, or after
+global routing where the layout did not finish. Wall time is the sum of the
+flow steps, and peak memory is that of the largest step. The rows come from
+runs on three commits: 814f560 for the units laid out with this RTL's
+timing changes already in place or untouched by them (its RTL of each of
+these units differs from this tree's only in formatting), 4fbb93f or
+c8fcae1 for the earlier rows marked so, and d5bec9a for the reruns of
+units whose RTL changed. `dtq_traceback`, laid out clean at commit 50e1047
+(+89.2 / +592.5 ps setup, +86.8 / +39.1 ps hold, 38,874 cells), has not been
+laid out again since its survivor reads moved a cycle ahead.
 
 | Unit | Cells | Utilization | Setup WC / BC | Hold WC / BC | DRC | Unrouted | Wall time, peak memory | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `dtq_trellis_ts` | 18,123 | 41.0% | +303.9 / +856.2 ps | +81.7 / +37.0 ps | 0 | 0 | 1.91 h, 7.0 GB | complete |
-| `dtq_survivor_mem` | 16,669 and 36 macros | 42.3% | +165.9 / +607.2 ps | +99.0 / +35.8 ps | 0 | 0 | 1.53 h, 11.3 GB | complete, second attempt |
-| `dtq_traceback` | 38,874 | 42.2% | +89.2 / +592.5 ps | +86.8 / +39.1 ps | 0 | 0 | 1.26 h, 12.3 GB | complete |
-| `dtq_out_ring` | 12,338 and 16 macros | 42.7% | +511.4 / +1,169.0 ps | +69.0 / +9.5 ps | 0 | 0 | 0.80 h, 6.5 GB | complete, second attempt |
-| `dtq_acct_settle` | 8,296 | 44.9% | +504.8 / +772.7 ps | +84.2 / +38.5 ps | 0 | 0 | 0.42 h, 6.0 GB | complete, second attempt |
-| `dtq_trellis_rec` | 9,162 | 43.0% | +303.6 / +1,449.0 ps | +71.1 / +32.4 ps | 0 | 0 | 0.99 h, 2.7 GB | complete |
-| `dtq_table_loader` | 6,028 | 46.9% | +815.2 / +956.7 ps | +87.6 / +39.0 ps | 0 | 0 | 0.34 h, 2.3 GB | complete |
-| `dtq_cand_setup` | 4,109 | 42.9% | +463.3 / +719.6 ps | +94.7 / +46.4 ps | 0 | 0 | 0.34 h, 1.9 GB | complete |
-| `dtq_regs` | 2,605 | 45.3% | +410.7 / +724.5 ps | +84.6 / +37.8 ps | 0 | 0 | 0.16 h, 1.7 GB | complete |
-| `dtq_out_done` | 305 | 55.6% | +1,506.2 / +1,640.5 ps | +100.2 / +46.2 ps | 0 | 0 | 0.08 h, 0.9 GB | complete |
-| `dtq_job_queue` | 33,745 and 3 macros | 26.7% | +49.6 ps after global route | +39.4 ps after global route | | | 0.90 h, 12.3 GB | detailed route killed by the kernel at 12.8 GB, at 60% of its first pass; second attempt with this floorplan |
-| `dtq_lane_slot` | 11,961 | 35.0% | +374.6 ps after global route | +43.7 ps after global route | | | 0.30 h, 0.6 GB | global route without overflow, detailed route not run |
-| `dtq_qp_scale` | 17,428 | 41.2% | +200.8 ps after global route | +39.3 ps after global route | | | 0.22 h, 0.7 GB | global route without overflow, detailed route not run |
-| `dtq_table_store` | 19,643 | 42.4% | +614.9 ps after global route | +49.3 ps after global route | | | 0.27 h, 0.9 GB | global route without overflow, detailed route not run |
-| `dtq_acct_cg` | 26,807 | 41.6% | +265.1 ps after global route | +40.9 ps after global route | | | 0.61 h, 1.0 GB | global route without overflow, detailed route not run |
-| `dtq_out_metric` | 21,546 | | +20.1 ps after global route | +4.8 ps after global route | | | 0.30 h, 0.8 GB | global route without overflow, detailed route not run |
-| `dtq_out_tile_stream` | 13,186 synthesized | | | | | | 0.04 h, 0.4 GB | pin placement failed: 4,492 pins on 2,604 slots |
+| `dtq_out_metric` | 22,691 | 42.1% | +64.8 / +501.5 ps | +50.7 / +23.5 ps | 0 | 0 | 0.24 h, 7.9 GB | complete |
+| `dtq_qp_scale` | 18,237 | 41.2% | +265.8 / +671.2 ps | +88.0 / +41.6 ps | 0 | 0 | 0.15 h, 5.7 GB | complete |
+| `dtq_table_store` | 21,341 | 42.4% | +628.5 / +1,205.1 ps | +102.3 / +47.0 ps | 0 | 0 | 0.24 h, 8.4 GB | complete |
+| `dtq_acct_cg` | 28,080 | 41.6% | +299.2 / +678.0 ps | +84.5 / +38.2 ps | 0 | 0 | 0.37 h, 11.4 GB | complete |
+| `dtq_lane_slot` | 12,719 | 35.0% | +386.2 / +728.0 ps | +91.1 / +40.0 ps | 0 | 0 | 0.13 h, 4.8 GB | complete |
+| `dtq_out_tile_stream` | 18,266 | 19.8% | +116.0 / +577.2 ps | +71.9 / +31.2 ps | 0 | 0 | 0.24 h, 7.8 GB | complete, second attempt |
+| `dtq_out_ring` | 12,338 and 16 macros | 42.7% | +511.4 / +1,169.0 ps | +69.0 / +9.5 ps | 0 | 0 | 0.24 h, 7.7 GB | complete, rerun at 8 router threads |
+| `dtq_acct_settle` (d5bec9a) | 8,398 | 44.9% | +477.1 / +748.3 ps | +84.2 / +38.4 ps | 0 | 0 | 0.10 h, 5.4 GB | complete, rerun after its RTL change |
+| `dtq_survivor_mem` (d5bec9a) | 20,620 | 42.1% | +198.5 / +628.3 ps | +86.0 / -77.3 ps | 0 | 0 | 0.44 h, 11.7 GB | hold missed at BC; the first attempt was killed by the kernel in detailed routing while a CI run shared the machine |
+| `dtq_trellis_ts` (c8fcae1) | 18,123 | 41.0% | +303.9 / +856.2 ps | +81.7 / +37.0 ps | 0 | 0 | 1.91 h, 7.0 GB | complete |
+| `dtq_trellis_rec` (4fbb93f) | 9,162 | 43.0% | +303.6 / +1,449.0 ps | +71.1 / +32.4 ps | 0 | 0 | 0.99 h, 2.7 GB | complete |
+| `dtq_table_loader` (4fbb93f) | 6,028 | 46.9% | +815.2 / +956.7 ps | +87.6 / +39.0 ps | 0 | 0 | 0.34 h, 2.3 GB | complete |
+| `dtq_cand_setup` (4fbb93f) | 4,109 | 42.9% | +463.3 / +719.6 ps | +94.7 / +46.4 ps | 0 | 0 | 0.34 h, 1.9 GB | complete |
+| `dtq_regs` (4fbb93f) | 2,605 | 45.3% | +410.7 / +724.5 ps | +84.6 / +37.8 ps | 0 | 0 | 0.16 h, 1.7 GB | complete |
+| `dtq_out_done` (4fbb93f) | 305 | 55.6% | +1,506.2 / +1,640.5 ps | +100.2 / +46.2 ps | 0 | 0 | 0.08 h, 0.9 GB | complete |
+| `dtq_job_queue` (4fbb93f) | 33,745 and 3 macros | 26.7% | +49.6 ps after global route | +39.4 ps after global route | | | 0.90 h, 12.3 GB | detailed route killed by the kernel at 12.8 GB in the second attempt; RTL changed since |
 
 Detailed routing is the step that limits this machine. Every step before it
-stays under 1.1 GB for these units, while detailed routing grows through its
-first pass to 6 to 13 GB, so it was run for one large unit at a time and
-the units whose global routing converged late in the run were not routed.
-The job queue's detailed route needed more than the 12.8 GB it reached; a
-third attempt would need the machine to itself. Its earlier congestion came
-from its pins: on a 108 um die the pin placer filled every M5 and M7 slot
-along 70 um of the bottom edge with the scaling-list feed-through
-(`sl_rd_list_i` and `disp_list_o`, 793 pins), beside the parameter macros.
-Its die is now sized from its 3,203 pins (140 by 140 um, pins four tracks
-apart) with a 6 um macro halo, and global routing converges with no
-overflow. The lane slot has the same cause at a smaller scale (2,605 pins,
-2,484 slots on one layer per edge), and its pins are now placed on two
-layers per edge. The result ring's register files have a 50 ps hold time at
-their read enable, and its first layout missed hold at the fast corner by
-4.6 ps after detailed routing, so hold is repaired with a 20 ps margin,
-which adds about 1,670 hold buffers and leaves +9.5 ps.
+stays near 1 GB, while detailed routing needs 5 to 16 GB for units of 12,000
+to 28,000 cells. Its memory hardly depends on the router's thread count, as
+the table below shows for `dtq_out_ring`, whose detailed route was run three
+times from one global route with `NUM_CORES` set to 2, 4 and 8, while other
+builds ran beside it. The units of this session were laid out with 4
+threads, except the `dtq_out_ring` row above.
 
-The loop (`dtq_trellis`, 195,960 cells), the rate estimator (145,085), the
-group decision (133,490), the coefficient buffer (116,254), the accountant's
+| Router threads | Detailed route wall time | Peak memory |
+| --- | --- | --- |
+| 2 | 15 min 24 s | 6.0 GB |
+| 4 | 8 min 52 s | 6.8 GB |
+| 8 | 5 min 56 s | 8.2 GB |
+
+The metric unit's hold is repaired with a 20 ps margin, as the result
+ring's is, because it had +4.8 ps after global routing. The tile stream has
+4,492 port bits. Its first attempt sized the die from its pins at the job
+queue's spacing of four tracks (185 um), which left the cells at 6%
+utilization, stretched its port wires and was killed by the kernel at 16.2
+GB in detailed routing. Its pins now sit two tracks apart on two layers per
+edge of a 100 um die, 63% of the slots filled, and it routes clean in 7.8
+GB.
+
+The loop (`dtq_trellis`, 195,960 cells), the rate estimator (137,157), the
+group decision (133,490), the coefficient buffer (117,769), the accountant's
 tile stage (`dtq_acct_tile`, 97,057), the dequantizer (62,672) and the
 candidate generator are too large to route here whole, and are laid out by
 their parts. Of the parts, the loop's registered transform-skip part and its
-survivor record stage, the candidate generator's set-up stage and the
-accountant's settle stage have been laid out. The loop's add-compare-select
-and edge parts are combinational and are timed only inside the loop. The
-coefficient buffer's pages, walkers and writer, the group decision's parts,
-the dequantizer, the rate estimator, the accountant's tile stage and the
-glue logic of the lane, the output unit and the top have not been laid out.
+survivor record stage, the candidate generator's set-up stage, the
+accountant's settle and CG stages and the lane slot have been laid out. The
+loop's add-compare-select and edge parts are combinational and are timed
+only inside the loop. The coefficient buffer's pages, walkers and writer,
+the group decision's parts, the dequantizer, the rate estimator, the
+accountant's tile stage and the glue logic of the lane, the output unit and
+the top have not been laid out, and their paths are held to the +400 ps
+margin in synthesis, which the full timing run above meets.
 
 `make gate-reset` starts the one-lane top (`SYNTH_LANES=1`) from X in Icarus
 Verilog with the platform's cell models and passes. Its 10 control outputs
@@ -291,107 +301,92 @@ Verilog with the platform's cell models and passes. Its 10 control outputs
 reset cycle through 200 cycles after reset. `make gate-reset-jobq` makes the
 same check on the job queue alone and passes for its 24 control outputs,
 among them the six lane copies of the abandon and `cancel_done_o` (netlist
-of commit d54e006, +141.9 ps of setup slack alone, at a port path).
+of commit 888ed7c, +116.4 ps of setup slack alone, at a port path).
 
 `make gate-smoke` runs the `smoke` test (seed 1, random initial state) on
 the same netlists in Verilator and passes against the reference model. The
 test loads a table set over the AXI master and sends one 8x8 job, whose
-levels, reconstruction and costs are compared, and it ends in cycle 478, as
-it does on the RTL. The netlists are too large for one Yosys or Verilator
-run on this machine, so the build works on parts. The lane netlist is cut
-into its 24 modules and the flat top netlist into its output unit (the
-unit's flip-flops and macros with their input cones) and the rest. Each
-part is flattened into plain gates in its own Yosys run, and the output unit
-and the five largest lane subtrees are built as separate Verilator libraries
-that the testbench links. The combinational cells are simulated by the
-platform's models and the flip-flops by `dv/gate/dtq_gate_seq_cells.v`.
+levels, reconstruction and costs are compared. The netlists are too large
+for one Yosys or Verilator run on this machine, so the build works on parts.
+The lane netlist is cut into its modules and the flat top netlist into its
+output unit (the unit's flip-flops and macros with their input cones) and
+the rest. Each part is flattened into plain gates in its own Yosys run, and
+the output unit and the five largest lane subtrees are built as separate
+Verilator libraries that the testbench links. The combinational cells are
+simulated by the platform's models and the flip-flops by
+`dv/gate/dtq_gate_seq_cells.v`.
 
-Both runs linked the top's netlist (310,177 cells, lane black-boxed, from
-`make gate-synth` on commit d54e006) with the lane's netlist (667,068
-cells, from the lane step of `make synth` on commit 0736558, whose lane RTL
-is unchanged in this tree). Both passed on these netlists and, earlier, on
-the top netlist of commit 4fbb93f (309,648 cells). The table below gives
-the cost of each gate-level step on this machine, from the run on commit
-4fbb93f with the machine otherwise lightly loaded; the run on d54e006 took
-16 min for the top netlist and 47 min for `make gate-smoke` beside the
-layouts.
+Both runs linked the one-lane top's netlist (311,122 cells, lane
+black-boxed, from `make gate-synth` on commit 6c7ff2d, whose top RTL is that
+of this tree) with the lane's netlist of `make synth` on commit 4c3bbd6
+(663,053 cells). The same model passed ten more tests of `dv/tests.list`,
+each with its listed seed (`make gate-smoke GATE_TEST=<test>
+GATE_SEED=<seed>`): `cancel_early`, `len_and_tid`, `dispatch_early_block`,
+`methods_random`, `random_backpressure`, `reset_mid_block`, `reg_access`,
+`access_after_reset`, `dz_offsets` and `qp_extremes`. Tests that wait on the
+lane probes cannot run on the netlist, because the gate-level top holds
+those probes idle, and the other tests of the list have not run on it. The
+costs of the steps on this machine, with layouts and testbench builds
+running beside them, are given below.
 
 | Step | Target | Wall time | Peak memory |
 | --- | --- | --- | --- |
-| Top netlist, lane black-boxed | `make gate-synth` (its `gate-synth-top` step) | 15 min 4 s | 1.6 GB |
-| Icarus compile of both netlists | `make gate-reset` | 2 min 2 s | 10.1 GB |
-| Icarus run, 16 reset and 200 idle cycles | `make gate-reset` | 2 min 12 s | 3.6 GB |
-| Cut of the top netlist | `make gate-smoke` | 1 min 12 s | 2.8 GB |
-| Flattening of the 24 lane parts, one run each | `make gate-smoke` | 3 min 58 s | 2.0 GB |
-| Flattening of the 2 top parts, one run each | `make gate-smoke` | 2 min 2 s | 2.3 GB |
-| Verilator, 6 libraries, one run each | `make gate-smoke` | 14 min 5 s | 2.8 GB |
-| C++ compile of the 6 libraries | `make gate-smoke` | 5 min 29 s | 0.6 GB per job |
-| Verilator, testbench with the other parts | `make gate-smoke` | 3 min 58 s | 2.8 GB |
-| C++ compile of the testbench model | `make gate-smoke` | 1 min 23 s | 0.6 GB per job |
-| `smoke` test, 478 cycles | `make gate-smoke` | 7 s | 0.1 GB |
-
-The whole `make gate-smoke` took 32 min 30 s from the synthesized netlists.
-The model of commit d54e006 also passed `cancel_early`, `len_and_tid` and
-`dispatch_early_block`, the last of which reads the cancel counters after
-two length errors, and `methods_random` and `random_backpressure`. Tests
-that wait on the lane probes cannot run on the netlist, because the
-gate-level top holds those probes idle: `cancel_metric_waiting` was started
-and reported traceback hand-offs that were never seen. The model of commit
-4fbb93f passed nine further tests of
-`dv/tests.list`, each with
-its listed seed (`make gate-smoke GATE_TEST=<test> GATE_SEED=<seed>`):
-`reg_access`, `access_after_reset`, `dz_offsets`, `qp_extremes`,
-`len_and_tid`, `reset_mid_block`, `stale_tag_after_reset`, `methods_random`
-(61 jobs, 13,914 cycles in 3 min 6 s) and `random_backpressure`. The other
-tests of the list have not run on the netlist.
+| Top netlist, lane black-boxed | `make gate-synth` (its `gate-synth-top` step) | 6 min 45 s | 1.5 GB |
+| Icarus compile of both netlists | `make gate-reset` | 1 min 3 s | 10.0 GB |
+| Icarus run, 16 reset and 200 idle cycles | `make gate-reset` | 1 min 8 s | 3.6 GB |
+| Whole build and `smoke` run from the netlists | `make gate-smoke` | 14 min 3 s | 2.9 GB |
+| `random_backpressure`, 121 us of simulated time | `make gate-smoke GATE_TEST=random_backpressure GATE_SEED=4` | 4 min 52 s | 0.1 GB |
 
 ## Known issues
 
 Each line gives a known issue and its reason.
 
-- Timing: the timing step of the whole design needs about 14.5 GB, and its
-  per-unit list is filled by the worst endpoints first, so part of the unit
-  table comes from runs with timing models (section Synthesis). The top of
-  this RTL has been timed with timing models of the lane and the
-  accountant only, not in the full linked run. Synthesis is checked before placement with an ideal
-  clock and no buffering, so the reset tree and the buffer trees of
-  high-fan-out nets (the survivor memory's read address drives 36 macro pins
-  from one gate) are in no figure, and only the slow corner is timed.
-- Layout: 10 units and parts are laid out clean at both corners, and the
-  rest of the design is not (section Layout and gate level). The job
-  queue's detailed route did not finish in either attempt with the
-  pin-count floorplan: it was stopped at 9.0 GB in the first and killed by
-  the kernel at 12.8 GB in the second, while its global routing converges
-  with +49.6 ps of setup slack. The lane slot, the QP and scaling unit, the
-  table store, the accountant's CG stage and the metric unit converge in
-  global routing but were not detail-routed, the metric unit with +20.1 ps
-  of setup and +4.8 ps of hold slack after global routing. The tile stream
-  has 4,492 port bits and its pin placement failed on a die sized from its
-  cells. The loop, the rate estimator, the group decision, the coefficient
-  buffer, the accountant's tile stage, the dequantizer and the candidate
-  generator are too large to route here whole, and most of their parts
-  have not been laid out. The result ring meets fast-corner hold by +9.5 ps
-  with about 1,670 hold buffers.
-- Gate level: the netlist of the one-lane top of this RTL has run
-  `smoke` and five more tests, and that of commit 4fbb93f
-  nine more tests (`make gate-smoke`); the rest of the list has not run on
-  a netlist, and tests that wait on the lane probes cannot run there. The
-  Icarus compile of
-  `make gate-reset` needs 10.1 GB. The gate-level Verilator model simulates flip-flops with
-  simplified models, and its libraries make every output depend on every
-  input, so the build reports 6 combinational loops (UNOPTFLAT), each
-  through a library wrapper. The lane netlist is of commit 0736558.
-- A dense transform-skip 32x32 job reaches its first loop position 10 or
-  11 cycles after its last input beat, over the 8-cycle budget of a dense
-  1,024-coefficient job (test `residence_ts_32x32`, a known issue), because
-  its first tile is read from the coefficient SRAM rather than from the
-  register of the last top tile, which only serves transform-coded blocks.
-  Its residence after the loop is 180 cycles, within the 200-cycle budget.
-- The coefficient buffer's register of the last top tile holds one tile. If
-  another block ends within a few cycles before a dense block's read
-  request, the first tile comes from the SRAM and that block misses the
-  8-cycle budget from its last input beat. The budget also assumes an idle
-  slot.
+- Timing: synthesis is checked before placement with an ideal clock and no
+  buffering, so the reset tree and the buffer trees of high-fan-out nets are
+  in no figure, and only the slow corner is timed. The full timing step
+  needs 14.8 GB. The unit-alone figures below +400 ps in the table under
+  Synthesis are port-to-port paths that carry both ends' constraint delays,
+  and the linked run times those paths between units at +567.7 ps or more.
+- Throughput: the combined figure is 4.135, above the 4.0 target, but one
+  seed of the eight (4028) gives 3.935 and single batches fall to 3.420.
+  Registering the survivor reads cost a cycle at every traceback turnover
+  (4.158 before). Deciding the next block's first read before the current
+  block ends would win it back, but needs the state of two blocks and new
+  abandon and page-return rules in the traceback, and was not done.
+- Layout: 14 units and parts are laid out clean at both corners, and the
+  rest of the design is not (section Layout and gate level). The survivor
+  memory, laid out again after its reads and writes gained per-column
+  registers, routes clean but misses fast-corner hold by -77.3 ps. Its
+  macros have a 50 ps hold time at their pins, which the new registers now
+  drive directly, so it needs the hold margin the result ring uses; that run
+  was not made. The traceback has not been laid out since its reads moved a
+  cycle ahead. The job queue's detailed route did not finish in either
+  attempt (stopped at 9.0 GB, then killed by the kernel at 12.8 GB) and its
+  RTL has changed since. The loop, the rate estimator, the group decision,
+  the coefficient buffer, the accountant's tile stage, the dequantizer and
+  the candidate generator are too large to route here whole, and most of
+  their parts have not been laid out. Detailed routing of units above 20,000
+  cells needs more than 8 GB at any thread count. The result ring meets
+  fast-corner hold by +9.5 ps with about 1,670 hold buffers.
+- Gate level: the one-lane netlists of this RTL have run `smoke` and ten
+  more tests; the rest of the list has not run on a netlist, and tests that
+  wait on the lane probes cannot run there. The Icarus compile of `make
+  gate-reset` needs 10.0 GB. The gate-level Verilator model simulates
+  flip-flops with simplified models, and its libraries make every output
+  depend on every input, so the build reports combinational loops
+  (UNOPTFLAT), each through a library wrapper.
+- Residence: a dense job's first loop position comes 8 cycles after its
+  last input beat in an idle design, the whole 8-cycle budget, when it
+  arrives on the unlucky phase of the slots' issue turns, and 7 on the other.
+  The coefficient buffer holds the top and first tiles of the latest whole
+  block only. If another block ends within a few cycles before a dense
+  block's read request, the first tile comes from the SRAM and that block
+  misses the budget. The budget also assumes an idle slot. The held first
+  tile is matched by job id, which is safe because a read request follows
+  the block report, but no assertion checks it when a job id is reused.
+- The coefficient writer keeps the first beat of every block (256 flip-flops
+  besides the 256 of the held tile), because its block record has no
+  transform-skip flag.
 - A cancel is honoured until the job's first tile beat is offered, which
   with forward tile writes is early in its traceback, so most cancels that
   arrive during a traceback are dropped as committed.
@@ -400,14 +395,16 @@ Each line gives a known issue and its reason.
   reset as an edge and logic behind a synchronizer flop that starts at 0
   clears only on the first clock edge (verification plan, Limitations).
 - Coverage: C7, C10 and C41 cannot be seen at the ports and are waived in
-  `dv/coverage/exclusions`. The RTL cover property `ReportWhileOffered`
-  (`dtq_lane_slot`) has no hit although `dispatch_report_offer` aims at it,
-  and `CoverDispOfferHeld` is hit only in the job-queue unit testbench,
-  because at the top an offer is taken in its first cycle by the dispatch
-  rules, so neither can be reached there. The
-  unit coverage builds use `-O1`, because GCC 12 crashes at `-Os` on the
-  lane testbench's largest function. The lines and branches not hit are
-  listed in the verification plan, section Coverage.
+  `dv/coverage/exclusions`. Two RTL cover properties have no hit at the top
+  level. `ReportWhileOffered` (`dtq_lane_slot`) is aimed at by
+  `dispatch_report_offer`, but at the top an offer is taken in its first
+  cycle by the dispatch rules, as it is for `CoverDispOfferHeld`, which only
+  the job-queue unit testbench hits. `AbandonWithLastReadTaken`
+  (`dtq_traceback`), an abandon in the cycle the survivor memory takes the
+  last read of a page, is aimed at by the lane unit testbench, whose hits the
+  figure does not count. The unit coverage builds use `-O1`, because GCC 12
+  crashes at `-Os` on the lane testbench's largest function. The lines and
+  branches not hit are listed in the verification plan, section Coverage.
 - Formal: the dispatch order and dispatch progress properties are proved to
   a bounded depth only (20 steps with two jobs, 15 with four), the output
   unit has no proof, and the lane side of the dispatch handshake is checked
