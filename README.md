@@ -124,7 +124,8 @@ reaches the survivor memory a cycle after it is decided, which adds a cycle
 between the last beat of a block and the first beat of the block queued
 behind it in the traceback, and a cycle from the hand-off of a block to an
 idle traceback to its first beat. The eight seeds moved by -117 to +779
-cycles each, because the extra cycle also reorders dispatch.
+cycles each, unevenly, which suggests that the extra cycle also changes
+the order of dispatch.
 
 The residence of a dense 32x32 DQ job in an idle design (test
 `residence_32x32`, which holds the budgets of the verification plan) is 64
