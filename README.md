@@ -249,7 +249,7 @@ laid out again since its survivor reads moved a cycle ahead.
 | `dtq_out_tile_stream` | 18,266 | 19.8% | +116.0 / +577.2 ps | +71.9 / +31.2 ps | 0 | 0 | 0.24 h, 7.8 GB | complete, second attempt |
 | `dtq_out_ring` | 12,338 and 16 macros | 42.7% | +511.4 / +1,169.0 ps | +69.0 / +9.5 ps | 0 | 0 | 0.24 h, 7.7 GB | complete, rerun at 8 router threads |
 | `dtq_acct_settle` (d5bec9a) | 8,398 | 44.9% | +477.1 / +748.3 ps | +84.2 / +38.4 ps | 0 | 0 | 0.10 h, 5.4 GB | complete, rerun after its RTL change |
-| `dtq_survivor_mem` (d5bec9a) | 20,620 | 42.1% | +198.5 / +628.3 ps | +86.0 / -77.3 ps | 0 | 0 | 0.44 h, 11.7 GB | hold missed at BC; the first attempt was killed by the kernel in detailed routing while a CI run shared the machine |
+| `dtq_survivor_mem` (d5bec9a) | 20,620 | 42.1% | +198.5 / +628.3 ps | +86.0 / -77.3 ps | 0 | 0 | 0.44 h, 11.7 GB | hold missed at BC; the first attempt was killed by the kernel in detailed routing at 11.9 GB while a CI run and testbench builds shared the machine |
 | `dtq_trellis_ts` (c8fcae1) | 18,123 | 41.0% | +303.9 / +856.2 ps | +81.7 / +37.0 ps | 0 | 0 | 1.91 h, 7.0 GB | complete |
 | `dtq_trellis_rec` (4fbb93f) | 9,162 | 43.0% | +303.6 / +1,449.0 ps | +71.1 / +32.4 ps | 0 | 0 | 0.99 h, 2.7 GB | complete |
 | `dtq_table_loader` (4fbb93f) | 6,028 | 46.9% | +815.2 / +956.7 ps | +87.6 / +39.0 ps | 0 | 0 | 0.34 h, 2.3 GB | complete |
@@ -357,10 +357,13 @@ Each line gives a known issue and its reason.
 - Layout: 14 units and parts are laid out clean at both corners, and the
   rest of the design is not (section Layout and gate level). The survivor
   memory, laid out again after its reads and writes gained per-column
-  registers, routes clean but misses fast-corner hold by -77.3 ps. Its
-  macros have a 50 ps hold time at their pins, which the new registers now
-  drive directly, so it needs the hold margin the result ring uses; that run
-  was not made. The traceback has not been laid out since its reads moved a
+  registers, routes clean but misses fast-corner hold by -77.3 ps, from a
+  write copy register to a macro's `wdata_in`. One clock leaf buffer drives
+  four macro clock pins, so that macro's clock arrives about 200 ps after
+  the register's, and with the macro's 50 ps hold time the repair after
+  global routing stopped at -120 ps (RSZ-0066). It needs a clock-tree or
+  hold-margin change for this unit and another layout, which was not run.
+  Its detailed route now peaks at 12.2 GB. The traceback has not been laid out since its reads moved a
   cycle ahead. The job queue's detailed route did not finish in either
   attempt (stopped at 9.0 GB, then killed by the kernel at 12.8 GB) and its
   RTL has changed since. The loop, the rate estimator, the group decision,
