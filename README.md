@@ -263,7 +263,7 @@ stays near 1 GB, while detailed routing needs 5 to 16 GB for units of 12,000
 to 28,000 cells. Its memory hardly depends on the router's thread count, as
 the table below shows for `dtq_out_ring`, whose detailed route was run three
 times from one global route with `NUM_CORES` set to 2, 4 and 8, while other
-builds ran beside it. The units of this session were laid out with 4
+builds ran beside it. The units laid out on commits 814f560 and d5bec9a used 4
 threads, except the `dtq_out_ring` row above.
 
 | Router threads | Detailed route wall time | Peak memory |
