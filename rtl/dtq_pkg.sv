@@ -211,6 +211,14 @@ package dtq_pkg;
     StatusLenError   = 4'd7
   } dtq_status_e;
 
+  // Joint Cb-Cr mode, numbered as the standard's TuCResMode
+  typedef enum logic [1:0] {
+    JointNone  = 2'd0,
+    JointMode1 = 2'd1,
+    JointMode2 = 2'd2,
+    JointMode3 = 2'd3
+  } dtq_joint_e;
+
   // Flat scaling list id (no list applied)
   localparam logic [4:0] ScalingFlat = 5'd31;
   localparam int unsigned NumScalingLists = 28;
@@ -219,6 +227,8 @@ package dtq_pkg;
   // Descriptor
   // ---------------------------------------------------------------------------
   typedef struct packed {
+    logic              csign;
+    logic [1:0]        joint;
     logic [SetIdW-1:0] table_set;
     logic              slice_start;
     logic [2:0]        method;
@@ -249,6 +259,8 @@ package dtq_pkg;
     logic [CgPosW:0] cgs_h;
     logic [4:0]      scaling_id;
     logic            bank;
+    dtq_joint_e      joint;
+    logic            csign;
   } dtq_job_hdr_t;
 
   // Flags the lane derives from a job header (dtq_job_flags)
@@ -291,6 +303,15 @@ package dtq_pkg;
     logic              any_sig;
     logic [CgIdxW-1:0] last_cg;
   } dtq_blk_info_t;
+
+  // Joint block summary: saturation flag and the sum of the orthogonal
+  // numerators over the coded region
+  localparam int unsigned OrthW = 44;
+
+  typedef struct packed {
+    logic             sat;
+    logic [OrthW-1:0] orth;
+  } dtq_blk_joint_t;
 
   // ---------------------------------------------------------------------------
   // Dispatch record to a lane slot
@@ -335,6 +356,8 @@ package dtq_pkg;
     logic [CgPosW:0]   cgs_w;
     logic [CgPosW:0]   cgs_h;
     logic [CoefW-1:0]  zero_thr;
+    dtq_joint_e        joint;
+    logic              csign;
     logic              drop;
   } dtq_blk_job_t;
 
@@ -350,6 +373,8 @@ package dtq_pkg;
     logic [RingAddrW-1:0] ring_base;
     logic [CgPosW:0]      cgs_w;
     logic [CgPosW:0]      cgs_h;
+    dtq_joint_e           joint;
+    dtq_blk_joint_t       joint_info;
   } dtq_job_out_t;
 
   // ---------------------------------------------------------------------------
@@ -523,16 +548,18 @@ package dtq_pkg;
   // Metric record (one beat of the metric stream)
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [AxisW-4-TagW-CountW-2*PosW-1-DistW-RateTotalW-JW-1:0] reserved;
-    logic [JW-1:0]                                               cost;
-    logic [RateTotalW-1:0]                                       rate;
-    logic [DistW-1:0]                                            distortion;
-    logic                                                        any_nonzero;
-    logic [PosW-1:0]                                             last_y;
-    logic [PosW-1:0]                                             last_x;
-    logic [CountW-1:0]                                           nonzero;
-    logic [3:0]                                                  status;
-    logic [TagW-1:0]                                             tag;
+    logic [AxisW-4-TagW-CountW-2*PosW-1-DistW-RateTotalW-JW-3-1:0] reserved;
+    logic                                                          sat;
+    logic [1:0]                                                    joint;
+    logic [JW-1:0]                                                 cost;
+    logic [RateTotalW-1:0]                                         rate;
+    logic [DistW-1:0]                                              distortion;
+    logic                                                          any_nonzero;
+    logic [PosW-1:0]                                               last_y;
+    logic [PosW-1:0]                                               last_x;
+    logic [CountW-1:0]                                             nonzero;
+    logic [3:0]                                                    status;
+    logic [TagW-1:0]                                               tag;
   } dtq_metric_t;
 
   // ---------------------------------------------------------------------------
@@ -564,6 +591,7 @@ package dtq_pkg;
   typedef struct packed {
     logic              ready;
     logic              loading;
+    logic              joint;
     logic [SetIdW-1:0] set_id;
   } dtq_bank_state_t;
 
@@ -573,6 +601,7 @@ package dtq_pkg;
     logic signed [4:0] cb_qp_offset;
     logic signed [4:0] cr_qp_offset;
     logic [6:0]        ts_min_qp;
+    logic signed [4:0] cbcr_qp_offset;
   } dtq_slice_params_t;
 
   // Rate-row broadcast from the loader to every rate RAM
