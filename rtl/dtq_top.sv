@@ -130,6 +130,7 @@ module dtq_top
   logic              [      JobIdW-1:0] blk_done_job;
   logic                                 blk_done_len_err;
   dtq_blk_info_t                        blk_done_info;
+  dtq_blk_joint_t                       blk_done_joint;
   logic                                 pages_freed_valid;
   logic              [  PageCountW-1:0] pages_freed_count;
   logic                                 cancel_free_valid;
@@ -186,6 +187,7 @@ module dtq_top
   logic                                 cqp_rd_comp;
   logic              [             6:0] cqp_rd_idx;
   logic signed       [             6:0] cqp_rd_data;
+  logic signed       [             6:0] cqp_rd_joint_data;
   logic                                 lam_rd_en;
   logic                                 lam_rd_bank;
   logic              [             6:0] lam_rd_idx;
@@ -256,6 +258,7 @@ module dtq_top
       .blk_done_job_i      (blk_done_job),
       .blk_done_len_err_i  (blk_done_len_err),
       .blk_done_info_i     (blk_done_info),
+      .blk_done_joint_i    (blk_done_joint),
       .pages_freed_valid_i (pages_freed_valid),
       .pages_freed_count_i (pages_freed_count),
       .cancel_free_valid_o (cancel_free_valid),
@@ -304,28 +307,29 @@ module dtq_top
   // QP and scaling unit
   // ---------------------------------------------------------------------------
   dtq_qp_scale u_qp_scale (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .req_valid_i   (qp_req_valid),
-      .req_job_i     (qp_req_job),
-      .req_desc_i    (qp_req_desc),
-      .req_bank_i    (qp_req_bank),
-      .resp_valid_o  (qp_resp_valid),
-      .resp_job_o    (qp_resp_job),
-      .resp_o        (qp_resp),
-      .dz_intra_i    (dz_intra),
-      .dz_inter_i    (dz_inter),
-      .slice_params_i(slice_params),
-      .cqp_rd_en_o   (cqp_rd_en),
-      .cqp_rd_bank_o (cqp_rd_bank),
-      .cqp_rd_comp_o (cqp_rd_comp),
-      .cqp_rd_idx_o  (cqp_rd_idx),
-      .cqp_rd_data_i (cqp_rd_data),
-      .lam_rd_en_o   (lam_rd_en),
-      .lam_rd_bank_o (lam_rd_bank),
-      .lam_rd_idx_o  (lam_rd_idx),
-      .lam_rd_data_i (lam_rd_data),
-      .sl_min_i      (sl_min)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .req_valid_i        (qp_req_valid),
+      .req_job_i          (qp_req_job),
+      .req_desc_i         (qp_req_desc),
+      .req_bank_i         (qp_req_bank),
+      .resp_valid_o       (qp_resp_valid),
+      .resp_job_o         (qp_resp_job),
+      .resp_o             (qp_resp),
+      .dz_intra_i         (dz_intra),
+      .dz_inter_i         (dz_inter),
+      .slice_params_i     (slice_params),
+      .cqp_rd_en_o        (cqp_rd_en),
+      .cqp_rd_bank_o      (cqp_rd_bank),
+      .cqp_rd_comp_o      (cqp_rd_comp),
+      .cqp_rd_idx_o       (cqp_rd_idx),
+      .cqp_rd_data_i      (cqp_rd_data),
+      .cqp_rd_joint_data_i(cqp_rd_joint_data),
+      .lam_rd_en_o        (lam_rd_en),
+      .lam_rd_bank_o      (lam_rd_bank),
+      .lam_rd_idx_o       (lam_rd_idx),
+      .lam_rd_data_i      (lam_rd_data),
+      .sl_min_i           (sl_min)
   );
 
   // ---------------------------------------------------------------------------
@@ -352,6 +356,7 @@ module dtq_top
       .blk_done_job_o     (blk_done_job),
       .blk_done_len_err_o (blk_done_len_err),
       .blk_done_info_o    (blk_done_info),
+      .blk_done_joint_o   (blk_done_joint),
       .pages_freed_valid_o(pages_freed_valid),
       .pages_freed_count_o(pages_freed_count),
       .cancel_free_valid_i(cancel_free_valid),
@@ -539,25 +544,26 @@ module dtq_top
   assign m_axi_rready_o = ld_rready && ports_open_q;
 
   dtq_table_store u_table_store (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .tbl_wr_valid_i(tbl_wr_valid),
-      .tbl_wr_i      (tbl_wr),
-      .cqp_rd_en_i   (cqp_rd_en),
-      .cqp_rd_bank_i (cqp_rd_bank),
-      .cqp_rd_comp_i (cqp_rd_comp),
-      .cqp_rd_idx_i  (cqp_rd_idx),
-      .cqp_rd_data_o (cqp_rd_data),
-      .lam_rd_en_i   (lam_rd_en),
-      .lam_rd_bank_i (lam_rd_bank),
-      .lam_rd_idx_i  (lam_rd_idx),
-      .lam_rd_data_o (lam_rd_data),
-      .sl_rd_en_i    (sl_rd_en),
-      .sl_rd_bank_i  (sl_rd_bank),
-      .sl_rd_id_i    (sl_rd_id),
-      .sl_rd_list_o  (sl_rd_list),
-      .sl_min_o      (sl_min),
-      .slice_params_o(slice_params)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .tbl_wr_valid_i     (tbl_wr_valid),
+      .tbl_wr_i           (tbl_wr),
+      .cqp_rd_en_i        (cqp_rd_en),
+      .cqp_rd_bank_i      (cqp_rd_bank),
+      .cqp_rd_comp_i      (cqp_rd_comp),
+      .cqp_rd_idx_i       (cqp_rd_idx),
+      .cqp_rd_data_o      (cqp_rd_data),
+      .cqp_rd_joint_data_o(cqp_rd_joint_data),
+      .lam_rd_en_i        (lam_rd_en),
+      .lam_rd_bank_i      (lam_rd_bank),
+      .lam_rd_idx_i       (lam_rd_idx),
+      .lam_rd_data_o      (lam_rd_data),
+      .sl_rd_en_i         (sl_rd_en),
+      .sl_rd_bank_i       (sl_rd_bank),
+      .sl_rd_id_i         (sl_rd_id),
+      .sl_rd_list_o       (sl_rd_list),
+      .sl_min_o           (sl_min),
+      .slice_params_o     (slice_params)
   );
 
   // ---------------------------------------------------------------------------
