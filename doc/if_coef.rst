@@ -72,12 +72,21 @@ sent in raster order, so beat k of the block (counting from 0) holds the CG at
 cg_x = k mod cgs_w and cg_y = k div cgs_w. A block has exactly cgs_w x cgs_h
 beats, from 1 (4x4) to 64 (32x32 and larger).
 
+The block of a joint job carries both chroma components of its coded region
+and has twice the beats, from 2 to 128. For each CG in raster order the Cb
+tile is sent and then the Cr tile, so beat 2t holds the Cb coefficients and
+beat 2t + 1 the Cr coefficients of the CG at raster index t. The writer holds
+each Cb beat until the Cr beat of the same CG arrives, forms the joint tile
+from the two (specification, section Joint Cb-Cr Blocks) and stores only the
+joint tile.
+
 Blocks
 ------
 
 A block starts with a beat that has TUSER high and ends with a beat that has
 TLAST high. A one-beat block has both on the same beat. Every beat of a block
-carries the job's tag in TID. The source sends one block per accepted
+carries the job's tag in TID. A joint block has TUSER on its first Cb beat
+and TLAST on its last Cr beat. The source sends one block per accepted
 descriptor, in descriptor order, including blocks of descriptors that complete
 with an error status or are cancelled.
 
@@ -87,7 +96,8 @@ job is waiting, the beat is held (TREADY low) until one is. The beat is then
 compared with the oldest waiting job:
 
 * If TID equals the job's tag, the block belongs to that job. The job leaves
-  the queue when its block ends.
+  the queue when its block ends. TID is compared on the first beat only, for
+  a joint block as for any other.
 * If TID differs, the block is dropped and ``tid_mismatch_o`` pulses for one
   cycle. The job stays first in the queue and waits for the next block.
 
@@ -105,12 +115,13 @@ Block Outcomes
 The outcome of every matched block is reported once, in block order, with
 ``blk_done_len_err`` and the block summary. ``blk_done_valid_o`` is high 4
 cycles after the cycle in which the block ends (the cycle of its last beat, or
-of the TUSER beat that closes it). The report goes to the job queue, and to
-every lane unless it carries a length error, so no lane ever requests the
-tiles of a block with a length error. The outcomes are listed below. N is
-cgs_w x cgs_h, beats are counted from 1, and a dropping job is one that the
-job queue announced with its drop flag set or that received a cancel-free
-before its block ended.
+of the TUSER beat that closes it), for joint blocks as for the others. The
+report goes to the job queue, and to every lane unless it carries a length
+error, so no lane ever requests the tiles of a block with a length error. The
+outcomes are listed below. L is the block's length in beats, cgs_w x cgs_h
+for an ordinary job and 2 x cgs_w x cgs_h for a joint job. Beats are counted
+from 1, and a dropping job is one that the job queue announced with its drop
+flag set or that received a cancel-free before its block ended.
 
 .. list-table:: Block outcomes
    :header-rows: 1
@@ -120,16 +131,16 @@ before its block ended.
      - Block ends at
      - Length error
      - Pages
-   * - N beats, TLAST on beat N
-     - beat N
+   * - L beats, TLAST on beat L
+     - beat L
      - no
      - kept for the lane
-   * - TLAST on beat k < N (short block)
+   * - TLAST on beat k < L (short block)
      - beat k
      - yes
      - returned
-   * - No TLAST on beat N (long block)
-     - beat N
+   * - No TLAST on beat L (long block)
+     - beat L
      - yes
      - returned
    * - TUSER high on a later beat before TLAST
@@ -149,11 +160,21 @@ against the next waiting job. Each length error pulses ``len_error_o`` for
 one cycle. Blocks of dropping jobs are consumed without a length check and
 without taking pages.
 
+In a joint block the odd beats are Cb beats. A block that ends on a Cb beat,
+by TLAST on an odd beat k < L or by a TUSER beat that follows a Cb beat, is a
+short block and a length error. The held Cb beat and any joint tile still
+being formed belong to their block alone. They are discarded whenever the
+block ends, whatever its outcome, and never pair with a beat of another
+block. Every per-block value (``max_mag``, ``any_sig``, ``last_cg``, the
+orthogonal total and the saturation flag) starts again at the first beat of
+each block.
+
 Reset and Resynchronization
 ---------------------------
 
 After a reset the writer discards every beat until one with TUSER high, so
 the rest of a block that was cut by the reset is never taken as a new block.
+A held Cb beat and a joint tile in flight are lost with the reset.
 The same rule holds between blocks, so the rest of a dropped block is
 discarded as well. A reset empties the job queue, returns every page, clears
 the block summary and returns every reader to idle. Tile records in flight
@@ -172,6 +193,9 @@ The writer accepts one beat per cycle whenever the beat can be placed.
 * a beat with TUSER high arrives and no job is waiting;
 * a beat with TUSER high arrives inside a matched block, for the one cycle in
   which that block is ended.
+
+Joint blocks add no case, and their beats are taken at one per cycle like
+any other.
 
 The job queue admits a job only when the buffer holds enough free pages for
 its whole block, so a page is always free when the writer needs one. Should a
@@ -210,11 +234,36 @@ inside a diagonal. Beside each tile the writer stores the tile's sum of
 squares, the sum of c^2 over its 16 coefficients (35 bits, exact). Outcomes
 other than the first row of the table above report a zero summary.
 
+For a joint block every value above, the sums of squares included, is formed
+from the stored joint coefficients c' and not from the Cb or Cr input. The
+writer also reports the block's joint summary (``dtq_blk_joint_t``) on
+``blk_done_joint_o``, valid with ``blk_done_valid_o``. Its fields are listed
+below. Both are zero for an ordinary block, and for a joint block with any
+outcome other than the first row of the table of section Block Outcomes.
+
+.. list-table:: Joint summary fields
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Field
+     - Width
+     - Value
+   * - ``sat``
+     - 1
+     - High if the joint coefficient was clipped to 16 bits at some position
+       of the coded region
+   * - ``orth``
+     - 44 (``OrthW``)
+     - The orthogonal total, the exact sum of the orthogonal numerator u^2
+       of the specification over every position of the coded region
+
 Page Credits
 ------------
 
 The buffer holds 64 pages of 16 tiles. A job that is announced without the
-drop flag needs ceil(N/16) pages, from 1 to 4, and the job queue counts them
+drop flag needs ceil(N/16) pages, from 1 to 4, with N = cgs_w x cgs_h the
+tiles of its coded region (a joint job stores N tiles from its 2N beats),
+and the job queue counts them
 as taken when it admits the job. The buffer returns exactly that many credits
 for every such job through ``pages_freed_valid_o`` and
 ``pages_freed_count_o``, which give the credits returned in each cycle:
@@ -291,7 +340,9 @@ beat). When a reader accepts a request for a dense block (``any_sig`` high,
 ``last_cg`` = N-1, no transform skip) whose top tile is still held, or for a
 transform-skip block that is not empty whose first tile is still held, it
 presents that tile in the next cycle without an SRAM read, and reads the
-remaining tiles from the SRAM. A lane slot that takes the report in cycle r
+remaining tiles from the SRAM. For a joint block the held tiles are joint
+tiles, and its last input beat is its last Cr beat, from which the cycle
+counts below are taken. A lane slot that takes the report in cycle r
 sends its request in cycle r+1, so with the slot idle the block's first
 tile is presented 6 cycles after its last input beat, and its first loop
 position issues at most 8 cycles after that beat. Each register holds the

@@ -72,10 +72,10 @@ ready are single-cycle pulses unless stated otherwise.
      - in
      - 1, ``JobIdW``
      - First beat of the job's block taken by the coefficient writer
-   * - ``blk_done_valid_i``, ``blk_done_job_i``, ``blk_done_len_err_i``, ``blk_done_info_i``
+   * - ``blk_done_valid_i``, ``blk_done_job_i``, ``blk_done_len_err_i``, ``blk_done_info_i``, ``blk_done_joint_i``
      - in
-     - 1, ``JobIdW``, 1, ``dtq_blk_info_t``
-     - Block consumed through TLAST, with its summary
+     - 1, ``JobIdW``, 1, ``dtq_blk_info_t``, ``dtq_blk_joint_t``
+     - Block consumed through TLAST, with its summary and its joint summary
    * - ``pages_freed_valid_i``, ``pages_freed_count_i``
      - in
      - 1, ``PageCountW``
@@ -164,48 +164,56 @@ Descriptor
 ----------
 
 A descriptor is one transfer of ``dtq_desc_t`` on the descriptor port. Its
-fields and their legal values are given below. A field outside its legal
-values does not stall the port. The descriptor is admitted as an error job
-(section Validation and Status Codes).
+fields, their bits in ``desc_i`` and their legal values are given below. A
+field outside its legal values does not stall the port. The descriptor is
+admitted as an error job (section Validation and Status Codes).
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 8 74
+   :widths: 18 12 70
 
    * - Field
      - Bits
      - Legal values
    * - ``tag``
-     - 8
+     - 7:0
      - Any value. It must differ from the tag of every job in flight
        (see below).
    * - ``log2w``, ``log2h``
-     - 3 each
+     - 10:8, 13:11
      - 2 to 6 (width and height 4 to 64)
    * - ``comp``
-     - 2
+     - 15:14
      - 0 luma, 1 Cb, 2 Cr. The value 3 is reserved.
    * - ``qp``
-     - 7, signed
+     - 22:16, signed
      - -6(B-8) to 63, with B the bit depth of the slice parameters of the bank the job binds to
    * - ``intra``
-     - 1
+     - 23
      - 0 inter, 1 intra
    * - ``ts``
-     - 1
+     - 24
      - 1 for transform skip. Width and height must then be at most 32.
    * - ``scaling_id``
-     - 5
+     - 29:25
      - 0 to 27 a scaling list, 31 flat. The values 28 to 30 are reserved.
    * - ``method``
-     - 3
+     - 32:30
      - 0 DZ, 1 RDOQ, 2 SDH, 3 DQ. The values 4 to 7 are reserved.
    * - ``slice_start``
-     - 1
+     - 33
      - 1 on the first descriptor of a slice
    * - ``table_set``
-     - 4
+     - 37:34
      - Id of the table set the job uses
+   * - ``joint``
+     - 39:38
+     - 0 for an ordinary job, or the joint Cb-Cr mode 1, 2 or 3
+       (``dtq_joint_e``). Mode 1 or 2 needs ``comp`` 1, mode 3 needs
+       ``comp`` 2, and an inter job allows mode 2 only.
+   * - ``csign``
+     - 40
+     - CSign of a joint job: 0 for +1, 1 for -1. Ignored when ``joint`` is 0.
 
 A tag may be used again once at least 31 other descriptors have been accepted
 after the one that used it. Every admitted descriptor takes a ring entry, and
@@ -219,6 +227,15 @@ coded region is min(W,32) by min(H,32). It is ``cgs_w`` = min(W,32)/4 by
 ``cgs_h`` = min(H,32)/4 coefficient groups, and a valid job reserves
 ceil(``cgs_w`` x ``cgs_h`` / 16) pages of the coefficient buffer (1 page up to
 16 groups, 2 for 32, 4 for 64).
+
+A joint job quantizes the one residual that codes both chroma components of
+a block (specification, section Joint Cb-Cr Blocks). It names the component
+that codes the residual, Cb for modes 1 and 2 and Cr for mode 3, and its
+block carries the Cb and the Cr coefficients (section Coefficient Port).
+``csign`` is the picture's CSign, which mode decision supplies with every
+joint job. A joint job takes the pages, the result-ring space and the output
+beats of its size, because the writer stores the joint block as
+``cgs_w`` x ``cgs_h`` tiles.
 
 Validation and Status Codes
 ---------------------------
@@ -247,7 +264,8 @@ that fails gives the job its status. A job that passes every check has status
    * - 3
      - ``StatusFieldError``
      - 4
-     - ``comp`` = 3, ``method`` above 3, or ``scaling_id`` 28 to 30
+     - ``comp`` = 3, ``method`` above 3, ``scaling_id`` 28 to 30, or a joint
+       job that breaks a joint rule (below)
    * - 4
      - ``StatusQpError``
      - 3
@@ -256,6 +274,20 @@ that fails gives the job its status. A job that passes every check has status
      - ``StatusDupTag``
      - 5
      - ``tag`` equals the tag of a job in the ring, whatever that job's status
+
+A joint job (``joint`` not 0) breaks a joint rule, and is a field error,
+when any of the following holds:
+
+* ``joint`` is 1 or 2 and ``comp`` is not 1, or ``joint`` is 3 and ``comp``
+  is not 2, which includes every joint luma job;
+* ``joint`` is 1 or 3 and ``intra`` is 0;
+* the bound bank has no CbCr table (``joint`` of its ``dtq_bank_state_t``
+  is 0).
+
+The bound bank is the bank that the descriptor binds to in its admission
+cycle, after the swap of a slice start, as for the QP check. A job with
+``joint`` 0 is never checked against these rules, whatever ``csign`` holds.
+A joint job that passes every check is a ``StatusOk`` job like any other.
 
 Two more codes arise later in a job's life. ``StatusCancelled`` (1) is set by
 an honoured cancel (section Cancels). ``StatusLenError`` (7) is set when the
@@ -306,7 +338,9 @@ reservation. It must return exactly that number of pages, once, through
 (after the reader's last tile, after a length error or on ``cancel_free``).
 
 In the cycle after admission the queue issues ``qp_req_valid_o`` with the job
-id, the descriptor and the bound bank. Error jobs make no request.
+id, the descriptor and the bound bank. Error jobs make no request. The
+descriptor carries ``joint`` and ``csign``, and the QP unit copies both into
+the header of its response.
 
 Block Announcement and Parameters
 ---------------------------------
@@ -321,7 +355,11 @@ admission, and ``zero_thr`` is then zero. A job that is cancelled before its
 announcement is announced with ``drop`` set, but only after its parameter
 response, so that no response can arrive for an entry that has been reused.
 A job announced with ``drop`` clear stays so, and a later cancel reaches the
-writer through ``cancel_free`` instead.
+writer through ``cancel_free`` instead. ``blk_job_o.joint`` and
+``blk_job_o.csign`` come from the header of the job's parameter response and
+tell the writer to expect a joint block. An error job is announced with both
+zero. A dropping job's block is consumed to TLAST whatever the two fields
+hold.
 
 ``blk_start_valid_i`` pulses with ``blk_start_job_i`` once for every block
 that the writer matches to a job, after it takes the block's first beat and
@@ -331,7 +369,8 @@ makes a ``StatusOk`` job ready for dispatch.
 ``blk_done_valid_i`` reports the blocks in announcement order, and
 ``blk_done_job_i`` must name the oldest announced job whose block has not been
 reported. The queue marks the job's block consumed and stores
-``blk_done_info_i`` for dispatch. With ``blk_done_len_err_i`` set, a job with
+``blk_done_info_i`` for dispatch and ``blk_done_joint_i`` (the saturation flag
+``sat`` and the orthogonal total ``orth``) for the output unit. With ``blk_done_len_err_i`` set, a job with
 ``StatusOk`` becomes ``StatusLenError``. It is not dispatched if it has not
 been chosen, and is abandoned if it has (section Dispatch).
 
@@ -545,8 +584,12 @@ count has dropped. A job is in flight, for the duplicate-tag check, up to and
 including the cycle of its retirement. One job retires per cycle at most.
 
 ``job_info_o[job]`` holds ``valid``, ``tag``, ``status``, ``dispatched``,
-``lane``, ``ring_base``, ``cgs_w`` and ``cgs_h``. Entries that are not valid
-show zeros. ``head_o`` is the oldest job and ``tail_o`` is the next id to
+``lane``, ``ring_base``, ``cgs_w``, ``cgs_h``, ``joint`` and ``joint_info``.
+``joint`` is the job's mode from its descriptor, and ``joint_info`` is the
+``blk_done_joint_i`` value of its block report, valid from the cycle after
+the report. Entries that are not valid show zeros. For a job whose status is
+not ``StatusOk`` the two joint fields may hold any value, because the output
+unit reports them as zero. ``head_o`` is the oldest job and ``tail_o`` is the next id to
 allocate. The ring is empty when ``job_info_o[head_o].valid`` is low and full
 when ``job_info_o[tail_o].valid`` is high.
 
@@ -577,6 +620,12 @@ cancelled or length-error jobs keep their count until they retire.
 A LOAD must target the bank that is not active. In the cycle ``swap_o`` is
 high that is the bank being left, ``active_bank_o``. In any other cycle it is
 the bank other than ``active_bank_o``.
+
+The ``joint`` bit of a bank's state is set when its ready set holds a CbCr
+QP table. The joint check reads the bit of the bound bank in the admission
+cycle. A swap changes nothing for the jobs already in flight, joint jobs
+included: each keeps the bank it bound to, and its parameters were derived
+from that bank's tables at its request.
 
 Reset
 -----
@@ -675,8 +724,17 @@ given below.
    * - Page return and admission in one cycle
      - Both apply. The admission uses the credits of the cycle before.
    * - Descriptor admitted in the cycle after a slice start that swapped
-     - It binds to the bank the slice start made active, and its table and
-       QP checks use that bank.
+     - It binds to the bank the slice start made active, and its table, QP
+       and joint checks use that bank.
+   * - Slice start that swaps to a bank without the CbCr table while joint
+       jobs of the old bank are in flight
+     - The joint jobs in flight keep the old bank and complete normally.
+       Every later joint descriptor that binds to the new bank is a
+       ``StatusFieldError``, the slice start included.
+   * - Joint job whose block ends on a Cb beat (TLAST on it, or a TUSER beat
+       after it)
+     - A length error, as for any short block. The writer discards the held
+       Cb beat, and the next block starts with no state of it.
    * - Two jobs chosen for one lane in consecutive cycles
      - The second sees the first's tiles taken off F and gets the ring base
        after them, although ``ring_free_i`` does not show the first yet.

@@ -53,6 +53,12 @@ and cg_y = k div cgs_w. TID is the job's tag on every beat, and TLAST is high
 on beat cgs_w x cgs_h - 1 only. Coefficients outside the coded region of a 64
 by N or N by 64 block are zero by definition and are never sent.
 
+A joint job sends one block on each tile stream, of cgs_w x cgs_h beats like
+any job of its size: the joint levels, and the joint reconstruction at the
+job's step QP. The inverse transform derives the Cb and Cr residuals from
+the joint residual by the job's mode and CSign, as the standard's decoder
+does.
+
 The beats of one job follow the beats of the job issued before it, on each
 stream. The two tile streams carry the same CGs in the same order but are not
 aligned with each other. A sink may take the whole reconstruction of a job
@@ -91,18 +97,25 @@ Bits         Field     Content
 81:34        dist      D, unsigned integer
 113:82       rate      R in bits, unsigned with 8 fraction bits
 177:114      cost      J, unsigned with 8 fraction bits
-255:178      reserved  Zero
+179:178      joint     Joint Cb-Cr mode of the job, 0 for an ordinary job
+180          sat       A joint coefficient of the block was clipped to 16 bits
+255:181      reserved  Zero
 ============ ========= ======================================================
 
 The last significant coefficient is the last nonzero level in forward scan
-order (section Scan and Processing Order of the specification). For a job
-whose levels are all zero, last_x and last_y are zero. D, R and J are defined in the specification, section Accounting.
+order (section Scan Orders of the specification). For a job
+whose levels are all zero, last_x and last_y are zero. D, R and J are defined
+in the specification, section Accounting. D of a joint job covers both chroma
+components, and D of a job with sat set is a lower bound on their error
+(section Distortion of the specification), so mode decision should not
+compare it as exact.
 
 Status Codes
 ~~~~~~~~~~~~
 
 The status codes are listed below. Only status OK carries a nonzero D, R, J,
-count or position. Every other status reports all of them as zero.
+count, position, joint or sat. Every other status reports all of them as
+zero.
 
 ===== =============== ======================================================
 Code  Name            Meaning
@@ -111,7 +124,7 @@ Code  Name            Meaning
 1     CANCELLED       Abandoned by a cancel before any output was offered
 2     SIZE_ERROR      Block size outside the supported range
 3     QP_ERROR        QP outside -6(B-8) to 63
-4     FIELD_ERROR     Reserved component, method or scaling-list id
+4     FIELD_ERROR     Reserved component, method or scaling-list id, or a joint mode not allowed
 5     DUP_TAG         Tag equal to the tag of a job in flight
 6     TABLE_ERROR     No table bank ready, or a set that is not active
 7     LEN_ERROR       Coefficient block of the wrong length

@@ -80,9 +80,11 @@ VERSION          23:16  IMAGE_VERSION    RO     0x01        Table image format v
 CTRL             0      COUNTER_CLEAR    W1S    0           Writing 1 clears every event counter
 STATUS           0      BANK0_READY      RO     0           Bank 0 holds a ready set
 STATUS           1      BANK0_LOADING    RO     0           Bank 0 is the target of a LOAD in progress
+STATUS           2      BANK0_JOINT      RO     0           Bank 0 holds a ready set with the CbCr table
 STATUS           7:4    BANK0_SET_ID     RO     0           Set id of bank 0 (valid when ready or loading)
 STATUS           8      BANK1_READY      RO     0           Bank 1 holds a ready set
 STATUS           9      BANK1_LOADING    RO     0           Bank 1 is the target of a LOAD in progress
+STATUS           10     BANK1_JOINT      RO     0           Bank 1 holds a ready set with the CbCr table
 STATUS           15:12  BANK1_SET_ID     RO     0           Set id of bank 1 (valid when ready or loading)
 STATUS           16     ACTIVE_BANK      RO     0           Bank used by jobs without slice start
 STATUS           17     LOAD_BUSY        RO     0           A LOAD is in progress
@@ -104,8 +106,8 @@ LOAD_CMD         31     START            W1S    0           Writing 1 issues a L
 DZ_OFFSET        8:0    INTRA            RW     171         Dead-zone offset of intra jobs, in 1/512
 DZ_OFFSET        24:16  INTER            RW     85          Dead-zone offset of inter jobs, in 1/512
 IMAGE_INFO       15:0   RATE_ROW_BITS    RO     RateRowW    Bits per rate row
-IMAGE_INFO       23:16  RATE_ROW_BEATS   RO     see 5.7     16-byte beats per rate row
-IMAGE_INFO       31:24  MAX_RATE_ROWS    RO     see 5.7     Largest rate-row count of an image
+IMAGE_INFO       23:16  RATE_ROW_BEATS   RO     see Tables  16-byte beats per rate row
+IMAGE_INFO       31:24  MAX_RATE_ROWS    RO     see Tables  Largest rate-row count of an image
 CNT_*            31:0   COUNT            RO/WC  0           Event count, wraps at 2^32
 ================ ====== ================ ====== =========== ====================================================
 
@@ -173,8 +175,15 @@ Banks
 ~~~~~
 
 There are two table banks. Each holds the tables of one image and a state:
-invalid, loading or ready, with the image's 4-bit set id. After reset both
-banks are invalid and bank 0 is active. The active bank is changed only by
+invalid, loading or ready, with the image's 4-bit set id and a joint bit.
+After reset both banks are invalid and bank 0 is active. The joint bit
+(``joint`` of ``dtq_bank_state_t``, STATUS.BANKn_JOINT) is set when a LOAD
+of the bank succeeds with a CbCr table (CHROMA_BEATS 15) and cleared when one
+succeeds without it (CHROMA_BEATS 10). It is cleared with the ready state
+when a LOAD of the bank is accepted or fails, so it is never set on a bank
+that is not ready. Joint jobs are allowed only on a bank with the bit set
+(section Validation and Status Codes of the job port). The active bank is
+changed only by
 the job queue, at a slice start that names the ready set in the other bank.
 
 LOAD Acceptance
@@ -237,23 +246,27 @@ Image Layout
 A table image is a sequence of 16-byte beats of little-endian 32-bit words.
 Word k of a beat occupies bits 32k+31 to 32k of the beat and bytes 4k to
 4k+3 of it. The sections follow one another in the order below, with lengths
-in beats.
+in beats. C is the chroma section's length, CHROMA_BEATS of the header,
+which is 10 for an image with the Cb and Cr tables and 15 for one that also
+holds the CbCr table. Every section after the chroma tables starts five
+beats later in an image with the CbCr table.
 
-======= ============================= ============= =================================
-Beats   Section                       Length        Content
-======= ============================= ============= =================================
-0-1     Header                        2             Section 5.5
-2       Slice parameters              1             Section 5.6
-3-40    Lambda table                  38            76 entries of 8 bytes
-41-50   Chroma QP tables              10            Cb in beats 41-45, Cr in 46-50
-51-162  Scaling list weights          112           28 lists of 4 beats
-163-164 Scaling list DC values        2             One byte per list
-165-166 Scaling list smallest weights 2             One byte per list
-167-    Rate rows                     N x RB        N rows of RB beats
-======= ============================= ============= =================================
+=============== ============================= ============= =====================================
+Beats           Section                       Length        Content
+=============== ============================= ============= =====================================
+0-1             Header                        2             Section Header
+2               Slice parameters              1             Section Slice Parameters
+3-40            Lambda table                  38            76 entries of 8 bytes
+41-(40+C)       Chroma QP tables              C             Cb in beats 41-45, Cr in 46-50, CbCr in 51-55 when C is 15
+(41+C)-(152+C)  Scaling list weights          112           28 lists of 4 beats
+(153+C)-(154+C) Scaling list DC values        2             One byte per list
+(155+C)-(156+C) Scaling list smallest weights 2             One byte per list
+157+C-          Rate rows                     N x RB        N rows of RB beats
+=============== ============================= ============= =====================================
 
-The image length is therefore 16 x (167 + N x RB) bytes, with N the rate-row
-count of the header and RB the beats per rate row.
+The image length is therefore 16 x (157 + C + N x RB) bytes, with N the
+rate-row count of the header and RB the beats per rate row. VERSION is 1 for
+both chroma lengths.
 
 Header
 ~~~~~~
@@ -271,7 +284,7 @@ Word Bits   Field                Required value
 3    31:16  RATE_ROW_BEATS       RATE_ROW_BEATS of IMAGE_INFO
 4    31:0   PARAMS_BEATS         1
 5    31:0   LAMBDA_BEATS         38
-6    31:0   CHROMA_BEATS         10
+6    31:0   CHROMA_BEATS         10 or 15
 7    31:0   SCALING_BEATS        116
 ==== ====== ==================== ======================================================
 
@@ -289,7 +302,12 @@ Word Bits   Field            Range
 1    4:0    CB_QP_OFFSET     signed, two's complement
 2    4:0    CR_QP_OFFSET     signed, two's complement
 3    6:0    TS_MIN_QP        unsigned
+4    4:0    CBCR_QP_OFFSET   signed, two's complement
 ==== ====== ================ ===========================================
+
+CBCR_QP_OFFSET is the joint Cb-Cr QP offset of the slice (the PPS offset plus
+the slice offset). The bank stores it as ``cbcr_qp_offset`` of its slice
+parameters whatever C is, and only joint jobs use it.
 
 Tables
 ~~~~~~
@@ -299,23 +317,28 @@ a 64-bit little-endian value, with inv_kappa in bits 31:0 and kappa in bits
 63:32, both unsigned U8.24. Beat 3 + j therefore holds entries 2j and 2j+1.
 
 Chroma QP table entries are one byte each. Entry i of the Cb table is byte i
-of the section and entry i of the Cr table is byte 80 + i, for i from 0 to
-75. Bytes 76 to 79 and 156 to 159 are ignored. An entry is a signed 7-bit
-value in bits 6:0 of its byte, and bit 7 is ignored. Entry i is the chroma QP
-for qPi + QpBdOffset = i.
+of the section, entry i of the Cr table is byte 80 + i and, when C is 15,
+entry i of the CbCr table is byte 160 + i, for i from 0 to 75. Bytes 76 to
+79, 156 to 159 and 236 to 239 are ignored. An entry is a signed 7-bit value
+in bits 6:0 of its byte, and bit 7 is ignored. Entry i is the chroma QP for
+qPi + QpBdOffset = i. The loader writes beats 0 to 4 of the section into the
+Cb table, 5 to 9 into the Cr table and 10 to 14 into the CbCr table of the
+target bank (``tbl_wr_o`` with the chroma section and the beat index from
+the start of the section).
 
-Scaling list s (0 to 27) occupies beats 51 + 4s to 54 + 4s, one byte per
-weight in row-major order of an 8x8 grid, so weight (x, y) is byte 8y + x of
-the list. A 4x4 or 2x2 list uses the top-left of the grid, and the other
-bytes are stored and read with the list but never used. The DC value of list s is byte s of beats
-163 and 164 (bytes 28 to 31 are ignored), and its smallest weight is byte s of
-beats 165 and 166. The smallest weight is the smallest weight the list can
+Scaling list s (0 to 27) occupies beats 41 + C + 4s to 44 + C + 4s, one byte
+per weight in row-major order of an 8x8 grid, so weight (x, y) is byte 8y + x
+of the list. A 4x4 or 2x2 list uses the top-left of the grid, and the other
+bytes are stored and read with the list but never used. The DC value of list
+s is byte s of beats 153 + C and 154 + C (bytes 28 to 31 are ignored), and
+its smallest weight is byte s of beats 155 + C and 156 + C. The smallest
+weight is the smallest weight the list can
 apply to any position of any block, DC included where the DC value is used.
 The loader stores it as given and does not check it.
 
 A rate row is RateRowW bits (IMAGE_INFO.RATE_ROW_BITS), padded with zeros to
 RB = ceil(RateRowW / 128) beats. Bit k of row r is bit k mod 128 of beat
-167 + r x RB + floor(k / 128). Row r is written to row r of the target bank
+157 + C + r x RB + floor(k / 128). Row r is written to row r of the target bank
 in every rate RAM. The contents of a row are defined with the rate model.
 MAX_RATE_ROWS is 2^RateRowAddrW. With the package values RateRowW = 864 and
 RateRowAddrW = 6, RB is 7 and MAX_RATE_ROWS is 64.
@@ -327,12 +350,15 @@ A LOAD command is rejected with BAD_COMMAND when any of the following holds:
 
 * the address is not a multiple of 16;
 * the length is not a multiple of 16;
-* the length is below 32 bytes or above 16 x (167 + MAX_RATE_ROWS x RB) bytes.
+* the length is below 32 bytes or above 16 x (172 + MAX_RATE_ROWS x RB) bytes,
+  the length of the largest image with the CbCr table.
 
 An image is malformed, with result MALFORMED, when any of the following holds:
 
-* a header word differs from its required value in section Header;
-* IMAGE_BYTES differs from 16 x (167 + RATE_ROWS x RATE_ROW_BEATS);
+* a header word differs from its required value in section Header, so a
+  CHROMA_BEATS other than 10 or 15 is malformed;
+* IMAGE_BYTES differs from 16 x (157 + CHROMA_BEATS + RATE_ROWS x
+  RATE_ROW_BEATS);
 * BIT_DEPTH is outside 8 to 10.
 
 The loader checks the header as its beats arrive and stops the fetch at the
@@ -365,6 +391,7 @@ Slice start naming the set the target bank held ready      Waits, because accept
 Jobs in flight on the target bank at acceptance            They finish on the old contents, and the fetch starts after them
 LOAD that fails                                            The bank is invalid, and slice starts naming its set keep waiting
 LOAD of the set id held by the active bank                 Accepted. A slice start naming the id keeps the active bank
+Slice start that swaps to a set without the CbCr table     Swaps as usual. Joint jobs in flight keep the old bank, and joint descriptors bound to the new one are field errors
 Second LOAD while one is in progress                       Refused, with LOAD_REFUSED, and the first LOAD is not affected
 ========================================================== ==========================================================================
 
@@ -451,7 +478,8 @@ cqp_rd_en_i            in    1                                        Chroma QP 
 cqp_rd_bank_i          in    1                                        Bank
 cqp_rd_comp_i          in    1                                        0 Cb, 1 Cr
 cqp_rd_idx_i           in    7                                        Entry, 0 to 75
-cqp_rd_data_o          out   signed 7                                 Entry
+cqp_rd_data_o          out   signed 7                                 Entry of the Cb or Cr table
+cqp_rd_joint_data_o    out   signed 7                                 Entry of the CbCr table at the same index
 lam_rd_en_i            in    1                                        Lambda read
 lam_rd_bank_i          in    1                                        Bank
 lam_rd_idx_i           in    7                                        Entry, 0 to 75
@@ -464,5 +492,9 @@ sl_min_o               out   NumBanks x NumScalingLists     x 8           Smalle
 slice_params_o         out   NumBanks x dtq_slice_params_t            Slice parameters
 ====================== ===== ======================================== ==========================================
 
-A read with an index outside its range returns an undefined value. A read of
-a bank that is being loaded returns an undefined value.
+A chroma QP read returns both entries of its index in the same cycle, so
+the QP unit gets the component's entry and the CbCr entry from one read. On
+a bank without the CbCr table ``cqp_rd_joint_data_o`` is undefined, which is
+harmless because a joint job bound to such a bank is a field error. A read
+with an index outside its range returns an undefined value. A read of a bank
+that is being loaded returns an undefined value.

@@ -49,7 +49,7 @@ in bits. The packed types are defined in ``dtq_pkg``.
      - Descriptor handshake
    * - ``desc_i``
      - in
-     - 38
+     - 41
      - Descriptor, ``dtq_desc_t`` (section Job port)
    * - ``cancel_valid_i``, ``cancel_ready_o``
      - in, out
@@ -135,7 +135,8 @@ in reset. ``irq_o`` is low.
 A source that was part-way through a block when the reset arrived may go on
 sending the rest of it. The coefficient writer discards every beat until one
 with TUSER high, so the tail of an old block is never taken as a new block
-(section Coefficient port). Mode decision must not rely on descriptors or
+(section Coefficient port). A Cb beat that the writer held for a joint block
+is lost with the reset. Mode decision must not rely on descriptors or
 cancels accepted before the reset: they are gone, and each tag may be used
 again.
 
