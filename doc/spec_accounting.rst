@@ -8,7 +8,8 @@ on the metric stream. The decisions of the trellis use estimates in the cost
 domain, and the reported figures do not. D is summed by the dequantizer from
 the final reconstruction, and R is recomputed from the final levels by
 the rate accountant of the lane that quantized the job. J is formed from D, R
-and the job's lambda on the way to the metric stream.
+and the job's lambda on the way to the metric stream. The output unit applies
+the joint weight and the orthogonal total to D of a joint job before J.
 
 Distortion
 ----------
@@ -19,6 +20,33 @@ reconstruction stream. Coefficients of CGs above the last possible CG are
 reconstructed as zero and contribute c^2, which the CG reader takes from the
 sums of squares stored at input. D is an exact unsigned integer. Its largest
 value, 1024 x 65535^2, is below 2^42, so the 48-bit field never saturates.
+
+For a joint job the lane forms the same sum, called E here, on the joint
+block: the sum of (c' - r)^2 over the coded region, with c' the stored joint
+coefficient and r the joint reconstruction, including the sums of squares
+of the joint tiles above the last possible CG. E is exact and below 2^42.
+The output unit applies the joint weight to E and adds the block's
+orthogonal total ``orth`` (section Joint Coefficients), exactly and with a
+single floor at the end:
+
+* mode 2: D = 2E + floor(orth / 2);
+* modes 1 and 3: D = floor((25E + 4 orth) / 20).
+
+The weight applies to the energy of the tiles above the last possible CG as
+to every other term of E. D of a joint job is below 2^44, so the 48-bit field
+never saturates. The output unit divides by 5 with a multiplication by a
+constant, in stages that delay D of a joint job by a few cycles before J.
+
+When no joint coefficient of the block needs rounding or clipping, D is the
+squared error of Cb and Cr together in the transform domain, floored,
+because wj (t/k - r)^2 + u^2 / k is the two components' error at each
+position. A block with ``sat`` set follows the same formula. At a clipped
+position the reconstruction never lies beyond the clipped coefficient,
+because reconstructions are clipped to the same 16-bit range, so the
+position's term is below its true error. Apart from the rounding of c to an
+integer, D of a block with ``sat`` set is therefore a lower bound on the two
+components' error, and the metric beat carries the flag so that mode
+decision can drop or discount the candidate.
 
 Rate
 ----
@@ -83,7 +111,9 @@ as
 
 computed on unsigned integers, with the product kept to its full 80 bits
 before the shift and the sum truncated to 64 bits. J has 8 fraction bits, like
-R.
+R. For a joint job D is the joint D above, and lambda is the lambda of its
+lambda QP (section QP Derivation), the lambda of Qp'Cb in modes 1 and 2 and
+of Qp'Cr in mode 3.
 
 Report by Status
 ----------------
@@ -102,7 +132,8 @@ shows. Status codes are those of section Metric Record.
    * - OK
      - cgs_w x cgs_h tiles
      - cgs_w x cgs_h tiles
-     - tag, status 0, D, R, J, nonzero count, last position
+     - tag, status 0, D, R, J, nonzero count, last position, joint mode and
+       ``sat``
    * - CANCELLED
      - nothing
      - nothing

@@ -68,12 +68,13 @@ Distortion), a weight of 0 is used as 1.
 QP Derivation
 -------------
 
-The bit depth ``B``, the chroma QP offsets and the transform-skip minimum
-QP come from the slice parameters of the job's bank. ``QpBdOffset = 6 * (B -
-8)``. The descriptor's ``qp`` is the luma QP of the quantization group, and
-the job queue has already checked it against ``-QpBdOffset..63``.
+The bit depth ``B``, the chroma QP offsets (Cb, Cr and CbCr) and the
+transform-skip minimum QP come from the slice parameters of the job's bank.
+``QpBdOffset = 6 * (B - 8)``. The descriptor's ``qp`` is the luma QP of the
+quantization group, and the job queue has already checked it against
+``-QpBdOffset..63``.
 
-The quantization parameter ``qP`` is derived as follows.
+The quantization parameter ``qP`` of an ordinary job is derived as follows.
 
 * Luma: ``qP = qp + QpBdOffset``.
 * Chroma: ``qPi = Clip3(-QpBdOffset, 63, qp)``, then ``qPc`` is entry
@@ -83,13 +84,60 @@ The quantization parameter ``qP`` is derived as follows.
   Cb or Cr offset.
 * Transform skip, after either of the above: ``qP = Max(qP, ts_min_qp)``.
 
-``qP`` lies in 0..75 and indexes the lambda table. The QP unit answers each
+A joint job has two QPs. The step QP ``qPs`` takes the place of ``qP`` in
+every quantizer value below, so it sets ``qp_prime``, the step of the
+candidates, the zero threshold and the dequantization. The lambda QP ``qPl``
+selects the lambda table entry and sets ``lambda``, the inverse lambda and
+the lambda part of the distortion scale (section Lambda and Cost Scales).
+For an ordinary job both are ``qP``. The two QPs of each kind of job are
+given below, where Qp'Cb and Qp'Cr are the ``qP`` of an ordinary Cb and Cr
+job with the same descriptor fields.
+
+.. list-table:: Step and lambda QP
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Job
+     - ``qPs``
+     - ``qPl``
+   * - Ordinary
+     - ``qP``
+     - ``qP``
+   * - Joint mode 1 (``comp`` Cb)
+     - Qp'Cb
+     - Qp'Cb
+   * - Joint mode 2 (``comp`` Cb)
+     - Qp'CbCr
+     - Qp'Cb
+   * - Joint mode 3 (``comp`` Cr)
+     - Qp'Cr
+     - Qp'Cr
+
+``Qp'CbCr = Clip3(-QpBdOffset, 63, qPcc + cbcr_qp_offset) + QpBdOffset``,
+where ``qPcc`` is entry ``qPi + QpBdOffset`` of the bank's CbCr table, with
+``qPi`` as for Cb and Cr and ``cbcr_qp_offset`` from the slice parameters.
+This is the standard's order: the table is read at the clipped luma QP, the
+offset is added to the entry, and the sum is clipped. For example, at 10 bits
+with a CbCr entry of 35 at ``qPi`` = 40 and an offset of -2,
+Qp'CbCr = Clip3(-12, 63, 33) + 12 = 45. For a transform-skip joint job both
+QPs take the minimum, ``qPs = Max(qPs, ts_min_qp)`` and
+``qPl = Max(qPl, ts_min_qp)``. The QP unit gets the CbCr entry from the same
+chroma-table read as the entry of the job's component
+(``cqp_rd_joint_data_o`` of the table store).
+
+Mode 2 takes the lambda of Qp'Cb, not of its step QP, because mode decision
+compares the J of a joint job with the J of the same block coded as
+separate Cb and Cr jobs, and a bit must cost the same in both.
+
+``qP``, ``qPs`` and ``qPl`` lie in 0..75, and ``qPl`` indexes the lambda
+table. The QP unit answers each
 request exactly 7 cycles after it, and it can take one request every cycle. The job is a DQ job
 (``dq = 1``) when its method is DQ and it is not transform skip. The
 effective method of a transform-skip job with method DQ or SDH is RDOQ, and
 the QP unit writes the effective method into the job header.
 
-The quantizer values are derived from ``qP`` as shown in the table below.
+The quantizer values are derived from ``qP`` (``qPs`` for a joint job) as
+shown in the table below.
 ``lw`` and ``lh`` are the descriptor's log2 width and height (the transform
 size, not the coded region).
 
@@ -202,29 +250,47 @@ nonzero reconstruction is at least ``R1``.
 Lambda and Cost Scales
 ----------------------
 
-Entry ``qP`` of the bank's lambda table holds ``kappa`` and ``ikappa``, two
+Entry ``qPl`` of the bank's lambda table holds ``kappa`` and ``ikappa``, two
 U8.24 numbers (32 bits each). The job's Lagrange multiplier is
-``lambda = kappa * Delta0^2``, and ``ikappa`` is used for its inverse. The
-QP unit forms three values from them with the indices ``g = gamma`` and
-``m`` of ``qP`` (not of ``qPq``):
+``lambda = kappa * Delta0^2``, with ``Delta0`` the flat step at ``qPl``, and
+``ikappa`` is used for its inverse. The QP unit forms three values from them
+with the indices ``g = gamma``, ``ml = qPl mod 6`` and
+``el = floor(qPl / 6) + 4 - bd`` (``m`` and ``e`` of ``qP`` for an ordinary
+job, not of ``qPq``), and with ``W4``, four times the joint weight: 4 for an
+ordinary job, 8 for mode 2 and 5 for modes 1 and 3.
 
-* ``lambda`` (U32.16, 48 bits): ``shl48(kappa * A2[g][m], 2 * e - 8)``.
+* ``lambda`` (U32.16, 48 bits): ``shl48(kappa * A2[g][ml], 2 * el - 8)``.
 * The inverse lambda as mantissa and exponent: ``(ilm, sh) =
-  norm16(ikappa * IA2[g][m])``, ``inv_lambda_mant = ilm`` and
-  ``inv_lambda_exp = sh - 54 - 2 * e``.
-* The distortion scale: ``(dsm, sh) = norm16(ikappa * R)``, where ``R`` is
-  ``2^14`` for scalar jobs and ``Rho[g][m]`` for DQ jobs,
-  ``dist_scale_mant = dsm`` and ``dist_scale_exp = sh - 46 - 2 * dq``.
+  norm16(ikappa * IA2[g][ml] * W4)``, ``inv_lambda_mant = ilm`` and
+  ``inv_lambda_exp = sh - 56 - 2 * el``.
+* The distortion scale of every job except mode 2: ``(dsm, sh) =
+  norm16(ikappa * R * W4)``, where ``R`` is ``2^14`` for scalar jobs and
+  ``Rho[g][ml]`` for DQ jobs, ``dist_scale_mant = dsm`` and
+  ``dist_scale_exp = sh - 48 - 2 * dq``.
+* The distortion scale of mode 2: ``(dsm, sh) =
+  norm16(inv_lambda_mant * A2[g][mq])``, with ``mq``, ``pq`` and ``bdq`` of
+  the step QP (``rem_m``, ``shift_p`` and ``bd_shift``, after the DQ
+  increment), ``dist_scale_mant = dsm`` and
+  ``dist_scale_exp = inv_lambda_exp + sh + 2 * (pq - bdq)``.
 
 ``norm16(x)`` returns a 16-bit mantissa and a shift with ``x`` close to
 ``mant * 2^sh``. For ``x = 0`` it returns (0, 0). Otherwise, with
 ``n = floor(log2(x))``, it returns ``floor(x / 2^(n - 15))`` when
 ``n >= 15`` and ``x * 2^(15 - n)`` when ``n < 15``, and ``sh = n - 15``.
 Both exponents are signed 8-bit fields. The inverse lambda is
-``ilm * 2^inv_lambda_exp`` and approximates ``1 / lambda``. The distortion
-scale ``dsm * 2^dist_scale_exp`` approximates ``Delta^2 / (w^2 * lambda)``,
-the cost of a squared error of one step at weight 1, in bits. For scalar
-jobs it is ``ikappa / 256`` exactly, before truncation to the mantissa.
+``ilm * 2^inv_lambda_exp`` and approximates ``wj / lambda``, with the joint
+weight ``wj = W4 / 4`` (1 for an ordinary job). The distortion scale
+``dsm * 2^dist_scale_exp`` approximates ``wj * Delta^2 / (w^2 * lambda)``,
+the cost of a squared error of one step at weight 1, in bits. For ordinary
+scalar jobs it is ``ikappa / 256`` exactly, before truncation to the
+mantissa. In mode 2 the step comes from ``qPs`` and lambda from ``qPl``, so
+the scale is formed from the inverse lambda and the step instead of from
+``ikappa``. The multiplication by ``W4`` sits in its own pipeline stage.
+
+Every cost-domain distortion of a job is formed from these fields: the
+candidates' costs, the zero distortion and with it the skip edge, the move
+costs of sign hiding and the cost binary point. A joint job's decisions
+therefore weigh its residual by ``wj`` with no other change in the lanes.
 
 The dead-zone offset ``dz_offset`` is the intra or the inter register value
 (9 bits, in units of 1/512 of a step), chosen by the descriptor's intra bit
@@ -242,7 +308,8 @@ so that the sum of the zero distortions over the coded region stays below
 * ``lm`` is the bit length of ``max_mag`` (0 for 0, else
   ``floor(log2(max_mag)) + 1``).
 * ``lr = Min(lw, 5) + Min(lh, 5)``.
-* ``fb = Clip3(0, 24, 29 - lr - 2 * lm - inv_lambda_exp)``.
+* ``fb = Clip3(0, 24, 29 - lr - 2 * lm - inv_lambda_exp)``, where the
+  inverse lambda of a joint job holds its weight.
 
 The lower bound is 0 because blocks of full-scale coefficients at the
 lowest QPs need fewer than 8 fraction bits. An example is a 32x32 block at

@@ -46,6 +46,13 @@ Transform-skip jobs use scalar quantization in every method, because
 transform-skip residual coding has neither dependent quantization nor sign
 hiding. A transform-skip DQ or SDH job is quantized as RDOQ.
 
+A joint Cb-Cr job quantizes the one residual that codes both chroma
+components of a block. Its coefficient block carries the Cb and the Cr
+coefficients, the coefficient writer combines them into one joint block,
+and the job then runs as a chroma job of the component that codes the
+residual, with its own QPs and a weight on its distortion (section Joint
+Cb-Cr Blocks).
+
 Each lane holds two jobs at once and alternates between them every cycle.
 Its add-compare-select loop is two register stages deep, so each job
 advances one coefficient every other cycle and the lane retires one
@@ -67,6 +74,8 @@ reproduce the outputs bit for bit. The normative parts (dequantization, the
 state machine and the QP derivation) follow the VVC standard as described in
 the VVC quantization article. Every encoder decision, including each
 tie-break, is defined here.
+
+.. include:: spec_joint.rst
 
 .. include:: spec_quant.rst
 
