@@ -16,7 +16,10 @@ residence around its loop (traceback at eight stages per cycle, the rate
 accountant trailing the tile writes, and dispatch ahead of the last input
 beat), held on their written design. Rows 37 to 40 come from a review of
 the abandon broadcast leaving the job queue from a register, with one copy
-per lane, held on the changed job interface. Each
+per lane, held on the changed job interface. Rows 41 to 45 come from a
+review of the plan for joint Cb-Cr residual quantization, which found the
+joint coefficient, weight and orthogonal term exact for all three modes and
+both signs wherever the coefficient is neither rounded nor clipped. Each
 finding below was worked as a concrete case. The table gives the failing
 case, its severity, the fix now in the design or the reason for none, and the
 test or run that covers it. Test names refer to ``dv/tests.list`` and the
@@ -466,3 +469,73 @@ unit test directories under ``dv/unit``.
        32 jobs and admits in order.
      - Reading of the descriptor section; the duplicate-tag case of
        ``error_status``. No test reuses a tag right after its metric beat.
+   * - 41
+     - The joint QP was derived in the wrong order. The plan added the joint
+       offset before the CbCr table, where the standard reads the table at
+       Clip3(-QpBdOffset, 63, QpY), adds the offset to the entry and then
+       clips. At 10 bits, with table pivots (30, 30) and (42, 36), QpY 40
+       with offset -2 gave Qp' 46 instead of 45, and QpY 63 with offset +6
+       gave 69 instead of 75, so every reconstruction differed from a
+       decoder's.
+     - high
+     - The functional specification gives the standard's order, the same as
+       for Cb and Cr (section QP Derivation).
+     - Top-level tests ``joint_qp_order`` (both cases and the Cb and Cr
+       paths of modes 1 and 3, expected Qp' worked from the standard by
+       hand) and ``joint_qp_extremes``.
+   * - 42
+     - Cb and Cr beats were paired across block ends. An 8x8 joint block cut
+       after a Cb beat, by TLAST on it or by a TUSER beat next, could leave
+       the held Cb beat to pair with the next block's first beat, and the
+       per-block totals could carry over into the next block.
+     - high
+     - Joint blocks use the TUSER framing of every block with twice the
+       tiles as their length. A block that ends on a Cb beat is a length
+       error, the held beat and any joint tile in flight are discarded at
+       every block end, and every per-block total starts again at a block's
+       first beat.
+     - Top-level tests ``joint_framing`` (TLAST on a Cb beat, a TUSER beat
+       after a Cb beat, a wrong TID on the first beat, each followed by a
+       good joint block) and ``joint_reset_mid_block``, against the model.
+   * - 43
+     - A clipped joint coefficient understated D. In mode 1 with s = +1 and
+       a = b = 30,000, c = 36,000 is stored as 32,767, and the plan's D of
+       180.0e6 was 6.8% below the true two-component error of 193.07e6.
+       This biases mode decision towards the joint mode, and a
+       double-precision trellis fed the same clipped c cannot see it. The
+       energy of the tiles above the last possible CG also went into D
+       without the weight.
+     - high
+     - The writer flags a block with a clipped joint coefficient, the
+       metric beat carries the flag, and the functional specification names
+       D of such a block a lower bound (section Distortion). The
+       double-precision trellis of the quality run is given the unrounded,
+       unclipped c when joint blocks enter that run. D applies the weight to every
+       per-position error and to the energy above the last possible CG.
+     - Top-level tests ``joint_saturation`` (full-scale Cb and Cr of equal
+       sign in modes 1 and 3, flag set and D as specified, and mode 2 at
+       its one saturating sum) and ``joint_sparse`` (J invariant). The
+       quality run holds no joint blocks yet (Dunbar-TQ Verification Plan,
+       section Limitations).
+   * - 44
+     - Mode 2 priced its bits at the lambda of Qp'CbCr. With a joint offset
+       of -2 and equal tables that lambda was 0.63 of Cb's, so mode 2 at
+       100 bits (D + 6,300) beat mode 1 at 80 bits (D + 8,000) for the same
+       D.
+     - medium
+     - Lambda is taken at Qp'Cb for modes 1 and 2 and at Qp'Cr for mode 3,
+       and the joint QP sets only the step size.
+     - Top-level test ``joint_lambda`` (nonzero joint offset, against the
+       model and the J invariant).
+   * - 45
+     - Inter jobs accepted modes 1 and 3, which no bitstream can carry,
+       because the joint flag of an inter block is sent only when both
+       chroma blocks are coded. The plan also spoke of trying both signs,
+       where CSign is the picture's.
+     - medium
+     - Mode 1 or 3 on an inter job is a field error, inter jobs allow mode
+       2 only, and every joint job carries the picture's CSign in its
+       descriptor.
+     - Top-level tests ``joint_validation`` (inter jobs with mode 1 and
+       with mode 3 complete as field errors) and ``joint_inter`` (inter
+       mode 2 of every method runs).
