@@ -34,9 +34,11 @@ so the design sees stable inputs at every rising edge.
        its job (in that cycle or a set number of cycles later).
    * - Transform source
      - Sends one block per accepted descriptor as CG tiles with TID, TUSER on
-       the first beat and TLAST on the last. It can hold blocks back, insert
+       the first beat and TLAST on the last, and for a joint job the Cb and
+       then the Cr tile of every CG. It can hold blocks back, insert
        random gaps before any beat of a block (the first included), send a
-       wrong TID or a short block, and finish a block across a reset.
+       wrong TID or a short block, end a joint block on a Cb beat, and
+       finish a block across a reset.
    * - Level, reconstruction and metric sinks
      - Take beats with TREADY always high, high on 90% of cycles, high on a
        set percentage of cycles, or low. Each beat goes to the scoreboard.
@@ -96,6 +98,28 @@ transform-skip minimum QP of the slice parameters. A third image,
 ``table_image_b10_lists.hex``, holds non-flat scaling lists at 10 bits and
 is used by the quality run when it is present.
 
+The joint tests use three further images of the same generator, listed
+below with its options. Each holds the CbCr table (CHROMA_BEATS 15) and a
+joint QP offset in slice parameter word 4. Apart from these, each has the
+tables of the image of its bit depth, so an ordinary job gives the same
+result on both. The CbCr table follows the standard's piecewise-linear
+mapping with pivots (30, 30) and (42, 36). Entry qPi + QpBdOffset holds qPi
+for qPi up to 30, 30 + floor((6 + 6 (qPi - 30)) / 12) for qPi from 31 to 42,
+and 36 + (qPi - 42) above 42, so qPi 40 maps to 35 and qPi 63 to 57.
+
+.. list-table:: Table images with the CbCr table
+   :header-rows: 1
+   :widths: 36 64
+
+   * - File
+     - Options of ``dv/gen_table_image.py``
+   * - ``table_image_b10_joint.hex``
+     - ``--bit-depth 10 --set-id 3 --joint --cbcr-offset -2``
+   * - ``table_image_b10_joint_p6.hex``
+     - ``--bit-depth 10 --set-id 4 --joint --cbcr-offset 6``
+   * - ``table_image_b8_joint.hex``
+     - ``--bit-depth 8 --set-id 5 --joint --cbcr-offset 3 --rate-variant 1``
+
 Table Banks in the Scoreboard
 -----------------------------
 
@@ -116,7 +140,8 @@ the bank it binds to. The rules it applies are listed below.
        loading with the new set id and no longer holds its previous set.
    * - LOAD finished
      - The bank is ready with the image on result OK and invalid on any
-       other result. A waiting slice start is retried only now.
+       other result. It holds the joint bit when the image has the CbCr
+       table. A waiting slice start is retried only now.
    * - Slice-start descriptor
      - Binds to the active bank if it holds the set ready, else swaps to the
        other bank if that holds it ready, else waits. Later descriptors wait
@@ -124,6 +149,10 @@ the bank it binds to. The rules it applies are listed below.
    * - Other descriptor
      - Binds to the active bank if it holds the set ready, else its expected
        status is TABLE_ERROR.
+   * - Joint descriptor
+     - Binds as above. Its expected status is FIELD_ERROR when it breaks a
+       joint rule, the bound bank's joint bit included, unless an earlier
+       check of the order fails.
 
 The scoreboard learns that a LOAD has finished by reading IRQ_RAW every few
 cycles, and it binds descriptors at their transfer while the design binds
@@ -133,6 +162,47 @@ for its set. A job whose metric beat arrives while the scoreboard still
 holds it waiting is an error. The model holds one image per set id, so the
 scoreboard registers the bound image again before a check whenever the
 model holds another image under that id.
+
+Joint Jobs
+----------
+
+The scoreboard keeps the Cb and the Cr region of every joint job and asks
+the model for its results through the joint functions of the model's DPI
+interface, which are listed below. Each takes the arguments of its ordinary
+twin followed by ``joint`` and ``csign`` (``csign`` 0 or 1 as the bit).
+With ``joint`` 0 each returns what its twin returns, so the unit
+testbenches that call the ordinary functions need no change.
+
+.. list-table:: Joint functions of the model
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Function
+     - Result
+   * - ``dtq_model_joint_job``
+     - Levels, reconstruction and metric words of a job, as
+       ``dtq_model_job``. ``joint`` and ``csign`` follow ``method``, and a
+       second input array ``coef_cr`` follows ``coef``. For a joint job
+       ``coef`` holds the Cb region and ``coef_cr`` the Cr region, in raster
+       order. With ``joint`` 0 ``coef_cr`` is ignored.
+   * - ``dtq_model_joint_validate``
+     - Status of a descriptor, with the joint rules
+   * - ``dtq_model_joint_lambda``
+     - The job's lambda, at its lambda QP
+   * - ``dtq_model_joint_qparams``
+     - The job's quantizer parameters, at its step and lambda QPs and with
+       its joint weight
+   * - ``dtq_model_joint_rate``, ``dtq_model_joint_dequant``
+     - Rate and reconstruction of the joint levels, as the chroma job of
+       its component at the step QP
+   * - ``dtq_model_joint_block``
+     - The joint block of ``count`` positions from the Cb and Cr arrays in
+       raster order: the stored joint coefficients, ``sat`` and ``orth``
+       (specification, section Joint Coefficients)
+
+The model knows whether a set has the CbCr table from the image registered
+for it (CHROMA_BEATS 15), and its metric words carry ``joint`` and ``sat``
+in bits 178 to 180.
 
 Build and Run
 =============
@@ -147,7 +217,7 @@ targets are listed below.
    * - Command
      - Action
    * - ``make -f dv/tb.mk tb-images``
-     - Writes the two table images into ``dv/tests/cases``
+     - Writes the table images into ``dv/tests/cases``
    * - ``make -f dv/tb.mk tb-build``
      - Compiles the model with gcc and the testbench with Verilator into
        ``build/tb``
@@ -224,6 +294,17 @@ in the testbench from the job's input and its emitted beats.
      - A cancel transferred before the first TVALID of its job must be
        honoured (status CANCELLED, zero metric, no tiles). A cancel in the
        same cycle as that TVALID or later must lose.
+
+For a joint job the checkers work on the joint block, which the testbench
+forms from the Cb and Cr input on its own by the rule of section Joint
+Coefficients of the specification. The reconstruction checker decodes the
+emitted joint levels at the job's step QP, which it derives for mode 2 from
+the CbCr table and offset of the image. The cost check sums E from the joint
+coefficients and the emitted reconstruction, forms D from E and the
+orthogonal total by the rule of section Distortion of the specification, and
+checks J with the model's rate of the joint levels and the model's lambda of
+the job. It also recomputes ``sat`` from the input and checks the ``joint``
+and ``sat`` bits of the metric beat.
 
 The test ``model_crosscheck`` runs the checkers on the model's own results for
 400 random jobs over both bit depths, and checks that the levels
@@ -567,6 +648,78 @@ The tests are listed below.
      - Seeded random blocks for the quality target (section Quality Run). It
        is run by ``tb-quality`` with a block count, not from the test list.
 
+Joint Cb-Cr Tests
+-----------------
+
+The tests of joint Cb-Cr jobs are listed below. They run on the images with
+the CbCr table, and on the images without it where a test needs a bank that
+has none. Every joint job is compared with the model and passes the
+invariant checkers.
+
+.. list-table:: Joint Cb-Cr tests
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Content
+   * - ``joint_modes``
+     - Intra joint jobs of every mode with both signs and every method (DZ,
+       RDOQ, SDH, DQ), random sizes from 4x4 to 32x32
+   * - ``joint_sizes``
+     - Every chroma size from 4x4 to 32x32 in each mode, among them the
+       gamma-1 sizes 4x8, 8x4, 16x8, 8x16, 32x16 and 16x32 and the sizes
+       8x32, 32x8, 4x16 and 16x4
+   * - ``joint_ts``
+     - Transform-skip joint jobs of every mode, sign and allowed size
+   * - ``joint_inter``
+     - Inter mode 2 jobs of every method with both signs, all legal
+   * - ``joint_validation``
+     - Illegal joint descriptors: modes 1 and 3 on inter jobs, joint on
+       luma, mode 1 or 2 on Cr, mode 3 on Cb, and a joint job on a bank
+       without the CbCr table. Each must complete as a field error, in the
+       check order against table, size and QP errors.
+   * - ``joint_qp_extremes``
+     - QP -12 and 63 at 10 bits and QP 0 and 63 at 8 bits, with joint
+       offsets of both signs
+   * - ``joint_qp_order``
+     - The two cases of row 41 of the design review, at 10 bits (QpY 40
+       with offset -2, Qp'CbCr 45, and QpY 63 with offset +6, Qp'CbCr 75),
+       and the Cb and Cr paths of modes 1 and 3. The expected Qp' is worked from the standard
+       by hand, not taken from the model, and checked through the
+       reconstruction.
+   * - ``joint_lambda``
+     - A nonzero joint offset. J must use the Cb lambda in modes 1 and 2 and
+       the Cr lambda in mode 3, against the model and the J invariant.
+   * - ``joint_saturation``
+     - Full-scale Cb and Cr of equal sign in modes 1 and 3, which set the
+       saturation flag with D as specified, and mode 2 at its one
+       saturating sum
+   * - ``joint_sparse``
+     - Sparse joint blocks with sub-threshold coefficients above the last
+       possible CG, so that the weighted energy total enters D, checked by
+       the J invariant
+   * - ``joint_framing``
+     - A joint block with TLAST on a Cb beat, one cut by a TUSER beat after
+       a Cb beat and one with a wrong TID on its first beat, each followed
+       by a good joint block
+   * - ``joint_reset_mid_block``
+     - A reset while a joint block streams, with a Cb beat held and the
+       source going on, then good joint blocks
+   * - ``joint_cancel``
+     - A cancel of a joint job while its Cr beats are still arriving, and
+       of a joint job waiting behind it
+   * - ``joint_table_swap``
+     - A slice-start swap with joint jobs of the old bank in flight, where
+       one bank has the CbCr table and the other has not. Joint jobs on the
+       second are field errors.
+   * - ``joint_residence_32x32``
+     - A dense joint 32x32 in an idle design, whose first loop position
+       must come at most 8 cycles after its last Cr beat, on both arrival
+       phases (section Measurements)
+
+The descriptor generator also mixes joint jobs into ``random_backpressure``,
+``soak_random`` and the other random tests.
+
 Scalar Variants
 ---------------
 
@@ -612,7 +765,7 @@ The tests that already use only scalar methods without transform skip
 ``model_crosscheck``) have no variant. ``access_after_reset`` sends one RDOQ
 job. The tests ``ts_sizes``, ``ts_sizes_all``, ``ts_qp``, ``ts_last_cg``,
 ``ts_cancel`` and ``ts_table_swap`` test the transform-skip path and have
-none, and neither has ``quality``.
+none, and neither has ``quality``. The joint tests have no scalar variant.
 
 Cover Points
 ============
@@ -776,6 +929,19 @@ that reaches it. Each cover point is also a cover property or covergroup of
      - An abandon reaching a running traceback after its first page free,
        with an older job held on every stream
      - ``cancel_traceback_held``
+   * - C47
+     - Every joint mode with each CSign
+     - ``joint_modes``
+   * - C48
+     - The saturation flag set in the metric beat of a joint job in each
+       mode
+     - ``joint_saturation``
+   * - C49
+     - Each framing outcome of a joint block that the joint tests aim at: a
+       whole block of 2N beats, TLAST on a Cb beat, a TUSER beat after a Cb
+       beat, a wrong TID on the first beat, and the block of a dropping
+       joint job
+     - ``joint_framing``, ``joint_cancel``, ``joint_validation``
 
 Measurements
 ============
@@ -822,11 +988,21 @@ run fails only on a scoreboard, checker or assertion error.
        transform-skip 32x32 job of each method in an idle design with every
        output ready, on each clock phase. The architecture gives these budgets for every dense
        1,024-coefficient job.
+   * - Residence of a dense joint 32x32
+     - at most 8 cycles from the last Cr beat to the first loop position
+     - ``make -f dv/tb.mk tb-run TEST=joint_residence_32x32``: one dense
+       joint 32x32 in an idle design with every output ready, on each clock
+       phase. The budget is that of every dense 1,024-coefficient job,
+       counted from the last Cr beat.
    * - Quality
      - at least 99% of 10,000 blocks within 0.1%
      - ``make quality``: the test ``quality`` with 10,000 blocks, then the
        quality script (section Quality Run). ``make test`` runs 500 blocks
        with the same threshold.
+
+Joint jobs are not part of the fixed mix, so the throughput, latency and
+quality figures are measured without them and must not move with the joint
+feature.
 
 The fixed mix of the throughput figure is the architecture's mix for 100
 jobs. Every job is dense, so its last possible position is the last position
@@ -1063,6 +1239,18 @@ The points below are not covered or are covered in part.
   hand-off, 24 to the first level beat and 141 of level beats, with the
   metric beat in the cycle of the last level beat. Traceback reads two row
   pairs per transform-skip CG, as for a transform-coded CG.
+* The quality run draws no joint jobs. The J of a joint job is therefore
+  compared with the model and the J invariant, but not with a
+  double-precision trellis, and nothing checks how far the rounding and
+  clipping of joint coefficients move its decisions.
+* The joint tests aim at three framing faults of a joint block (TLAST on a
+  Cb beat, a TUSER beat after a Cb beat and a wrong TID on the first beat).
+  A long joint block, a short one that ends on a Cr beat and a TUSER beat
+  after a Cr beat follow the same block rules with 2N beats, and no joint
+  test aims at them.
+* D of a joint block with ``sat`` set is checked against the formula of the
+  specification, not against the two components' own error, which no check
+  computes.
 * Coverage of the RTL's lines and branches, the formal proofs and the
   mutants have their own sections and targets.
 
@@ -1679,6 +1867,23 @@ below.
      - CANCELLED metric of a 32x32 whose cancel was taken at least 64 cycles
        after its traceback hand-off and before any of its beats, while an
        older job held the level and reconstruction streams with TREADY low
+   * - C47
+     - ``cg_c47_joint_modes``
+     - Done of a joint job, crossed over mode (3) and CSign (2), 6 bins
+   * - C48
+     - ``c48_sat_mode1``, ``c48_sat_mode2``, ``c48_sat_mode3``
+     - Done of a joint job of mode 1, 2 and 3 with ``sat`` set in its
+       metric beat
+   * - C49
+     - ``c49_joint_whole``, ``c49_joint_tlast_cb``,
+       ``c49_joint_tuser_after_cb``, ``c49_joint_tid_mismatch``,
+       ``c49_joint_dropped``
+     - Done of a joint job after a block of 2N beats with TLAST on the last;
+       a LEN_ERROR metric of a joint job whose block had TLAST on an odd
+       (Cb) beat; a LEN_ERROR metric of a joint job whose block was cut by
+       a TUSER beat that followed a Cb beat; a joint block's first beat
+       whose TID differs from the waiting job's tag; a joint job's block
+       consumed to TLAST while the job is cancelled or an error job
 
 Three cover points have no property and are waived in the exclusions file.
 C7 (a fix-up raising a zero) depends on the move the design chose, which is
