@@ -302,7 +302,7 @@ Word Bits   Field            Range
 1    4:0    CB_QP_OFFSET     signed, two's complement
 2    4:0    CR_QP_OFFSET     signed, two's complement
 3    6:0    TS_MIN_QP        unsigned
-4    4:0    CBCR_QP_OFFSET   signed, two's complement
+3    12:8   CBCR_QP_OFFSET   signed, two's complement
 ==== ====== ================ ===========================================
 
 CBCR_QP_OFFSET is the joint Cb-Cr QP offset of the slice (the PPS offset plus
