@@ -100,7 +100,7 @@ is used by the quality run when it is present.
 
 The joint tests use three further images of the same generator, listed
 below with its options. Each holds the CbCr table (CHROMA_BEATS 15) and a
-joint QP offset in slice parameter word 4. Apart from these, each has the
+joint QP offset in bits 12:8 of slice parameter word 3. Apart from these, each has the
 tables of the image of its bit depth, so an ordinary job gives the same
 result on both. The CbCr table follows the standard's piecewise-linear
 mapping with pivots (30, 30) and (42, 36). Entry qPi + QpBdOffset holds qPi
