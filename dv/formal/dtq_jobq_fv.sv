@@ -21,11 +21,15 @@ module dtq_jobq_fv
     input logic [             1:0]              cancel_tag_i,
     input logic                                 qp_resp_valid_i,
     input logic [      JobIdW-1:0]              qp_resp_job_i,
+    input logic [             1:0]              qp_resp_joint_i,
+    input logic                                 qp_resp_csign_i,
     input logic                                 blk_start_valid_i,
     input logic [      JobIdW-1:0]              blk_start_job_i,
     input logic                                 blk_done_valid_i,
     input logic [      JobIdW-1:0]              blk_done_job_i,
     input logic                                 blk_done_len_err_i,
+    input logic                                 blk_done_sat_i,
+    input logic                                 blk_done_orth_i,
     input logic                                 pages_freed_valid_i,
     input logic [  PageCountW-1:0]              pages_freed_count_i,
     input logic [NumLaneSlots-1:0]              disp_ready_i,
@@ -86,20 +90,29 @@ module dtq_jobq_fv
   // Status errors still come from sizes, component, method and table set.
   dtq_desc_t                            desc;
   logic              [        TagW-1:0] cancel_tag;
+  dtq_job_t                             qp_resp;
+  dtq_blk_joint_t                       blk_done_joint;
 
   always_comb begin
-    desc             = '0;
-    desc.tag         = TagW'(desc_tag_i);
-    desc.log2w       = desc_log2w_i;
-    desc.log2h       = desc_log2h_i;
-    desc.comp        = desc_comp_i;
-    desc.method      = desc_method_i;
-    desc.ts          = desc_ts_i;
-    desc.slice_start = desc_slice_start_i;
-    desc.table_set   = SetIdW'(desc_table_set_i);
-    desc.scaling_id  = 5'd31;
-    desc.qp          = 7'sd30;
-    cancel_tag       = TagW'(cancel_tag_i);
+    desc                = '0;
+    desc.tag            = TagW'(desc_tag_i);
+    desc.log2w          = desc_log2w_i;
+    desc.log2h          = desc_log2h_i;
+    desc.comp           = desc_comp_i;
+    desc.method         = desc_method_i;
+    desc.ts             = desc_ts_i;
+    desc.slice_start    = desc_slice_start_i;
+    desc.table_set      = SetIdW'(desc_table_set_i);
+    desc.scaling_id     = 5'd31;
+    desc.qp             = 7'sd30;
+    cancel_tag          = TagW'(cancel_tag_i);
+    // Joint mode, sign and report are free and steer nothing else
+    qp_resp             = '0;
+    qp_resp.hdr.joint   = dtq_joint_e'(qp_resp_joint_i);
+    qp_resp.hdr.csign   = qp_resp_csign_i;
+    blk_done_joint      = '0;
+    blk_done_joint.sat  = blk_done_sat_i;
+    blk_done_joint.orth = OrthW'(blk_done_orth_i);
     for (int unsigned s = 0; s < NumLaneSlots; s++) begin
       slot_left[s] = '0;
     end
@@ -134,7 +147,7 @@ module dtq_jobq_fv
       .qp_req_bank_o       (qp_req_bank),
       .qp_resp_valid_i     (qp_resp_valid_i),
       .qp_resp_job_i       (qp_resp_job_i),
-      .qp_resp_i           ('0),
+      .qp_resp_i           (qp_resp),
       .blk_job_valid_o     (blk_job_valid),
       .blk_job_o           (blk_job),
       .blk_start_valid_i   (blk_start_valid_i),
@@ -143,6 +156,7 @@ module dtq_jobq_fv
       .blk_done_job_i      (blk_done_job_i),
       .blk_done_len_err_i  (blk_done_len_err_i),
       .blk_done_info_i     ('0),
+      .blk_done_joint_i    (blk_done_joint),
       .pages_freed_valid_i (pages_freed_valid_i),
       .pages_freed_count_i (pages_freed_count_i),
       .cancel_free_valid_o (cancel_free_valid),
@@ -395,6 +409,9 @@ module dtq_jobq_fv
   CoverRetireLenError :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       retire_valid && (job_info[retire_job].status == 4'(StatusLenError)));
+  CoverJointRetired :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      retire_valid && (job_info[retire_job].joint != JointNone) && job_info[retire_job].joint_info.sat);
   CoverRingFull :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       job_info[0].valid && job_info[NumJobs-1].valid && (head != '0) && (head != JobIdW'(NumJobs - 1)));

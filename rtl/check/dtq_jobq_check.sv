@@ -17,7 +17,7 @@ module dtq_jobq_check
     input logic clk_i,
     input logic rst_ni,
 
-    // Only the tag, job and drop fields of these records are checked
+    // Only the tag, job, drop, joint and csign fields of these records are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input logic      desc_valid_i,
     input logic      desc_ready_o,
@@ -396,6 +396,18 @@ module dtq_jobq_check
       !blk_job_valid_o || (live[blk_job_o.job] && !announced_q[blk_job_o.job]));
   JobqAnnounceOrder :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !blk_job_valid_o || ann_order_ok);
+  JobqAnnounceDropPlain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !blk_job_valid_o || !blk_job_o.drop || ((blk_job_o.joint == JointNone) && !blk_job_o.csign));
+
+  // Job view: free entries show zeros, and a joint report only after the block
+  for (genvar j = 0; j < NumJobs; j++) begin : g_view
+    JobqFreeEntryZero :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) shown[j] || (job_info_o[j] == '0));
+    JobqJointReportAfterBlock :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !live[j] || consumed_q[j] || (job_info_o[j].joint_info == '0));
+  end
 
   // Dispatch
   JobqDispOneSlot :

@@ -47,6 +47,7 @@ module dtq_desc_check
   logic                  in_wide_h;
   logic                  in_size_bad;
   logic                  in_field_bad;
+  logic                  in_joint_bad;
   logic [           1:0] in_shift_w;
   logic [           1:0] in_shift_h;
   logic [    TilesW-1:0] in_tiles;
@@ -65,6 +66,19 @@ module dtq_desc_check
   assign in_field_bad = (desc_i.comp == CompRsvd) || (desc_i.method > MethodDq)
                      || ((desc_i.scaling_id >= 5'(NumScalingLists))
                          && (desc_i.scaling_id != ScalingFlat));
+
+  // Joint mode against component and prediction: modes 1 and 2 code Cb, mode 3
+  // codes Cr, and inter jobs allow mode 2 only
+  always_comb begin
+    in_joint_bad = 1'b0;
+    if (desc_i.joint == JointMode3) begin
+      in_joint_bad = (desc_i.comp != CompCr) || !desc_i.intra;
+    end else if (desc_i.joint == JointMode1) begin
+      in_joint_bad = (desc_i.comp != CompCb) || !desc_i.intra;
+    end else if (desc_i.joint == JointMode2) begin
+      in_joint_bad = (desc_i.comp != CompCb);
+    end
+  end
 
   // Coded region and page count, clamped to 4..32 so that error jobs still
   // export a sane region
@@ -127,7 +141,7 @@ module dtq_desc_check
         valid_q     <= 1'b1;
         desc_q      <= desc_i;
         size_bad_q  <= in_size_bad;
-        field_bad_q <= in_field_bad;
+        field_bad_q <= in_field_bad || in_joint_bad;
         cgs_w_q     <= (CgPosW + 1)'(1) << in_shift_w;
         cgs_h_q     <= (CgPosW + 1)'(1) << in_shift_h;
         tiles_q     <= in_tiles;
@@ -153,6 +167,7 @@ module dtq_desc_check
   logic                     hit_active;
   logic                     hit_other;
   logic                     table_bad;
+  logic                     joint_table_bad;
   logic                     qp_bad;
   logic                     dup_bad;
   logic        [       3:0] bit_depth;
@@ -170,6 +185,9 @@ module dtq_desc_check
   assign swap_o = valid_q && desc_q.slice_start && !hit_active && hit_other;
   assign bank_o = (desc_q.slice_start && !hit_active && hit_other) ? other_bank : active_bank_i;
   assign table_bad = !desc_q.slice_start && !hit_active;
+
+  // A joint job needs the CbCr table in the bank it binds to
+  assign joint_table_bad = (desc_q.joint != JointNone) && !bank_state_i[bank_o].joint;
 
   // QP range: qp >= -6(B-8), written as qp + 6B >= 48
   assign bit_depth = slice_params_i[bank_o].bit_depth;
@@ -190,7 +208,7 @@ module dtq_desc_check
       status_o = StatusTableError;
     end else if (size_bad_q) begin
       status_o = StatusSizeError;
-    end else if (field_bad_q) begin
+    end else if (field_bad_q || joint_table_bad) begin
       status_o = StatusFieldError;
     end else if (qp_bad) begin
       status_o = StatusQpError;
@@ -220,5 +238,14 @@ module dtq_desc_check
   `DTQ_ASSERT(LoadOnlyWhenFree, load_i |-> !valid_q || admit_i)
   `DTQ_ASSERT(AdmitOnlyHeld, admit_i |-> valid_q)
   `DTQ_ASSERT(TagSearchCurrent, valid_q |-> (dup_bad == (|tag_now)))
+
+  // A joint job passes only on its own component, with a prediction that allows
+  // its mode, and bound to a bank that holds the CbCr table
+  `DTQ_ASSERT(
+      JointOkOnCbCrBank,
+      valid_q && (status_o == StatusOk) && (desc_q.joint != JointNone) |-> bank_state_i[bank_o].joint && (desc_q.comp == ((desc_q.joint == JointMode3) ? CompCr : CompCb)) && (desc_q.intra || (desc_q.joint == JointMode2)))
+  `DTQ_ASSERT(
+      JointBadIsFieldError,
+      valid_q && !table_bad && !size_bad_q && joint_table_bad |-> status_o == StatusFieldError)
 
 endmodule
