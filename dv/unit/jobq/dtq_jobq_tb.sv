@@ -48,6 +48,7 @@ module dtq_jobq_tb;
   logic              [      JobIdW-1:0] blk_done_job;
   logic                                 blk_done_len_err;
   dtq_blk_info_t                        blk_done_info;
+  dtq_blk_joint_t                       blk_done_joint;
   logic                                 pages_freed_valid;
   logic              [  PageCountW-1:0] pages_freed_count;
   logic                                 cancel_free_valid;
@@ -111,6 +112,7 @@ module dtq_jobq_tb;
       .blk_done_job_i      (blk_done_job),
       .blk_done_len_err_i  (blk_done_len_err),
       .blk_done_info_i     (blk_done_info),
+      .blk_done_joint_i    (blk_done_joint),
       .pages_freed_valid_i (pages_freed_valid),
       .pages_freed_count_i (pages_freed_count),
       .cancel_free_valid_o (cancel_free_valid),
@@ -197,6 +199,8 @@ module dtq_jobq_tb;
   int                              m_done_at         [     NumJobs] [3];
   dtq_job_t                        m_params          [     NumJobs];
   dtq_blk_info_t                   m_info            [     NumJobs];
+  dtq_blk_joint_t                  m_joint_info      [     NumJobs];
+  bit                [        1:0] m_ann_joint       [     NumJobs];
   dtq_desc_t                       m_desc            [     NumJobs];
   int                              m_head;
   int                              m_tail;
@@ -220,6 +224,11 @@ module dtq_jobq_tb;
   int                              base_drops;
   int                              base_abandons;
   int                              errors_seen;
+  int                              joint_ok_seen;
+  int                              joint_ann_seen;
+  int                              joint_drop_seen;
+  int                              joint_rep_seen;
+  int                              joint_reuse_seen;
 
   // Values of the cycle in progress (s_) and of the cycle before (p_)
   bit                              s_valid           [     NumJobs];
@@ -350,6 +359,7 @@ module dtq_jobq_tb;
   int                              load_target;
   int                              load_phase;
   int                              load_count;
+  bit                              load_joint;
 
   // ===========================================================================
   // Helpers
@@ -390,6 +400,15 @@ module dtq_jobq_tb;
     if (d.comp == 3 || d.method > 3 || (d.scaling_id >= 28 && d.scaling_id <= 30)) begin
       return StatusFieldError;
     end
+    // Joint mode: modes 1 and 2 on Cb, mode 3 on Cr, inter with mode 2 only,
+    // and the CbCr table in the bound bank
+    if (d.joint != 0) begin
+      if (d.comp == 0) return StatusFieldError;
+      if ((d.joint == 1 || d.joint == 2) && d.comp != 1) return StatusFieldError;
+      if (d.joint == 3 && d.comp != 2) return StatusFieldError;
+      if ((d.joint == 1 || d.joint == 3) && !d.intra) return StatusFieldError;
+      if (!s_bank_state[bank].joint) return StatusFieldError;
+    end
     bd = int'(s_slice[bank].bit_depth);
     if (int'(d.qp) < -6 * (bd - 8)) return StatusQpError;
     for (int j = 0; j < NumJobs; j++) begin
@@ -414,6 +433,29 @@ module dtq_jobq_tb;
     d.slice_start = slice_start;
     d.table_set   = SetIdW'(set_id);
     return d;
+  endfunction
+
+  function automatic dtq_desc_t make_joint(
+      input int tag, input int lw, input int lh, input int comp, input int qp, input int set_id,
+      input bit slice_start, input int joint, input bit intra, input bit csign);
+    dtq_desc_t d;
+    d       = make_desc(tag, lw, lh, comp, qp, set_id, slice_start);
+    d.joint = 2'(joint);
+    d.intra = intra;
+    d.csign = csign;
+    return d;
+  endfunction
+
+  // Joint report of a block: the writer's figures for a whole joint block and
+  // zero for every other block or outcome
+  function automatic dtq_blk_joint_t joint_report(input int j, input bit len_err);
+    dtq_blk_joint_t r;
+    r = '0;
+    if (m_ann_joint[j] != 0 && !ann_drop[j] && !killed[j] && !len_err) begin
+      r.sat  = m_tag[j][1];
+      r.orth = OrthW'(44'h8_0000_0000 + 44'(m_tag[j]) * 44'd977_1357 + 44'(j));
+    end
+    return r;
   endfunction
 
   // ===========================================================================
@@ -449,6 +491,8 @@ module dtq_jobq_tb;
     p.hdr.log2w   = d.log2w;
     p.hdr.log2h   = d.log2h;
     p.hdr.bank    = bank;
+    p.hdr.joint   = dtq_joint_e'(d.joint);
+    p.hdr.csign   = d.csign;
     p.q.zero_thr  = CoefW'(16'h1000 + d.tag * 3 + job);
     p.q.lambda    = LambdaW'(48'h123456789 + d.tag * 977);
     p.q.bit_depth = 4'(10);
@@ -488,6 +532,8 @@ module dtq_jobq_tb;
       s_valid[j]       = 0;
       s_tag[j]         = 0;
       m_issued[j]      = 0;
+      m_joint_info[j]  = '0;
+      m_ann_joint[j]   = 0;
     end
     m_dptr       = 0;
     m_offer_slot = -1;
@@ -622,6 +668,7 @@ module dtq_jobq_tb;
         blk_done_info.max_mag = MagW'(m_tag[blk_active] * 7 + 1);
         blk_done_info.any_sig = 1'b1;
         blk_done_info.last_cg = CgIdxW'(int'(m_tag[blk_active]) % m_tiles[blk_active]);
+        blk_done_joint = joint_report(blk_active, blk_done_len_err);
       end else begin
         blk_count--;
       end
@@ -736,6 +783,7 @@ module dtq_jobq_tb;
       load_target                     = 1 - int'(m_active);
       bank_state[load_target].ready   = 1'b0;
       bank_state[load_target].loading = 1'b1;
+      bank_state[load_target].joint   = 1'b0;
       bank_state[load_target].set_id  = SetIdW'(load_set);
       load_phase                      = 1;
       load_count                      = 0;
@@ -747,6 +795,7 @@ module dtq_jobq_tb;
       if (load_count == 6) begin
         bank_state[load_target].ready       = 1'b1;
         bank_state[load_target].loading     = 1'b0;
+        bank_state[load_target].joint       = load_joint;
         slice_params[load_target].bit_depth = 4'(load_depth);
         load_phase                          = 0;
         load_req                            = 0;
@@ -795,6 +844,10 @@ module dtq_jobq_tb;
         end
       end
       if (st != StatusOk) errors_seen++;
+      if (st == StatusOk && d.joint != 0) joint_ok_seen++;
+      if (m_joint_info[j] != '0) joint_reuse_seen++;
+      m_joint_info[j] = '0;
+      m_ann_joint[j]  = 0;
       check(m_count < NumJobs, "admission only into a free entry");
       if (st == StatusOk) begin
         check(m_credits >= pages_of(tiles_of(d)), $sformatf(
@@ -902,6 +955,30 @@ module dtq_jobq_tb;
               m_status[k],
               m_disp[k]
               ));
+      end
+    end
+    for (int k = 0; k < NumJobs; k++) begin
+      bit [1:0] mode;
+      mode = m_bound[k] ? m_desc[k].joint : 2'd0;
+      if (!m_valid[k]) begin
+        if (job_info[k] != '0) check(0, $sformatf("job_info[%0d] zero while not valid", k));
+      end else begin
+        if (job_info[k].joint_info != m_joint_info[k]) begin
+          check(0, $sformatf(
+                "job_info[%0d] joint report sat %0d orth %0h, expected %0d %0h",
+                k,
+                job_info[k].joint_info.sat,
+                job_info[k].joint_info.orth,
+                m_joint_info[k].sat,
+                m_joint_info[k].orth
+                ));
+        end
+        // The mode is valid from the block report and shows no other value before
+        if ((m_blkdone[k] && job_info[k].joint != mode)
+            || (job_info[k].joint != 2'd0 && job_info[k].joint != mode)) begin
+          check(0, $sformatf(
+                "job_info[%0d] joint mode %0d, expected %0d", k, job_info[k].joint, mode));
+        end
       end
     end
     check(int'(head) == m_head && int'(tail) == m_tail, "ring pointers");
@@ -1018,10 +1095,19 @@ module dtq_jobq_tb;
       if (m_bound[j]) begin
         check(blk_job.zero_thr == m_params[j].q.zero_thr, "announcement zero threshold");
       end
-      m_ann[j]    = 1;
-      m_handed[j] = !blk_job.drop;
-      ann_drop[j] = blk_job.drop;
-      owned[j]    = blk_job.drop ? 0 : m_pages[j];
+      check(
+          blk_job.joint == (blk_job.drop ? 2'd0 : m_desc[j].joint)
+            && blk_job.csign == (!blk_job.drop && m_desc[j].csign),
+          $sformatf(
+          "announcement of tag %0d: joint %0d csign %0d", blk_job.tag, blk_job.joint, blk_job.csign
+          ));
+      if (blk_job.joint != 0) joint_ann_seen++;
+      if (blk_job.drop && m_bound[j] && m_desc[j].joint != 0) joint_drop_seen++;
+      m_ann_joint[j] = blk_job.joint;
+      m_ann[j]       = 1;
+      m_handed[j]    = !blk_job.drop;
+      ann_drop[j]    = blk_job.drop;
+      owned[j]       = blk_job.drop ? 0 : m_pages[j];
       ann_q.push_back(j);
     end
 
@@ -1074,9 +1160,11 @@ module dtq_jobq_tb;
 
     // ---- 5d. Block consumed -------------------------------------------------
     if (blk_done_valid) begin
-      j            = blk_active;
-      m_blkdone[j] = 1;
-      m_info[j]    = blk_done_info;
+      j               = blk_active;
+      m_blkdone[j]    = 1;
+      m_info[j]       = blk_done_info;
+      m_joint_info[j] = blk_done_joint;
+      if (blk_done_joint != '0) joint_rep_seen++;
       if (blk_done_len_err && m_status[j] == StatusOk) begin
         m_status[j]    = StatusLenError;
         m_status_at[j] = cycle;
@@ -1367,9 +1455,10 @@ module dtq_jobq_tb;
     check(loaded >= n, $sformatf("%0d jobs loaded (%s)", n, what));
   endtask
 
-  task automatic load_table(input int set_id, input int depth);
+  task automatic load_table(input int set_id, input int depth, input bit joint = 0);
     load_set   = set_id;
     load_depth = depth;
+    load_joint = joint;
     load_req   = 1;
     while (load_req) @(negedge clk);
   endtask
@@ -1428,6 +1517,12 @@ module dtq_jobq_tb;
     self_returns      = 0;
     cfree_seen        = 0;
     errors_seen       = 0;
+    joint_ok_seen     = 0;
+    joint_ann_seen    = 0;
+    joint_drop_seen   = 0;
+    joint_rep_seen    = 0;
+    joint_reuse_seen  = 0;
+    load_joint        = 0;
     deferred_seen     = 0;
     blocks_started    = 0;
     blocks_done       = 0;
@@ -1458,6 +1553,7 @@ module dtq_jobq_tb;
     blk_start_job     = '0;
     blk_done_len_err  = 1'b0;
     blk_done_info     = '0;
+    blk_done_joint    = '0;
     pages_freed_valid = 1'b0;
     pages_freed_count = '0;
     disp_ready        = '0;
@@ -1976,6 +2072,127 @@ module dtq_jobq_tb;
 
     check_credits_full("rate tests");
 
+    // ---- Joint jobs -------------------------------------------------------------
+    // Set 7 (8 bits) is active in bank 0 and set 9 (10 bits) is ready in bank 1,
+    // neither with the CbCr table. A joint job that is otherwise valid fails.
+    send(make_joint(tag_next++, 3, 3, 1, 30, 7, 0, 2, 1, 0), StatusFieldError);
+    wait_idle(3000, "joint job without the table");
+
+    // Set 11 (10 bits) with the CbCr table into bank 1. A joint job on the
+    // active bank 0 still fails, and a slice start to set 11 binds to bank 1
+    // after its swap and passes.
+    load_table(11, 10, 1);
+    send(make_joint(tag_next++, 3, 3, 1, 30, 7, 0, 2, 1, 0), StatusFieldError);
+    send(make_joint(tag_next++, 3, 3, 1, 30, 11, 1, 1, 1, 1), StatusOk);
+    // Mode 1: Cb and intra only
+    send(make_joint(tag_next++, 4, 3, 1, 30, 11, 0, 1, 1, 0), StatusOk);
+    send(make_joint(tag_next++, 3, 3, 1, 30, 11, 0, 1, 0, 0), StatusFieldError);
+    send(make_joint(tag_next++, 3, 3, 2, 30, 11, 0, 1, 1, 0), StatusFieldError);
+    send(make_joint(tag_next++, 3, 3, 0, 30, 11, 0, 1, 1, 0), StatusFieldError);
+    // Mode 2: Cb, intra or inter
+    send(make_joint(tag_next++, 5, 5, 1, 30, 11, 0, 2, 1, 1), StatusOk);
+    send(make_joint(tag_next++, 2, 4, 1, 30, 11, 0, 2, 0, 1), StatusOk);
+    send(make_joint(tag_next++, 3, 3, 2, 30, 11, 0, 2, 1, 0), StatusFieldError);
+    send(make_joint(tag_next++, 3, 3, 2, 30, 11, 0, 2, 0, 0), StatusFieldError);
+    send(make_joint(tag_next++, 3, 3, 0, 30, 11, 0, 2, 0, 0), StatusFieldError);
+    send(make_joint(tag_next++, 3, 3, 3, 30, 11, 0, 2, 1, 0), StatusFieldError);
+    // Mode 3: Cr and intra only
+    send(make_joint(tag_next++, 3, 4, 2, 30, 11, 0, 3, 1, 1), StatusOk);
+    send(make_joint(tag_next++, 3, 3, 2, 30, 11, 0, 3, 0, 1), StatusFieldError);
+    send(make_joint(tag_next++, 3, 3, 1, 30, 11, 0, 3, 1, 0), StatusFieldError);
+    send(make_joint(tag_next++, 3, 3, 0, 30, 11, 0, 3, 1, 0), StatusFieldError);
+    // No joint mode: ordinary jobs on every component, csign ignored
+    send(make_joint(tag_next++, 3, 3, 0, 30, 11, 0, 0, 0, 1), StatusOk);
+    send(make_joint(tag_next++, 3, 3, 2, 30, 11, 0, 0, 1, 0), StatusOk);
+    // Order: table, size, field, QP and duplicate tag
+    send(make_joint(tag_next++, 3, 3, 0, 30, 7, 0, 3, 0, 0), StatusTableError);
+    send(make_joint(tag_next++, 1, 3, 0, 30, 11, 0, 3, 0, 0), StatusSizeError);
+    send(make_joint(tag_next++, 6, 3, 1, 30, 11, 0, 2, 1, 0), StatusSizeError);
+    send(make_joint(tag_next++, 3, 3, 2, -13, 11, 0, 1, 1, 0), StatusFieldError);
+    send(make_joint(tag_next++, 3, 3, 1, -13, 11, 0, 1, 1, 0), StatusQpError);
+    send(make_joint(tag_next++, 3, 3, 1, -12, 11, 0, 1, 1, 0), StatusOk);
+    wait_idle(3000, "joint checks");
+    blk_enable = 0;
+    dup_tag    = tag_next++;
+    send(make_joint(dup_tag, 3, 3, 1, 30, 11, 0, 2, 0, 0), StatusOk);
+    send(make_joint(dup_tag, 3, 3, 1, 30, 11, 0, 3, 1, 0), StatusFieldError);
+    send(make_joint(dup_tag, 3, 3, 1, 30, 11, 0, 2, 1, 0), StatusDupTag);
+    wait_cycles(30);
+    blk_enable = 1;
+    wait_idle(3000, "joint field error before a duplicate tag");
+
+    // Swap back to set 7: the slice start binds to bank 0, which has no table,
+    // and still swaps. A missing table comes before the QP check (-1 at 8 bits).
+    send(make_joint(tag_next++, 3, 3, 1, 30, 7, 1, 2, 1, 0), StatusFieldError);
+    send(make_joint(tag_next++, 3, 3, 1, -1, 7, 0, 2, 1, 0), StatusFieldError);
+    send(make_joint(tag_next++, 3, 3, 1, -1, 7, 0, 0, 1, 0), StatusQpError);
+    wait_idle(3000, "joint slice start to a bank without the table");
+    check(active_bank == 1'b0, "slice start of a joint field error swaps");
+
+    // Back to back, each joint job checked against the bank that the slice
+    // start of the cycle before made active
+    blk_enable  = 0;
+    desc_enable = 0;
+    send(make_joint(tag_next++, 3, 3, 1, 30, 11, 1, 2, 0, 0), StatusOk);
+    send(make_joint(tag_next++, 3, 3, 2, 30, 11, 0, 3, 1, 1), StatusOk);
+    send(make_joint(tag_next++, 3, 3, 1, 30, 7, 1, 2, 1, 0), StatusFieldError);
+    send(make_joint(tag_next++, 3, 3, 2, 30, 7, 0, 3, 1, 0), StatusFieldError);
+    send(make_joint(tag_next++, 3, 3, 1, 30, 11, 1, 1, 1, 1), StatusOk);
+    send(make_joint(tag_next++, 3, 3, 1, 30, 11, 0, 2, 1, 1), StatusOk);
+    desc_run(6, 6, 0);
+    blk_enable = 1;
+    wait_idle(3000, "joint back to back");
+    check(active_bank == 1'b1, "back-to-back joint run ends on bank 1");
+
+    // A joint job cancelled before its announcement is announced with drop
+    // and no joint fields, and one with a length error reports none
+    begin
+      int base_drop;
+      base_drop  = joint_drop_seen;
+      blk_enable = 0;
+      send(make_joint(tag_next, 4, 4, 2, 30, 11, 0, 3, 1, 1), StatusOk);
+      while (m_count == 0) @(negedge clk);
+      cancel_src_q.push_back(tag_next++);
+      wait_cycles(10);
+      len_err_tag[tag_next%256] = 1;
+      send(make_joint(tag_next++, 4, 4, 1, 30, 11, 0, 1, 1, 1), StatusOk);
+      wait_cycles(10);
+      blk_enable = 1;
+      wait_idle(3000, "joint cancel and length error");
+      len_err_tag.delete((tag_next - 1) % 256);
+      check(joint_drop_seen == base_drop + 1, "joint job cancelled before its announcement");
+    end
+
+    // Every entry taken again after a joint report: 32 joint jobs, then 32
+    // ordinary jobs in the same entries
+    begin
+      int base_reuse;
+      base_reuse = joint_reuse_seen;
+      for (int k = 0; k < 2 * NumJobs; k++) begin
+        if (k < NumJobs)
+          d0 = make_joint(
+              tag_next++, 2 + k % 4, 2 + (k / 4) % 4, 1 + k % 2, 30, 11, 0, 2 + k % 2, 1, k[2]
+          );
+        else d0 = make_desc(tag_next++, 2 + k % 4, 3, k % 3, 30, 11, 0);
+        send(d0, StatusOk);
+      end
+      wait_idle(5000, "joint entries reused");
+      check(joint_reuse_seen - base_reuse >= NumJobs, $sformatf(
+            "entries reused after a joint report (%0d)", joint_reuse_seen - base_reuse));
+    end
+
+    // Both banks with the CbCr table for the random part: set 9 into bank 0,
+    // then set 7 (8 bits) back into bank 1, set 7 active
+    send(make_desc(tag_next++, 3, 3, 0, 30, 11, 0), StatusOk);
+    wait_idle(3000, "joint part done");
+    load_table(9, 10, 1);
+    send(make_desc(tag_next++, 3, 3, 0, 30, 9, 1), StatusOk);
+    wait_idle(3000, "swap to set 9");
+    load_table(7, 8, 1);
+    send(make_desc(tag_next++, 3, 3, 0, 30, 7, 1), StatusOk);
+    wait_idle(3000, "swap to set 7");
+    check(active_bank == 1'b1, "set 7 active in bank 1");
+
     // ---- Random traffic with back-pressure ------------------------------------
     out_gap_max = 4;
     blk_extra   = 4;
@@ -2003,6 +2220,15 @@ module dtq_jobq_tb;
               49, 0) == 0
       );
       if ($urandom_range(29, 0) == 0) d0.method = 3'd6;
+      if ($urandom_range(2, 0) == 0) begin
+        d0.joint = 2'($urandom_range(3, 1));
+        d0.csign = 1'($urandom_range(1, 0));
+        if ($urandom_range(3, 0) != 0) d0.comp = (d0.joint == 2'd3) ? 2'd2 : 2'd1;
+        if ($urandom_range(1, 0) == 0) begin
+          d0.log2w = 3'($urandom_range(5, 2));
+          d0.log2h = 3'($urandom_range(5, 2));
+        end
+      end
       if ($urandom_range(19, 0) == 0) len_err_tag[tag] = 1;
       else if (len_err_tag.exists(tag)) len_err_tag.delete(tag);
       send(d0, -1);
@@ -2043,7 +2269,7 @@ module dtq_jobq_tb;
         adm_due_q.push_back(-1);
         desc_valid = 1'b0;
         run_models = 1;
-        load_table(7, 10);
+        load_table(7, 10, 1);
         send(make_desc(2, 3, 3, 0, 30, 7, 1), StatusOk);
         wait_idle(2000, "first slice after reset");
         load_table(9, 10);
@@ -2068,6 +2294,9 @@ module dtq_jobq_tb;
     check(len_abandons >= 1, $sformatf("length errors of chosen jobs abandoned (%0d)", len_abandons
           ));
     check(errors_seen >= 30, $sformatf("error jobs completed (%0d)", errors_seen));
+    check(joint_ok_seen >= 50 && joint_ann_seen >= 50, $sformatf(
+          "joint jobs admitted (%0d) and announced (%0d)", joint_ok_seen, joint_ann_seen));
+    check(joint_rep_seen >= 40, $sformatf("joint reports stored (%0d)", joint_rep_seen));
     check_credits_full("random part");
 
     $display("%0d passed, %0d failed", passed, failed);
