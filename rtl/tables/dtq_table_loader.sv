@@ -61,13 +61,15 @@ module dtq_table_loader
   localparam int unsigned ParamsBeats = 1;
   localparam int unsigned LambdaBeats = 38;
   localparam int unsigned ChromaBeats = 10;
+  localparam int unsigned JointChromaBeats = 15;
+  localparam int unsigned JointExtraBeats = JointChromaBeats - ChromaBeats;
   localparam int unsigned WeightBeats = NumScalingLists * 4;
   localparam int unsigned DcBeats = 2;
   localparam int unsigned MinBeats = 2;
   localparam int unsigned ScalingBeats = WeightBeats + DcBeats + MinBeats;
   localparam int unsigned FixedBeats      = HeaderBeats + ParamsBeats + LambdaBeats
                                           + ChromaBeats + ScalingBeats;
-  localparam int unsigned MaxImageBeats = FixedBeats + MaxRateRows * RateRowBeats;
+  localparam int unsigned MaxImageBeats = FixedBeats + JointExtraBeats + MaxRateRows * RateRowBeats;
   localparam int unsigned MaxImageBytes = MaxImageBeats * BeatBytes;
   localparam int unsigned BeatW = $clog2(MaxImageBeats + 1);
   localparam int unsigned RowCountW = RateRowAddrW + 1;
@@ -99,6 +101,7 @@ module dtq_table_loader
   logic                                 bad_cmd_q;
   logic                                 bus_err_q;
   logic                                 malformed_q;
+  logic                                 joint_q;
   logic                                 stop;
   dtq_load_result_e                     result;
 
@@ -215,10 +218,12 @@ module dtq_table_loader
       end else if (accept && (accept_target == 1'(b))) begin
         bank_state_q[b].ready   <= 1'b0;
         bank_state_q[b].loading <= 1'b1;
+        bank_state_q[b].joint   <= 1'b0;
         bank_state_q[b].set_id  <= load_cmd_i.set_id;
       end else if (load_finish_o && (target_q == 1'(b))) begin
         bank_state_q[b].ready   <= (result == LoadOk);
         bank_state_q[b].loading <= 1'b0;
+        bank_state_q[b].joint   <= (result == LoadOk) && joint_q;
       end
     end
   end
@@ -283,9 +288,14 @@ module dtq_table_loader
   logic                            sec_last;
   logic                            hdr_error;
   logic                            beat_ok;
-  logic         [            31:0] word           [4];
+  logic         [            31:0] word            [4];
   logic         [       BeatW-1:0] image_beats;
   logic         [       BeatW-1:0] expected_beats;
+  logic                            pair_length_ok;
+  logic                            joint_length_ok;
+  logic                            chroma_pair;
+  logic                            chroma_joint;
+  logic                            chroma_last;
 
   assign m_axi_rready_o = (state_q == LoaderFetch);
   assign r_done         = m_axi_rvalid_i && m_axi_rready_o;
@@ -296,8 +306,16 @@ module dtq_table_loader
     assign word[w] = m_axi_rdata_i[32*w+:32];
   end
 
-  assign image_beats    = BeatW'(length_q >> BeatShift);
+  assign image_beats = BeatW'(length_q >> BeatShift);
   assign expected_beats = BeatW'(FixedBeats) + BeatW'(rows_q) * BeatW'(RateRowBeats);
+
+  // Both image lengths come from registers, so the CHROMA_BEATS word only selects one
+  assign pair_length_ok = (expected_beats == image_beats);
+  assign joint_length_ok = (expected_beats + BeatW'(JointExtraBeats) == image_beats);
+  assign chroma_pair = (word[2] == ChromaBeats);
+  assign chroma_joint = (word[2] == JointChromaBeats);
+  assign chroma_last = joint_q ? (32'(index_q) == JointChromaBeats - 1)
+                               : (32'(index_q) == ChromaBeats - 1);
 
   // Last beat of the current section
   always_comb begin
@@ -305,7 +323,7 @@ module dtq_table_loader
       ImgHeader:  sec_last = (32'(index_q) == HeaderBeats - 1);
       ImgParams:  sec_last = (32'(index_q) == ParamsBeats - 1);
       ImgLambda:  sec_last = (32'(index_q) == LambdaBeats - 1);
-      ImgChroma:  sec_last = (32'(index_q) == ChromaBeats - 1);
+      ImgChroma:  sec_last = chroma_last;
       ImgScaling: sec_last = (32'(index_q) == WeightBeats - 1);
       ImgDc:      sec_last = (32'(index_q) == DcBeats - 1);
       ImgMin:     sec_last = (32'(index_q) == MinBeats - 1);
@@ -326,9 +344,9 @@ module dtq_table_loader
     end else if (sec_q == ImgHeader) begin
       hdr_error = (word[0] != ParamsBeats)
                || (word[1] != LambdaBeats)
-               || (word[2] != ChromaBeats)
+               || !(chroma_pair || chroma_joint)
                || (word[3] != ScalingBeats)
-               || (expected_beats != image_beats);
+               || (chroma_joint ? !joint_length_ok : !pair_length_ok);
     end else if (sec_q == ImgParams) begin
       hdr_error = (32'(word[0][3:0]) < MinBitDepth) || (32'(word[0][3:0]) > MaxBitDepth);
     end
@@ -345,6 +363,7 @@ module dtq_table_loader
       row_q       <= '0;
       bus_err_q   <= 1'b0;
       malformed_q <= 1'b0;
+      joint_q     <= 1'b0;
     end else if (accept) begin
       sec_q       <= ImgHeader;
       index_q     <= '0;
@@ -353,6 +372,7 @@ module dtq_table_loader
       row_q       <= '0;
       bus_err_q   <= 1'b0;
       malformed_q <= 1'b0;
+      joint_q     <= 1'b0;
     end else if (r_done) begin
       if (r_error) begin
         bus_err_q <= 1'b1;
@@ -362,6 +382,9 @@ module dtq_table_loader
       end
       if (sec_q == ImgHeader && index_q == '0) begin
         rows_q <= RowCountW'(word[3][15:0]);
+      end
+      if (sec_q == ImgHeader && index_q == TblIndexW'(1)) begin
+        joint_q <= chroma_joint;
       end
 
       if (sec_q == ImgRate) begin
@@ -479,6 +502,9 @@ module dtq_table_loader
   `DTQ_ASSERT(RateRowInRange, row_end |-> 32'(row_q) < 32'(rows_q))
   `DTQ_ASSERT(ReadyNotLoading0, !(bank_state_q[0].ready && bank_state_q[0].loading))
   `DTQ_ASSERT(ReadyNotLoading1, !(bank_state_q[1].ready && bank_state_q[1].loading))
+  `DTQ_ASSERT(JointOnlyWhenReady0, bank_state_q[0].joint |-> bank_state_q[0].ready)
+  `DTQ_ASSERT(JointOnlyWhenReady1, bank_state_q[1].joint |-> bank_state_q[1].ready)
+  `DTQ_ASSERT(ChromaIndexInSection, (sec_q == ImgChroma) |-> (32'(index_q) < JointChromaBeats))
   `DTQ_ASSERT(ReadIdZero, r_done |-> m_axi_rid_i == '0)
   `DTQ_ASSERT_KNOWN(ArValidKnown, m_axi_arvalid_o)
   `DTQ_ASSERT_KNOWN(RReadyKnown, m_axi_rready_o)
@@ -486,5 +512,6 @@ module dtq_table_loader
   `DTQ_COVER(LoadWaitsOnBusyBank, state_q == LoaderWait && bank_busy_i[target_q])
   `DTQ_COVER(LoadRefused, load_refused_o)
   `DTQ_COVER(AcceptDuringSwap, accept && swap_i)
+  `DTQ_COVER(JointLoadDone, load_finish_o && (result == LoadOk) && joint_q)
 
 endmodule
