@@ -20,6 +20,7 @@ module dtq_table_store
     input  logic              cqp_rd_comp_i,
     input  logic        [6:0] cqp_rd_idx_i,
     output logic signed [6:0] cqp_rd_data_o,
+    output logic signed [6:0] cqp_rd_joint_data_o,
 
     // Lambda read
     input  logic        lam_rd_en_i,
@@ -42,7 +43,9 @@ module dtq_table_store
   // Geometry
   // ---------------------------------------------------------------------------
   localparam int unsigned NumQpEntries = 76;
-  localparam int unsigned NumChromaComps = 2;
+  localparam int unsigned NumChromaTables = 3;
+  localparam int unsigned TableW = $clog2(NumChromaTables);
+  localparam logic [TableW-1:0] JointTable = TableW'(2);
   localparam int unsigned BeatBytes = AxiDataW / 8;
   localparam int unsigned ChromaBeats = 5;
   localparam int unsigned LambdaRows = NumQpEntries / 2;
@@ -50,6 +53,8 @@ module dtq_table_store
   localparam int unsigned ScalingRows = NumScalingLists * ListWords;
   localparam int unsigned ListAddrW = $clog2(NumBanks * NumScalingLists);
   localparam int unsigned HalfW = AxiDataW / 2;
+  localparam int unsigned QpOffsetW = 5;
+  localparam int unsigned CbcrOffsetLsb = 104;
 
   logic wr_params;
   logic wr_lambda;
@@ -75,10 +80,11 @@ module dtq_table_store
       if (!rst_ni) begin
         slice_params_q[b] <= '0;
       end else if (wr_params && (tbl_wr_i.bank == 1'(b))) begin
-        slice_params_q[b].bit_depth    <= tbl_wr_i.data[3:0];
-        slice_params_q[b].cb_qp_offset <= tbl_wr_i.data[36:32];
-        slice_params_q[b].cr_qp_offset <= tbl_wr_i.data[68:64];
-        slice_params_q[b].ts_min_qp    <= tbl_wr_i.data[102:96];
+        slice_params_q[b].bit_depth      <= tbl_wr_i.data[3:0];
+        slice_params_q[b].cb_qp_offset   <= tbl_wr_i.data[36:32];
+        slice_params_q[b].cr_qp_offset   <= tbl_wr_i.data[68:64];
+        slice_params_q[b].ts_min_qp      <= tbl_wr_i.data[102:96];
+        slice_params_q[b].cbcr_qp_offset <= tbl_wr_i.data[CbcrOffsetLsb+:QpOffsetW];
       end
     end
   end
@@ -86,13 +92,17 @@ module dtq_table_store
   assign slice_params_o = slice_params_q;
 
   // ---------------------------------------------------------------------------
-  // Chroma QP tables
+  // Chroma QP tables: Cb, Cr and CbCr
   // ---------------------------------------------------------------------------
-  logic signed [6:0] cqp_q    [NumBanks][NumChromaComps][NumQpEntries];
-  logic signed [6:0] cqp_rd_q;
+  logic signed [       6:0] cqp_q          [NumBanks][NumChromaTables][NumQpEntries];
+  logic signed [       6:0] cqp_rd_q;
+  logic signed [       6:0] cqp_joint_rd_q;
+  logic        [TableW-1:0] cqp_rd_table;
+
+  assign cqp_rd_table = TableW'(cqp_rd_comp_i);
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_cqp_bank
-    for (genvar c = 0; c < NumChromaComps; c++) begin : g_cqp_comp
+    for (genvar c = 0; c < NumChromaTables; c++) begin : g_cqp_comp
       for (genvar e = 0; e < NumQpEntries; e++) begin : g_cqp_entry
         localparam int unsigned Beat = c * ChromaBeats + e / BeatBytes;
         localparam int unsigned Byte = e % BeatBytes;
@@ -108,13 +118,16 @@ module dtq_table_store
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cqp_rd_q <= '0;
+      cqp_rd_q       <= '0;
+      cqp_joint_rd_q <= '0;
     end else if (cqp_rd_en_i && (32'(cqp_rd_idx_i) < NumQpEntries)) begin
-      cqp_rd_q <= cqp_q[cqp_rd_bank_i][cqp_rd_comp_i][cqp_rd_idx_i];
+      cqp_rd_q       <= cqp_q[cqp_rd_bank_i][cqp_rd_table][cqp_rd_idx_i];
+      cqp_joint_rd_q <= cqp_q[cqp_rd_bank_i][JointTable][cqp_rd_idx_i];
     end
   end
 
-  assign cqp_rd_data_o = cqp_rd_q;
+  assign cqp_rd_data_o       = cqp_rd_q;
+  assign cqp_rd_joint_data_o = cqp_joint_rd_q;
 
   // ---------------------------------------------------------------------------
   // DC values and smallest weights
