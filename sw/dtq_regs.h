@@ -51,6 +51,10 @@
 #define DTQ_STATUS_BANK0_LOADING_SHIFT           1u
 #define DTQ_STATUS_BANK0_LOADING_MASK            0x00000002u
 #define DTQ_STATUS_BANK0_LOADING_RESET           0x0u
+/* Bank 0 holds a ready set with the CbCr table (RO) */
+#define DTQ_STATUS_BANK0_JOINT_SHIFT             2u
+#define DTQ_STATUS_BANK0_JOINT_MASK              0x00000004u
+#define DTQ_STATUS_BANK0_JOINT_RESET             0x0u
 /* Set id of bank 0 (RO) */
 #define DTQ_STATUS_BANK0_SET_ID_SHIFT            4u
 #define DTQ_STATUS_BANK0_SET_ID_MASK             0x000000F0u
@@ -63,6 +67,10 @@
 #define DTQ_STATUS_BANK1_LOADING_SHIFT           9u
 #define DTQ_STATUS_BANK1_LOADING_MASK            0x00000200u
 #define DTQ_STATUS_BANK1_LOADING_RESET           0x0u
+/* Bank 1 holds a ready set with the CbCr table (RO) */
+#define DTQ_STATUS_BANK1_JOINT_SHIFT             10u
+#define DTQ_STATUS_BANK1_JOINT_MASK              0x00000400u
+#define DTQ_STATUS_BANK1_JOINT_RESET             0x0u
 /* Set id of bank 1 (RO) */
 #define DTQ_STATUS_BANK1_SET_ID_SHIFT            12u
 #define DTQ_STATUS_BANK1_SET_ID_MASK             0x0000F000u

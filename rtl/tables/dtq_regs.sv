@@ -272,9 +272,11 @@ module dtq_regs
     status        = '0;
     status[0]     = bank_state_i[0].ready;
     status[1]     = bank_state_i[0].loading;
+    status[2]     = bank_state_i[0].joint;
     status[7:4]   = bank_state_i[0].set_id;
     status[8]     = bank_state_i[1].ready;
     status[9]     = bank_state_i[1].loading;
+    status[10]    = bank_state_i[1].joint;
     status[15:12] = bank_state_i[1].set_id;
     status[16]    = active_bank_i;
     status[17]    = load_busy_i;
