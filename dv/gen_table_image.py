@@ -11,10 +11,15 @@ import sys
 #   table_image_b10.hex          --bit-depth 10
 #   table_image_b8.hex           --bit-depth 8 --rate-variant 1
 #   table_image_b10_lists.hex    --bit-depth 10 --set-id 2 --scaling-lists
+#   table_image_b10_joint.hex    --bit-depth 10 --set-id 3 --joint --cbcr-offset -2
+#   table_image_b10_joint_p6.hex --bit-depth 10 --set-id 4 --joint --cbcr-offset 6
+#   table_image_b8_joint.hex     --bit-depth 8 --set-id 5 --joint --cbcr-offset 3 --rate-variant 1
 
 MAGIC = 0x54515444
 VERSION = 1
 TABLE_BEATS = 167
+CHROMA_BEATS = 10
+JOINT_CHROMA_BEATS = 15
 RATE_ROW_BITS = 864
 RATE_ROW_BEATS = (RATE_ROW_BITS + 127) // 128
 ROW_ENTRIES = RATE_ROW_BITS // 16
@@ -32,6 +37,15 @@ def chroma_qp(qpi, shift):
     else:
         value = qpi - 6
     return value + shift
+
+
+# CbCr mapping of the standard with pivots (30, 30) and (42, 36)
+def joint_chroma_qp(qpi):
+    if qpi <= 30:
+        return qpi
+    if qpi <= 42:
+        return 30 + (6 + (qpi - 30) * 6) // 12
+    return 36 + (qpi - 42)
 
 
 def fixed_u8_24(value):
@@ -179,17 +193,20 @@ def scaling_list(list_id):
 
 
 def build(args):
-    beats = [[0, 0, 0, 0] for _ in range(TABLE_BEATS + RATE_ROWS * RATE_ROW_BEATS)]
+    chroma_beats = JOINT_CHROMA_BEATS if args.joint else CHROMA_BEATS
+    shift = chroma_beats - CHROMA_BEATS
+    table_beats = TABLE_BEATS + shift
+    beats = [[0, 0, 0, 0] for _ in range(table_beats + RATE_ROWS * RATE_ROW_BEATS)]
     image_bytes = 16 * len(beats)
 
     # Header
     beats[0] = [MAGIC, VERSION | (args.set_id << 8), image_bytes,
                 RATE_ROWS | (RATE_ROW_BEATS << 16)]
-    beats[1] = [1, 38, 10, 116]
+    beats[1] = [1, 38, chroma_beats, 116]
 
-    # Slice parameters
+    # Slice parameters, the CbCr offset in bits 12:8 of word 3
     beats[2] = [args.bit_depth, args.cb_offset & 0x1F, args.cr_offset & 0x1F,
-                args.ts_min_qp & 0x7F]
+                (args.ts_min_qp & 0x7F) | ((args.cbcr_offset & 0x1F) << 8)]
 
     # Lambda scale by qP', with a slight slope so a wrong index shows
     for entry in range(76):
@@ -200,23 +217,25 @@ def build(args):
 
     # Chroma QP tables, entry i for qPi + QpBdOffset = i
     offset = 6 * (args.bit_depth - 8)
-    section = bytearray(160)
+    section = bytearray(16 * chroma_beats)
     for entry in range(76):
         section[entry] = chroma_qp(entry - offset, 0) & 0x7F
         section[80 + entry] = chroma_qp(entry - offset, args.cr_shift) & 0x7F
+        if args.joint:
+            section[160 + entry] = joint_chroma_qp(entry - offset) & 0x7F
     put_bytes(beats, 41, section)
 
     # Scaling lists, DC values and smallest weights. Grid bytes that a list
     # never reads hold 255, so that a read outside the list shows.
     if args.scaling_lists:
         lists = [scaling_list(list_id) for list_id in range(28)]
-        put_bytes(beats, 51, bytes(weight for grid, _, _ in lists for weight in grid))
-        put_bytes(beats, 163, bytes(dc for _, dc, _ in lists) + bytes(4))
-        put_bytes(beats, 165, bytes(smallest for _, _, smallest in lists) + bytes(4))
+        put_bytes(beats, 51 + shift, bytes(weight for grid, _, _ in lists for weight in grid))
+        put_bytes(beats, 163 + shift, bytes(dc for _, dc, _ in lists) + bytes(4))
+        put_bytes(beats, 165 + shift, bytes(smallest for _, _, smallest in lists) + bytes(4))
     else:
-        put_bytes(beats, 51, bytes([16]) * (28 * 64))
-        put_bytes(beats, 163, bytes([16]) * 32)
-        put_bytes(beats, 165, bytes([16]) * 32)
+        put_bytes(beats, 51 + shift, bytes([16]) * (28 * 64))
+        put_bytes(beats, 163 + shift, bytes([16]) * 32)
+        put_bytes(beats, 165 + shift, bytes([16]) * 32)
 
     # Rate rows in the layout of the rate model
     for row, entries in enumerate(rate_rows(args.rate_variant)):
@@ -224,7 +243,7 @@ def build(args):
         for entry, cost in enumerate(entries):
             data[2 * entry] = cost & 0xFF
             data[2 * entry + 1] = cost >> 8
-        put_bytes(beats, TABLE_BEATS + row * RATE_ROW_BEATS, data)
+        put_bytes(beats, table_beats + row * RATE_ROW_BEATS, data)
 
     return [word for beat in beats for word in beat]
 
@@ -249,9 +268,14 @@ def main():
     parser.add_argument("--rate-variant", type=int, default=0)
     parser.add_argument("--scaling-lists", action="store_true",
                         help="non-flat scaling lists instead of flat ones")
+    parser.add_argument("--joint", action="store_true",
+                        help="add the CbCr chroma QP table")
+    parser.add_argument("--cbcr-offset", type=int, default=0)
     args = parser.parse_args()
     if not 0 <= args.rate_variant <= 4:
         parser.error("rate variant out of range")
+    if not -16 <= args.cbcr_offset <= 15:
+        parser.error("CbCr offset out of the 5-bit range")
     if math.isnan(args.kappa) or args.kappa <= 0:
         parser.error("kappa must be positive")
 
@@ -260,9 +284,9 @@ def main():
         out.write("// Generated by dv/gen_table_image.py, do not edit\n")
         out.write(f"// set {args.set_id}, bit depth {args.bit_depth}, {RATE_ROWS} rate rows, "
                   f"{len(words) * 4} bytes\n")
-        # The command line is written only for list images, so that the
-        # flat images stay byte-identical to their committed copies.
-        if args.scaling_lists:
+        # The command line is written only for list and joint images, so that
+        # the flat images stay byte-identical to their committed copies.
+        if args.scaling_lists or args.joint:
             out.write("// Command: python3 dv/gen_table_image.py " + " ".join(sys.argv[1:]) + "\n")
         for word in words:
             out.write(f"{word:08x}\n")
