@@ -38,8 +38,16 @@ module dtq_tables_tb;
   localparam int RowBeats = (RateRowW + 127) / 128;
   localparam int MaxRows = 2 ** RateRowAddrW;
   localparam int FixedBeats = 167;
+  localparam int PairChromaBeats = 10;
+  localparam int JointChromaBeats = 15;
+  localparam int JointShift = JointChromaBeats - PairChromaBeats;
+  localparam int CommandLimit = 16 * (172 + MaxRows * RowBeats);
+  localparam int CbcrOffsetLsb = 8;
+  localparam int StatusJoint0 = 2;
+  localparam int StatusJoint1 = 10;
+  localparam string CasesDir = "dv/tests/cases/";
   localparam int ApbLimit = 1000;
-  localparam longint WatchdogCycles = 100_000;
+  localparam longint WatchdogCycles = 400_000;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT signals
@@ -88,6 +96,7 @@ module dtq_tables_tb;
   logic                      cqp_comp = 1'b0;
   logic              [  6:0] cqp_idx = '0;
   logic signed       [  6:0] cqp_data;
+  logic signed       [  6:0] cqp_joint;
   logic                      lam_en = 1'b0;
   logic                      lam_bank = 1'b0;
   logic              [  6:0] lam_idx = '0;
@@ -189,25 +198,26 @@ module dtq_tables_tb;
   );
 
   dtq_table_store u_store (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .tbl_wr_valid_i(tbl_wr_valid),
-      .tbl_wr_i      (tbl_wr),
-      .cqp_rd_en_i   (cqp_en),
-      .cqp_rd_bank_i (cqp_bank),
-      .cqp_rd_comp_i (cqp_comp),
-      .cqp_rd_idx_i  (cqp_idx),
-      .cqp_rd_data_o (cqp_data),
-      .lam_rd_en_i   (lam_en),
-      .lam_rd_bank_i (lam_bank),
-      .lam_rd_idx_i  (lam_idx),
-      .lam_rd_data_o (lam_data),
-      .sl_rd_en_i    (sl_en),
-      .sl_rd_bank_i  (sl_bank),
-      .sl_rd_id_i    (sl_id),
-      .sl_rd_list_o  (sl_list),
-      .sl_min_o      (sl_min),
-      .slice_params_o(slice_params)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .tbl_wr_valid_i     (tbl_wr_valid),
+      .tbl_wr_i           (tbl_wr),
+      .cqp_rd_en_i        (cqp_en),
+      .cqp_rd_bank_i      (cqp_bank),
+      .cqp_rd_comp_i      (cqp_comp),
+      .cqp_rd_idx_i       (cqp_idx),
+      .cqp_rd_data_o      (cqp_data),
+      .cqp_rd_joint_data_o(cqp_joint),
+      .lam_rd_en_i        (lam_en),
+      .lam_rd_bank_i      (lam_bank),
+      .lam_rd_idx_i       (lam_idx),
+      .lam_rd_data_o      (lam_data),
+      .sl_rd_en_i         (sl_en),
+      .sl_rd_bank_i       (sl_bank),
+      .sl_rd_id_i         (sl_id),
+      .sl_rd_list_o       (sl_list),
+      .sl_min_o           (sl_min),
+      .slice_params_o     (slice_params)
   );
 
   // ---------------------------------------------------------------------------
@@ -337,17 +347,21 @@ module dtq_tables_tb;
   // ---------------------------------------------------------------------------
   // Image builder
   // ---------------------------------------------------------------------------
-  logic [        31:0] exp_kappa     [76];
-  logic [        31:0] exp_inv       [76];
-  logic [         6:0] exp_cqp       [ 2] [76];
-  logic [         7:0] exp_weight    [28] [64];
-  logic [         7:0] exp_dc        [28];
-  logic [         7:0] exp_min       [28];
+  logic [        31:0] exp_kappa       [76];
+  logic [        31:0] exp_inv         [76];
+  logic [         6:0] exp_cqp         [ 3] [76];
+  logic [         4:0] exp_cbcr_offset;
+  bit                  exp_joint;
+  logic [         6:0] bank_cqp        [ 2] [ 3] [76];
+  bit                  bank_joint      [ 2];
+  logic [         7:0] exp_weight      [28] [64];
+  logic [         7:0] exp_dc          [28];
+  logic [         7:0] exp_min         [28];
   logic [         3:0] exp_bit_depth;
   logic [         4:0] exp_cb_offset;
   logic [         4:0] exp_cr_offset;
   logic [         6:0] exp_ts_min;
-  logic [RateRowW-1:0] exp_rows      [ $];
+  logic [RateRowW-1:0] exp_rows        [ $];
 
   function automatic void put_word(longint base, int word_index, logic [31:0] value);
     longint         beat = (base >> 4) + longint'(word_index / 4);
@@ -363,9 +377,11 @@ module dtq_tables_tb;
     mem[beat]               = b;
   endfunction
 
-  // Writes a well-formed image with random tables and returns its length
-  function automatic int build_image(longint base, int set_id, int rows);
-    int bytes = 16 * (FixedBeats + rows * RowBeats);
+  // Writes a well-formed image with random tables and returns its length. A
+  // joint image carries the CbCr table and moves every later section by five beats.
+  function automatic int build_image(longint base, int set_id, int rows, bit joint = 1'b0);
+    int shift = joint ? JointShift : 0;
+    int bytes = 16 * (FixedBeats + shift + rows * RowBeats);
     for (int i = 0; i < bytes / 16; i++) begin
       mem[(base>>4)+i] = {$urandom, $urandom, $urandom, $urandom};
     end
@@ -376,17 +392,20 @@ module dtq_tables_tb;
     put_word(base, 3, 32'(rows | (RowBeats << 16)));
     put_word(base, 4, 32'd1);
     put_word(base, 5, 32'd38);
-    put_word(base, 6, 32'd10);
+    put_word(base, 6, joint ? 32'(JointChromaBeats) : 32'(PairChromaBeats));
     put_word(base, 7, 32'd116);
 
-    exp_bit_depth = 4'(8 + $urandom_range(2));
-    exp_cb_offset = 5'($urandom);
-    exp_cr_offset = 5'($urandom);
-    exp_ts_min    = 7'($urandom);
+    exp_bit_depth   = 4'(8 + $urandom_range(2));
+    exp_cb_offset   = 5'($urandom);
+    exp_cr_offset   = 5'($urandom);
+    exp_ts_min      = 7'($urandom);
+    exp_cbcr_offset = 5'($urandom);
+    exp_joint       = joint;
     put_word(base, 8, 32'(exp_bit_depth));
     put_word(base, 9, 32'(exp_cb_offset) | 32'hFFFF_FFE0 & $urandom);
     put_word(base, 10, 32'(exp_cr_offset) | 32'hFFFF_FFE0 & $urandom);
-    put_word(base, 11, 32'(exp_ts_min) | 32'hFFFF_FF80 & $urandom);
+    put_word(base, 11,
+             32'(exp_ts_min) | (32'(exp_cbcr_offset) << CbcrOffsetLsb) | 32'hFFFF_E080 & $urandom);
 
     for (int e = 0; e < 76; e++) begin
       exp_inv[e]   = $urandom;
@@ -395,30 +414,33 @@ module dtq_tables_tb;
       put_word(base, 13 + 2 * e, exp_kappa[e]);
     end
 
-    for (int c = 0; c < 2; c++) begin
+    // Cb at byte i, Cr at 80 + i, CbCr at 160 + i of the chroma section
+    for (int c = 0; c < 3; c++) begin
       for (int e = 0; e < 76; e++) begin
         logic [7:0] v = 8'($urandom);
         exp_cqp[c][e] = v[6:0];
-        put_byte(base, 41 * 16 + 80 * c + e, v);
+        if (c < 2 || joint) begin
+          put_byte(base, 41 * 16 + 80 * c + e, v);
+        end
       end
     end
 
     for (int s = 0; s < 28; s++) begin
       for (int k = 0; k < 64; k++) begin
         exp_weight[s][k] = 8'($urandom_range(255, 1));
-        put_byte(base, (51 + 4 * s) * 16 + k, exp_weight[s][k]);
+        put_byte(base, (51 + shift + 4 * s) * 16 + k, exp_weight[s][k]);
       end
       exp_dc[s]  = 8'($urandom_range(255, 1));
       exp_min[s] = 8'($urandom_range(255, 1));
-      put_byte(base, 163 * 16 + s, exp_dc[s]);
-      put_byte(base, 165 * 16 + s, exp_min[s]);
+      put_byte(base, (163 + shift) * 16 + s, exp_dc[s]);
+      put_byte(base, (165 + shift) * 16 + s, exp_min[s]);
     end
 
     exp_rows.delete();
     for (int r = 0; r < rows; r++) begin
       logic [RowBeats*128-1:0] flat;
       for (int k = 0; k < RowBeats; k++) begin
-        flat[128*k+:128] = mem_read((base >> 4) + FixedBeats + r * RowBeats + k);
+        flat[128*k+:128] = mem_read((base >> 4) + FixedBeats + shift + r * RowBeats + k);
       end
       exp_rows.push_back(flat[RateRowW-1:0]);
     end
@@ -512,11 +534,17 @@ module dtq_tables_tb;
   // ---------------------------------------------------------------------------
   task automatic check_store(input bit bank, input int rows);
     int errors = 0;
+    int offset_seen;
+    int offset_expected;
 
     check(slice_params[bank].bit_depth == exp_bit_depth, "slice bit depth");
     check(slice_params[bank].cb_qp_offset == exp_cb_offset, "slice Cb offset");
     check(slice_params[bank].cr_qp_offset == exp_cr_offset, "slice Cr offset");
     check(slice_params[bank].ts_min_qp == exp_ts_min, "slice ts min qp");
+    offset_seen     = int'(slice_params[bank].cbcr_qp_offset);
+    offset_expected = int'($signed(exp_cbcr_offset));
+    check(offset_seen == offset_expected, $sformatf(
+          "slice CbCr offset %0d, expected %0d", offset_seen, offset_expected));
 
     for (int e = 0; e < 76; e++) begin
       @(posedge clk);
@@ -566,6 +594,52 @@ module dtq_tables_tb;
     end
     check(errors == 0, $sformatf(
           "rate rows: %0d seen, %0d expected, %0d errors", rate_seen.size(), rows, errors));
+
+    for (int c = 0; c < 3; c++) begin
+      for (int e = 0; e < 76; e++) begin
+        bank_cqp[bank][c][e] = exp_cqp[c][e];
+      end
+    end
+    bank_joint[bank] = exp_joint;
+    check_chroma(bank, 1'b0);
+  endtask
+
+  // Every Cb and Cr entry on the chroma port, with the CbCr entry of the same
+  // bank and index on the joint port, one read per cycle. With both set the
+  // bank alternates from read to read.
+  task automatic check_chroma(input bit bank, input bit both);
+    int errors = 0;
+    int joint_reads = 0;
+    int reads = both ? 4 * 76 : 2 * 76;
+    bit read_bank;
+    int read_comp;
+    int read_idx;
+    for (int n = 0; n <= reads; n++) begin
+      @(posedge clk);
+      #1;
+      if (n > 0) begin
+        if (cqp_data != bank_cqp[read_bank][read_comp][read_idx]) errors++;
+        if (bank_joint[read_bank]) begin
+          joint_reads++;
+          if (cqp_joint != bank_cqp[read_bank][2][read_idx]) errors++;
+        end
+      end
+      read_bank = both ? n[0] : bank;
+      read_comp = both ? n[1] : n[0];
+      read_idx  = both ? n / 4 : n / 2;
+      cqp_en    = (n < reads);
+      cqp_bank  = read_bank;
+      cqp_comp  = read_comp[0];
+      cqp_idx   = 7'(read_idx);
+    end
+    cqp_en = 1'b0;
+    check(errors == 0, $sformatf(
+          "chroma and CbCr readback of bank %0d (both banks %0d), %0d joint reads, %0d errors",
+          bank,
+          both,
+          joint_reads,
+          errors
+          ));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -653,23 +727,31 @@ module dtq_tables_tb;
   endtask
 
   task automatic test_load_ok(input longint base, input int set_id, input int rows,
-                              input bit target);
+                              input bit target, input bit joint = 1'b0);
     int length;
-    length = build_image(base, set_id, rows);
+    length = build_image(base, set_id, rows, joint);
     rate_seen.delete();
     wr(RegIrqEnable, 32'h1F);
     wr(RegIrqStatus, 32'h1F);
     start_load(base, length, set_id);
     check(
-        bank_state[target].loading && !bank_state[target].ready &&
+        bank_state[target].loading && !bank_state[target].ready && !bank_state[target].joint &&
           int'(bank_state[target].set_id) == set_id,
-        "target bank loading after acceptance");
+        "target bank loading, not ready and not joint after acceptance");
     check(load_busy, "load busy after acceptance");
     wait_not_busy(20000);
     check(
         bank_state[target].ready && !bank_state[target].loading &&
           int'(bank_state[target].set_id) == set_id,
         "target bank ready after load");
+    check(bank_state[target].joint == joint, $sformatf(
+          "bank %0d joint bit %0d after a load with CHROMA_BEATS %0d",
+          target,
+          bank_state[target].joint,
+          joint ? JointChromaBeats : PairChromaBeats
+          ));
+    rd_check(RegStatus, 32'(joint) << (target ? StatusJoint1 : StatusJoint0),
+             32'(1) << (target ? StatusJoint1 : StatusJoint0), "STATUS joint bit of the target");
     check(irq, "irq raised on load done");
     rd_check(RegIrqRaw, 32'(1 << IrqLoadDone), '1, "IRQ_RAW shows only LOAD_DONE");
     rd_check(RegStatus, 32'(ResOk << 20), 32'h0070_0000, "LOAD_RESULT OK");
@@ -905,6 +987,197 @@ module dtq_tables_tb;
     test_load_ok(40'h00_0007_0000, 4, 5, 1'b1);
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Joint Cb-Cr tables
+  // ---------------------------------------------------------------------------
+  task automatic swap_banks();
+    check(bank_state[!active_bank].ready, "other bank ready before swap");
+    @(posedge clk);
+    #1;
+    swap = 1'b1;
+    @(posedge clk);
+    #1;
+    active_bank = !active_bank;
+    swap        = 1'b0;
+    wr(RegStatus, 32'(1 << 19));
+    wr(RegIrqStatus, 32'h1F);
+  endtask
+
+  function automatic logic [31:0] joint_bits(input bit joint0, input bit joint1);
+    return (32'(joint0) << StatusJoint0) | (32'(joint1) << StatusJoint1);
+  endfunction
+
+  // A LOAD of the shadow bank that must fail, with the bank's joint bit
+  // cleared from acceptance on
+  task automatic load_fails(input longint base, input int length, input int set_id,
+                            input int expected, input string what);
+    bit target;
+    int ar_before;
+    target    = !active_bank;
+    ar_before = ar_count;
+    wr(RegIrqStatus, 32'h1F);
+    start_load(base, length, set_id);
+    check(!bank_state[target].ready && !bank_state[target].joint, $sformatf(
+          "%s: not ready and not joint after acceptance", what));
+    wait_not_busy(20000);
+    check(!bank_state[target].ready && !bank_state[target].loading && !bank_state[target].joint,
+          $sformatf("%s: bank invalid and not joint", what));
+    rd_check(RegStatus, 32'(expected << 20), 32'h0070_0000, $sformatf("%s: LOAD_RESULT", what));
+    rd_check(RegStatus, 32'h0, 32'(1) << (target ? StatusJoint1 : StatusJoint0), $sformatf(
+             "%s: STATUS joint bit low", what));
+    if (expected == ResBadCommand) begin
+      check(ar_count == ar_before, $sformatf("%s: nothing read", what));
+    end
+    check(ar_queue.size() == 0 && !rvalid, $sformatf("%s: nothing outstanding", what));
+    wr(RegIrqStatus, 32'h1F);
+  endtask
+
+  task automatic test_joint_banks();
+    int     length;
+    bit     first;
+    bit     second;
+    longint base = 40'h00_0008_0000;
+    int     bad_chroma              [6] = '{0, 9, 11, 14, 16, 32'h8000_000F};
+
+    check(CommandLimit == 16 * (FixedBeats + JointShift + MaxRows * RowBeats),
+          "the command limit is the largest joint image");
+
+    // One joint bank, then both
+    swap_banks();
+    first = !active_bank;
+    test_load_ok(base, 3, 5, first, 1'b1);
+    rd_check(RegStatus, joint_bits(!first, first), joint_bits(1'b1, 1'b1),
+             "STATUS joint bits with one joint bank");
+    swap_banks();
+    second = !active_bank;
+    test_load_ok(base + 40'h4000, 4, MaxRows, second, 1'b1);
+    rd_check(RegStatus, joint_bits(1'b1, 1'b1), joint_bits(1'b1, 1'b1),
+             "STATUS joint bits with both banks joint");
+    check_chroma(1'b0, 1'b1);
+
+    // Failed LOADs of a joint bank: CHROMA_BEATS other than 10 or 15
+    swap_banks();
+    check(!active_bank == first && bank_state[first].joint, "shadow bank holds a joint set");
+    // Each at both image lengths, so that the length check alone cannot catch it
+    foreach (bad_chroma[k]) begin
+      for (int layout = 0; layout < 2; layout++) begin
+        length = build_image(base, 6, 3, layout[0]);
+        put_word(base, 6, 32'(bad_chroma[k]));
+        load_fails(base, length, 6, ResMalformed, $sformatf(
+                   "CHROMA_BEATS %0d at the length of %0d",
+                   bad_chroma[k],
+                   layout == 1 ? JointChromaBeats : PairChromaBeats
+                   ));
+        check(bank_state[second].ready && bank_state[second].joint,
+              "active joint bank untouched by a failed load of the other");
+      end
+    end
+
+    // IMAGE_BYTES against CHROMA_BEATS
+    length = build_image(base, 6, 3, 1'b1);
+    length = length - 16 * JointShift;
+    put_word(base, 2, 32'(length));
+    load_fails(base, length, 6, ResMalformed, "CHROMA_BEATS 15 at the length of 10");
+    length = build_image(base, 6, 3, 1'b1);
+    length = length + 16;
+    put_word(base, 2, 32'(length));
+    load_fails(base, length, 6, ResMalformed, "CHROMA_BEATS 15 one beat long");
+    length = build_image(base, 6, 3, 1'b0);
+    length = length + 16 * JointShift;
+    put_word(base, 2, 32'(length));
+    load_fails(base, length, 6, ResMalformed, "CHROMA_BEATS 10 at the length of 15");
+
+    // Lengths above the former limit reach the image checks
+    length = build_image(base, 6, MaxRows, 1'b0);
+    length = CommandLimit;
+    put_word(base, 2, 32'(length));
+    load_fails(base, length, 6, ResMalformed, "CHROMA_BEATS 10 at the command limit");
+
+    // An ordinary image clears the joint bit
+    test_load_ok(base, 7, 2, first, 1'b0);
+    rd_check(RegStatus, joint_bits(1'b1, 1'b1) & ~joint_bits(!first, first), joint_bits(1'b1, 1'b1),
+             "STATUS joint bits after an ordinary load");
+
+    // BAD_COMMAND just above the limit, on the other joint bank
+    swap_banks();
+    check(!active_bank == second && bank_state[second].joint, "second shadow bank is joint");
+    length = build_image(base, 8, MaxRows, 1'b1) + 16;
+    load_fails(base, length, 8, ResBadCommand, "length one beat above the command limit");
+    test_load_ok(base, 9, 1, second, 1'b1);
+  endtask
+
+  function automatic int cbcr_map(input int qpi);
+    if (qpi <= 30) return qpi;
+    if (qpi <= 42) return 30 + (6 + (qpi - 30) * 6) / 12;
+    return 36 + (qpi - 42);
+  endfunction
+
+  // A committed image loads as written, and its CbCr table follows the
+  // standard's mapping for every reachable entry
+  task automatic test_image_file(input string name, input int set_id, input int bit_depth,
+                                 input bit joint, input int offset);
+    logic   [31:0] words                           [4096];
+    int            length;
+    int            errors = 0;
+    int            offset_seen;
+    int            bd_offset = 6 * (bit_depth - 8);
+    bit            target = !active_bank;
+    longint        base = 40'h00_0010_0000;
+
+    foreach (words[i]) words[i] = '0;
+    $readmemh({CasesDir, name}, words);
+    length = int'(words[2]);
+    check(length > 0 && length % 16 == 0 && length <= 4 * 4096, $sformatf(
+          "%s: IMAGE_BYTES %0d", name, length));
+    for (int i = 0; i < length / 4; i++) begin
+      put_word(base, i, words[i]);
+    end
+
+    wr(RegIrqStatus, 32'h1F);
+    start_load(base, length, set_id);
+    wait_not_busy(20000);
+    rd_check(RegStatus, 32'(ResOk << 20), 32'h0070_0000, $sformatf("%s: LOAD_RESULT OK", name));
+    check(bank_state[target].ready && bank_state[target].joint == joint, $sformatf(
+          "%s: ready with joint bit %0d", name, joint));
+    check(int'(slice_params[target].bit_depth) == bit_depth, $sformatf("%s: bit depth", name));
+    offset_seen = int'(slice_params[target].cbcr_qp_offset);
+    check(offset_seen == offset, $sformatf(
+          "%s: CbCr offset %0d, expected %0d", name, offset_seen, offset));
+
+    if (joint) begin
+      for (int n = 0; n <= 76; n++) begin
+        @(posedge clk);
+        #1;
+        if (n > 0 && n - 1 - bd_offset <= 63) begin
+          if (int'(cqp_joint) != cbcr_map(n - 1 - bd_offset)) errors++;
+        end
+        cqp_en   = (n < 76);
+        cqp_bank = target;
+        cqp_comp = 1'($urandom);
+        cqp_idx  = 7'(n);
+      end
+      cqp_en = 1'b0;
+      check(errors == 0, $sformatf("%s: CbCr table, %0d errors", name, errors));
+
+      // The two cases worked by hand: qPi 40 maps to 35 and qPi 63 to 57
+      for (int k = 0; k < 2; k++) begin
+        @(posedge clk);
+        #1;
+        cqp_en   = 1'b1;
+        cqp_bank = target;
+        cqp_comp = 1'b0;
+        cqp_idx  = 7'((k == 0 ? 40 : 63) + bd_offset);
+        @(posedge clk);
+        #1;
+        cqp_en = 1'b0;
+        check(int'(cqp_joint) == (k == 0 ? 35 : 57), $sformatf(
+              "%s: CbCr entry of qPi %0d is %0d", name, k == 0 ? 40 : 63, cqp_joint));
+      end
+    end
+    wr(RegIrqStatus, 32'h1F);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -930,6 +1203,11 @@ module dtq_tables_tb;
     test_swap_and_second_bank();
     test_load_during_swap();
     test_reset_mid_load();
+    test_joint_banks();
+    test_image_file("table_image_b10.hex", 1, 10, 1'b0, 0);
+    test_image_file("table_image_b10_joint.hex", 3, 10, 1'b1, -2);
+    test_image_file("table_image_b10_joint_p6.hex", 4, 10, 1'b1, 6);
+    test_image_file("table_image_b8_joint.hex", 5, 8, 1'b1, 3);
 
     check(protocol_errors == 0, "AXI attributes and 4 KB rule on every burst");
     check(max_outstanding_seen == 4, $sformatf(
