@@ -259,6 +259,58 @@ void dtq_dequant_block(const dtq_job_ctx_t *ctx, const int16_t *level, int16_t *
 }
 
 // -----------------------------------------------------------------------------
+// Joint Cb-Cr block
+// -----------------------------------------------------------------------------
+static int64_t magnitude64(int64_t value) { return value < 0 ? -value : value; }
+
+// sign(t) * floor((abs(t) + k / 2) / k), so half away from zero for k = 2
+static int64_t joint_round(int64_t t, int k) {
+  int64_t magnitude = (magnitude64(t) + k / 2) / k;
+  return t < 0 ? -magnitude : magnitude;
+}
+
+void dtq_ref_joint_block(int joint, int csign, int count, const int16_t *cb,
+                         const int16_t *cr, int16_t *coef, int *sat, uint64_t *orth) {
+  int s = csign ? -1 : 1;
+
+  *sat  = 0;
+  *orth = 0;
+  for (int i = 0; i < count; i++) {
+    int64_t a = cb[i];
+    int64_t b = cr ? cr[i] : 0;
+    int64_t t;
+    int64_t u;
+    int64_t c;
+
+    switch (joint) {
+      case DTQ_JOINT_MODE1:
+        t = 4 * a + 2 * s * b;
+        u = a - 2 * s * b;
+        c = joint_round(t, 5);
+        break;
+      case DTQ_JOINT_MODE2:
+        t = a + s * b;
+        u = a - s * b;
+        c = joint_round(t, 2);
+        break;
+      case DTQ_JOINT_MODE3:
+        t = 4 * b + 2 * s * a;
+        u = b - 2 * s * a;
+        c = joint_round(t, 5);
+        break;
+      default:
+        u = 0;
+        c = a;
+        break;
+    }
+
+    if (c > 32767 || c < -32768) *sat = 1;
+    coef[i] = (int16_t)(c > 32767 ? 32767 : (c < -32768 ? -32768 : c));
+    *orth += (uint64_t)(u * u);
+  }
+}
+
+// -----------------------------------------------------------------------------
 // Metric record
 // -----------------------------------------------------------------------------
 // The 80-bit product is split at bit 16, and the sum wraps at 2^64 like J
@@ -287,18 +339,26 @@ void dtq_ref_pack_metric(dtq_ref_result_t *result) {
   put_field(result->metric, 34, 48, result->distortion);
   put_field(result->metric, 82, 32, result->rate);
   put_field(result->metric, 114, 64, result->cost);
+  put_field(result->metric, 178, 2, (uint64_t)result->joint);
+  put_field(result->metric, 180, 1, (uint64_t)result->sat);
 }
 
 // -----------------------------------------------------------------------------
 // Jobs
 // -----------------------------------------------------------------------------
-int dtq_ref_job(int set_id, const dtq_ref_desc_t *desc, const int16_t *coef,
-                int16_t *level, int16_t *recon, dtq_ref_result_t *result) {
+int dtq_ref_joint_job(int set_id, const dtq_ref_desc_t *desc, const int16_t *cb,
+                      const int16_t *cr, int16_t *level, int16_t *recon,
+                      dtq_ref_result_t *result) {
   static dtq_job_ctx_t ctx;
+  static int16_t       joint_coef[DTQ_REF_MAX_COEFS];
+  const int16_t       *coef   = cb;
   int                  status = dtq_job_setup(set_id, desc, &ctx);
   int                  count;
   int                  width;
   int                  height;
+  int                  sat    = 0;
+  uint64_t             orth   = 0;
+  uint64_t             energy = 0;
 
   memset(result, 0, sizeof(*result));
   result->tag    = desc->tag & 0xff;
@@ -313,6 +373,12 @@ int dtq_ref_job(int set_id, const dtq_ref_desc_t *desc, const int16_t *coef,
     return status;
   }
 
+  // Joint coefficients
+  if (desc->joint != DTQ_JOINT_NONE) {
+    dtq_ref_joint_block(desc->joint, desc->csign, ctx.count, cb, cr, joint_coef, &sat, &orth);
+    coef = joint_coef;
+  }
+
   // Quantize and reconstruct
   dtq_block_info(&ctx, coef);
   dtq_quant_block(&ctx, coef, level);
@@ -321,7 +387,21 @@ int dtq_ref_job(int set_id, const dtq_ref_desc_t *desc, const int16_t *coef,
   // Distortion over the whole region
   for (int i = 0; i < ctx.count; i++) {
     int64_t error = (int64_t)coef[i] - recon[i];
-    result->distortion += (uint64_t)(error * error);
+    energy += (uint64_t)(error * error);
+  }
+
+  // Weighted joint distortion plus the orthogonal part, floored once
+  switch (desc->joint) {
+    case DTQ_JOINT_MODE2:
+      result->distortion = 2 * energy + orth / 2;
+      break;
+    case DTQ_JOINT_MODE1:
+    case DTQ_JOINT_MODE3:
+      result->distortion = (25 * energy + 4 * orth) / 20;
+      break;
+    default:
+      result->distortion = energy;
+      break;
   }
   if (result->distortion > DTQ_DIST_MAX) result->distortion = DTQ_DIST_MAX;
 
@@ -339,8 +419,16 @@ int dtq_ref_job(int set_id, const dtq_ref_desc_t *desc, const int16_t *coef,
   result->rate   = result->any_nonzero ? dtq_rate_block(&ctx, level) : 0;
   result->lambda = ctx.lambda;
   result->cost   = dtq_ref_cost(result->distortion, result->rate, ctx.lambda);
+  result->joint  = desc->joint;
+  result->sat    = sat;
+  result->orth   = orth;
   dtq_ref_pack_metric(result);
   return status;
+}
+
+int dtq_ref_job(int set_id, const dtq_ref_desc_t *desc, const int16_t *coef,
+                int16_t *level, int16_t *recon, dtq_ref_result_t *result) {
+  return dtq_ref_joint_job(set_id, desc, coef, 0, level, recon, result);
 }
 
 int dtq_ref_rate(int set_id, const dtq_ref_desc_t *desc, const int16_t *level,

@@ -61,7 +61,17 @@ typedef struct {
   int ts;
   int scaling_id;
   int method;
+  int joint;
+  int csign;
 } dtq_ref_desc_t;
+
+// Joint Cb-Cr modes, numbered as the standard's TuCResMode
+enum {
+  DTQ_JOINT_NONE  = 0,
+  DTQ_JOINT_MODE1 = 1,
+  DTQ_JOINT_MODE2 = 2,
+  DTQ_JOINT_MODE3 = 3
+};
 
 // -----------------------------------------------------------------------------
 // Job result (the metric record unpacked, plus its packed beat)
@@ -77,6 +87,9 @@ typedef struct {
   uint32_t rate;
   uint64_t cost;
   uint64_t lambda;
+  int      joint;
+  int      sat;
+  uint64_t orth;
   uint32_t metric[DTQ_REF_METRIC_WORDS];
 } dtq_ref_result_t;
 
@@ -111,6 +124,18 @@ int dtq_ref_validate(int set_id, const dtq_ref_desc_t *desc);
 // Returns the status.
 int dtq_ref_job(int set_id, const dtq_ref_desc_t *desc, const int16_t *coef,
                 int16_t *level, int16_t *recon, dtq_ref_result_t *result);
+
+// Joint job: cb and cr hold the two components' coded regions in raster
+// order. With joint = 0 cr is not read and the result is that of dtq_ref_job.
+// dtq_ref_job on a joint descriptor reads a missing Cr region as zero.
+int dtq_ref_joint_job(int set_id, const dtq_ref_desc_t *desc, const int16_t *cb,
+                      const int16_t *cr, int16_t *level, int16_t *recon,
+                      dtq_ref_result_t *result);
+
+// Joint coefficients c' of count positions, the saturation flag and the exact
+// orthogonal total. With joint = 0 coef is a copy of cb and sat = orth = 0.
+void dtq_ref_joint_block(int joint, int csign, int count, const int16_t *cb,
+                         const int16_t *cr, int16_t *coef, int *sat, uint64_t *orth);
 
 // Exact rate (U24.8 bits) of a given level array for a job; returns the status
 int dtq_ref_rate(int set_id, const dtq_ref_desc_t *desc, const int16_t *level,

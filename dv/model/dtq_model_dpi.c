@@ -37,6 +37,16 @@ static void make_desc(dtq_ref_desc_t *desc, int tag, int log2w, int log2h,
   desc->ts         = ts;
   desc->scaling_id = scaling_id;
   desc->method     = method;
+  desc->joint      = 0;
+  desc->csign      = 0;
+}
+
+static void make_joint_desc(dtq_ref_desc_t *desc, int tag, int log2w, int log2h,
+                            int comp, int qp, int intra, int ts, int scaling_id,
+                            int method, int joint, int csign) {
+  make_desc(desc, tag, log2w, log2h, comp, qp, intra, ts, scaling_id, method);
+  desc->joint = joint;
+  desc->csign = csign;
 }
 
 // Region size for array bounds; an invalid size reads nothing
@@ -81,24 +91,29 @@ void dtq_model_set_dz(int intra, int inter) { dtq_ref_set_dz(intra, inter); }
 // -----------------------------------------------------------------------------
 // Jobs
 // -----------------------------------------------------------------------------
-int dtq_model_job(int set_id, int tag, int log2w, int log2h, int comp, int qp,
-                  int intra, int ts, int scaling_id, int method,
-                  const svOpenArrayHandle coef, const svOpenArrayHandle level,
-                  const svOpenArrayHandle recon, const svOpenArrayHandle metric) {
+int dtq_model_joint_job(int set_id, int tag, int log2w, int log2h, int comp, int qp,
+                        int intra, int ts, int scaling_id, int method, int joint, int csign,
+                        const svOpenArrayHandle coef, const svOpenArrayHandle coef_cr,
+                        const svOpenArrayHandle level, const svOpenArrayHandle recon,
+                        const svOpenArrayHandle metric) {
   dtq_ref_desc_t   desc;
   dtq_ref_result_t result;
   int16_t          coef_buf[DTQ_REF_MAX_COEFS];
+  int16_t          cr_buf[DTQ_REF_MAX_COEFS];
   int16_t          level_buf[DTQ_REF_MAX_COEFS];
   int16_t          recon_buf[DTQ_REF_MAX_COEFS];
   int              count;
   int              metric_size;
 
-  make_desc(&desc, tag, log2w, log2h, comp, qp, intra, ts, scaling_id, method);
+  make_joint_desc(&desc, tag, log2w, log2h, comp, qp, intra, ts, scaling_id, method, joint,
+                  csign);
   count = region_count(&desc);
   read_shorts(coef, coef_buf, count);
+  memset(cr_buf, 0, sizeof(cr_buf));
+  if (joint) read_shorts(coef_cr, cr_buf, count);
   memset(level_buf, 0, sizeof(level_buf));
   memset(recon_buf, 0, sizeof(recon_buf));
-  dtq_ref_job(set_id, &desc, coef_buf, level_buf, recon_buf, &result);
+  dtq_ref_joint_job(set_id, &desc, coef_buf, cr_buf, level_buf, recon_buf, &result);
   write_shorts(level, level_buf, count);
   write_shorts(recon, recon_buf, count);
 
@@ -108,33 +123,57 @@ int dtq_model_job(int set_id, int tag, int log2w, int log2h, int comp, int qp,
   return result.status;
 }
 
-int dtq_model_validate(int set_id, int log2w, int log2h, int comp, int qp,
-                       int intra, int ts, int scaling_id, int method) {
+int dtq_model_job(int set_id, int tag, int log2w, int log2h, int comp, int qp,
+                  int intra, int ts, int scaling_id, int method,
+                  const svOpenArrayHandle coef, const svOpenArrayHandle level,
+                  const svOpenArrayHandle recon, const svOpenArrayHandle metric) {
+  return dtq_model_joint_job(set_id, tag, log2w, log2h, comp, qp, intra, ts, scaling_id,
+                             method, 0, 0, coef, 0, level, recon, metric);
+}
+
+int dtq_model_joint_validate(int set_id, int log2w, int log2h, int comp, int qp, int intra,
+                             int ts, int scaling_id, int method, int joint, int csign) {
   dtq_ref_desc_t desc;
-  make_desc(&desc, 0, log2w, log2h, comp, qp, intra, ts, scaling_id, method);
+  make_joint_desc(&desc, 0, log2w, log2h, comp, qp, intra, ts, scaling_id, method, joint,
+                  csign);
   return dtq_ref_validate(set_id, &desc);
 }
 
-int dtq_model_rate(int set_id, int log2w, int log2h, int comp, int qp,
-                   int intra, int ts, int scaling_id, int method,
-                   const svOpenArrayHandle level, uint32_t *rate) {
+int dtq_model_validate(int set_id, int log2w, int log2h, int comp, int qp,
+                       int intra, int ts, int scaling_id, int method) {
+  return dtq_model_joint_validate(set_id, log2w, log2h, comp, qp, intra, ts, scaling_id,
+                                  method, 0, 0);
+}
+
+int dtq_model_joint_rate(int set_id, int log2w, int log2h, int comp, int qp, int intra,
+                         int ts, int scaling_id, int method, int joint, int csign,
+                         const svOpenArrayHandle level, uint32_t *rate) {
   dtq_ref_desc_t desc;
   int16_t        level_buf[DTQ_REF_MAX_COEFS];
-  make_desc(&desc, 0, log2w, log2h, comp, qp, intra, ts, scaling_id, method);
+  make_joint_desc(&desc, 0, log2w, log2h, comp, qp, intra, ts, scaling_id, method, joint,
+                  csign);
   read_shorts(level, level_buf, region_count(&desc));
   *rate = 0;
   return dtq_ref_rate(set_id, &desc, level_buf, rate);
 }
 
-int dtq_model_dequant(int set_id, int log2w, int log2h, int comp, int qp,
-                      int intra, int ts, int scaling_id, int method,
-                      const svOpenArrayHandle level, const svOpenArrayHandle recon) {
+int dtq_model_rate(int set_id, int log2w, int log2h, int comp, int qp,
+                   int intra, int ts, int scaling_id, int method,
+                   const svOpenArrayHandle level, uint32_t *rate) {
+  return dtq_model_joint_rate(set_id, log2w, log2h, comp, qp, intra, ts, scaling_id, method,
+                              0, 0, level, rate);
+}
+
+int dtq_model_joint_dequant(int set_id, int log2w, int log2h, int comp, int qp, int intra,
+                            int ts, int scaling_id, int method, int joint, int csign,
+                            const svOpenArrayHandle level, const svOpenArrayHandle recon) {
   dtq_ref_desc_t desc;
   int16_t        level_buf[DTQ_REF_MAX_COEFS];
   int16_t        recon_buf[DTQ_REF_MAX_COEFS];
   int            count;
   int            status;
-  make_desc(&desc, 0, log2w, log2h, comp, qp, intra, ts, scaling_id, method);
+  make_joint_desc(&desc, 0, log2w, log2h, comp, qp, intra, ts, scaling_id, method, joint,
+                  csign);
   count = region_count(&desc);
   read_shorts(level, level_buf, count);
   memset(recon_buf, 0, sizeof(recon_buf));
@@ -143,27 +182,67 @@ int dtq_model_dequant(int set_id, int log2w, int log2h, int comp, int qp,
   return status;
 }
 
+int dtq_model_dequant(int set_id, int log2w, int log2h, int comp, int qp,
+                      int intra, int ts, int scaling_id, int method,
+                      const svOpenArrayHandle level, const svOpenArrayHandle recon) {
+  return dtq_model_joint_dequant(set_id, log2w, log2h, comp, qp, intra, ts, scaling_id,
+                                 method, 0, 0, level, recon);
+}
+
+uint64_t dtq_model_joint_lambda(int set_id, int log2w, int log2h, int comp, int qp,
+                                int intra, int ts, int scaling_id, int method, int joint,
+                                int csign) {
+  dtq_ref_desc_t desc;
+  make_joint_desc(&desc, 0, log2w, log2h, comp, qp, intra, ts, scaling_id, method, joint,
+                  csign);
+  return dtq_ref_lambda(set_id, &desc);
+}
+
 uint64_t dtq_model_lambda(int set_id, int log2w, int log2h, int comp, int qp,
                           int intra, int ts, int scaling_id, int method) {
-  dtq_ref_desc_t desc;
-  make_desc(&desc, 0, log2w, log2h, comp, qp, intra, ts, scaling_id, method);
-  return dtq_ref_lambda(set_id, &desc);
+  return dtq_model_joint_lambda(set_id, log2w, log2h, comp, qp, intra, ts, scaling_id,
+                                method, 0, 0);
+}
+
+// -----------------------------------------------------------------------------
+// Joint block
+// -----------------------------------------------------------------------------
+void dtq_model_joint_block(int joint, int csign, int count, const svOpenArrayHandle cb,
+                           const svOpenArrayHandle cr, const svOpenArrayHandle coef,
+                           int *sat, uint64_t *orth) {
+  int16_t cb_buf[DTQ_REF_MAX_COEFS];
+  int16_t cr_buf[DTQ_REF_MAX_COEFS];
+  int16_t coef_buf[DTQ_REF_MAX_COEFS];
+  if (count < 0) count = 0;
+  if (count > DTQ_REF_MAX_COEFS) count = DTQ_REF_MAX_COEFS;
+  read_shorts(cb, cb_buf, count);
+  read_shorts(cr, cr_buf, count);
+  dtq_ref_joint_block(joint, csign, count, cb_buf, cr_buf, coef_buf, sat, orth);
+  write_shorts(coef, coef_buf, count);
 }
 
 // -----------------------------------------------------------------------------
 // Unit-level views
 // -----------------------------------------------------------------------------
-int dtq_model_qparams(int set_id, int log2w, int log2h, int comp, int qp, int intra,
-                      int ts, int scaling_id, int method, const svOpenArrayHandle fields) {
+int dtq_model_joint_qparams(int set_id, int log2w, int log2h, int comp, int qp, int intra,
+                            int ts, int scaling_id, int method, int joint, int csign,
+                            const svOpenArrayHandle fields) {
   dtq_ref_desc_t desc;
   int32_t        values[DTQ_REF_QPARAM_FIELDS];
   int            status;
   int            size = array_size(fields);
-  make_desc(&desc, 0, log2w, log2h, comp, qp, intra, ts, scaling_id, method);
+  make_joint_desc(&desc, 0, log2w, log2h, comp, qp, intra, ts, scaling_id, method, joint,
+                  csign);
   status = dtq_ref_qparams(set_id, &desc, values);
   for (int i = 0; i < size; i++)
     *(int32_t *)array_elem(fields, i) = i < DTQ_REF_QPARAM_FIELDS ? values[i] : 0;
   return status;
+}
+
+int dtq_model_qparams(int set_id, int log2w, int log2h, int comp, int qp, int intra,
+                      int ts, int scaling_id, int method, const svOpenArrayHandle fields) {
+  return dtq_model_joint_qparams(set_id, log2w, log2h, comp, qp, intra, ts, scaling_id,
+                                 method, 0, 0, fields);
 }
 
 int dtq_model_weights(int set_id, int log2w, int log2h, int ts, int scaling_id, int cg_x,

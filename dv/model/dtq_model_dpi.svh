@@ -142,4 +142,114 @@ import "DPI-C" function int dtq_model_candidates(
   output int              fb
 );
 
+// Joint Cb-Cr twins of the job functions; with joint = 0 each equals its
+// ordinary twin, and coef_cr is not read
+import "DPI-C" function int dtq_model_joint_job(
+  input  int          set_id,
+  input  int          tag,
+  input  int          log2w,
+  input  int          log2h,
+  input  int          comp,
+  input  int          qp,
+  input  int          intra,
+  input  int          ts,
+  input  int          scaling_id,
+  input  int          method,
+  input  int          joint,
+  input  int          csign,
+  input  shortint     coef      [],
+  input  shortint     coef_cr   [],
+  output shortint     level     [],
+  output shortint     recon     [],
+  output int unsigned metric    []
+);
+
+import "DPI-C" function int dtq_model_joint_validate(
+  input int set_id,
+  input int log2w,
+  input int log2h,
+  input int comp,
+  input int qp,
+  input int intra,
+  input int ts,
+  input int scaling_id,
+  input int method,
+  input int joint,
+  input int csign
+);
+
+import "DPI-C" function int dtq_model_joint_rate(
+  input  int          set_id,
+  input  int          log2w,
+  input  int          log2h,
+  input  int          comp,
+  input  int          qp,
+  input  int          intra,
+  input  int          ts,
+  input  int          scaling_id,
+  input  int          method,
+  input  int          joint,
+  input  int          csign,
+  input  shortint     level     [],
+  output int unsigned rate
+);
+
+import "DPI-C" function int dtq_model_joint_dequant(
+  input  int          set_id,
+  input  int          log2w,
+  input  int          log2h,
+  input  int          comp,
+  input  int          qp,
+  input  int          intra,
+  input  int          ts,
+  input  int          scaling_id,
+  input  int          method,
+  input  int          joint,
+  input  int          csign,
+  input  shortint     level     [],
+  output shortint     recon     []
+);
+
+import "DPI-C" function longint unsigned dtq_model_joint_lambda(
+  input int set_id,
+  input int log2w,
+  input int log2h,
+  input int comp,
+  input int qp,
+  input int intra,
+  input int ts,
+  input int scaling_id,
+  input int method,
+  input int joint,
+  input int csign
+);
+
+import "DPI-C" function int dtq_model_joint_qparams(
+  input  int set_id,
+  input  int log2w,
+  input  int log2h,
+  input  int comp,
+  input  int qp,
+  input  int intra,
+  input  int ts,
+  input  int scaling_id,
+  input  int method,
+  input  int joint,
+  input  int csign,
+  output int fields    []
+);
+
+// Joint coefficients of count positions in raster order, saturation flag and
+// orthogonal total
+import "DPI-C" function void dtq_model_joint_block(
+  input  int              joint,
+  input  int              csign,
+  input  int              count,
+  input  shortint         cb        [],
+  input  shortint         cr        [],
+  output shortint         coef      [],
+  output int              sat,
+  output longint unsigned orth
+);
+
 `endif
