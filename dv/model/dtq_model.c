@@ -122,6 +122,14 @@ int dtq_ref_validate(int set_id, const dtq_ref_desc_t *desc) {
   if (!(desc->scaling_id >= 0 && desc->scaling_id < DTQ_NUM_LISTS) && desc->scaling_id != 31)
     return DTQ_STATUS_FIELD_ERROR;
 
+  // Joint fields: coding component, inter jobs take mode 2 only, bank's CbCr table
+  if (desc->joint != DTQ_JOINT_NONE) {
+    if (desc->joint < 0 || desc->joint > DTQ_JOINT_MODE3) return DTQ_STATUS_FIELD_ERROR;
+    if (desc->comp != (desc->joint == DTQ_JOINT_MODE3 ? 2 : 1)) return DTQ_STATUS_FIELD_ERROR;
+    if (desc->joint != DTQ_JOINT_MODE2 && !desc->intra) return DTQ_STATUS_FIELD_ERROR;
+    if (!set->joint) return DTQ_STATUS_FIELD_ERROR;
+  }
+
   // QP
   qp_bd_offset = 6 * (set->bit_depth - 8);
   if (desc->qp < -qp_bd_offset || desc->qp > 63) return DTQ_STATUS_QP_ERROR;
@@ -136,20 +144,31 @@ static int clip3(int low, int high, int value) {
   return value < low ? low : (value > high ? high : value);
 }
 
-static int derive_qp_prime(const dtq_set_t *set, const dtq_ref_desc_t *desc) {
+// Chroma QP' from a table and offset: table at the clipped QP, then offset, then clip
+static int chroma_qp_prime(const dtq_set_t *set, int table, int offset, int qp) {
   int qp_bd_offset = 6 * (set->bit_depth - 8);
-  int qp_prime;
+  int qpi          = clip3(-qp_bd_offset, 63, qp);
+  int qpc          = set->chroma_qp[table][qpi + qp_bd_offset];
+  return clip3(-qp_bd_offset, 63, qpc + offset) + qp_bd_offset;
+}
 
-  if (desc->comp == 0) {
-    qp_prime = desc->qp + qp_bd_offset;
-  } else {
-    int qpi    = clip3(-qp_bd_offset, 63, desc->qp);
-    int qpc    = set->chroma_qp[desc->comp - 1][qpi + qp_bd_offset];
-    int offset = desc->comp == 1 ? set->cb_qp_offset : set->cr_qp_offset;
-    qp_prime   = clip3(-qp_bd_offset, 63, qpc + offset) + qp_bd_offset;
-  }
-  if (desc->ts && qp_prime < set->ts_min_qp) qp_prime = set->ts_min_qp;
-  return qp_prime;
+// Step QP and lambda QP of a job
+static void derive_qp_prime(const dtq_set_t *set, const dtq_ref_desc_t *desc, int *qp_step,
+                            int *qp_lambda) {
+  int qp_bd_offset = 6 * (set->bit_depth - 8);
+
+  if (desc->comp == 0)
+    *qp_step = desc->qp + qp_bd_offset;
+  else if (desc->comp == 1)
+    *qp_step = chroma_qp_prime(set, 0, set->cb_qp_offset, desc->qp);
+  else
+    *qp_step = chroma_qp_prime(set, 1, set->cr_qp_offset, desc->qp);
+  *qp_lambda = *qp_step;
+  if (desc->joint == DTQ_JOINT_MODE2)
+    *qp_step = chroma_qp_prime(set, 2, set->cbcr_qp_offset, desc->qp);
+
+  if (desc->ts && *qp_step < set->ts_min_qp) *qp_step = set->ts_min_qp;
+  if (desc->ts && *qp_lambda < set->ts_min_qp) *qp_lambda = set->ts_min_qp;
 }
 
 // -----------------------------------------------------------------------------
@@ -191,7 +210,15 @@ int dtq_job_setup(int set_id, const dtq_ref_desc_t *desc, dtq_job_ctx_t *ctx) {
   ctx->cgs_h     = ctx->height >> 2;
   ctx->num_cgs   = ctx->cgs_w * ctx->cgs_h;
   ctx->bit_depth = ctx->set->bit_depth;
-  ctx->qp_prime  = derive_qp_prime(ctx->set, desc);
+  derive_qp_prime(ctx->set, desc, &ctx->qp_prime, &ctx->qp_lambda);
+
+  // Joint weight on the distortion, times 4
+  if (desc->joint == DTQ_JOINT_MODE2)
+    ctx->weight4 = 8;
+  else if (desc->joint == DTQ_JOINT_MODE1 || desc->joint == DTQ_JOINT_MODE3)
+    ctx->weight4 = 5;
+  else
+    ctx->weight4 = 4;
 
   log2_sum = desc->log2w + desc->log2h;
   if (desc->ts) {

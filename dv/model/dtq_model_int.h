@@ -19,11 +19,13 @@
 #define DTQ_COST_MAX     ((UINT64_C(1) << 48) - 1)
 
 // Image geometry
-#define DTQ_RATE_ROW_BITS    864
-#define DTQ_RATE_ROW_BEATS   7
-#define DTQ_RATE_ROW_WORDS   (4 * DTQ_RATE_ROW_BEATS)
-#define DTQ_MAX_RATE_ROWS    64
-#define DTQ_IMAGE_FIXED_BEATS 167
+#define DTQ_RATE_ROW_BITS      864
+#define DTQ_RATE_ROW_BEATS     7
+#define DTQ_RATE_ROW_WORDS     (4 * DTQ_RATE_ROW_BEATS)
+#define DTQ_MAX_RATE_ROWS      64
+#define DTQ_IMAGE_FIXED_BEATS  167
+#define DTQ_CHROMA_BEATS       10
+#define DTQ_JOINT_CHROMA_BEATS 15
 
 // -----------------------------------------------------------------------------
 // One table set as held by a bank
@@ -33,10 +35,12 @@ typedef struct {
   int      bit_depth;
   int      cb_qp_offset;
   int      cr_qp_offset;
+  int      cbcr_qp_offset;
   int      ts_min_qp;
+  int      joint;
   uint32_t lambda_scale[DTQ_NUM_QP];
   uint32_t lambda_inverse[DTQ_NUM_QP];
-  int      chroma_qp[2][DTQ_NUM_QP];
+  int      chroma_qp[3][DTQ_NUM_QP];
   int      list_log2[DTQ_NUM_LISTS];
   uint8_t  list_coef[DTQ_NUM_LISTS][64];
   uint8_t  list_dc[DTQ_NUM_LISTS];
@@ -59,6 +63,8 @@ typedef struct {
   int              num_cgs;
   int              bit_depth;
   int              qp_prime;
+  int              qp_lambda;
+  int              weight4;
   int              gamma;
   int              bd_shift;
   int              dq;

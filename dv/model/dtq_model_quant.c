@@ -104,10 +104,13 @@ uint64_t dtq_table_rw(int w) {
 void dtq_qparams(dtq_job_ctx_t *ctx) {
   const dtq_set_t *set = ctx->set;
   int              qp  = ctx->qp_prime;
-  int              p   = qp / 6;
+  int              ql  = ctx->qp_lambda;
   int              m   = qp % 6;
+  int              ml  = ql % 6;
+  int              el  = ql / 6 + 4 - ctx->bd_shift;
   int              qpq = qp + ctx->dq;
   int              g   = ctx->gamma;
+  uint64_t         w4  = (uint64_t)ctx->weight4;
   uint64_t         kappa;
   uint64_t         ikappa;
   uint64_t         scale;
@@ -119,23 +122,29 @@ void dtq_qparams(dtq_job_ctx_t *ctx) {
   ctx->pq    = qpq / 6;
   ctx->mq    = qpq % 6;
   ctx->bdq   = ctx->bd_shift + ctx->dq;
-  ctx->exp_e = p + 4 - ctx->bd_shift;
+  ctx->exp_e = qp / 6 + 4 - ctx->bd_shift;
 
-  // Lambda (U32.16)
-  kappa       = set->lambda_scale[qp];
-  ikappa      = set->lambda_inverse[qp];
-  ctx->lambda = dtq_shl48(kappa * table_a2(g, m), 2 * ctx->exp_e - 8);
+  // Lambda (U32.16) at the lambda QP
+  kappa       = set->lambda_scale[ql];
+  ikappa      = set->lambda_inverse[ql];
+  ctx->lambda = dtq_shl48(kappa * table_a2(g, ml), 2 * el - 8);
 
-  // Inverse lambda
-  norm16(ikappa * table_ia2(g, m), &mant, &shift);
+  // Inverse lambda with the joint weight
+  norm16(ikappa * table_ia2(g, ml) * w4, &mant, &shift);
   ctx->inv_lambda_mant = mant;
-  ctx->inv_lambda_exp  = shift - 54 - 2 * ctx->exp_e;
+  ctx->inv_lambda_exp  = shift - 56 - 2 * el;
 
-  // Distortion scale
-  scale = ctx->dq ? table_rho(g, m) : (UINT64_C(1) << 14);
-  norm16(ikappa * scale, &mant, &shift);
-  ctx->dist_scale_mant = mant;
-  ctx->dist_scale_exp  = shift - 46 - 2 * ctx->dq;
+  // Distortion scale; mode 2 takes the step of its own QP against the Cb lambda
+  if (ctx->desc.joint == DTQ_JOINT_MODE2) {
+    norm16((uint64_t)ctx->inv_lambda_mant * table_a2(g, ctx->mq), &mant, &shift);
+    ctx->dist_scale_mant = mant;
+    ctx->dist_scale_exp  = ctx->inv_lambda_exp + shift + 2 * (ctx->pq - ctx->bdq);
+  } else {
+    scale = ctx->dq ? table_rho(g, m) : (UINT64_C(1) << 14);
+    norm16(ikappa * scale * w4, &mant, &shift);
+    ctx->dist_scale_mant = mant;
+    ctx->dist_scale_exp  = shift - 48 - 2 * ctx->dq;
+  }
 
   // Zero threshold
   wmin = 16;

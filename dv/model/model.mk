@@ -10,13 +10,15 @@ CFLAGS         := -O2 -Wall -Wextra -std=c11
 MODEL_SRC      := $(filter-out dv/model/dtq_model_dpi.c dv/model/test_%.c,$(wildcard dv/model/*.c))
 IMAGES         := dv/tests/cases/table_image_b10.hex dv/tests/cases/table_image_b8.hex \
                   dv/tests/cases/table_image_b10_lists.hex
+JOINT_IMAGES   := dv/tests/cases/table_image_b10_joint.hex dv/tests/cases/table_image_b10_joint_p6.hex \
+                  dv/tests/cases/table_image_b8_joint.hex
 QUALITY_BLOCKS ?= 400
 QUALITY_SEED   ?= 1
 QUALITY_JOBS   ?= 4
 
 .PHONY: run quality
 run: $(BUILD)/test_model
-	$(BUILD)/test_model $(IMAGES) | tee $(BUILD)/test_model.log
+	$(BUILD)/test_model $(IMAGES) $(JOINT_IMAGES) | tee $(BUILD)/test_model.log
 	grep -qE '^[0-9]+ passed, 0 failed' $(BUILD)/test_model.log
 
 $(BUILD)/test_model: dv/model/test_model.c $(MODEL_SRC) $(wildcard dv/model/*.h)

@@ -38,14 +38,18 @@ static uint32_t rng(void) {
 // -----------------------------------------------------------------------------
 // Table image builder
 // -----------------------------------------------------------------------------
-#define IMAGE_WORDS_MAX (4 * (DTQ_IMAGE_FIXED_BEATS + DTQ_MAX_RATE_ROWS * DTQ_RATE_ROW_BEATS))
+#define JOINT_EXTRA_BEATS (DTQ_JOINT_CHROMA_BEATS - DTQ_CHROMA_BEATS)
+#define IMAGE_WORDS_MAX \
+  (4 * (DTQ_IMAGE_FIXED_BEATS + JOINT_EXTRA_BEATS + DTQ_MAX_RATE_ROWS * DTQ_RATE_ROW_BEATS))
 
 typedef struct {
   int      set_id;
   int      bit_depth;
   int      cb_qp_offset;
   int      cr_qp_offset;
+  int      cbcr_qp_offset;
   int      ts_min_qp;
+  int      joint;
   uint32_t kappa;
   int      rate_rows;
   uint16_t rate_fill;
@@ -59,8 +63,16 @@ static void put_byte(uint32_t *words, int beat, int byte, int value) {
   words[index] |= (uint32_t)(value & 0xff) << shift;
 }
 
+// CbCr mapping with pivots (30, 30) and (42, 36)
+static int cbcr_table(int qpi) {
+  if (qpi <= 30) return qpi;
+  if (qpi <= 42) return 30 + (6 + (qpi - 30) * 6) / 12;
+  return 36 + (qpi - 42);
+}
+
 static int build_image(const image_spec_t *spec, uint32_t *words) {
-  int beats = DTQ_IMAGE_FIXED_BEATS + spec->rate_rows * DTQ_RATE_ROW_BEATS;
+  int moved = spec->joint ? JOINT_EXTRA_BEATS : 0;
+  int beats = DTQ_IMAGE_FIXED_BEATS + moved + spec->rate_rows * DTQ_RATE_ROW_BEATS;
   int count = 4 * beats;
 
   memset(words, 0, sizeof(uint32_t) * (size_t)count);
@@ -72,14 +84,14 @@ static int build_image(const image_spec_t *spec, uint32_t *words) {
   words[3] = (uint32_t)spec->rate_rows | ((uint32_t)DTQ_RATE_ROW_BEATS << 16);
   words[4] = 1;
   words[5] = 38;
-  words[6] = 10;
+  words[6] = spec->joint ? DTQ_JOINT_CHROMA_BEATS : DTQ_CHROMA_BEATS;
   words[7] = 116;
 
-  // Slice parameters
+  // Slice parameters, the CbCr offset in bits 12:8 of word 3
   words[8]  = (uint32_t)spec->bit_depth;
   words[9]  = (uint32_t)spec->cb_qp_offset & 0x1f;
   words[10] = (uint32_t)spec->cr_qp_offset & 0x1f;
-  words[11] = (uint32_t)spec->ts_min_qp;
+  words[11] = (uint32_t)spec->ts_min_qp | (((uint32_t)spec->cbcr_qp_offset & 0x1f) << 8);
 
   // Lambda: kappa and its inverse
   for (int i = 0; i < DTQ_NUM_QP; i++) {
@@ -88,24 +100,26 @@ static int build_image(const image_spec_t *spec, uint32_t *words) {
     words[12 + 2 * i + 1] = spec->kappa;
   }
 
-  // Chroma QP: identity over qPi
+  // Chroma QP: identity over qPi, CbCr by its mapping
   for (int i = 0; i < DTQ_NUM_QP; i++) {
     int qpi = i - 6 * (spec->bit_depth - 8);
     put_byte(words, 41, i, qpi & 0x7f);
     put_byte(words, 41, 80 + i, qpi & 0x7f);
+    if (spec->joint) put_byte(words, 41, 160 + i, cbcr_table(qpi) & 0x7f);
   }
 
   // Scaling lists, DC and smallest weights
   for (int s = 0; s < DTQ_NUM_LISTS; s++) {
-    for (int k = 0; k < 64; k++) put_byte(words, 51 + 4 * s, k, spec->list_weight + (k & 7));
-    put_byte(words, 163, s, spec->list_weight);
-    put_byte(words, 165, s, spec->list_weight);
+    for (int k = 0; k < 64; k++)
+      put_byte(words, 51 + moved + 4 * s, k, spec->list_weight + (k & 7));
+    put_byte(words, 163 + moved, s, spec->list_weight);
+    put_byte(words, 165 + moved, s, spec->list_weight);
   }
 
   // Rate rows
   for (int r = 0; r < spec->rate_rows; r++)
     for (int k = 0; k < DTQ_RATE_ROW_BITS / 16; k++)
-      words[4 * (DTQ_IMAGE_FIXED_BEATS + r * DTQ_RATE_ROW_BEATS) + k / 2] |=
+      words[4 * (DTQ_IMAGE_FIXED_BEATS + moved + r * DTQ_RATE_ROW_BEATS) + k / 2] |=
           (uint32_t)spec->rate_fill << (16 * (k & 1));
   return count;
 }
@@ -155,7 +169,7 @@ static void test_image(void) {
   image[8] = 11;
   CHECK_EQ("image bit depth", dtq_ref_load_image(6, image, count), DTQ_IMAGE_MALFORMED);
   CHECK_EQ("failed set is table error",
-           dtq_ref_validate(6, &(dtq_ref_desc_t){0, 2, 2, 0, 0, 0, 0, 31, 0}),
+           dtq_ref_validate(6, &(dtq_ref_desc_t){0, 2, 2, 0, 0, 0, 0, 31, 0, 0, 0}),
            DTQ_STATUS_TABLE_ERROR);
 }
 
@@ -1320,7 +1334,503 @@ static void test_random(int jobs) {
   check(nonzero > jobs / 2, "random jobs with nonzero levels", nonzero, jobs / 2);
 }
 
+// -----------------------------------------------------------------------------
+// Joint Cb-Cr jobs
+// -----------------------------------------------------------------------------
+static dtq_ref_desc_t make_joint(int log2w, int log2h, int joint, int csign, int qp, int method) {
+  dtq_ref_desc_t desc = make_desc(log2w, log2h, joint == DTQ_JOINT_MODE3 ? 2 : 1, qp, method);
+  desc.joint = joint;
+  desc.csign = csign;
+  return desc;
+}
+
+// One position of the joint block
+static int joint_one(int joint, int csign, int a, int b, int *sat, uint64_t *orth) {
+  int16_t cb = (int16_t)a;
+  int16_t cr = (int16_t)b;
+  int16_t coef;
+  dtq_ref_joint_block(joint, csign, 1, &cb, &cr, &coef, sat, orth);
+  return coef;
+}
+
+static void check_joint_one(const char *name, int joint, int csign, int a, int b, int coef,
+                            int sat, uint64_t orth) {
+  char     label[96];
+  int      got_sat;
+  uint64_t got_orth;
+  int      got = joint_one(joint, csign, a, b, &got_sat, &got_orth);
+  snprintf(label, sizeof(label), "%s coef", name);
+  CHECK_EQ(label, got, coef);
+  snprintf(label, sizeof(label), "%s sat", name);
+  CHECK_EQ(label, got_sat, sat);
+  snprintf(label, sizeof(label), "%s orth", name);
+  CHECK_EQ(label, got_orth, orth);
+}
+
+static void test_joint_block(void) {
+  static int16_t cb[1024];
+  static int16_t cr[1024];
+  static int16_t coef[1024];
+  int            sat;
+  uint64_t       orth;
+
+  // Mode 2: half-way sums round away from zero, both signs
+  check_joint_one("mode 2 +3", 2, 0, 2, 1, 2, 0, 1);
+  check_joint_one("mode 2 -3", 2, 0, -2, -1, -2, 0, 1);
+  check_joint_one("mode 2 +1", 2, 0, 1, 0, 1, 0, 1);
+  check_joint_one("mode 2 -1", 2, 0, 0, -1, -1, 0, 1);
+  check_joint_one("mode 2 even", 2, 0, 7, 3, 5, 0, 16);
+  check_joint_one("mode 2 minus sign +7", 2, 1, 5, -2, 4, 0, 9);
+  check_joint_one("mode 2 minus sign -1", 2, 1, 2, 3, -1, 0, 25);
+  check_joint_one("mode 2 minus sign -5", 2, 1, -1, 4, -3, 0, 9);
+  check_joint_one("mode 2 zero", 2, 1, 4, 4, 0, 0, 64);
+
+  // Modes 1 and 3: nearest of t / 5 (t = 4, 8, 12, -4, 6)
+  check_joint_one("mode 1 t 4", 1, 0, 1, 0, 1, 0, 1);
+  check_joint_one("mode 1 t 2", 1, 0, 0, 1, 0, 0, 4);
+  check_joint_one("mode 1 t 8", 1, 0, 2, 0, 2, 0, 4);
+  check_joint_one("mode 1 t 12", 1, 0, 2, 2, 2, 0, 4);
+  check_joint_one("mode 1 t -4", 1, 0, 0, -2, -1, 0, 16);
+  check_joint_one("mode 1 minus sign t 6", 1, 1, 1, -1, 1, 0, 1);
+  check_joint_one("mode 1 minus sign t -14", 1, 1, -3, 1, -3, 0, 1);
+  check_joint_one("mode 3 t 4", 3, 0, 0, 1, 1, 0, 1);
+  check_joint_one("mode 3 t 14", 3, 0, 3, 2, 3, 0, 16);
+  check_joint_one("mode 3 minus sign t -6", 3, 1, 1, -1, -1, 0, 1);
+  check_joint_one("mode 3 minus sign t 22", 3, 1, -3, 4, 4, 0, 4);
+
+  // Saturation edges of modes 1 and 3 (t = 163836 and 163838, -163842 and -163844)
+  check_joint_one("mode 1 top edge", 1, 0, 32767, 16384, 32767, 0, 1);
+  check_joint_one("mode 1 top saturates", 1, 0, 32767, 16385, 32767, 1, 9);
+  check_joint_one("mode 1 bottom edge", 1, 0, -32768, -16385, -32768, 0, 4);
+  check_joint_one("mode 1 bottom saturates", 1, 0, -32768, -16386, -32768, 1, 16);
+  check_joint_one("mode 3 top edge", 3, 1, -16384, 32767, 32767, 0, 1);
+  check_joint_one("mode 3 top saturates", 3, 1, -16385, 32767, 32767, 1, 9);
+  check_joint_one("mode 1 full scale", 1, 0, 32767, 32767, 32767, 1,
+                  (uint64_t)32767 * 32767);
+  check_joint_one("mode 3 full scale negative", 3, 0, -32768, -32768, -32768, 1,
+                  (uint64_t)32768 * 32768);
+
+  // Mode 2 saturates only at t = 65535
+  check_joint_one("mode 2 top", 2, 0, 32767, 32767, 32767, 0, 0);
+  check_joint_one("mode 2 bottom", 2, 0, -32768, -32768, -32768, 0, 0);
+  check_joint_one("mode 2 saturates", 2, 1, 32767, -32768, 32767, 1, 1);
+  check_joint_one("mode 2 minus sign bottom", 2, 1, -32768, 32767, -32768, 0, 1);
+
+  // Orthogonal total at its largest, 1024 x 98304^2
+  for (int mode = 1; mode <= 3; mode += 2) {
+    for (int i = 0; i < 1024; i++) {
+      cb[i] = -32768;
+      cr[i] = -32768;
+    }
+    dtq_ref_joint_block(mode, 1, 1024, cb, cr, coef, &sat, &orth);
+    CHECK_EQ(mode == 1 ? "mode 1 largest orth" : "mode 3 largest orth", orth,
+             UINT64_C(1024) * 98304 * 98304);
+    check(orth < (UINT64_C(1) << 44), "largest orth below 2^44", (long long)orth, 0);
+  }
+
+  // A non-joint block is a copy
+  for (int i = 0; i < 16; i++) {
+    cb[i] = (int16_t)(100 * i - 700);
+    cr[i] = 5;
+  }
+  dtq_ref_joint_block(0, 1, 16, cb, cr, coef, &sat, &orth);
+  CHECK_EQ("no joint copies cb", memcmp(coef, cb, 32), 0);
+  CHECK_EQ("no joint orth", orth, 0);
+}
+
+// Joint images of set_id at 10 bits with Cb, Cr and CbCr offsets
+static void load_joint_image(int set_id, int bit_depth, int cb, int cr, int cbcr, int ts_min_qp) {
+  image_spec_t spec   = default_spec(set_id, bit_depth);
+  spec.joint          = 1;
+  spec.cb_qp_offset   = cb;
+  spec.cr_qp_offset   = cr;
+  spec.cbcr_qp_offset = cbcr;
+  spec.ts_min_qp      = ts_min_qp;
+  CHECK_EQ("joint image loads", dtq_ref_load_image(set_id, image, build_image(&spec, image)),
+           DTQ_IMAGE_OK);
+}
+
+static void test_joint_qp(void) {
+  dtq_ref_desc_t desc;
+  dtq_job_ctx_t  ctx;
+  int16_t        level[16] = {1};
+  int16_t        recon[16];
+
+  // 10 bits: QpBdOffset 12, CbCr entries 40 -> 35 and 63 -> 57
+  load_joint_image(10, 10, 3, -4, -2, 0);
+  desc = make_joint(2, 2, DTQ_JOINT_MODE2, 0, 40, DTQ_METHOD_RDOQ);
+  CHECK_EQ("qp 40 offset -2 status", dtq_job_setup(10, &desc, &ctx), DTQ_STATUS_OK);
+  CHECK_EQ("qp 40 offset -2 Qp'CbCr", ctx.qp_prime, 45);
+  CHECK_EQ("qp 40 mode 2 lambda QP is Qp'Cb", ctx.qp_lambda, 55);
+  CHECK_EQ("qp 40 mode 2 shift", ctx.pq, 7);
+  CHECK_EQ("qp 40 mode 2 rem", ctx.mq, 3);
+
+  // Reconstruction of level 1 in a flat 4x4 (bd_shift 7): (16 * (57 << 7) + 64) >> 7
+  CHECK_EQ("qp 40 mode 2 dequant", dtq_ref_dequant(10, &desc, level, recon), DTQ_STATUS_OK);
+  CHECK_EQ("qp 40 mode 2 recon", recon[0], 912);
+
+  // Modes 1 and 3 take the Cb and Cr paths
+  desc = make_joint(2, 2, DTQ_JOINT_MODE1, 1, 40, DTQ_METHOD_RDOQ);
+  dtq_job_setup(10, &desc, &ctx);
+  CHECK_EQ("qp 40 mode 1 Qp'Cb", ctx.qp_prime, 55);
+  CHECK_EQ("qp 40 mode 1 lambda QP", ctx.qp_lambda, 55);
+  desc = make_joint(2, 2, DTQ_JOINT_MODE3, 0, 40, DTQ_METHOD_RDOQ);
+  dtq_job_setup(10, &desc, &ctx);
+  CHECK_EQ("qp 40 mode 3 Qp'Cr", ctx.qp_prime, 48);
+  CHECK_EQ("qp 40 mode 3 lambda QP", ctx.qp_lambda, 48);
+
+  // QpY 63, offset +6: 57 + 6 = 63, Qp'CbCr 75; level 1 gives (16 * (57 << 12) + 64) >> 7
+  load_joint_image(11, 10, 0, 0, 6, 0);
+  desc = make_joint(2, 2, DTQ_JOINT_MODE2, 1, 63, DTQ_METHOD_DZ);
+  dtq_job_setup(11, &desc, &ctx);
+  CHECK_EQ("qp 63 offset +6 Qp'CbCr", ctx.qp_prime, 75);
+  CHECK_EQ("qp 63 mode 2 lambda QP", ctx.qp_lambda, 75);
+  dtq_ref_dequant(11, &desc, level, recon);
+  CHECK_EQ("qp 63 mode 2 recon", recon[0], 29184);
+
+  // Low end: QpY -12 clips the table index, the offset and the clip follow
+  load_joint_image(12, 10, 0, 0, -5, 0);
+  desc = make_joint(2, 2, DTQ_JOINT_MODE2, 0, -12, DTQ_METHOD_RDOQ);
+  dtq_job_setup(12, &desc, &ctx);
+  CHECK_EQ("qp -12 offset -5 Qp'CbCr", ctx.qp_prime, 0);
+  desc.qp = 35;
+  dtq_job_setup(12, &desc, &ctx);
+  CHECK_EQ("qp 35 offset -5 Qp'CbCr", ctx.qp_prime, 33 - 5 + 12);
+
+  // Transform-skip minimum on both QPs
+  load_joint_image(13, 10, 3, 0, -2, 50);
+  desc    = make_joint(2, 2, DTQ_JOINT_MODE2, 0, 40, DTQ_METHOD_RDOQ);
+  desc.ts = 1;
+  dtq_job_setup(13, &desc, &ctx);
+  CHECK_EQ("ts mode 2 step QP at the minimum", ctx.qp_prime, 50);
+  CHECK_EQ("ts mode 2 lambda QP above the minimum", ctx.qp_lambda, 55);
+  desc.qp = 20;
+  dtq_job_setup(13, &desc, &ctx);
+  CHECK_EQ("ts mode 2 low step QP", ctx.qp_prime, 50);
+  CHECK_EQ("ts mode 2 low lambda QP", ctx.qp_lambda, 50);
+}
+
+// Relative difference of a mantissa-exponent pair from a real value
+static double scale_error(int mant, int exp, double expect) {
+  return fabs(ldexp((double)mant, exp) / expect - 1.0);
+}
+
+static void test_joint_lambda(void) {
+  dtq_ref_desc_t desc;
+  dtq_ref_desc_t plain;
+  dtq_job_ctx_t  joint_ctx;
+  dtq_job_ctx_t  plain_ctx;
+  int            bad_scale = 0;
+  int            checked   = 0;
+
+  // A nonzero CbCr offset moves the step of mode 2 but not its lambda
+  load_joint_image(10, 10, 3, -4, -2, 0);
+  for (int qp = -12; qp <= 63; qp++) {
+    for (int mode = 1; mode <= 3; mode++) {
+      for (int method = 0; method < 4; method++) {
+        desc  = make_joint(3, 2, mode, qp & 1, qp, method);
+        plain = desc;
+        plain.joint = 0;
+        dtq_job_setup(10, &desc, &joint_ctx);
+        dtq_job_setup(10, &plain, &plain_ctx);
+        if (joint_ctx.lambda != plain_ctx.lambda) bad_scale++;
+        if (mode != DTQ_JOINT_MODE2 && joint_ctx.qp_prime != plain_ctx.qp_prime) bad_scale++;
+
+        // Inverse lambda times w, and the distortion scale Delta^2 w / lambda
+        {
+          double w     = mode == DTQ_JOINT_MODE2 ? 2.0 : 1.25;
+          double step  = dtq_level_scale[joint_ctx.gamma][joint_ctx.mq] *
+                        ldexp(1.0, joint_ctx.pq - joint_ctx.bdq);
+          double inv   = w * ldexp(plain_ctx.inv_lambda_mant, plain_ctx.inv_lambda_exp);
+          double plain_step = dtq_level_scale[plain_ctx.gamma][plain_ctx.mq] *
+                              ldexp(1.0, plain_ctx.pq - plain_ctx.bdq);
+          double dist  = ldexp(plain_ctx.dist_scale_mant, plain_ctx.dist_scale_exp) * w *
+                        (step * step) / (plain_step * plain_step);
+          if (scale_error(joint_ctx.inv_lambda_mant, joint_ctx.inv_lambda_exp, inv) > 1.0 / 8192)
+            bad_scale++;
+          if (scale_error(joint_ctx.dist_scale_mant, joint_ctx.dist_scale_exp, dist) > 1.0 / 2048)
+            bad_scale++;
+          checked++;
+        }
+      }
+    }
+  }
+  CHECK_EQ("joint lambda and cost scales", bad_scale, 0);
+  CHECK_EQ("joint lambda cases", checked, 76 * 3 * 4);
+
+  // Mode 2 at QpY 40 prices bits at Qp'Cb 55, not at Qp'CbCr 45
+  desc  = make_joint(2, 2, DTQ_JOINT_MODE2, 0, 40, DTQ_METHOD_RDOQ);
+  plain = make_desc(2, 2, 1, 40, DTQ_METHOD_RDOQ);
+  CHECK_EQ("mode 2 lambda is the Cb lambda", dtq_ref_lambda(10, &desc), dtq_ref_lambda(10, &plain));
+  plain.qp = 40 - 10;
+  check(dtq_ref_lambda(10, &desc) != dtq_ref_lambda(10, &plain), "mode 2 lambda is not at Qp'CbCr",
+        (long long)dtq_ref_lambda(10, &desc), (long long)dtq_ref_lambda(10, &plain));
+  desc  = make_joint(2, 2, DTQ_JOINT_MODE3, 1, 40, DTQ_METHOD_RDOQ);
+  plain = make_desc(2, 2, 2, 40, DTQ_METHOD_RDOQ);
+  CHECK_EQ("mode 3 lambda is the Cr lambda", dtq_ref_lambda(10, &desc), dtq_ref_lambda(10, &plain));
+
+  // Lambda at qP' 55 = 6 x 9 + 1 in a 4x4 (bd_shift 7): kappa (1.0 in U8.24) x 45^2
+  // shifted by 2 x (9 + 4 - 7) - 8
+  dtq_job_setup(10, &(dtq_ref_desc_t){0, 2, 2, 1, 40, 1, 0, 31, 1, 2, 0}, &joint_ctx);
+  CHECK_EQ("mode 2 lambda by hand", joint_ctx.lambda, (UINT64_C(45) * 45) << (24 + 4));
+}
+
+static void test_joint_validation(void) {
+  image_spec_t   spec = default_spec(14, 10);
+  dtq_ref_desc_t desc;
+
+  load_joint_image(10, 10, 0, 0, -2, 0);
+  CHECK_EQ("plain image loads", dtq_ref_load_image(14, image, build_image(&spec, image)),
+           DTQ_IMAGE_OK);
+
+  // Legal joint jobs, inter only in mode 2
+  desc = make_joint(3, 3, DTQ_JOINT_MODE1, 0, 30, 0);
+  CHECK_EQ("intra mode 1", dtq_ref_validate(10, &desc), DTQ_STATUS_OK);
+  desc = make_joint(3, 3, DTQ_JOINT_MODE3, 1, 30, 0);
+  CHECK_EQ("intra mode 3", dtq_ref_validate(10, &desc), DTQ_STATUS_OK);
+  desc       = make_joint(3, 3, DTQ_JOINT_MODE2, 1, 30, 0);
+  desc.intra = 0;
+  CHECK_EQ("inter mode 2", dtq_ref_validate(10, &desc), DTQ_STATUS_OK);
+
+  // Field errors
+  desc       = make_joint(3, 3, DTQ_JOINT_MODE1, 0, 30, 0);
+  desc.intra = 0;
+  CHECK_EQ("inter mode 1", dtq_ref_validate(10, &desc), DTQ_STATUS_FIELD_ERROR);
+  desc       = make_joint(3, 3, DTQ_JOINT_MODE3, 0, 30, 0);
+  desc.intra = 0;
+  CHECK_EQ("inter mode 3", dtq_ref_validate(10, &desc), DTQ_STATUS_FIELD_ERROR);
+  for (int mode = 1; mode <= 3; mode++) {
+    desc      = make_joint(3, 3, mode, 0, 30, 0);
+    desc.comp = 0;
+    CHECK_EQ("joint on luma", dtq_ref_validate(10, &desc), DTQ_STATUS_FIELD_ERROR);
+    desc.comp = mode == DTQ_JOINT_MODE3 ? 1 : 2;
+    CHECK_EQ("joint on the other chroma", dtq_ref_validate(10, &desc), DTQ_STATUS_FIELD_ERROR);
+    desc.comp = 3;
+    CHECK_EQ("joint on comp 3", dtq_ref_validate(10, &desc), DTQ_STATUS_FIELD_ERROR);
+    desc = make_joint(3, 3, mode, 0, 30, 0);
+    CHECK_EQ("joint on a bank without CbCr", dtq_ref_validate(14, &desc), DTQ_STATUS_FIELD_ERROR);
+    desc.joint = 0;
+    CHECK_EQ("same job unjoint on that bank", dtq_ref_validate(14, &desc), DTQ_STATUS_OK);
+  }
+
+  // Order: table, size, field, QP
+  desc = make_joint(3, 3, DTQ_JOINT_MODE3, 0, 30, 0);
+  desc.comp = 1;
+  CHECK_EQ("order table before joint field", dtq_ref_validate(16, &desc), DTQ_STATUS_TABLE_ERROR);
+  desc.log2w = 6;
+  CHECK_EQ("order size before joint field", dtq_ref_validate(10, &desc), DTQ_STATUS_SIZE_ERROR);
+  desc.log2w = 3;
+  desc.qp    = 64;
+  CHECK_EQ("order joint field before QP", dtq_ref_validate(10, &desc), DTQ_STATUS_FIELD_ERROR);
+  desc       = make_joint(3, 3, DTQ_JOINT_MODE2, 0, 64, 0);
+  CHECK_EQ("legal joint job with a QP error", dtq_ref_validate(10, &desc), DTQ_STATUS_QP_ERROR);
+  desc      = make_joint(6, 6, DTQ_JOINT_MODE2, 0, 30, 0);
+  desc.comp = 0;
+  CHECK_EQ("luma 64x64 joint is a field error", dtq_ref_validate(10, &desc),
+           DTQ_STATUS_FIELD_ERROR);
+}
+
+// D of a joint job from E and the orthogonal total, and its metric bits
+static void test_joint_distortion(void) {
+  static int16_t   cb[1024];
+  static int16_t   cr[1024];
+  static int16_t   coef[1024];
+  static int16_t   level[1024];
+  static int16_t   recon[1024];
+  static int16_t   check_recon[1024];
+  dtq_ref_desc_t   desc;
+  dtq_ref_result_t result;
+  int              bad_d    = 0;
+  int              bad_j    = 0;
+  int              bad_bits = 0;
+  int              bad_rec  = 0;
+  int              sats     = 0;
+
+  load_joint_image(10, 10, 3, -4, -2, 0);
+
+  // Hand cases at QpY 63 with DZ, where every level of these blocks is zero
+  memset(cb, 0, sizeof(cb));
+  memset(cr, 0, sizeof(cr));
+  cb[0] = 10;
+  cr[0] = 4;
+  desc  = make_joint(2, 2, DTQ_JOINT_MODE2, 0, 63, DTQ_METHOD_DZ);
+  dtq_ref_joint_job(10, &desc, cb, cr, level, recon, &result);
+  CHECK_EQ("mode 2 hand D", result.distortion, 2 * 49 + 36 / 2);
+  CHECK_EQ("mode 2 hand nonzero", result.nonzero, 0);
+  cr[0] = 5;
+  desc  = make_joint(2, 2, DTQ_JOINT_MODE1, 0, 63, DTQ_METHOD_DZ);
+  dtq_ref_joint_job(10, &desc, cb, cr, level, recon, &result);
+  CHECK_EQ("mode 1 hand D", result.distortion, 125);
+  cb[0] = 3;
+  cr[0] = 7;
+  desc  = make_joint(2, 2, DTQ_JOINT_MODE3, 1, 63, DTQ_METHOD_DZ);
+  dtq_ref_joint_job(10, &desc, cb, cr, level, recon, &result);
+  CHECK_EQ("mode 3 hand D", result.distortion, (25 * 16 + 4 * 169) / 20);
+  CHECK_EQ("mode 3 metric joint bits", (result.metric[5] >> 18) & 7, 3);
+
+  // Full-scale equal-sign Cb and Cr saturate modes 1 and 3
+  for (int i = 0; i < 1024; i++) {
+    cb[i] = 30000;
+    cr[i] = 30000;
+  }
+  desc = make_joint(3, 3, DTQ_JOINT_MODE1, 0, 30, DTQ_METHOD_RDOQ);
+  dtq_ref_joint_job(10, &desc, cb, cr, level, recon, &result);
+  CHECK_EQ("saturated mode 1 sat", result.sat, 1);
+  CHECK_EQ("saturated mode 1 metric bits", (result.metric[5] >> 18) & 7, 1 | 4);
+  CHECK_EQ("saturated mode 1 orth", result.orth, UINT64_C(64) * 30000 * 30000);
+
+  // Random joint jobs: D, J, recon and metric bits against their rules
+  for (int job = 0; job < 1500; job++) {
+    int      mode   = 1 + (int)(rng() % 3);
+    int      csign  = (int)(rng() & 1);
+    int      method = (int)(rng() % 4);
+    int      qp     = -12 + (int)(rng() % 76);
+    int      width;
+    int      height;
+    int      count;
+    int      amplitude = 1 << (rng() % 16);
+    int      sat;
+    uint64_t orth;
+    uint64_t energy = 0;
+    uint64_t expect;
+    uint32_t rate;
+
+    desc       = make_joint(2 + (int)(rng() % 4), 2 + (int)(rng() % 4), mode, csign, qp, method);
+    desc.ts    = (rng() % 6) == 0;
+    desc.intra = mode == DTQ_JOINT_MODE2 ? (int)(rng() & 1) : 1;
+    desc.tag   = (int)(rng() & 0xff);
+    count      = dtq_ref_region(&desc, &width, &height);
+    for (int i = 0; i < count; i++) {
+      int a = (int)(rng() % (2 * (uint32_t)amplitude + 1)) - amplitude;
+      int b = (int)(rng() % (2 * (uint32_t)amplitude + 1)) - amplitude;
+      if ((rng() % 64) == 0) a = b = (rng() & 1) ? 32767 : -32768;
+      cb[i] = (int16_t)(a > 32767 ? 32767 : (a < -32768 ? -32768 : a));
+      cr[i] = (int16_t)(b > 32767 ? 32767 : (b < -32768 ? -32768 : b));
+    }
+    dtq_ref_joint_job(10, &desc, cb, cr, level, recon, &result);
+    if (result.status != DTQ_STATUS_OK) {
+      failed++;
+      printf("FAIL random joint job %d status %d\n", job, result.status);
+      continue;
+    }
+
+    dtq_ref_joint_block(mode, csign, count, cb, cr, coef, &sat, &orth);
+    for (int i = 0; i < count; i++) {
+      int64_t error = (int64_t)coef[i] - recon[i];
+      energy += (uint64_t)(error * error);
+    }
+    expect = mode == DTQ_JOINT_MODE2 ? 2 * energy + orth / 2 : (25 * energy + 4 * orth) / 20;
+    if (result.distortion != expect || result.orth != orth) bad_d++;
+    dtq_ref_rate(10, &desc, level, &rate);
+    if (rate != result.rate || result.lambda != dtq_ref_lambda(10, &desc) ||
+        result.cost != dtq_ref_cost(result.distortion, rate, result.lambda))
+      bad_j++;
+    if ((int)((result.metric[5] >> 18) & 3) != mode || (int)((result.metric[5] >> 20) & 1) != sat ||
+        (result.metric[5] >> 21) != 0 || result.metric[6] || result.metric[7])
+      bad_bits++;
+    dtq_ref_dequant(10, &desc, level, check_recon);
+    if (memcmp(check_recon, recon, sizeof(int16_t) * (size_t)count) != 0) bad_rec++;
+    sats += sat;
+  }
+  CHECK_EQ("random joint D", bad_d, 0);
+  CHECK_EQ("random joint J", bad_j, 0);
+  CHECK_EQ("random joint metric bits", bad_bits, 0);
+  CHECK_EQ("random joint recon", bad_rec, 0);
+  check(sats > 0, "random joint jobs with saturation", sats, 1);
+
+  // An error job keeps its joint bits zero
+  desc       = make_joint(2, 2, DTQ_JOINT_MODE1, 0, 30, 0);
+  desc.intra = 0;
+  dtq_ref_joint_job(10, &desc, cb, cr, level, recon, &result);
+  CHECK_EQ("joint error job", result.status, DTQ_STATUS_FIELD_ERROR);
+  CHECK_EQ("joint error job metric word 5", result.metric[5], 0);
+}
+
+static void test_joint_image(void) {
+  image_spec_t   spec = default_spec(6, 10);
+  dtq_ref_desc_t desc = make_desc(4, 3, 1, 37, DTQ_METHOD_RDOQ);
+  int            count;
+  int            max_bytes = 16 * (DTQ_IMAGE_FIXED_BEATS + JOINT_EXTRA_BEATS +
+                              DTQ_MAX_RATE_ROWS * DTQ_RATE_ROW_BEATS);
+  uint8_t        weights[16];
+  const dtq_set_t *set;
+
+  // CbCr table, offset and the bank's joint bit
+  spec.joint          = 1;
+  spec.cbcr_qp_offset = -7;
+  spec.list_weight    = 20;
+  count               = build_image(&spec, image);
+  for (int k = 0; k < 64; k++) put_byte(image, 51 + JOINT_EXTRA_BEATS + 4 * 20, k, 77);
+  image[4 * (DTQ_IMAGE_FIXED_BEATS + JOINT_EXTRA_BEATS + 63 * DTQ_RATE_ROW_BEATS) + 26] |=
+      UINT32_C(0x1234) << 16;
+  CHECK_EQ("joint image bytes", count * 4, max_bytes);
+  CHECK_EQ("joint image", dtq_ref_load_image(6, image, count), DTQ_IMAGE_OK);
+  set = dtq_get_set(6);
+  CHECK_EQ("joint bit", set->joint, 1);
+  CHECK_EQ("cbcr offset", set->cbcr_qp_offset, -7);
+  CHECK_EQ("cbcr entry 40", set->chroma_qp[2][40 + 12], 35);
+  CHECK_EQ("cbcr entry 63", set->chroma_qp[2][63 + 12], 57);
+  CHECK_EQ("cbcr entry -12", set->chroma_qp[2][0], -12);
+
+  // Moved sections: scaling weights and rate rows
+  desc.scaling_id = 20;
+  dtq_ref_weights(6, &desc, 1, 0, weights);
+  CHECK_EQ("moved list weight", weights[1], 77);
+  CHECK_EQ("moved rate row", dtq_rate_entry(set, 63, 53), 0x1234 | 0x0100);
+
+  // Same tables with and without CbCr give the same ordinary job
+  {
+    static int16_t   coef[1024];
+    static int16_t   level[1024];
+    static int16_t   recon[1024];
+    dtq_ref_result_t joint_result;
+    dtq_ref_result_t plain_result;
+    for (int i = 0; i < 128; i++) coef[i] = (int16_t)((int)(rng() % 4001) - 2000);
+    dtq_ref_job(6, &desc, coef, level, recon, &joint_result);
+    spec.joint = 0;
+    count      = build_image(&spec, image);
+    for (int k = 0; k < 64; k++) put_byte(image, 51 + 4 * 20, k, 77);
+    image[4 * (DTQ_IMAGE_FIXED_BEATS + 63 * DTQ_RATE_ROW_BEATS) + 26] |= UINT32_C(0x1234) << 16;
+    dtq_ref_load_image(6, image, count);
+    CHECK_EQ("plain image joint bit", dtq_get_set(6)->joint, 0);
+    dtq_ref_job(6, &desc, coef, level, recon, &plain_result);
+    CHECK_EQ("ordinary job on both images", memcmp(joint_result.metric, plain_result.metric,
+                                                   sizeof(plain_result.metric)), 0);
+  }
+
+  // CHROMA_BEATS other than 10 or 15, and lengths that do not match it
+  spec.joint = 1;
+  count      = build_image(&spec, image);
+  image[6]   = 11;
+  CHECK_EQ("chroma beats 11", dtq_ref_load_image(6, image, count), DTQ_IMAGE_MALFORMED);
+  CHECK_EQ("failed load clears the set", dtq_get_set(6) == 0, 1);
+  image[6] = 10;
+  CHECK_EQ("chroma beats 10 at joint length", dtq_ref_load_image(6, image, count),
+           DTQ_IMAGE_MALFORMED);
+  spec.joint = 0;
+  count      = build_image(&spec, image);
+  image[6]   = 15;
+  CHECK_EQ("chroma beats 15 at plain length", dtq_ref_load_image(6, image, count),
+           DTQ_IMAGE_MALFORMED);
+
+  // Command length limit of 16 x (172 + 64 x 7)
+  spec.joint = 1;
+  count      = build_image(&spec, image);
+  CHECK_EQ("longest joint image", dtq_ref_load_image(6, image, count), DTQ_IMAGE_OK);
+  image[2] = (uint32_t)(4 * (count + 4));
+  CHECK_EQ("beat over the limit", dtq_ref_load_image(6, image, count + 4), DTQ_IMAGE_BAD_COMMAND);
+  spec.joint     = 0;
+  count          = build_image(&spec, image);
+  image[2]       = (uint32_t)max_bytes;
+  CHECK_EQ("plain header at the joint limit", dtq_ref_load_image(6, image, max_bytes / 4),
+           DTQ_IMAGE_MALFORMED);
+}
+
 // Images written by other tools, one 32-bit hex word per line
+#define MAX_FILE_SETS 16
+static dtq_set_t file_sets[MAX_FILE_SETS];
+static int       file_set_count;
+
 static void test_image_file(const char *path) {
   FILE *file = fopen(path, "r");
   char  line[256];
@@ -1338,6 +1848,41 @@ static void test_image_file(const char *path) {
   fclose(file);
   set_id = count > 1 ? (int)((image[1] >> 8) & 0xf) : 0;
   CHECK_EQ(path, dtq_ref_load_image(set_id, image, count), DTQ_IMAGE_OK);
+  if (dtq_get_set(set_id) && file_set_count < MAX_FILE_SETS)
+    file_sets[file_set_count++] = *dtq_get_set(set_id);
+}
+
+// Tables of two sets other than the CbCr table and offset
+static int same_plain_tables(const dtq_set_t *a, const dtq_set_t *b) {
+  return a->bit_depth == b->bit_depth && a->cb_qp_offset == b->cb_qp_offset &&
+         a->cr_qp_offset == b->cr_qp_offset && a->ts_min_qp == b->ts_min_qp &&
+         !memcmp(a->lambda_scale, b->lambda_scale, sizeof(a->lambda_scale)) &&
+         !memcmp(a->lambda_inverse, b->lambda_inverse, sizeof(a->lambda_inverse)) &&
+         !memcmp(a->chroma_qp[0], b->chroma_qp[0], sizeof(a->chroma_qp[0])) &&
+         !memcmp(a->chroma_qp[1], b->chroma_qp[1], sizeof(a->chroma_qp[1])) &&
+         !memcmp(a->list_coef, b->list_coef, sizeof(a->list_coef)) &&
+         !memcmp(a->list_dc, b->list_dc, sizeof(a->list_dc)) &&
+         !memcmp(a->list_min, b->list_min, sizeof(a->list_min)) && a->rate_rows == b->rate_rows &&
+         !memcmp(a->rate_row, b->rate_row, sizeof(a->rate_row));
+}
+
+// Every joint image file matches a plain image file of its bit depth, and its
+// CbCr table is the mapping with pivots (30, 30) and (42, 36)
+static void test_image_pairs(void) {
+  for (int j = 0; j < file_set_count; j++) {
+    const dtq_set_t *joint = &file_sets[j];
+    int              pairs = 0;
+    int              bad   = 0;
+    int              bd_offset;
+    if (!joint->joint) continue;
+    bd_offset = 6 * (joint->bit_depth - 8);
+    for (int k = 0; k < file_set_count; k++)
+      pairs += !file_sets[k].joint && same_plain_tables(joint, &file_sets[k]);
+    for (int qpi = -bd_offset; qpi <= 63; qpi++)
+      bad += joint->chroma_qp[2][qpi + bd_offset] != cbcr_table(qpi);
+    check(pairs > 0, "joint image file has a plain twin", pairs, 1);
+    CHECK_EQ("joint image file CbCr table", bad, 0);
+  }
 }
 
 int main(int argc, char **argv) {
@@ -1365,7 +1910,14 @@ int main(int argc, char **argv) {
   test_small_lambda();
   test_ts_region();
   test_random(3000);
+  test_joint_block();
+  test_joint_qp();
+  test_joint_lambda();
+  test_joint_validation();
+  test_joint_distortion();
+  test_joint_image();
   for (int i = 1; i < argc; i++) test_image_file(argv[i]);
+  test_image_pairs();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
