@@ -21,11 +21,17 @@ LEVEL_MAX = 32767
 COST_MAX = (1 << 48) - 1
 
 METHOD_DZ, METHOD_RDOQ, METHOD_SDH, METHOD_DQ = 0, 1, 2, 3
+JOINT_NONE, JOINT_MODE1, JOINT_MODE2, JOINT_MODE3 = 0, 1, 2, 3
 
 # Table image layout, in 16-byte beats
 IMAGE_MAGIC = 0x54515444
 BEAT_LAMBDA = 3
 BEAT_CHROMA = 41
+BYTE_CBCR = 160
+CHROMA_BEATS = 10
+JOINT_CHROMA_BEATS = 15
+
+# Sections after the chroma tables start CHROMA_BEATS - 10 beats later
 BEAT_LISTS = 51
 BEAT_LIST_DC = 163
 BEAT_LIST_MIN = 165
@@ -89,7 +95,12 @@ class TableSet:
             raise ValueError("not a table image (header)")
         rows = words[3] & 0xFFFF
         row_beats = words[3] >> 16
-        if words[2] != 4 * len(words) or 16 * (BEAT_RATE + rows * row_beats) != 4 * len(words):
+        chroma_beats = words[6]
+        if chroma_beats not in (CHROMA_BEATS, JOINT_CHROMA_BEATS):
+            raise ValueError(f"CHROMA_BEATS {chroma_beats}")
+        moved = chroma_beats - CHROMA_BEATS
+        if (words[2] != 4 * len(words) or
+                16 * (BEAT_RATE + moved + rows * row_beats) != 4 * len(words)):
             raise ValueError("image length does not match its header")
         if rows < RATE_ROWS_USED:
             raise ValueError(f"image holds {rows} rate rows, {RATE_ROWS_USED} are used")
@@ -104,21 +115,66 @@ class TableSet:
         self.cb_offset = sign_extend(words[9], 5)
         self.cr_offset = sign_extend(words[10], 5)
         self.ts_min_qp = words[11] & 0x7F
+        self.joint = chroma_beats == JOINT_CHROMA_BEATS
+        self.cbcr_offset = sign_extend(words[11] >> 8, 5)
         self.kappa_fixed = [words[4 * BEAT_LAMBDA + 2 * i + 1] for i in range(NUM_QP)]
         self.kappa = [k / 2.0 ** 24 for k in self.kappa_fixed]
+        # Cb, Cr and, in a joint image, CbCr
         self.chroma_qp = [[sign_extend(byte(BEAT_CHROMA, 80 * c + i), 7) for i in range(NUM_QP)]
-                          for c in range(2)]
-        self.lists = [[byte(BEAT_LISTS + 4 * s, k) for k in range(64)] for s in range(NUM_LISTS)]
-        self.list_dc = [byte(BEAT_LIST_DC, s) for s in range(NUM_LISTS)]
+                          for c in range(3 if self.joint else 2)]
+        self.lists = [[byte(BEAT_LISTS + moved + 4 * s, k) for k in range(64)]
+                      for s in range(NUM_LISTS)]
+        self.list_dc = [byte(BEAT_LIST_DC + moved, s) for s in range(NUM_LISTS)]
         self.rate = np.zeros((RATE_ROWS_USED, RATE_ROW_ENTRIES), dtype=np.int64)
         for row in range(RATE_ROWS_USED):
-            base = 4 * (BEAT_RATE + row * row_beats)
+            base = 4 * (BEAT_RATE + moved + row * row_beats)
             for entry in range(RATE_ROW_ENTRIES):
                 self.rate[row, entry] = (words[base + entry // 2] >> (16 * (entry % 2))) & 0xFFFF
 
     @classmethod
     def from_file(cls, path):
         return cls(read_hex_image(path))
+
+
+# -----------------------------------------------------------------------------
+# Joint Cb-Cr block
+# -----------------------------------------------------------------------------
+class JointBlock:
+    """Joint coefficients of a Cb and a Cr block in one mode and sign.
+
+    t is the exact combination and k its divisor, so t / k is the unrounded,
+    unsaturated joint coefficient. stored is the rounded and clipped
+    coefficient of the design, sat its saturation flag and orth the exact
+    orthogonal total (the numerator, before the weight).
+    """
+
+    def __init__(self, mode, csign, cb, cr):
+        a = np.asarray(cb, dtype=np.int64)
+        b = np.asarray(cr, dtype=np.int64)
+        if a.shape != b.shape:
+            raise ValueError("Cb and Cr blocks differ in size")
+        s = -1 if csign else 1
+        if mode == JOINT_MODE2:
+            t, u, k = a + s * b, a - s * b, 2
+        elif mode == JOINT_MODE1:
+            t, u, k = 4 * a + 2 * s * b, a - 2 * s * b, 5
+        elif mode == JOINT_MODE3:
+            t, u, k = 4 * b + 2 * s * a, b - 2 * s * a, 5
+        else:
+            raise ValueError(f"joint mode {mode}")
+        rounded = np.sign(t) * ((np.abs(t) + k // 2) // k)
+        self.mode, self.csign = mode, csign
+        self.t, self.k = t, k
+        self.real = t / float(k)
+        self.stored = np.clip(rounded, -32768, 32767)
+        self.sat = int((self.stored != rounded).any())
+        self.orth = int(np.sum(u * u))
+
+    def distortion(self, energy):
+        """Reported D from E, the squared error of the stored coefficients."""
+        if self.mode == JOINT_MODE2:
+            return 2 * energy + self.orth // 2
+        return (25 * energy + 4 * self.orth) // 20
 
 
 # -----------------------------------------------------------------------------
@@ -199,7 +255,7 @@ class Geometry:
 # One job: quantizer values, weights, lambda and its rate rows
 # -----------------------------------------------------------------------------
 class Job:
-    def __init__(self, tables, log2w, log2h, comp, qp, ts, scaling_id, method):
+    def __init__(self, tables, log2w, log2h, comp, qp, ts, scaling_id, method, joint=0, intra=1):
         offset = 6 * (tables.bit_depth - 8)
         if not (2 <= log2w <= 6 and 2 <= log2h <= 6):
             raise ValueError("size outside 4..64")
@@ -209,6 +265,14 @@ class Job:
             raise ValueError("chroma or transform-skip block above 32")
         if not (0 <= scaling_id < NUM_LISTS or scaling_id == 31):
             raise ValueError("reserved scaling list id")
+        if joint not in (0, 1, 2, 3):
+            raise ValueError("joint mode outside 0..3")
+        if joint and comp != (2 if joint == JOINT_MODE3 else 1):
+            raise ValueError(f"joint mode {joint} on component {comp}")
+        if joint and joint != JOINT_MODE2 and not intra:
+            raise ValueError(f"joint mode {joint} on an inter job")
+        if joint and not tables.joint:
+            raise ValueError("joint job on a table set without the CbCr table")
         if not -offset <= qp <= 63:
             raise ValueError("QP outside the range of the bit depth")
 
@@ -216,20 +280,30 @@ class Job:
         self.log2w, self.log2h = log2w, log2h
         self.comp, self.qp, self.ts = comp, qp, ts
         self.scaling_id, self.method = scaling_id, method
+        self.joint = joint
         self.geometry = Geometry.get(min(log2w, 5), min(log2h, 5))
         geo = self.geometry
 
-        # QP
+        # QP of the step and of lambda: mode 2 steps at Qp'CbCr and prices bits at Qp'Cb
+        def chroma(table, delta):
+            qpi = min(max(qp, -offset), 63)
+            return min(max(tables.chroma_qp[table][qpi + offset] + delta, -offset), 63) + offset
+
         if comp == 0:
             qp_prime = qp + offset
         else:
-            qpi = min(max(qp, -offset), 63)
-            qpc = tables.chroma_qp[comp - 1][qpi + offset]
-            delta = tables.cb_offset if comp == 1 else tables.cr_offset
-            qp_prime = min(max(qpc + delta, -offset), 63) + offset
+            qp_prime = chroma(comp - 1, tables.cb_offset if comp == 1 else tables.cr_offset)
+        qp_lambda = qp_prime
+        if joint == JOINT_MODE2:
+            qp_prime = chroma(2, tables.cbcr_offset)
         if ts:
             qp_prime = max(qp_prime, tables.ts_min_qp)
+            qp_lambda = max(qp_lambda, tables.ts_min_qp)
         self.qp_prime = qp_prime
+        self.qp_lambda = qp_lambda
+
+        # Weight of the joint residual's squared error
+        self.joint_weight = {JOINT_NONE: 1.0, JOINT_MODE2: 2.0}.get(joint, 1.25)
 
         # Effective method and quantizer values
         self.dq = method == METHOD_DQ and not ts
@@ -237,17 +311,20 @@ class Job:
         self.sdh = self.scalar_method == METHOD_SDH and not ts
         self.gamma = 0 if ts else (log2w + log2h) & 1
         bd = 10 if ts else tables.bit_depth + self.gamma + (log2w + log2h) // 2 - 5
-        p, m = qp_prime // 6, qp_prime % 6
         qpq = qp_prime + self.dq
         self.pq, self.mq = qpq // 6, qpq % 6
         self.bdq = bd + self.dq
-        self.exp_e = p + 4 - bd
-        step0 = LEVEL_SCALE[self.gamma][m] * 2.0 ** self.exp_e
-        self.lam = tables.kappa[qp_prime] * step0 ** 2
+        self.exp_e = qp_prime // 6 + 4 - bd
+        ml, el = qp_lambda % 6, qp_lambda // 6 + 4 - bd
+        step0 = LEVEL_SCALE[self.gamma][ml] * 2.0 ** el
+        self.lam = tables.kappa[qp_lambda] * step0 ** 2
+
+        # The trellis costs the unweighted error, so bits are priced at lambda / w
+        self.lam_trellis = self.lam / self.joint_weight
 
         # Lambda of the metric path (U32.16), for the cross-check of reported J
-        product = tables.kappa_fixed[qp_prime] * LEVEL_SCALE[self.gamma][m] ** 2
-        shift = 2 * self.exp_e - 8
+        product = tables.kappa_fixed[qp_lambda] * LEVEL_SCALE[self.gamma][ml] ** 2
+        shift = 2 * el - 8
         self.lambda_fixed = min(product << shift, COST_MAX) if shift >= 0 else product >> -shift
 
         # Weights by raster position, nearest neighbour from the 8x8 grid
@@ -312,22 +389,38 @@ class Job:
     # -------------------------------------------------------------------------
     # Exact cost of final levels: D, R (U8.8 integer) and J in double
     # -------------------------------------------------------------------------
-    def evaluate(self, coef, level):
+    def reconstruct(self, level):
+        """Normative reconstruction (raster order) and the DQ states by scan position."""
         geo = self.geometry
-        coef = np.asarray(coef, dtype=np.int64)
-        level = np.asarray(level, dtype=np.int64)
         by_scan = level[geo.raster]
         states = self.dq_states(by_scan)
         recon = np.zeros(geo.count, dtype=np.int64)
         recon[geo.raster] = self.recon(by_scan, geo.raster, states)
-        dist = int(np.sum((coef - recon) ** 2))
+        return recon, states
+
+    def evaluate(self, coef, level):
+        """D, R and J of levels; a joint job's coef is its unrounded joint block and its
+        D, in double, the weighted error without the orthogonal total."""
+        level = np.asarray(level, dtype=np.int64)
+        recon, states = self.reconstruct(level)
         rate8 = self.rate_ts(level) if self.ts else self.rate_regular(level, states)
+        if self.joint:
+            error = np.asarray(coef, dtype=np.float64) - recon
+            dist = self.joint_weight * float(np.sum(error * error))
+        else:
+            dist = int(np.sum((np.asarray(coef, dtype=np.int64) - recon) ** 2))
         return dist, rate8, dist + self.lam * rate8 / 256.0
 
+    def joint_distortion(self, block, level):
+        """Reported D of a joint job: the weight on the error of the stored block, plus orth."""
+        recon, _ = self.reconstruct(np.asarray(level, dtype=np.int64))
+        return block.distortion(int(np.sum((block.stored - recon) ** 2)))
+
     def evaluate_unrounded(self, coef, level):
-        """J with the squared error against the unrounded reconstruction, as the trellis costs it."""
+        """J with the squared error against the unrounded reconstruction, as the trellis costs it
+        (bits at lambda / w for a joint job)."""
         geo = self.geometry
-        coef = np.asarray(coef, dtype=np.int64)
+        coef = np.asarray(coef, dtype=np.float64 if self.joint else np.int64)
         level = np.asarray(level, dtype=np.int64)
         by_scan = level[geo.raster]
         states = self.dq_states(by_scan)
@@ -335,7 +428,7 @@ class Job:
         steps = np.where(mag > 0, 2 * mag - (states > 1), 0) if self.dq else mag
         error = np.abs(coef[geo.raster]) - steps * self.step[geo.raster]
         rate8 = self.rate_ts(level) if self.ts else self.rate_regular(level, states)
-        return float(np.sum(error * error)) + self.lam * rate8 / 256.0
+        return float(np.sum(error * error)) + self.lam_trellis * rate8 / 256.0
 
     def template_sums(self, mag2d):
         """sumAbs1, numSig and sumAbs of every raster position from final magnitudes."""
@@ -464,14 +557,16 @@ class Batch:
         self.geometry = geo
         self.size = len(jobs)
         self.index = np.arange(self.size)
-        coef = np.array([np.asarray(c, dtype=np.int64)[geo.raster] for c in coefs])
+        # Joint blocks are real-valued; ordinary blocks stay integers
+        kind = np.float64 if any(job.joint for job in jobs) else np.int64
+        coef = np.array([np.asarray(c, dtype=kind)[geo.raster] for c in coefs])
         self.coef = coef
         self.sign = np.where(coef < 0, -1, 1)
         self.mag = np.abs(coef)
         self.dist_zero = (coef * coef).astype(np.float64)
         self.step = np.array([job.step[geo.raster] for job in jobs])
         self.x = self.mag / self.step
-        self.lam = np.array([job.lam for job in jobs])
+        self.lam = np.array([job.lam_trellis for job in jobs])
         self.dq = jobs[0].dq
         # Rates in bits
         self.coef_rows = np.array([job.coef_rows for job in jobs]) / 256.0
@@ -721,7 +816,7 @@ def sdh_fixup(job, coef, level):
     fix-up but without its quantized terms.
     """
     geo = job.geometry
-    coef = np.asarray(coef, dtype=np.int64)
+    coef = np.asarray(coef, dtype=np.float64 if job.joint else np.int64)
     level = np.array(level, dtype=np.int64)
     by_scan = level[geo.raster]
     nonzero = np.flatnonzero(by_scan)
@@ -747,8 +842,8 @@ def sdh_fixup(job, coef, level):
     rate_down = rate(np.maximum(magnitude - 1, 0)) - here
     step = job.step[raster]
     error = np.abs(coef[raster]) / step - magnitude
-    cost_up = step * step * (1 - 2 * error) + job.lam * rate_up / 256.0
-    cost_down = step * step * (1 + 2 * error) + job.lam * rate_down / 256.0
+    cost_up = step * step * (1 - 2 * error) + job.lam_trellis * rate_up / 256.0
+    cost_down = step * step * (1 + 2 * error) + job.lam_trellis * rate_down / 256.0
 
     fixed = by_scan.copy()
     for cg in range(geo.num_cgs):
@@ -829,9 +924,11 @@ def self_check(tables, blocks, seed, per_job=8):
 
     A path that codes a group flag of 1 for a CG of zeros is charged by the
     accountant's rule as uncoded, so such blocks are counted and left out.
+    With a joint image every third group of blocks is a joint job of a
+    random mode and sign, fed its unrounded joint coefficients.
     """
     rng = np.random.default_rng(seed)
-    checked = differ = left_out = 0
+    checked = differ = left_out = joint_checked = 0
     for index in range(0, blocks, per_job):
         ts = (index // per_job) % 4 == 3
         log2w = int(rng.integers(2, 6 if ts else 7))
@@ -840,13 +937,24 @@ def self_check(tables, blocks, seed, per_job=8):
         qp = int(rng.integers(-6 * (tables.bit_depth - 8), 64))
         comp = int(rng.integers(0, 3)) if max(log2w, log2h) < 6 else 0
         scaling_id = int(rng.choice([31, int(rng.integers(0, NUM_LISTS))]))
-        job = Job(tables, log2w, log2h, comp, qp, int(ts), scaling_id, method)
+        joint = csign = 0
+        if tables.joint and (index // per_job) % 3 == 2:
+            log2w, log2h = min(log2w, 5), min(log2h, 5)
+            joint = int(rng.integers(1, 4))
+            csign = int(rng.integers(0, 2))
+            comp = 2 if joint == JOINT_MODE3 else 1
+        job = Job(tables, log2w, log2h, comp, qp, int(ts), scaling_id, method, joint)
         geo = job.geometry
         count = min(per_job, blocks - index)
         coefs = []
         for _ in range(count):
             scale = float(np.median(job.step)) * 2.0 ** rng.uniform(-1, 4)
-            coefs.append(np.clip(np.round(rng.laplace(0, scale, geo.count)), -32768, 32767).astype(np.int64))
+            if joint:
+                cb, cr = (np.clip(np.round(rng.laplace(0, scale, geo.count)), -32768, 32767)
+                          for _ in range(2))
+                coefs.append(JointBlock(joint, csign, cb, cr).real)
+            else:
+                coefs.append(np.clip(np.round(rng.laplace(0, scale, geo.count)), -32768, 32767).astype(np.int64))
         by_scan, cost, coded = (trellis_ts if ts else trellis_regular)(Batch([job] * count, coefs))
         for row in range(count):
             level = np.zeros(geo.count, dtype=np.int64)
@@ -856,12 +964,13 @@ def self_check(tables, blocks, seed, per_job=8):
                 left_out += 1
                 continue
             checked += 1
+            joint_checked += joint != 0
             again = job.evaluate_unrounded(coefs[row], level)
             if abs(again - cost[row]) > 1e-9 * max(abs(again), 1.0):
                 differ += 1
                 print(f"self-check {4 << (log2w - 2)}x{4 << (log2h - 2)} ts {int(ts)} method {method} "
-                      f"qp {qp} list {scaling_id}: path {cost[row]:.9g}, levels {again:.9g}")
-    return checked, differ, left_out
+                      f"qp {qp} list {scaling_id} joint {joint}: path {cost[row]:.9g}, levels {again:.9g}")
+    return checked, differ, left_out, joint_checked
 
 
 def main():
@@ -872,9 +981,14 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     tables = TableSet.from_file(args.image)
-    checked, differ, left_out = self_check(tables, args.blocks, args.seed)
+    checked, differ, left_out, joint_checked = self_check(tables, args.blocks, args.seed)
+    joint_note = f", {joint_checked} of them joint" if tables.joint else ""
     print(f"trellis self-check, {tables.bit_depth} bits: {checked - differ} of {checked} path costs "
-          f"equal to their levels costed again, {left_out} blocks with a coded CG of zeros left out")
+          f"equal to their levels costed again{joint_note}, {left_out} blocks with a coded CG of "
+          f"zeros left out")
+    if tables.joint and not joint_checked:
+        print("trellis self-check: FAIL, a joint image gave no joint block")
+        return 1
     return 0 if checked and not differ else 1
 
 

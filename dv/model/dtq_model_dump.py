@@ -20,10 +20,18 @@ IMAGES = {
     2: "dv/tests/cases/table_image_b10_lists.hex",
 }
 
+# Joint images, loaded only when the dump has joint blocks
+JOINT_IMAGES = {
+    4: "dv/tests/cases/table_image_b10_joint.hex",
+    5: "dv/tests/cases/table_image_b10_joint_p6.hex",
+    6: "dv/tests/cases/table_image_b8_joint.hex",
+}
+
 
 class Desc(ctypes.Structure):
     _fields_ = [(name, ctypes.c_int) for name in
-                ("tag", "log2w", "log2h", "comp", "qp", "intra", "ts", "scaling_id", "method")]
+                ("tag", "log2w", "log2h", "comp", "qp", "intra", "ts", "scaling_id", "method",
+                 "joint", "csign")]
 
 
 class Result(ctypes.Structure):
@@ -31,14 +39,15 @@ class Result(ctypes.Structure):
                 ("last_x", ctypes.c_int), ("last_y", ctypes.c_int), ("any_nonzero", ctypes.c_int),
                 ("distortion", ctypes.c_uint64), ("rate", ctypes.c_uint32),
                 ("cost", ctypes.c_uint64), ("lambda_", ctypes.c_uint64),
+                ("joint", ctypes.c_int), ("sat", ctypes.c_int), ("orth", ctypes.c_uint64),
                 ("metric", ctypes.c_uint32 * 8)]
 
 
-def load_model(path, root):
+def load_model(path, root, images):
     lib = ctypes.CDLL(path)
     lib.dtq_ref_reset()
     tables = {}
-    for set_id, name in IMAGES.items():
+    for set_id, name in images.items():
         words = ft.read_hex_image(os.path.join(root, name))
         # The model's LOAD checks the header's set id, so it is rewritten to the dump's
         words[1] = (words[1] & ~0xF00) | (set_id << 8)
@@ -89,6 +98,16 @@ def corner_jobs():
     return jobs
 
 
+def random_joint_job(rng):
+    """Joint descriptor: every mode and sign, intra, or inter in mode 2."""
+    ts = int(rng.random() < 0.125)
+    joint = int(rng.integers(1, 4))
+    return dict(set_id=int(rng.choice(list(JOINT_IMAGES))), log2w=int(rng.integers(2, 6)),
+                log2h=int(rng.integers(2, 6)), comp=2 if joint == 3 else 1, qp=None,
+                intra=1 if joint != 2 else int(rng.integers(0, 2)), ts=ts, scaling_id=31,
+                method=int(rng.integers(0, 4)), joint=joint, csign=int(rng.integers(0, 2)))
+
+
 def random_block(rng, job, full_scale=False):
     """Laplacian coefficients around a few steps, falling off with frequency."""
     geo = job.geometry
@@ -110,36 +129,71 @@ def main():
     parser.add_argument("--lib", required=True, help="shared library of the C model")
     parser.add_argument("--blocks", type=int, default=400)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--joint-blocks", type=int, default=0,
+                        help="joint Cb-Cr blocks after the ordinary ones (default 0)")
     parser.add_argument("--root", default=".", help="repository root, where the images are")
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
 
-    lib, tables = load_model(args.lib, args.root)
+    images = {**IMAGES, **JOINT_IMAGES} if args.joint_blocks else IMAGES
+    lib, tables = load_model(args.lib, args.root, images)
     corners = corner_jobs()
     with open(args.output, "w", encoding="ascii") as out:
         out.write(f"# levels of the C reference model, seed {args.seed}, {args.blocks} blocks, "
                   f"the first {min(len(corners), args.blocks)} at fixed corners\n")
-        for set_id, name in IMAGES.items():
+        if args.joint_blocks:
+            out.write(f"# then {args.joint_blocks} joint blocks\n")
+        for set_id, name in images.items():
             out.write(f"image {set_id} {name}\n")
-        for index in range(args.blocks):
+        for index in range(args.blocks + args.joint_blocks):
             seed = args.seed * 1000003 + index
             rng = np.random.default_rng(seed)
-            fields, full_scale = corners[index] if index < len(corners) else (random_job(rng), False)
+            if index >= args.blocks:
+                fields, full_scale = random_joint_job(rng), rng.random() < 0.03
+                low_qp = -6 * (tables[fields["set_id"]].bit_depth - 8)
+                fields["qp"] = int(rng.integers(low_qp, 64))
+            elif index < len(corners):
+                fields, full_scale = corners[index]
+            else:
+                fields, full_scale = random_job(rng), False
+            joint = fields.get("joint", 0)
             job = ft.Job(tables[fields["set_id"]], fields["log2w"], fields["log2h"], fields["comp"],
-                         fields["qp"], fields["ts"], fields["scaling_id"], fields["method"])
+                         fields["qp"], fields["ts"], fields["scaling_id"], fields["method"], joint,
+                         fields["intra"])
             coef = random_block(rng, job, full_scale)
             count = job.geometry.count
             desc = Desc(index & 0xFF, fields["log2w"], fields["log2h"], fields["comp"], fields["qp"],
-                        fields["intra"], fields["ts"], fields["scaling_id"], fields["method"])
+                        fields["intra"], fields["ts"], fields["scaling_id"], fields["method"], joint,
+                        fields.get("csign", 0))
             levels = (ctypes.c_int16 * count)()
             recon = (ctypes.c_int16 * count)()
             result = Result()
-            lib.dtq_ref_job(fields["set_id"], ctypes.byref(desc), (ctypes.c_int16 * count)(*coef),
-                            levels, recon, ctypes.byref(result))
+            if joint:
+                # Cr near s x Cb (mode 2) or s x Cb / 2 (mode 1); Cb near s x Cr / 2 (mode 3)
+                sign = -1 if fields["csign"] else 1
+                spread = rng.uniform(0.0, 1.0)
+                other = random_block(rng, job, full_scale)
+                if joint == 3:
+                    mixed = np.clip(np.round(sign * coef / 2 + spread * other), -32768, 32767)
+                    coef, other = mixed.astype(np.int64), coef
+                else:
+                    factor = 1.0 if joint == 2 else 0.5
+                    other = np.clip(np.round(sign * factor * coef + spread * other), -32768, 32767)
+                cr = other.astype(np.int64)
+                lib.dtq_ref_joint_job(fields["set_id"], ctypes.byref(desc),
+                                      (ctypes.c_int16 * count)(*coef), (ctypes.c_int16 * count)(*cr),
+                                      levels, recon, ctypes.byref(result))
+            else:
+                lib.dtq_ref_job(fields["set_id"], ctypes.byref(desc), (ctypes.c_int16 * count)(*coef),
+                                levels, recon, ctypes.byref(result))
             out.write(f"job {index & 0xFF} {fields['set_id']} {fields['log2w']} {fields['log2h']} "
                       f"{fields['comp']} {fields['qp']} {fields['intra']} {fields['ts']} "
                       f"{fields['scaling_id']} {fields['method']} {seed}\n")
+            if joint:
+                out.write(f"joint {joint} {fields['csign']} {result.sat}\n")
             out.write("coef " + " ".join(str(int(v)) for v in coef) + "\n")
+            if joint:
+                out.write("cr " + " ".join(str(int(v)) for v in cr) + "\n")
             out.write("level " + " ".join(str(v) for v in levels) + "\n")
             out.write(f"metric {result.status} {result.distortion} {result.rate} {result.cost}\n")
     return 0

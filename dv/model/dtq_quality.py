@@ -20,6 +20,17 @@ BATCH = 64
 JOB_FIELDS = ("tag", "set_id", "log2w", "log2h", "comp", "qp", "intra", "ts", "scaling_id",
               "method", "seed")
 
+# A joint job adds two records to the ordinary ones, which keep their order:
+#   job   the eleven fields of JOB_FIELDS, as for any job
+#   joint MODE CSIGN SAT, right after the job line: the descriptor's joint mode
+#         (1 to 3) and CSign bit, and the metric record's saturation flag
+#   coef  the Cb block of the coded region, raster order
+#   cr    the Cr block of the coded region, raster order, right after coef
+#   level the joint levels as emitted
+#   metric status, D, R and J as for any job
+# A dump without joint lines is read as before.
+JOINT_FIELDS = ("joint", "csign", "sat")
+
 
 class DumpError(Exception):
     pass
@@ -62,9 +73,25 @@ def parse_dump(path):
                     raise DumpError(f"line {number}: job needs {len(JOB_FIELDS)} fields")
                 record = dict(zip(JOB_FIELDS, integers(tokens[1:], number)))
                 record["line"] = number
+            elif kind == "joint":
+                if record is None or "joint" in record or "coef" in record:
+                    raise DumpError(f"line {number}: joint out of order")
+                if len(tokens) != 1 + len(JOINT_FIELDS):
+                    raise DumpError(f"line {number}: joint needs {len(JOINT_FIELDS)} fields")
+                record.update(zip(JOINT_FIELDS, integers(tokens[1:], number)))
+                if record["joint"] not in (1, 2, 3) or record["csign"] not in (0, 1) or \
+                        record["sat"] not in (0, 1):
+                    raise DumpError(f"line {number}: joint mode, sign or flag out of range")
+            elif kind == "cr":
+                if record is None or "joint" not in record or "coef" not in record or \
+                        "cr" in record or "level" in record:
+                    raise DumpError(f"line {number}: cr out of order or on an ordinary job")
+                record["cr"] = integers(tokens[1:], number)
             elif kind in ("coef", "level"):
                 if record is None or kind in record or (kind == "coef" and "level" in record):
                     raise DumpError(f"line {number}: {kind} out of order")
+                if kind == "level" and "joint" in record and "cr" not in record:
+                    raise DumpError(f"line {number}: joint job without its cr line")
                 record[kind] = integers(tokens[1:], number)
             elif kind == "metric":
                 if record is None or len(tokens) != 5:
@@ -99,11 +126,12 @@ def make_job(tables, record):
         raise DumpError(f"line {record['line']}: set {record['set_id']} has no image line")
     try:
         job = ft.Job(tables[record["set_id"]], record["log2w"], record["log2h"], record["comp"],
-                     record["qp"], record["ts"], record["scaling_id"], record["method"])
+                     record["qp"], record["ts"], record["scaling_id"], record["method"],
+                     record.get("joint", 0), record["intra"])
     except ValueError as error:
         raise DumpError(f"line {record['line']}: job with status 0 is illegal ({error})") from error
     count = job.geometry.count
-    for kind in ("coef", "level"):
+    for kind in ("coef", "cr", "level") if job.joint else ("coef", "level"):
         values = record.get(kind)
         if values is None or len(values) != count:
             raise DumpError(f"line {record['line']}: {kind} needs {count} values")
@@ -123,15 +151,28 @@ def worker_init(tables):
 
 
 def measure(batch):
+    """Both J of every block. A joint block is costed on its unrounded joint
+    coefficients with the weight on the error and without the orthogonal total,
+    and its reported D is recomputed from the stored coefficients."""
     jobs = [make_job(WORKER_TABLES, record) for record in batch]
-    coefs = [np.array(record["coef"], dtype=np.int64) for record in batch]
+    blocks = [ft.JointBlock(record["joint"], record["csign"], record["coef"], record["cr"])
+              if job.joint else None for job, record in zip(jobs, batch)]
+    coefs = [block.real if block else np.array(record["coef"], dtype=np.int64)
+             for block, record in zip(blocks, batch)]
     levels = ft.float_levels(jobs, coefs)
     results = []
-    for job, coef, record, float_level in zip(jobs, coefs, batch, levels):
-        dist, rate8, j_given = job.evaluate(coef, np.array(record["level"], dtype=np.int64))
+    for job, coef, block, record, float_level in zip(jobs, coefs, blocks, batch, levels):
+        level = np.array(record["level"], dtype=np.int64)
+        dist, rate8, j_given = job.evaluate(coef, level)
         _, _, j_float = job.evaluate(coef, float_level)
-        metric_ok = (dist, rate8, job.metric(dist, rate8)) == (record["D"], record["R"], record["J"])
-        results.append((j_given, j_float, metric_ok, (dist, rate8, job.metric(dist, rate8))))
+        if block:
+            dist = job.joint_distortion(block, level)
+        recomputed = (dist, rate8, job.metric(dist, rate8))
+        metric_ok = recomputed == (record["D"], record["R"], record["J"])
+        if block:
+            metric_ok = metric_ok and block.sat == record["sat"]
+            recomputed += (block.sat,)
+        results.append((j_given, j_float, metric_ok, recomputed))
     return results
 
 
@@ -140,7 +181,7 @@ def batches(tables, records):
     groups = {}
     for record in records:
         job = make_job(tables, record)
-        key = (job.geometry.width, job.geometry.height, job.ts, job.dq)
+        key = (job.geometry.width, job.geometry.height, job.ts, job.dq, job.joint != 0)
         groups.setdefault(key, []).append(record)
     for members in groups.values():
         for first in range(0, len(members), BATCH):
@@ -153,9 +194,11 @@ def batches(tables, records):
 def describe(record, bit_depth):
     width = 4 << (record["log2w"] - 2)
     height = 4 << (record["log2h"] - 2)
+    joint = (f" joint {record['joint']} csign {record['csign']} sat {record['sat']}"
+             if "joint" in record else "")
     return (f"tag {record['tag']} seed {record['seed']} line {record['line']} {width}x{height} "
             f"{COMPONENTS[record['comp']]} {METHODS[record['method']]} qp {record['qp']} "
-            f"bits {bit_depth} ts {record['ts']} list {record['scaling_id']}")
+            f"bits {bit_depth} ts {record['ts']} list {record['scaling_id']}{joint}")
 
 
 def run(args):
@@ -183,14 +226,21 @@ def run(args):
 
     label = f" ({args.label})" if args.label else ""
     passed = 0
+    joint_total = 0
+    joint_passed = 0
     metric_bad = 0
     by_method = {}
     for batch, answer in zip(work, answers):
         for record, (j_given, j_float, metric_ok, recomputed) in zip(batch, answer):
             bits = tables[record["set_id"]].bit_depth
             ok = j_given <= j_float * (1.0 + TOLERANCE)
-            passed += ok
             kind = METHODS[record["method"]] + (" TS" if record["ts"] else "")
+            if "joint" in record:
+                joint_total += 1
+                joint_passed += ok
+                kind += f" joint {record['joint']}"
+            else:
+                passed += ok
             tally = by_method.setdefault(kind, [0, 0])
             tally[0] += 1
             tally[1] += ok
@@ -201,17 +251,27 @@ def run(args):
             if not metric_ok:
                 metric_bad += 1
                 if metric_bad <= args.show_metric:
+                    sat = f" sat {recomputed[3]}" if len(recomputed) > 3 else ""
                     print(f"note metric {describe(record, bits)} reported D {record['D']} R {record['R']} "
-                          f"J {record['J']}, recomputed D {recomputed[0]} R {recomputed[1]} J {recomputed[2]}")
+                          f"J {record['J']}, recomputed D {recomputed[0]} R {recomputed[1]} J {recomputed[2]}"
+                          f"{sat}")
 
-    total = len(checked)
+    # Joint blocks are reported apart and stay out of the target's fraction
+    total = len(checked) - joint_total
+    if total == 0:
+        raise DumpError("the dump holds no ordinary block of the quality target")
     fraction = passed / total
     for kind in sorted(by_method):
         count, good = by_method[kind]
         print(f"quality{label} {kind}: {good} of {count} blocks within {100 * TOLERANCE:g}%")
     print(f"quality{label}: skipped {len(skipped_dz)} DZ blocks and {len(skipped_status)} jobs "
           f"with a status other than 0")
-    print(f"quality{label}: metric D, R or J differs from the recomputation on {metric_bad} of {total} blocks")
+    if joint_total:
+        print(f"quality{label} joint share: {joint_passed} of {joint_total} joint blocks within "
+              f"{100 * TOLERANCE:g}% of the double-precision J "
+              f"({100.0 * joint_passed / joint_total:.2f}%), reported apart, not in the target")
+    print(f"quality{label}: metric D, R or J differs from the recomputation on {metric_bad} of "
+          f"{total + joint_total} blocks")
     verdict = "PASS" if fraction >= args.min_pass else "FAIL"
     print(f"quality{label}: {passed} of {total} blocks within {100 * TOLERANCE:g}% of the "
           f"double-precision J ({100.0 * fraction:.2f}%), minimum {100.0 * args.min_pass:.2f}%: {verdict}")

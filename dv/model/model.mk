@@ -13,6 +13,7 @@ IMAGES         := dv/tests/cases/table_image_b10.hex dv/tests/cases/table_image_
 JOINT_IMAGES   := dv/tests/cases/table_image_b10_joint.hex dv/tests/cases/table_image_b10_joint_p6.hex \
                   dv/tests/cases/table_image_b8_joint.hex
 QUALITY_BLOCKS ?= 400
+QUALITY_JOINT  ?= 120
 QUALITY_SEED   ?= 1
 QUALITY_JOBS   ?= 4
 
@@ -26,13 +27,13 @@ $(BUILD)/test_model: dv/model/test_model.c $(MODEL_SRC) $(wildcard dv/model/*.h)
 	$(CC) $(CFLAGS) -o $@ dv/model/test_model.c $(MODEL_SRC) -lm
 
 # Trellis self-check on every image, then the quality script on a dump of the
-# model's own levels (the model-only figure)
+# model's own levels (the model-only figure, joint blocks reported apart)
 quality: $(BUILD)/libdtq_model.so
-	for image in $(IMAGES); do \
+	for image in $(IMAGES) $(JOINT_IMAGES); do \
 	  python3 dv/model/dtq_float_trellis.py $$image --blocks 200 || exit 1; \
 	done | tee $(BUILD)/trellis_check.log
 	python3 dv/model/dtq_model_dump.py --lib $< --blocks $(QUALITY_BLOCKS) --seed $(QUALITY_SEED) \
-	    -o $(BUILD)/quality_model.dump
+	    --joint-blocks $(QUALITY_JOINT) -o $(BUILD)/quality_model.dump
 	python3 dv/model/dtq_quality.py $(BUILD)/quality_model.dump --jobs $(QUALITY_JOBS) \
 	    --label model-only --require-metric | tee $(BUILD)/quality_model.log
 
