@@ -195,19 +195,19 @@ import "DPI-C" function int dtq_model_joint_rate(
 );
 
 import "DPI-C" function int dtq_model_joint_dequant(
-  input  int          set_id,
-  input  int          log2w,
-  input  int          log2h,
-  input  int          comp,
-  input  int          qp,
-  input  int          intra,
-  input  int          ts,
-  input  int          scaling_id,
-  input  int          method,
-  input  int          joint,
-  input  int          csign,
-  input  shortint     level     [],
-  output shortint     recon     []
+  input  int      set_id,
+  input  int      log2w,
+  input  int      log2h,
+  input  int      comp,
+  input  int      qp,
+  input  int      intra,
+  input  int      ts,
+  input  int      scaling_id,
+  input  int      method,
+  input  int      joint,
+  input  int      csign,
+  input  shortint level     [],
+  output shortint recon     []
 );
 
 import "DPI-C" function longint unsigned dtq_model_joint_lambda(
@@ -245,9 +245,9 @@ import "DPI-C" function void dtq_model_joint_block(
   input  int              joint,
   input  int              csign,
   input  int              count,
-  input  shortint         cb        [],
-  input  shortint         cr        [],
-  output shortint         coef      [],
+  input  shortint         cb   [],
+  input  shortint         cr   [],
+  output shortint         coef [],
   output int              sat,
   output longint unsigned orth
 );
