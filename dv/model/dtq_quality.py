@@ -90,7 +90,7 @@ def parse_dump(path):
             elif kind in ("coef", "level"):
                 if record is None or kind in record or (kind == "coef" and "level" in record):
                     raise DumpError(f"line {number}: {kind} out of order")
-                if kind == "level" and "joint" in record and "cr" not in record:
+                if kind == "level" and "joint" in record and "coef" in record and "cr" not in record:
                     raise DumpError(f"line {number}: joint job without its cr line")
                 record[kind] = integers(tokens[1:], number)
             elif kind == "metric":
