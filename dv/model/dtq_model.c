@@ -122,6 +122,14 @@ int dtq_ref_validate(int set_id, const dtq_ref_desc_t *desc) {
   if (!(desc->scaling_id >= 0 && desc->scaling_id < DTQ_NUM_LISTS) && desc->scaling_id != 31)
     return DTQ_STATUS_FIELD_ERROR;
 
+  // Joint fields: coding component, inter jobs take mode 2 only, bank's CbCr table
+  if (desc->joint != DTQ_JOINT_NONE) {
+    if (desc->joint < 0 || desc->joint > DTQ_JOINT_MODE3) return DTQ_STATUS_FIELD_ERROR;
+    if (desc->comp != (desc->joint == DTQ_JOINT_MODE3 ? 2 : 1)) return DTQ_STATUS_FIELD_ERROR;
+    if (desc->joint != DTQ_JOINT_MODE2 && !desc->intra) return DTQ_STATUS_FIELD_ERROR;
+    if (!set->joint) return DTQ_STATUS_FIELD_ERROR;
+  }
+
   // QP
   qp_bd_offset = 6 * (set->bit_depth - 8);
   if (desc->qp < -qp_bd_offset || desc->qp > 63) return DTQ_STATUS_QP_ERROR;
@@ -136,20 +144,31 @@ static int clip3(int low, int high, int value) {
   return value < low ? low : (value > high ? high : value);
 }
 
-static int derive_qp_prime(const dtq_set_t *set, const dtq_ref_desc_t *desc) {
+// Chroma QP' from a table and offset: table at the clipped QP, then offset, then clip
+static int chroma_qp_prime(const dtq_set_t *set, int table, int offset, int qp) {
   int qp_bd_offset = 6 * (set->bit_depth - 8);
-  int qp_prime;
+  int qpi          = clip3(-qp_bd_offset, 63, qp);
+  int qpc          = set->chroma_qp[table][qpi + qp_bd_offset];
+  return clip3(-qp_bd_offset, 63, qpc + offset) + qp_bd_offset;
+}
 
-  if (desc->comp == 0) {
-    qp_prime = desc->qp + qp_bd_offset;
-  } else {
-    int qpi    = clip3(-qp_bd_offset, 63, desc->qp);
-    int qpc    = set->chroma_qp[desc->comp - 1][qpi + qp_bd_offset];
-    int offset = desc->comp == 1 ? set->cb_qp_offset : set->cr_qp_offset;
-    qp_prime   = clip3(-qp_bd_offset, 63, qpc + offset) + qp_bd_offset;
-  }
-  if (desc->ts && qp_prime < set->ts_min_qp) qp_prime = set->ts_min_qp;
-  return qp_prime;
+// Step QP and lambda QP of a job
+static void derive_qp_prime(const dtq_set_t *set, const dtq_ref_desc_t *desc, int *qp_step,
+                            int *qp_lambda) {
+  int qp_bd_offset = 6 * (set->bit_depth - 8);
+
+  if (desc->comp == 0)
+    *qp_step = desc->qp + qp_bd_offset;
+  else if (desc->comp == 1)
+    *qp_step = chroma_qp_prime(set, 0, set->cb_qp_offset, desc->qp);
+  else
+    *qp_step = chroma_qp_prime(set, 1, set->cr_qp_offset, desc->qp);
+  *qp_lambda = *qp_step;
+  if (desc->joint == DTQ_JOINT_MODE2)
+    *qp_step = chroma_qp_prime(set, 2, set->cbcr_qp_offset, desc->qp);
+
+  if (desc->ts && *qp_step < set->ts_min_qp) *qp_step = set->ts_min_qp;
+  if (desc->ts && *qp_lambda < set->ts_min_qp) *qp_lambda = set->ts_min_qp;
 }
 
 // -----------------------------------------------------------------------------
@@ -191,7 +210,15 @@ int dtq_job_setup(int set_id, const dtq_ref_desc_t *desc, dtq_job_ctx_t *ctx) {
   ctx->cgs_h     = ctx->height >> 2;
   ctx->num_cgs   = ctx->cgs_w * ctx->cgs_h;
   ctx->bit_depth = ctx->set->bit_depth;
-  ctx->qp_prime  = derive_qp_prime(ctx->set, desc);
+  derive_qp_prime(ctx->set, desc, &ctx->qp_prime, &ctx->qp_lambda);
+
+  // Joint weight on the distortion, times 4
+  if (desc->joint == DTQ_JOINT_MODE2)
+    ctx->weight4 = 8;
+  else if (desc->joint == DTQ_JOINT_MODE1 || desc->joint == DTQ_JOINT_MODE3)
+    ctx->weight4 = 5;
+  else
+    ctx->weight4 = 4;
 
   log2_sum = desc->log2w + desc->log2h;
   if (desc->ts) {
@@ -259,6 +286,58 @@ void dtq_dequant_block(const dtq_job_ctx_t *ctx, const int16_t *level, int16_t *
 }
 
 // -----------------------------------------------------------------------------
+// Joint Cb-Cr block
+// -----------------------------------------------------------------------------
+static int64_t magnitude64(int64_t value) { return value < 0 ? -value : value; }
+
+// sign(t) * floor((abs(t) + k / 2) / k), so half away from zero for k = 2
+static int64_t joint_round(int64_t t, int k) {
+  int64_t magnitude = (magnitude64(t) + k / 2) / k;
+  return t < 0 ? -magnitude : magnitude;
+}
+
+void dtq_ref_joint_block(int joint, int csign, int count, const int16_t *cb,
+                         const int16_t *cr, int16_t *coef, int *sat, uint64_t *orth) {
+  int s = csign ? -1 : 1;
+
+  *sat  = 0;
+  *orth = 0;
+  for (int i = 0; i < count; i++) {
+    int64_t a = cb[i];
+    int64_t b = cr ? cr[i] : 0;
+    int64_t t;
+    int64_t u;
+    int64_t c;
+
+    switch (joint) {
+      case DTQ_JOINT_MODE1:
+        t = 4 * a + 2 * s * b;
+        u = a - 2 * s * b;
+        c = joint_round(t, 5);
+        break;
+      case DTQ_JOINT_MODE2:
+        t = a + s * b;
+        u = a - s * b;
+        c = joint_round(t, 2);
+        break;
+      case DTQ_JOINT_MODE3:
+        t = 4 * b + 2 * s * a;
+        u = b - 2 * s * a;
+        c = joint_round(t, 5);
+        break;
+      default:
+        u = 0;
+        c = a;
+        break;
+    }
+
+    if (c > 32767 || c < -32768) *sat = 1;
+    coef[i] = (int16_t)(c > 32767 ? 32767 : (c < -32768 ? -32768 : c));
+    *orth += (uint64_t)(u * u);
+  }
+}
+
+// -----------------------------------------------------------------------------
 // Metric record
 // -----------------------------------------------------------------------------
 // The 80-bit product is split at bit 16, and the sum wraps at 2^64 like J
@@ -287,18 +366,26 @@ void dtq_ref_pack_metric(dtq_ref_result_t *result) {
   put_field(result->metric, 34, 48, result->distortion);
   put_field(result->metric, 82, 32, result->rate);
   put_field(result->metric, 114, 64, result->cost);
+  put_field(result->metric, 178, 2, (uint64_t)result->joint);
+  put_field(result->metric, 180, 1, (uint64_t)result->sat);
 }
 
 // -----------------------------------------------------------------------------
 // Jobs
 // -----------------------------------------------------------------------------
-int dtq_ref_job(int set_id, const dtq_ref_desc_t *desc, const int16_t *coef,
-                int16_t *level, int16_t *recon, dtq_ref_result_t *result) {
+int dtq_ref_joint_job(int set_id, const dtq_ref_desc_t *desc, const int16_t *cb,
+                      const int16_t *cr, int16_t *level, int16_t *recon,
+                      dtq_ref_result_t *result) {
   static dtq_job_ctx_t ctx;
+  static int16_t       joint_coef[DTQ_REF_MAX_COEFS];
+  const int16_t       *coef   = cb;
   int                  status = dtq_job_setup(set_id, desc, &ctx);
   int                  count;
   int                  width;
   int                  height;
+  int                  sat    = 0;
+  uint64_t             orth   = 0;
+  uint64_t             energy = 0;
 
   memset(result, 0, sizeof(*result));
   result->tag    = desc->tag & 0xff;
@@ -313,6 +400,12 @@ int dtq_ref_job(int set_id, const dtq_ref_desc_t *desc, const int16_t *coef,
     return status;
   }
 
+  // Joint coefficients
+  if (desc->joint != DTQ_JOINT_NONE) {
+    dtq_ref_joint_block(desc->joint, desc->csign, ctx.count, cb, cr, joint_coef, &sat, &orth);
+    coef = joint_coef;
+  }
+
   // Quantize and reconstruct
   dtq_block_info(&ctx, coef);
   dtq_quant_block(&ctx, coef, level);
@@ -321,7 +414,21 @@ int dtq_ref_job(int set_id, const dtq_ref_desc_t *desc, const int16_t *coef,
   // Distortion over the whole region
   for (int i = 0; i < ctx.count; i++) {
     int64_t error = (int64_t)coef[i] - recon[i];
-    result->distortion += (uint64_t)(error * error);
+    energy += (uint64_t)(error * error);
+  }
+
+  // Weighted joint distortion plus the orthogonal part, floored once
+  switch (desc->joint) {
+    case DTQ_JOINT_MODE2:
+      result->distortion = 2 * energy + orth / 2;
+      break;
+    case DTQ_JOINT_MODE1:
+    case DTQ_JOINT_MODE3:
+      result->distortion = (25 * energy + 4 * orth) / 20;
+      break;
+    default:
+      result->distortion = energy;
+      break;
   }
   if (result->distortion > DTQ_DIST_MAX) result->distortion = DTQ_DIST_MAX;
 
@@ -339,8 +446,16 @@ int dtq_ref_job(int set_id, const dtq_ref_desc_t *desc, const int16_t *coef,
   result->rate   = result->any_nonzero ? dtq_rate_block(&ctx, level) : 0;
   result->lambda = ctx.lambda;
   result->cost   = dtq_ref_cost(result->distortion, result->rate, ctx.lambda);
+  result->joint  = desc->joint;
+  result->sat    = sat;
+  result->orth   = orth;
   dtq_ref_pack_metric(result);
   return status;
+}
+
+int dtq_ref_job(int set_id, const dtq_ref_desc_t *desc, const int16_t *coef,
+                int16_t *level, int16_t *recon, dtq_ref_result_t *result) {
+  return dtq_ref_joint_job(set_id, desc, coef, 0, level, recon, result);
 }
 
 int dtq_ref_rate(int set_id, const dtq_ref_desc_t *desc, const int16_t *level,
