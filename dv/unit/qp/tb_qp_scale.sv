@@ -7,7 +7,7 @@
 module tb_qp_scale;
   import dtq_pkg::*;
 
-  localparam int RespLatency = 7;
+  localparam int RespLatency = 11;
   localparam int NumQpIdx = 76;
   localparam int WatchdogCycles = 100_000;
 
@@ -26,55 +26,60 @@ module tb_qp_scale;
   dtq_job_t                        resp;
   logic              [        8:0] dz_intra;
   logic              [        8:0] dz_inter;
-  dtq_slice_params_t               slice_params[NumBanks];
+  dtq_slice_params_t               slice_params      [NumBanks];
   logic                            cqp_rd_en;
   logic                            cqp_rd_bank;
   logic                            cqp_rd_comp;
   logic              [        6:0] cqp_rd_idx;
   logic signed       [        6:0] cqp_rd_data;
+  logic signed       [        6:0] cqp_rd_joint_data;
   logic                            lam_rd_en;
   logic                            lam_rd_bank;
   logic              [        6:0] lam_rd_idx;
   logic              [       63:0] lam_rd_data;
-  logic              [WeightW-1:0] sl_min      [NumBanks] [NumScalingLists];
+  logic              [WeightW-1:0] sl_min            [NumBanks] [NumScalingLists];
 
   dtq_qp_scale dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .req_valid_i   (req_valid),
-      .req_job_i     (req_job),
-      .req_desc_i    (req_desc),
-      .req_bank_i    (req_bank),
-      .resp_valid_o  (resp_valid),
-      .resp_job_o    (resp_job),
-      .resp_o        (resp),
-      .dz_intra_i    (dz_intra),
-      .dz_inter_i    (dz_inter),
-      .slice_params_i(slice_params),
-      .cqp_rd_en_o   (cqp_rd_en),
-      .cqp_rd_bank_o (cqp_rd_bank),
-      .cqp_rd_comp_o (cqp_rd_comp),
-      .cqp_rd_idx_o  (cqp_rd_idx),
-      .cqp_rd_data_i (cqp_rd_data),
-      .lam_rd_en_o   (lam_rd_en),
-      .lam_rd_bank_o (lam_rd_bank),
-      .lam_rd_idx_o  (lam_rd_idx),
-      .lam_rd_data_i (lam_rd_data),
-      .sl_min_i      (sl_min)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .req_valid_i        (req_valid),
+      .req_job_i          (req_job),
+      .req_desc_i         (req_desc),
+      .req_bank_i         (req_bank),
+      .resp_valid_o       (resp_valid),
+      .resp_job_o         (resp_job),
+      .resp_o             (resp),
+      .dz_intra_i         (dz_intra),
+      .dz_inter_i         (dz_inter),
+      .slice_params_i     (slice_params),
+      .cqp_rd_en_o        (cqp_rd_en),
+      .cqp_rd_bank_o      (cqp_rd_bank),
+      .cqp_rd_comp_o      (cqp_rd_comp),
+      .cqp_rd_idx_o       (cqp_rd_idx),
+      .cqp_rd_data_i      (cqp_rd_data),
+      .cqp_rd_joint_data_i(cqp_rd_joint_data),
+      .lam_rd_en_o        (lam_rd_en),
+      .lam_rd_bank_o      (lam_rd_bank),
+      .lam_rd_idx_o       (lam_rd_idx),
+      .lam_rd_data_i      (lam_rd_data),
+      .sl_min_i           (sl_min)
   );
 
   // ---------------------------------------------------------------------------
   // Table store model, one-cycle read latency
   // ---------------------------------------------------------------------------
   int     chroma_tab[NumBanks][       2] [NumQpIdx];
+  int     cbcr_tab  [NumBanks][NumQpIdx];
   longint kappa_tab [NumBanks][NumQpIdx];
   longint ikappa_tab[NumBanks][NumQpIdx];
 
   always_ff @(posedge clk) begin
     if (cqp_rd_en) begin
-      cqp_rd_data <= 7'(chroma_tab[cqp_rd_bank][cqp_rd_comp][cqp_rd_idx]);
+      cqp_rd_data       <= 7'(chroma_tab[cqp_rd_bank][cqp_rd_comp][cqp_rd_idx]);
+      cqp_rd_joint_data <= 7'(cbcr_tab[cqp_rd_bank][cqp_rd_idx]);
     end else begin
-      cqp_rd_data <= 'x;
+      cqp_rd_data       <= 'x;
+      cqp_rd_joint_data <= 'x;
     end
     if (lam_rd_en) begin
       lam_rd_data <= {
@@ -137,12 +142,13 @@ module tb_qp_scale;
     literal_t literal;
   } expect_t;
 
-  expect_t pending             [$];
-  int      passed;
-  int      failed;
-  int      ts_checked = 0;
-  int      literal_issued = 0;
-  int      literal_checked = 0;
+  expect_t  pending             [      $];
+  dtq_job_t got                 [NumJobs];
+  int       passed;
+  int       failed;
+  int       ts_checked = 0;
+  int       literal_issued = 0;
+  int       literal_checked = 0;
 
   function automatic dtq_job_t reference(dtq_desc_t d, int bank);
     dtq_job_t r;
@@ -223,14 +229,117 @@ module tb_qp_scale;
     r.hdr.cgs_h      = 4'(1 << (ch - 2));
     r.hdr.scaling_id = d.scaling_id;
     r.hdr.bank       = 1'(bank);
+    r.hdr.joint      = dtq_joint_e'(d.joint);
+    r.hdr.csign      = d.csign;
     return r;
+  endfunction
+
+  function automatic longint unsigned square_a(int g, int m);
+    return longint'(level_scale[g][m] * level_scale[g][m]);
+  endfunction
+
+  // Joint job: step QP and lambda QP, the weight W4 = 4w in the inverse
+  // lambda, and the mode 2 distortion scale from the inverse lambda mantissa
+  function automatic dtq_job_t reference_joint(dtq_desc_t d, int bank);
+    dtq_job_t r;
+    int bd_offset, qpi, qp_lambda, qp_joint, qp_step, dq, qpq, p, m, pq, mq, gamma, bd, bdq, e, g;
+    int w4, wmin, tw, r1, mant, sh, method, cw, ch, off, il_exp;
+    longint unsigned kappa, ikappa, rho_num, rho_den, rho;
+    dtq_slice_params_t sp;
+    sp = slice_params[bank];
+    bd_offset = 6 * (int'(sp.bit_depth) - 8);
+    qpi = clip3(-bd_offset, 63, int'(d.qp));
+    off = (d.comp == 2) ? int'(sp.cr_qp_offset) : int'(sp.cb_qp_offset);
+    qp_lambda = clip3(-bd_offset, 63, chroma_tab[bank][(d.comp==2)?1 : 0][qpi+bd_offset] + off) +
+        bd_offset;
+    qp_joint = clip3(-bd_offset, 63, cbcr_tab[bank][qpi+bd_offset] + int'(sp.cbcr_qp_offset)) +
+        bd_offset;
+    qp_step = (d.joint == 2) ? qp_joint : qp_lambda;
+    if (d.ts && qp_step < int'(sp.ts_min_qp)) qp_step = int'(sp.ts_min_qp);
+    if (d.ts && qp_lambda < int'(sp.ts_min_qp)) qp_lambda = int'(sp.ts_min_qp);
+    w4     = (d.joint == 2) ? 8 : 5;
+    dq     = (d.method == 3 && !d.ts) ? 1 : 0;
+    qpq    = qp_step + dq;
+    p      = qp_lambda / 6;
+    m      = qp_lambda % 6;
+    pq     = qpq / 6;
+    mq     = qpq % 6;
+    gamma  = (((d.log2w + d.log2h) % 2) == 1 && !d.ts) ? 1 : 0;
+    bd     = d.ts ? 10 : int'(sp.bit_depth) + gamma + (int'(d.log2w) + int'(d.log2h)) / 2 - 5;
+    bdq    = bd + dq;
+    e      = p + 4 - bd;
+    g      = gamma;
+    method = d.method;
+    if (d.ts && (method == 2 || method == 3)) method = 1;
+    kappa      = longint'(kappa_tab[bank][qp_lambda]);
+    ikappa     = longint'(ikappa_tab[bank][qp_lambda]);
+    r          = '0;
+    r.q.lambda = shl48(kappa * square_a(g, m), 2 * e - 8);
+    norm16(ikappa * round_div(64'd1 << 30, square_a(g, m)) * longint'(w4), mant, sh);
+    il_exp              = sh - 56 - 2 * e;
+    r.q.inv_lambda_mant = 16'(mant);
+    r.q.inv_lambda_exp  = 8'(il_exp);
+    if (d.joint == 2) begin
+      norm16(longint'(r.q.inv_lambda_mant) * square_a(g, mq), mant, sh);
+      r.q.dist_scale_mant = 16'(mant);
+      r.q.dist_scale_exp  = 8'(il_exp + sh + 2 * (pq - bdq));
+    end else begin
+      if (dq) begin
+        rho_num = (m == 5) ? longint'(2 * level_scale[g][0]) : longint'(level_scale[g][m+1]);
+        rho_den = longint'(level_scale[g][m]);
+        rho     = round_div((rho_num * rho_num) << 14, rho_den * rho_den);
+      end else begin
+        rho = 64'd1 << 14;
+      end
+      norm16(ikappa * rho * longint'(w4), mant, sh);
+      r.q.dist_scale_mant = 16'(mant);
+      r.q.dist_scale_exp  = 8'(sh - 48 - 2 * dq);
+    end
+    if (d.ts || d.scaling_id >= 28) wmin = 16;
+    else wmin = sl_min[bank][d.scaling_id];
+    tw = wmin * level_scale[g][mq] * (1 << pq);
+    r1 = (tw + (1 << (bdq - 1))) >> bdq;
+    if (r1 > 32767) r1 = 32767;
+    r.q.zero_thr     = 16'((r1 + 1) >> 1);
+    r.q.bit_depth    = sp.bit_depth;
+    r.q.qp_prime     = 7'(qp_step);
+    r.q.dq           = 1'(dq);
+    r.q.shift_p      = 4'(pq);
+    r.q.rem_m        = 3'(mq);
+    r.q.gamma        = 1'(gamma);
+    r.q.bd_shift     = 4'(bdq);
+    r.q.dz_offset    = d.intra ? dz_intra : dz_inter;
+    cw               = (d.log2w > 5) ? 5 : int'(d.log2w);
+    ch               = (d.log2h > 5) ? 5 : int'(d.log2h);
+    r.hdr.tag        = d.tag;
+    r.hdr.method     = dtq_method_e'(method);
+    r.hdr.comp       = dtq_comp_e'(d.comp);
+    r.hdr.ts         = d.ts;
+    r.hdr.intra      = d.intra;
+    r.hdr.log2w      = d.log2w;
+    r.hdr.log2h      = d.log2h;
+    r.hdr.cgs_w      = 4'(1 << (cw - 2));
+    r.hdr.cgs_h      = 4'(1 << (ch - 2));
+    r.hdr.scaling_id = d.scaling_id;
+    r.hdr.bank       = 1'(bank);
+    r.hdr.joint      = dtq_joint_e'(d.joint);
+    r.hdr.csign      = d.csign;
+    return r;
+  endfunction
+
+  // CbCr table of the test images: the standard's mapping with pivots (30, 30)
+  // and (42, 36), at entry qPi + QpBdOffset
+  function automatic int cbcr_mapping(int qpi);
+    if (qpi <= 30) return qpi;
+    if (qpi <= 42) return 30 + (6 + (qpi - 30) * 6) / 12;
+    return 36 + (qpi - 42);
   endfunction
 
   // Coarse real-number check of the lambda fixed point against its definition
   function automatic bit lambda_close(dtq_job_t r, int bank);
     real step, lam, inv, kappa;
     int p, m, bd;
-    if (r.q.dq) return 1'b1;
+    if (r.q.dq || r.hdr.joint != JointNone) return 1'b1;
     p     = r.q.shift_p;
     m     = r.q.rem_m;
     bd    = r.q.bd_shift;
@@ -287,6 +396,7 @@ module tb_qp_scale;
     if (rst_n && resp_valid) begin
       expect_t e;
       int      ic;
+      got[resp_job] = resp;
       if (pending.size() == 0) begin
         $display("FAIL unexpected response job %0d", resp_job);
         failed++;
@@ -341,7 +451,7 @@ module tb_qp_scale;
     req_bank  = 1'(bank);
     req_job   = 5'(job);
     e.job     = job;
-    e.exp     = reference(d, bank);
+    e.exp     = (d.joint != 2'd0) ? reference_joint(d, bank) : reference(d, bank);
     e.literal = literal;
     if (literal.valid) literal_issued++;
     pending.push_back(e);
@@ -373,6 +483,18 @@ module tb_qp_scale;
     d.method     = 3'($urandom % 4);
     d.intra      = 1'($urandom);
     d.scaling_id = (($urandom % 4) == 0) ? 5'd31 : 5'($urandom % 28);
+    d.csign      = 1'($urandom);
+  endtask
+
+  // Joint job of a random mode: Cb codes modes 1 and 2, Cr mode 3, and an
+  // inter job takes mode 2 only
+  task automatic random_joint_desc(output dtq_desc_t d, input int qp);
+    random_desc(d, 1, qp);
+    d.joint = 2'(1 + $urandom % 3);
+    d.comp  = (d.joint == 2'd3) ? 2'd2 : 2'd1;
+    d.intra = (d.joint != 2'd2) ? 1'b1 : 1'($urandom);
+    if (d.log2w > 3'd5) d.log2w = 3'd5;
+    if (d.log2h > 3'd5) d.log2h = 3'd5;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -477,6 +599,163 @@ module tb_qp_scale;
     chroma_tab[1]   = saved_chroma;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Joint jobs: worked QPs, twins of ordinary Cb and Cr jobs
+  // ---------------------------------------------------------------------------
+  int joint_pair_checks = 0;
+
+  function automatic dtq_desc_t joint_desc(int joint, int qp, int method, bit ts);
+    dtq_desc_t d;
+    d            = '0;
+    d.tag        = 8'($urandom);
+    d.joint      = 2'(joint);
+    d.csign      = 1'($urandom);
+    d.comp       = (joint == 3) ? 2'd2 : 2'd1;
+    d.qp         = 7'(qp);
+    d.ts         = ts;
+    d.log2w      = 3'd3;
+    d.log2h      = 3'd3;
+    d.method     = 3'(method);
+    d.intra      = 1'b1;
+    d.scaling_id = 5'd31;
+    return d;
+  endfunction
+
+  task automatic issue_joint(dtq_desc_t d, literal_t literal, inout int job);
+    issue_checked(d, 1, job, literal);
+    job = (job + 1) % NumJobs;
+  endtask
+
+  function automatic real scale_value(logic [15:0] mant, logic signed [7:0] exponent);
+    int shift;
+    shift = int'(exponent);
+    return real'(mant) * (2.0 ** shift);
+  endfunction
+
+  function automatic bit ratio_near(real num, real den, real ratio, real tolerance);
+    if (den == 0.0) return num == 0.0;
+    return (num / den > ratio * (1.0 - tolerance)) && (num / den < ratio * (1.0 + tolerance));
+  endfunction
+
+  function automatic bit same_step(dtq_job_t a, dtq_job_t b);
+    return (a.q.bit_depth == b.q.bit_depth) && (a.q.qp_prime == b.q.qp_prime) &&
+        (a.q.dq == b.q.dq) && (a.q.shift_p == b.q.shift_p) && (a.q.rem_m == b.q.rem_m) &&
+        (a.q.gamma == b.q.gamma) && (a.q.bd_shift == b.q.bd_shift) &&
+        (a.q.dz_offset == b.q.dz_offset) && (a.q.zero_thr == b.q.zero_thr) &&
+        (a.hdr.method == b.hdr.method) && (a.hdr.comp == b.hdr.comp);
+  endfunction
+
+  // Delta of a response's step QP over Delta of its twin's, squared
+  function automatic real step_ratio(dtq_job_t joint, dtq_job_t twin);
+    real num, den;
+    int joint_shift, twin_shift;
+    joint_shift = int'(joint.q.shift_p) - int'(joint.q.bd_shift);
+    twin_shift  = int'(twin.q.shift_p) - int'(twin.q.bd_shift);
+    num         = real'(level_scale[joint.q.gamma][joint.q.rem_m]) * (2.0 ** joint_shift);
+    den         = real'(level_scale[twin.q.gamma][twin.q.rem_m]) * (2.0 ** twin_shift);
+    return (num * num) / (den * den);
+  endfunction
+
+  // A joint job against its ordinary twin of the same component and QpY:
+  // mode 2 keeps the twin's lambda and doubles its inverse lambda, modes 1 and
+  // 3 differ from the twin only by 5/4 in the inverse lambda and the
+  // distortion scale
+  task automatic check_twin(int joint, dtq_job_t a, dtq_job_t b);
+    bit ok;
+    real il_a, il_b, ds_a, ds_b;
+    il_a = scale_value(a.q.inv_lambda_mant, a.q.inv_lambda_exp);
+    il_b = scale_value(b.q.inv_lambda_mant, b.q.inv_lambda_exp);
+    ds_a = scale_value(a.q.dist_scale_mant, a.q.dist_scale_exp);
+    ds_b = scale_value(b.q.dist_scale_mant, b.q.dist_scale_exp);
+    if (joint == 2) begin
+      ok = (a.q.lambda == b.q.lambda) && (a.q.inv_lambda_mant == b.q.inv_lambda_mant) &&
+          ((b.q.inv_lambda_mant == '0) || (a.q.inv_lambda_exp == b.q.inv_lambda_exp + 8'sd1)) &&
+          ratio_near(ds_a, ds_b, 2.0 * step_ratio(a, b), 2.0 ** -9);
+    end else begin
+      ok = same_step(a, b) && (a.q.lambda == b.q.lambda) &&
+          ratio_near(il_a, il_b, 1.25, 2.0 ** -14) && ratio_near(ds_a, ds_b, 1.25, 2.0 ** -14);
+    end
+    ok = ok && (a.hdr.joint == dtq_joint_e'(joint)) && (b.hdr.joint == JointNone);
+    if (!ok) begin
+      $display("FAIL joint mode %0d against its twin, QpY step %0d lambda %h/%h", joint,
+               a.q.qp_prime, a.q.lambda, b.q.lambda);
+      $display("  inverse lambda %h*2^%0d / %h*2^%0d, distortion scale %h*2^%0d / %h*2^%0d",
+               a.q.inv_lambda_mant, a.q.inv_lambda_exp, b.q.inv_lambda_mant, b.q.inv_lambda_exp,
+               a.q.dist_scale_mant, a.q.dist_scale_exp, b.q.dist_scale_mant, b.q.dist_scale_exp);
+      failed++;
+    end else begin
+      joint_pair_checks++;
+    end
+  endtask
+
+  task automatic run_joint(inout int job);
+    dtq_slice_params_t saved;
+    literal_t          none;
+    int                first;
+    int                modes [$];
+    none  = '{default: 0};
+    saved = slice_params[1];
+    drain();
+
+    // Qp'CbCr worked by hand: 10 bits, CbCr entry 40 is 35 and 63 is 57, an
+    // 8x8 block (bd 8) with the flat weight
+    slice_params[1].cbcr_qp_offset = -5'sd2;
+    slice_params[1].ts_min_qp      = 7'd50;
+    drain();
+    issue_joint(joint_desc(2, 40, 1, 1'b0), '{1, 45, 7, 3, 8, 228, 1}, job);
+    issue_joint(joint_desc(2, 40, 3, 1'b0), '{1, 45, 7, 4, 9, 128, 3}, job);
+    issue_joint(joint_desc(2, 63, 1, 1'b0), '{1, 67, 11, 1, 8, 2880, 1}, job);
+    issue_joint(joint_desc(2, -12, 1, 1'b0), '{1, 0, 0, 0, 8, 2, 1}, job);
+    // Transform skip raises Qp'CbCr 45 to the minimum 50 (bd 10)
+    issue_joint(joint_desc(2, 40, 1, 1'b1), '{1, 50, 8, 2, 10, 102, 1}, job);
+    issue_joint(joint_desc(2, 40, 3, 1'b1), '{1, 50, 8, 2, 10, 102, 1}, job);
+    drain();
+    slice_params[1].cbcr_qp_offset = 5'sd6;
+    slice_params[1].ts_min_qp      = 7'd40;
+    drain();
+    issue_joint(joint_desc(2, 63, 1, 1'b0), '{1, 75, 12, 3, 8, 7296, 1}, job);
+    issue_joint(joint_desc(2, 40, 1, 1'b0), '{1, 53, 8, 5, 8, 576, 1}, job);
+    issue_joint(joint_desc(2, -12, 1, 1'b0), '{1, 6, 1, 0, 8, 3, 1}, job);
+    // A minimum below Qp'CbCr 53 leaves it (bd 10)
+    issue_joint(joint_desc(2, 40, 0, 1'b1), '{1, 53, 8, 5, 10, 144, 0}, job);
+    drain();
+
+    // Every mode against its twin over the whole QP range, with both offsets
+    // and with a transform-skip minimum that binds
+    foreach (ts_min_values[i]) begin
+      slice_params[1].ts_min_qp      = 7'(ts_min_values[i]);
+      slice_params[1].cbcr_qp_offset = (i % 2 == 0) ? -5'sd2 : 5'sd6;
+      drain();
+      for (int joint = 1; joint <= 3; joint++) begin
+        for (int qp = -12; qp <= 63; qp += 8) begin
+          first = job;
+          for (int k = 0; k < 8; k++) begin
+            dtq_desc_t d;
+            dtq_desc_t twin;
+            random_joint_desc(d, (qp + k > 63) ? 63 : qp + k);
+            d.joint    = 2'(joint);
+            d.comp     = (joint == 3) ? 2'd2 : 2'd1;
+            d.intra    = (joint == 2) ? d.intra : 1'b1;
+            twin       = d;
+            twin.joint = 2'd0;
+            twin.csign = 1'b0;
+            issue(d, 1, job);
+            job = (job + 1) % NumJobs;
+            issue(twin, 1, job);
+            job = (job + 1) % NumJobs;
+          end
+          drain();
+          for (int k = 0; k < 8; k++) begin
+            check_twin(joint, got[(first+2*k)%NumJobs], got[(first+2*k+1)%NumJobs]);
+          end
+        end
+      end
+    end
+
+    slice_params[1] = saved;
+    drain();
+  endtask
+
   initial begin
     dtq_desc_t d;
     int        job;
@@ -492,21 +771,24 @@ module tb_qp_scale;
         bit_depth: 4'd8,
         cb_qp_offset: -5'sd2,
         cr_qp_offset: 5'sd3,
-        ts_min_qp: 7'd4
+        ts_min_qp: 7'd4,
+        cbcr_qp_offset: 5'sd3
     };
     slice_params[1] = '{
         bit_depth: 4'd10,
         cb_qp_offset: 5'sd12,
         cr_qp_offset: -5'sd12,
-        ts_min_qp: 7'd16
+        ts_min_qp: 7'd16,
+        cbcr_qp_offset: -5'sd2
     };
     for (int b = 0; b < NumBanks; b++) begin
       for (int i = 0; i < NumQpIdx; i++) begin
         // chroma tables: a plausible piecewise-linear map with random jitter
         chroma_tab[b][0][i] = clip3(-6 * (2 * b), 63, i - 6 * (2 * b) - int'($urandom % 4));
         chroma_tab[b][1][i] = clip3(-6 * (2 * b), 63, i - 6 * (2 * b) - int'($urandom % 6));
-        kappa_tab[b][i]     = longint'($urandom % (1 << 25)) + 64'd65537;
-        ikappa_tab[b][i]    = ((64'd1 << 48) / kappa_tab[b][i]) & 64'hffff_ffff;
+        cbcr_tab[b][i] = (b == 1) ? cbcr_mapping(i - 12) : clip3(0, 63, i - int'($urandom % 8));
+        kappa_tab[b][i] = longint'($urandom % (1 << 25)) + 64'd65537;
+        ikappa_tab[b][i] = ((64'd1 << 48) / kappa_tab[b][i]) & 64'hffff_ffff;
       end
       kappa_tab[b][5]  = 64'hffff_ffff;
       ikappa_tab[b][5] = 64'd65536;
@@ -533,11 +815,28 @@ module tb_qp_scale;
       end
     end
 
-    // Random spacing and random fields
+    // Whole QP range of every joint mode
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int joint = 1; joint <= 3; joint++) begin
+        for (int qp = -6 * (int'(slice_params[b].bit_depth) - 8); qp <= 63; qp++) begin
+          random_joint_desc(d, qp);
+          d.joint = 2'(joint);
+          d.comp  = (joint == 3) ? 2'd2 : 2'd1;
+          d.intra = (joint == 2) ? d.intra : 1'b1;
+          issue(d, b, job);
+          job = (job + 1) % NumJobs;
+        end
+      end
+    end
+
+    // Random spacing and random fields, a quarter of the jobs joint
     for (int n = 0; n < 2000; n++) begin
       int b;
-      b = int'($urandom % 2);
-      random_desc(d, int'($urandom % 3), int'($urandom % (64 + 6 * (2 * b))) - 6 * (2 * b));
+      int qp;
+      b  = int'($urandom % 2);
+      qp = int'($urandom % (64 + 6 * (2 * b))) - 6 * (2 * b);
+      if (($urandom % 4) == 0) random_joint_desc(d, qp);
+      else random_desc(d, int'($urandom % 3), qp);
       issue(d, b, job);
       job = (job + 1) % NumJobs;
       repeat ($urandom % 3) idle();
@@ -547,6 +846,9 @@ module tb_qp_scale;
 
     // Transform skip at its minimum QP and at the 10-bit limits
     run_ts_limits(job);
+
+    // Joint jobs, worked QPs and twins
+    run_joint(job);
 
     // Reset in mid-traffic: responses in flight are lost
     for (int n = 0; n < 5; n++) begin
@@ -579,7 +881,12 @@ module tb_qp_scale;
       $display("FAIL %0d job responses missing", pending.size());
       failed++;
     end
-    $display("transform-skip responses %0d, worked-value checks %0d", ts_checked, literal_checked);
+    $display("transform-skip responses %0d, worked-value checks %0d, joint twins %0d", ts_checked,
+             literal_checked, joint_pair_checks);
+    if (joint_pair_checks < 300) begin
+      $display("FAIL only %0d joint twin checks", joint_pair_checks);
+      failed++;
+    end
     if (literal_checked == 0 || literal_checked != literal_issued) begin
       $display("FAIL %0d worked-value checks passed of %0d issued", literal_checked,
                literal_issued);
