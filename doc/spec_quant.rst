@@ -277,7 +277,8 @@ ordinary job, 8 for mode 2 and 5 for modes 1 and 3.
 ``mant * 2^sh``. For ``x = 0`` it returns (0, 0). Otherwise, with
 ``n = floor(log2(x))``, it returns ``floor(x / 2^(n - 15))`` when
 ``n >= 15`` and ``x * 2^(15 - n)`` when ``n < 15``, and ``sh = n - 15``.
-Both exponents are signed 8-bit fields. The inverse lambda is
+A zero product of an ordinary job (``W4 = 4``) takes ``sh = 2``, so that
+its exponents are those of the rule without the weight. Both exponents are signed 8-bit fields. The inverse lambda is
 ``ilm * 2^inv_lambda_exp`` and approximates ``wj / lambda``, with the joint
 weight ``wj = W4 / 4`` (1 for an ordinary job). The distortion scale
 ``dsm * 2^dist_scale_exp`` approximates ``wj * Delta^2 / (w^2 * lambda)``,

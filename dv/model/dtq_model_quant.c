@@ -98,6 +98,14 @@ uint64_t dtq_table_rw(int w) {
   return (UINT64_C(1) << (19 + sw)) / (uint64_t)w;
 }
 
+// norm16 of a product times W4. A zero product of an ordinary job keeps the
+// shift of 2 that its exponent had before the weight was added to the rule.
+static void weighted_norm16(uint64_t value, uint64_t w4, int *mant, int *shift) {
+  norm16(value * w4, mant, shift);
+  if (value == 0 && w4 == 4)
+    *shift = 2;
+}
+
 // -----------------------------------------------------------------------------
 // Quantizer values, lambda and cost scales
 // -----------------------------------------------------------------------------
@@ -130,7 +138,7 @@ void dtq_qparams(dtq_job_ctx_t *ctx) {
   ctx->lambda = dtq_shl48(kappa * table_a2(g, ml), 2 * el - 8);
 
   // Inverse lambda with the joint weight
-  norm16(ikappa * table_ia2(g, ml) * w4, &mant, &shift);
+  weighted_norm16(ikappa * table_ia2(g, ml), w4, &mant, &shift);
   ctx->inv_lambda_mant = mant;
   ctx->inv_lambda_exp  = shift - 56 - 2 * el;
 
@@ -141,7 +149,7 @@ void dtq_qparams(dtq_job_ctx_t *ctx) {
     ctx->dist_scale_exp  = ctx->inv_lambda_exp + shift + 2 * (ctx->pq - ctx->bdq);
   } else {
     scale = ctx->dq ? table_rho(g, m) : (UINT64_C(1) << 14);
-    norm16(ikappa * scale * w4, &mant, &shift);
+    weighted_norm16(ikappa * scale, w4, &mant, &shift);
     ctx->dist_scale_mant = mant;
     ctx->dist_scale_exp  = shift - 48 - 2 * ctx->dq;
   }
