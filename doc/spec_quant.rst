@@ -131,7 +131,7 @@ separate Cb and Cr jobs, and a bit must cost the same in both.
 
 ``qP``, ``qPs`` and ``qPl`` lie in 0..75, and ``qPl`` indexes the lambda
 table. The QP unit answers each
-request exactly 7 cycles after it, and it can take one request every cycle. The job is a DQ job
+request exactly 11 cycles after it, and it can take one request every cycle. The job is a DQ job
 (``dq = 1``) when its method is DQ and it is not transform skip. The
 effective method of a transform-skip job with method DQ or SDH is RDOQ, and
 the QP unit writes the effective method into the job header.
