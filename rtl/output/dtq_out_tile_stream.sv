@@ -63,7 +63,10 @@ module dtq_out_tile_stream
   logic         [        TagW-1:0] tag_q;
   logic         [     CreditW-1:0] credit_q;
 
+  // The joint fields of the job view are read by the metric stream only
+  /* verilator lint_off UNUSEDSIGNAL */
   dtq_job_out_t                    seek_info;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                            seek_live;
   logic                            abandon_hit;
   logic                            seek_drop;

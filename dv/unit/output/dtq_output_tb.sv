@@ -154,6 +154,10 @@ module dtq_output_tb;
     bit          len_abandon;
     logic [47:0] lambda;
     logic [47:0] distortion;
+    int          joint;
+    bit          sat;
+    logic [43:0] orth;
+    logic [47:0] reported;
     int unsigned rate;
     logic [63:0] cost;
     int          nonzero;
@@ -209,10 +213,11 @@ module dtq_output_tb;
       if (jobs[seq].log2w > 5) jobs[seq].log2w = 5;
       if (jobs[seq].log2h > 5) jobs[seq].log2h = 5;
     end
-    jobs[seq].bank        = $urandom_range(1);
-    jobs[seq].model_set   = bank_set[jobs[seq].bank];
-    jobs[seq].lambda      = {$urandom, $urandom} >> $urandom_range(40, 16);
-    jobs[seq].distortion  = {$urandom, $urandom} >> $urandom_range(40, 16);
+    jobs[seq].bank       = $urandom_range(1);
+    jobs[seq].model_set  = bank_set[jobs[seq].bank];
+    jobs[seq].lambda     = {$urandom, $urandom} >> $urandom_range(40, 16);
+    jobs[seq].distortion = {$urandom, $urandom} >> $urandom_range(40, 16);
+    random_joint(seq);
     jobs[seq].status      = ($urandom_range(99) < error_pct) ? $urandom_range(7, 2) : 0;
     // Dispatched ahead of its last input beat, then ended by a length error
     jobs[seq].len_abandon = (jobs[seq].status == 0) && ($urandom_range(99) < len_abandon_pct);
@@ -235,6 +240,35 @@ module dtq_output_tb;
 
     finish_job(seq);
   endtask
+
+  // A quarter of the jobs joint, of a chroma component and size, with E
+  // below 2^42 and an orthogonal total below 2^44
+  function automatic void random_joint(input int seq);
+    jobs[seq].joint = 0;
+    jobs[seq].sat   = 1'b0;
+    jobs[seq].orth  = '0;
+    if ($urandom_range(3) != 0) return;
+    jobs[seq].joint      = $urandom_range(3, 1);
+    jobs[seq].comp       = (jobs[seq].joint == 3) ? 2 : 1;
+    jobs[seq].log2w      = (jobs[seq].log2w > 5) ? 5 : jobs[seq].log2w;
+    jobs[seq].log2h      = (jobs[seq].log2h > 5) ? 5 : jobs[seq].log2h;
+    jobs[seq].width      = 1 << jobs[seq].log2w;
+    jobs[seq].height     = 1 << jobs[seq].log2h;
+    jobs[seq].distortion = {$urandom, $urandom} >> $urandom_range(40, 22);
+    jobs[seq].orth       = 44'({$urandom, $urandom} >> $urandom_range(60, 20));
+    jobs[seq].sat        = ($urandom_range(7) == 0);
+  endfunction
+
+  // D from E and the orthogonal total: 2E + floor(orth / 2) for mode 2,
+  // floor((25E + 4 orth) / 20) for modes 1 and 3
+  function automatic logic [47:0] joint_distortion(input int joint, input logic [47:0] e,
+                                                   input logic [43:0] orth);
+    longint unsigned wide_e = longint'(e);
+    longint unsigned wide_orth = longint'(orth);
+    if (joint == 2) return 48'(2 * wide_e + wide_orth / 2);
+    if (joint == 1 || joint == 3) return 48'((25 * wide_e + 4 * wide_orth) / 20);
+    return e;
+  endfunction
 
   // Last position, nonzero count and expected R and J of a job's levels
   task automatic finish_job(input int seq);
@@ -306,8 +340,9 @@ module dtq_output_tb;
       $display("FAIL model refused job %0d with status %0d", seq, status);
       failed++;
     end
-    product        = 128'(jobs[seq].lambda) * 128'(jobs[seq].rate);
-    jobs[seq].cost = 64'(({16'd0, jobs[seq].distortion} << 8) + 64'(product >> 16));
+    jobs[seq].reported = joint_distortion(jobs[seq].joint, jobs[seq].distortion, jobs[seq].orth);
+    product            = 128'(jobs[seq].lambda) * 128'(jobs[seq].rate);
+    jobs[seq].cost     = 64'(({16'd0, jobs[seq].reported} << 8) + 64'(product >> 16));
     make_states(seq);
   endtask
 
@@ -393,6 +428,9 @@ module dtq_output_tb;
     jobs[seq].len_abandon = 1'b0;
     jobs[seq].lambda      = {$urandom, $urandom} >> $urandom_range(40, 16);
     jobs[seq].distortion  = {$urandom, $urandom} >> $urandom_range(40, 16);
+    jobs[seq].joint       = 0;
+    jobs[seq].sat         = 1'b0;
+    jobs[seq].orth        = '0;
     jobs[seq].status      = 0;
     for (int i = 0; i < MaxCoefs; i++) begin
       levels[seq][i] = 16'sd0;
@@ -493,6 +531,9 @@ module dtq_output_tb;
   int trail_cancel_pct;
   int trail_cancels;
   int hold_admission;
+  int joint_checked      [          4];
+  int joint_zeroed;
+  int sat_checked;
 
   // Lane models
   int lane_queue         [   NumLanes] [           $];
@@ -638,8 +679,19 @@ module dtq_output_tb;
         check(32'(beat.status) == status, $sformatf(
               "metric status job %0d: %0d expected %0d", met_ptr, beat.status, status));
         if (status == 0) begin
-          check(beat.distortion == jobs[met_ptr].distortion, $sformatf("metric D job %0d", met_ptr
+          check(beat.distortion == jobs[met_ptr].reported, $sformatf(
+                "metric D job %0d: %0h expected %0h (mode %0d, E %0h, orth %0h)",
+                met_ptr,
+                beat.distortion,
+                jobs[met_ptr].reported,
+                jobs[met_ptr].joint,
+                jobs[met_ptr].distortion,
+                jobs[met_ptr].orth
                 ));
+          check(32'(beat.joint) == jobs[met_ptr].joint && beat.sat == jobs[met_ptr].sat, $sformatf(
+                "metric joint and sat job %0d", met_ptr));
+          joint_checked[jobs[met_ptr].joint]++;
+          if (jobs[met_ptr].sat) sat_checked++;
           if (beat.rate != '0) nonzero_rate_count++;
           rate_checks++;
           rate_seen[met_ptr] = 1'b1;
@@ -664,8 +716,10 @@ module dtq_output_tb;
         end else begin
           check(
               beat.distortion == '0 && beat.rate == '0 && beat.cost == '0 && beat.nonzero == '0
-                && !beat.any_nonzero && beat.last_x == '0 && beat.last_y == '0,
+                && !beat.any_nonzero && beat.last_x == '0 && beat.last_y == '0
+                && beat.joint == '0 && !beat.sat,
               $sformatf("metric zero fields job %0d", met_ptr));
+          if (jobs[met_ptr].joint != 0) joint_zeroed++;
         end
         check(beat.reserved == '0, "metric reserved bits");
         met_ptr++;
@@ -757,7 +811,10 @@ module dtq_output_tb;
         job_info[entry].status = jobs[next_seq].len_abandon ? StatusOk : 4'(jobs[next_seq].status);
         job_info[entry].cgs_w  = 4'(jobs[next_seq].width / 4);
         job_info[entry].cgs_h  = 4'(jobs[next_seq].height / 4);
-        tail                   = tail + 1'b1;
+        job_info[entry].joint  = dtq_joint_e'(jobs[next_seq].joint);
+        if (jobs[next_seq].status != 0) job_info[entry].joint = dtq_joint_e'($urandom_range(3, 1));
+        job_info[entry].joint_info = {1'b1, 44'({$urandom, $urandom})};
+        tail                       = tail + 1'b1;
         count++;
         disp_left++;
         next_seq++;
@@ -824,7 +881,14 @@ module dtq_output_tb;
         if (lane_seq[l] < 0 && lane_queue[l].size() > 0) begin
           int n;
           lane_seq[l] = lane_queue[l].pop_front();
-          n           = tiles_of(lane_seq[l]);
+          // Block summary of the job: an ordinary job's is left at other values
+          for (int j = 0; j < NumJobs; j++) begin
+            if (entry_seq[j] == lane_seq[l] && jobs[lane_seq[l]].joint != 0) begin
+              job_info[j].joint_info.sat  = jobs[lane_seq[l]].sat;
+              job_info[j].joint_info.orth = jobs[lane_seq[l]].orth;
+            end
+          end
+          n = tiles_of(lane_seq[l]);
           for (int t = 0; t < n; t++) begin
             int cx;
             int cy;
@@ -1091,6 +1155,83 @@ module dtq_output_tb;
     run_traffic("swap", test_jobs);
   endtask
 
+  // Joint jobs at the ends of E and of the orthogonal total, every pair of
+  // E mod 4 and orth mod 5, odd totals in mode 2, with errors and cancels
+  task automatic run_joint(input string name);
+    int jobs_count = 0;
+    test_base        = next_seq;
+    error_pct        = 10;
+    cancel_per_mille = 20;
+    ready_pct        = '{80, 80, 50};
+    lvl_ptr          = next_seq;
+    rec_ptr          = next_seq;
+    met_ptr          = next_seq;
+    lvl_tile         = 0;
+    rec_tile         = 0;
+    retired          = 0;
+    for (int joint = 1; joint <= 3; joint++) begin
+      for (int e_mod = 0; e_mod < 4; e_mod++) begin
+        for (int orth_mod = 0; orth_mod < 5; orth_mod++) begin
+          for (int size = 0; size < 3; size++) begin
+            int                     seq = next_seq + jobs_count;
+            logic            [47:0] e;
+            logic            [43:0] orth;
+            longint unsigned        top;
+            make_job(seq, error_pct);
+            // Near the top of both ranges, in the middle, and small
+            unique case (size)
+              0: begin
+                e    = 48'(64'h3ff_ffff_fff0) + 48'($urandom_range(15));
+                orth = 44'(64'hfff_ffff_ffe0) + 44'($urandom_range(31));
+              end
+              1: begin
+                e    = 48'({$urandom, $urandom} >> 22);
+                orth = 44'({$urandom, $urandom} >> 20);
+              end
+              default: begin
+                e    = 48'($urandom_range(255));
+                orth = 44'($urandom_range(255));
+              end
+            endcase
+            e[1:0] = 2'(e_mod);
+            top    = longint'(orth) - longint'(orth) % 5 + longint'(orth_mod);
+            if (top >= 64'h1000_0000_0000) top = top - 5;
+            orth                 = 44'(top);
+            jobs[seq].joint      = joint;
+            jobs[seq].comp       = (joint == 3) ? 2 : 1;
+            jobs[seq].log2w      = (jobs[seq].log2w > 5) ? 5 : jobs[seq].log2w;
+            jobs[seq].log2h      = (jobs[seq].log2h > 5) ? 5 : jobs[seq].log2h;
+            jobs[seq].width      = 1 << jobs[seq].log2w;
+            jobs[seq].height     = 1 << jobs[seq].log2h;
+            jobs[seq].distortion = e;
+            jobs[seq].orth       = orth;
+            jobs[seq].sat        = (orth_mod == 4) || (size == 0);
+            finish_job(seq);
+            jobs_count++;
+          end
+        end
+      end
+    end
+    // E and orth at their largest
+    for (int joint = 1; joint <= 3; joint++) begin
+      int seq = next_seq + jobs_count;
+      make_job(seq, 0);
+      jobs[seq].joint      = joint;
+      jobs[seq].comp       = (joint == 3) ? 2 : 1;
+      jobs[seq].log2w      = 2;
+      jobs[seq].log2h      = 2;
+      jobs[seq].width      = 4;
+      jobs[seq].height     = 4;
+      jobs[seq].distortion = 48'(64'h3ff_ffff_ffff);
+      jobs[seq].orth       = 44'hfff_ffff_ffff;
+      jobs[seq].sat        = 1'b1;
+      finish_job(seq);
+      jobs_count++;
+    end
+    test_jobs = jobs_count;
+    run_traffic(name, jobs_count);
+  endtask
+
   // Level sink stalled while the other two run on
   task automatic run_stall();
     int rec_before;
@@ -1179,6 +1320,9 @@ module dtq_output_tb;
     trail_cancel_pct   = 0;
     trail_cancels      = 0;
     hold_admission     = -1;
+    joint_checked      = '{0, 0, 0, 0};
+    joint_zeroed       = 0;
+    sat_checked        = 0;
     model_reset();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -1201,6 +1345,7 @@ module dtq_output_tb;
     len_abandon_pct = 0;
     run_swap();
     run_ts("ts_patterns");
+    run_joint("joint_edges");
 
     $display("cancels %0d (%0d while the block was written), length-error abandons %0d",
              cancel_count, trail_cancels, len_abandons);
@@ -1209,6 +1354,13 @@ module dtq_output_tb;
     $display("longest wait from a block summary to its accountant result: %0d cycles",
              metric_latency_max);
     check(trail_cancels >= 5, "cancels while the accountant trails a block");
+    $display("D checked for %0d ordinary jobs and %0d, %0d, %0d joint jobs of modes 1 to 3",
+             joint_checked[0], joint_checked[1], joint_checked[2], joint_checked[3]);
+    $display("saturated joint blocks checked %0d, joint jobs reported as zeros %0d", sat_checked,
+             joint_zeroed);
+    check(joint_checked[1] >= 40 && joint_checked[2] >= 40 && joint_checked[3] >= 40,
+          "joint jobs of every mode");
+    check(sat_checked >= 20 && joint_zeroed >= 10, "saturated joint blocks and joint jobs zeroed");
     check(len_abandons >= 10, "length-error abandons of dispatched jobs");
     $display("transform-skip rates checked: %0d all zero, %0d with CG N-1 inferred, %0d coded",
              ts_checked[TsNoFlag], ts_checked[TsLastInferred], ts_checked[TsLastCoded]);
