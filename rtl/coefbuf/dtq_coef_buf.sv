@@ -19,14 +19,15 @@ module dtq_coef_buf
     input  logic             coef_tuser_i,
 
     // Blocks from the job queue
-    input  logic                       blk_job_valid_i,
-    input  dtq_blk_job_t               blk_job_i,
-    output logic                       blk_start_valid_o,
-    output logic          [JobIdW-1:0] blk_start_job_o,
-    output logic                       blk_done_valid_o,
-    output logic          [JobIdW-1:0] blk_done_job_o,
-    output logic                       blk_done_len_err_o,
-    output dtq_blk_info_t              blk_done_info_o,
+    input  logic                        blk_job_valid_i,
+    input  dtq_blk_job_t                blk_job_i,
+    output logic                        blk_start_valid_o,
+    output logic           [JobIdW-1:0] blk_start_job_o,
+    output logic                        blk_done_valid_o,
+    output logic           [JobIdW-1:0] blk_done_job_o,
+    output logic                        blk_done_len_err_o,
+    output dtq_blk_info_t               blk_done_info_o,
+    output dtq_blk_joint_t              blk_done_joint_o,
 
     // Page credits and cancel free
     output logic                  pages_freed_valid_o,
@@ -124,6 +125,7 @@ module dtq_coef_buf
       .blk_done_job_o     (blk_done_job_o),
       .blk_done_len_err_o (blk_done_len_err_o),
       .blk_done_info_o    (blk_done_info_o),
+      .blk_done_joint_o   (blk_done_joint_o),
       .tid_mismatch_o     (tid_mismatch_o),
       .len_error_o        (len_error_o)
   );

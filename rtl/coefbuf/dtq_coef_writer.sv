@@ -59,10 +59,11 @@ module dtq_coef_writer
     output logic [JobIdW-1:0] written_job_o,
 
     // Block done
-    output logic                       blk_done_valid_o,
-    output logic          [JobIdW-1:0] blk_done_job_o,
-    output logic                       blk_done_len_err_o,
-    output dtq_blk_info_t              blk_done_info_o,
+    output logic                        blk_done_valid_o,
+    output logic           [JobIdW-1:0] blk_done_job_o,
+    output logic                        blk_done_len_err_o,
+    output dtq_blk_info_t               blk_done_info_o,
+    output dtq_blk_joint_t              blk_done_joint_o,
 
     // Events
     output logic tid_mismatch_o,
@@ -112,6 +113,22 @@ module dtq_coef_writer
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Joint coefficient division
+  // ---------------------------------------------------------------------------
+  // floor(x / 5) as x * ceil(2^18 / 5) >> 18. The multiplier exceeds 2^18 / 5
+  // by 1/5, so the result is exact for every x below 2^18, and a joint x
+  // never exceeds 196,610.
+  localparam int unsigned JointMagW = 18;
+  localparam int unsigned DivShift = 18;
+  localparam logic [CoefW-1:0] DivFiveMul = 16'd52429;
+
+  function automatic logic [CoefW-1:0] div_five(input logic [JointMagW-1:0] x);
+    logic [JointMagW+CoefW-1:0] product;
+    product = x * DivFiveMul;
+    return CoefW'(product >> DivShift);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Job queue
   // ---------------------------------------------------------------------------
   logic         jobs_ready;
@@ -140,9 +157,13 @@ module dtq_coef_writer
   // ---------------------------------------------------------------------------
   // Input control
   // ---------------------------------------------------------------------------
+  // A joint block carries a Cb and a Cr beat per tile, so it counts twice
+  // the beats and stores a tile on each Cr beat.
+  localparam int unsigned JointBeatW = BeatCountW + 1;
+
   dtq_coef_wr_state_e                              state_q;
   logic                                            alive_q;
-  logic               [ BeatCountW-1:0]            count_q;
+  logic               [ JointBeatW-1:0]            count_q;
   logic               [            2:0]            taken_q;
   logic               [MaxJobPages-1:0][PageW-1:0] pages_q;
   logic               [    NumJobs-1:0]            pending_q;
@@ -151,7 +172,8 @@ module dtq_coef_writer
   logic               [            1:0]            head_lw;
   logic               [            1:0]            head_lh;
   logic               [            2:0]            head_log;
-  logic               [ BeatCountW-1:0]            expected;
+  logic                                            head_joint;
+  logic               [ JointBeatW-1:0]            expected;
   logic               [            2:0]            need;
   logic                                            in_block;
   logic                                            cancel_head;
@@ -160,7 +182,9 @@ module dtq_coef_writer
   logic                                            mismatch;
   logic                                            close;
   logic                                            block_beat;
-  logic               [ BeatCountW-1:0]            index;
+  logic               [ JointBeatW-1:0]            index;
+  logic               [ BeatCountW-1:0]            tile;
+  logic                                            cb_beat;
   logic                                            store;
   logic                                            need_page;
   logic                                            accept;
@@ -176,7 +200,8 @@ module dtq_coef_writer
   assign head_lw = cg_log(head.cgs_w);
   assign head_lh = cg_log(head.cgs_h);
   assign head_log = {1'b0, head_lw} + {1'b0, head_lh};
-  assign expected = BeatCountW'(1) << head_log;
+  assign head_joint = (head.joint != JointNone);
+  assign expected = JointBeatW'(1) << (head_log + 3'(head_joint));
   assign need = (head_log <= 3'd4) ? 3'd1 : (head_log == 3'd5) ? 3'd2 : 3'd4;
 
   assign in_block = (state_q == WrBlock);
@@ -188,8 +213,10 @@ module dtq_coef_writer
   assign close = in_block && coef_tuser_i;
   assign block_beat = start_ok || (in_block && !coef_tuser_i);
   assign index = in_block ? count_q : '0;
-  assign store = block_beat && !dropping;
-  assign need_page = store && (index[3:0] == 4'd0);
+  assign tile = head_joint ? index[JointBeatW-1:1] : index[BeatCountW-1:0];
+  assign cb_beat = head_joint && !index[0];
+  assign store = block_beat && !dropping && !cb_beat;
+  assign need_page = store && (tile[3:0] == 4'd0);
 
   // A start beat waits for its job, and a beat that opens a block inside
   // another one waits for the cycle that closes the old block. The stall
@@ -207,18 +234,18 @@ module dtq_coef_writer
   assign head_pop = end_valid;
 
   assign taken_base = in_block ? taken_q : 3'd0;
-  assign page = need_page ? spare_page_i : pages_q[index[5:4]];
+  assign page = need_page ? spare_page_i : pages_q[tile[5:4]];
 
   // Page take
   assign take_o = accept && need_page;
   assign take_job_o = head.job;
-  assign take_index_o = index[5:4];
+  assign take_index_o = tile[5:4];
 
   // Block end report
   always_comb begin
     end_pages_o = pages_q;
     if (take_o) begin
-      end_pages_o[index[5:4]] = spare_page_i;
+      end_pages_o[tile[5:4]] = spare_page_i;
     end
     for (int k = 0; k < MaxJobPages; k++) begin
       end_free_o[k] = end_valid && !hold && (k < 32'(taken_base) + 32'(take_o));
@@ -249,7 +276,7 @@ module dtq_coef_writer
         taken_q <= taken_base + 3'(take_o);
       end
       if (take_o) begin
-        pages_q[index[5:4]] <= spare_page_i;
+        pages_q[tile[5:4]] <= spare_page_i;
       end
     end
   end
@@ -278,41 +305,86 @@ module dtq_coef_writer
   // ---------------------------------------------------------------------------
   // Summary pipeline
   // ---------------------------------------------------------------------------
+  // A beat enters as the beat record and its tile. Stage 1 forms the
+  // magnitude of each position, for a joint tile from the held Cb terms and
+  // the Cr beat. Stage 2 divides, stage 3 closes the block summary and forms
+  // the stored tile, stages 4 and 5 add its sum of squares.
   localparam int unsigned SqW = 31;
+  localparam int unsigned UsqW = 2 * (JointMagW - 1);
+  localparam int unsigned ThrW = JointMagW + 1;
+  localparam logic [SqW-1:0] SatSquarePos = SqW'(LevelMax * LevelMax);
+  localparam logic [SqW-1:0] SatSquareNeg = SqW'((LevelMax + 1) * (LevelMax + 1));
+  localparam logic [CoefW-1:0] SatCoefPos = CoefW'(LevelMax);
+  localparam logic [CoefW-1:0] SatCoefNeg = {1'b1, {(CoefW - 1) {1'b0}}};
 
-  dtq_coef_beat_t                            beat0_q;
-  dtq_coef_beat_t                            beat1_q;
-  dtq_coef_beat_t                            beat2_q;
-  dtq_coef_beat_t                            beat3_q;
-  dtq_coef_beat_t                            beat4_q;
+  // Joint fields of a beat record
+  typedef struct packed {
+    logic       cb;
+    logic       cr;
+    logic       first;
+    dtq_joint_e joint;
+    logic       csign;
+  } joint_beat_t;
+
+  dtq_coef_beat_t                                beat0_q;
+  dtq_coef_beat_t                                beat1_q;
+  dtq_coef_beat_t                                beat2_q;
+  dtq_coef_beat_t                                beat3_q;
+  dtq_coef_beat_t                                beat4_q;
   // Past the summary, a record carries only its write fields
   /* verilator lint_off UNUSEDSIGNAL */
-  dtq_coef_beat_t                            beat5_q;
+  dtq_coef_beat_t                                beat5_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  dtq_coef_beat_t                            beat0_d;
+  dtq_coef_beat_t                                beat0_d;
+  joint_beat_t                                   joint0_q;
+  joint_beat_t                                   joint1_q;
+  // Past the division, a joint record carries only its tile flags
+  /* verilator lint_off UNUSEDSIGNAL */
+  joint_beat_t                                   joint2_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  joint_beat_t                                   joint0_d;
 
-  logic           [    TileW-1:0]            data0_q;
-  logic           [    TileW-1:0]            data1_q;
-  logic           [    TileW-1:0]            data2_q;
-  logic           [    TileW-1:0]            data3_q;
-  logic           [    TileW-1:0]            data4_q;
-  logic           [    TileW-1:0]            data5_q;
-  logic           [   CgIdxW-1:0]            raster0_q;
-  logic           [          1:0]            lw0_q;
-  logic           [          1:0]            lh0_q;
+  logic           [    TileW-1:0]                data0_q;
+  logic           [    TileW-1:0]                data1_q;
+  logic           [    TileW-1:0]                data2_q;
+  logic           [    TileW-1:0]                tile3_q;
+  logic           [    TileW-1:0]                data4_q;
+  logic           [    TileW-1:0]                data5_q;
+  logic           [   CgIdxW-1:0]                raster0_q;
+  logic           [          1:0]                lw0_q;
+  logic           [          1:0]                lh0_q;
 
-  logic           [TileCoefs-1:0][CoefW-1:0] mag1_q;
-  logic           [TileCoefs-1:0][  SqW-1:0] square1_q;
-  logic           [          7:0][    SqW:0] sum2_q;
-  logic           [          3:0][  SqW+1:0] sum3_q;
-  logic           [          1:0][  SqW+2:0] sum4_q;
-  logic           [   SumSqW-1:0]            sum5_q;
-  logic           [    CoefW-1:0]            max2_q;
-  logic                                      hit2_q;
-  logic           [TileCoefs-1:0]            over;
-  logic           [    CoefW-1:0]            tile_max;
-  logic                                      tile_hit;
+  logic           [TileCoefs-1:0][      CoefW:0] held_cb_q;
+  logic           [TileCoefs-1:0][      CoefW:0] held_cb_d;
+  logic           [TileCoefs-1:0][JointMagW-1:0] mag1_d;
+  logic           [TileCoefs-1:0][JointMagW-1:0] mag1_q;
+  logic           [TileCoefs-1:0]                neg1_d;
+  logic           [TileCoefs-1:0]                neg1_q;
+  logic           [TileCoefs-1:0][JointMagW-2:0] orth1_d;
+  logic           [TileCoefs-1:0][JointMagW-2:0] orth1_q;
+  logic           [     ThrW-1:0]                thr1_d;
+  logic           [     ThrW-1:0]                thr1_q;
+  logic                                          neg_only1_d;
+  logic                                          neg_only1_q;
 
+  logic           [TileCoefs-1:0][    CoefW-1:0] quot2_q;
+  logic           [TileCoefs-1:0]                neg2_q;
+  logic           [TileCoefs-1:0][     UsqW-1:0] orth_square;
+  logic           [TileCoefs-1:0][     UsqW-1:0] usq2_q;
+  logic           [          3:0]                peak2_q;
+  logic                                          hit2_q;
+  logic           [TileCoefs-1:0]                over;
+  logic           [          3:0]                tile_peak;
+  logic                                          tile_hit;
+
+  logic           [TileCoefs-1:0]                sat3;
+  logic           [TileCoefs-1:0][    CoefW-1:0] coef3;
+  logic           [TileCoefs-1:0][  2*CoefW-1:0] coef_square;
+  logic           [TileCoefs-1:0][      SqW-1:0] square3_q;
+  logic           [          3:0][      SqW+1:0] sum4_q;
+  logic           [   SumSqW-1:0]                sum5_q;
+
+  // Beat records
   always_comb begin
     beat0_d          = '0;
     beat0_d.valid    = (accept && block_beat) || close_end;
@@ -323,19 +395,30 @@ module dtq_coef_writer
     beat0_d.hold     = hold;
     beat0_d.job      = head.job;
     beat0_d.zero_thr = head.zero_thr;
-    beat0_d.bank     = index[1:0] ^ page[1:0];
-    beat0_d.row      = {page, index[3:2]};
+    beat0_d.bank     = tile[1:0] ^ page[1:0];
+    beat0_d.row      = {page, tile[3:2]};
   end
 
-  // Control records
+  always_comb begin
+    joint0_d       = '0;
+    joint0_d.cb    = accept && block_beat && cb_beat && !dropping;
+    joint0_d.cr    = accept && store && head_joint;
+    joint0_d.first = accept && store && (tile == '0);
+    joint0_d.joint = head.joint;
+    joint0_d.csign = head.csign;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat0_q <= '0;
-      beat1_q <= '0;
-      beat2_q <= '0;
-      beat3_q <= '0;
-      beat4_q <= '0;
-      beat5_q <= '0;
+      beat0_q  <= '0;
+      beat1_q  <= '0;
+      beat2_q  <= '0;
+      beat3_q  <= '0;
+      beat4_q  <= '0;
+      beat5_q  <= '0;
+      joint0_q <= '0;
+      joint1_q <= '0;
+      joint2_q <= '0;
     end else begin
       beat0_q         <= beat0_d;
       beat1_q         <= beat0_q;
@@ -344,65 +427,163 @@ module dtq_coef_writer
       beat3_q         <= beat2_q;
       beat4_q         <= beat3_q;
       beat5_q         <= beat4_q;
+      joint0_q        <= joint0_d;
+      joint1_q        <= joint0_q;
+      joint2_q        <= joint1_q;
     end
   end
 
-  // Data path
+  // Stage 1: magnitudes. With s = CSign the joint sums are rewritten as
+  //   mode 1: t = 2s (b + 2sa), u = -s (2b - sa)
+  //   mode 2: t = s (b + sa),   u = -s (b - sa)
+  //   mode 3: t = 2 (2b + sa),  u = b - 2sa
+  // so the Cb beat is held as sa and the Cr beat needs one add for each.
+  always_comb begin
+    for (int i = 0; i < TileCoefs; i++) begin
+      logic signed [    CoefW-1:0] coef;
+      logic signed [      CoefW:0] held;
+      logic signed [  JointMagW:0] t_cr;
+      logic signed [  JointMagW:0] t_cb;
+      logic signed [  JointMagW:0] u_cr;
+      logic signed [  JointMagW:0] u_cb;
+      logic signed [  JointMagW:0] sum;
+      logic signed [  JointMagW:0] diff;
+      logic        [JointMagW-1:0] sum_mag;
+      logic        [JointMagW-2:0] diff_mag;
+      logic        [JointMagW-1:0] near;
+
+      coef = $signed(data0_q[CoefW*i+:CoefW]);
+      held = $signed(held_cb_q[i]);
+      held_cb_d[i] = joint0_q.csign ? -(CoefW + 1)'(coef) : (CoefW + 1)'(coef);
+
+      t_cr = (joint0_q.joint == JointMode3) ? (JointMagW + 1)'(coef) <<< 1 : (JointMagW + 1)'(coef);
+      t_cb = (joint0_q.joint == JointMode1) ? (JointMagW + 1)'(held) <<< 1 : (JointMagW + 1)'(held);
+      u_cr = (joint0_q.joint == JointMode1) ? (JointMagW + 1)'(coef) <<< 1 : (JointMagW + 1)'(coef);
+      u_cb = (joint0_q.joint == JointMode3) ? (JointMagW + 1)'(held) <<< 1 : (JointMagW + 1)'(held);
+      sum = t_cr + t_cb;
+      diff = u_cr - u_cb;
+      sum_mag = JointMagW'(sum[JointMagW] ? -sum : sum);
+      diff_mag = (JointMagW - 1)'(diff[JointMagW] ? -diff : diff);
+      near = sum_mag + 1'b1;
+
+      if (joint0_q.joint == JointNone) begin
+        mag1_d[i] = JointMagW'(coef[CoefW-1] ? -(CoefW + 1)'(coef) : (CoefW + 1)'(coef));
+      end else if (joint0_q.joint == JointMode2) begin
+        mag1_d[i] = near;
+      end else begin
+        mag1_d[i] = near << 1;
+      end
+      neg1_d[i]  = sum[JointMagW] ^ (joint0_q.csign && (joint0_q.joint != JointMode3));
+      orth1_d[i] = diff_mag;
+    end
+  end
+
+  // A joint threshold z moves onto x = |t| + floor(k / 2), where
+  // floor(x / k) >= z holds exactly when x >= k z. A z of 32,768 is met
+  // only by a negative joint coefficient, and a higher one by none.
+  always_comb begin
+    thr1_d      = ThrW'(beat0_q.zero_thr);
+    neg_only1_d = 1'b0;
+    if (joint0_q.joint != JointNone) begin
+      if (beat0_q.zero_thr > CoefW'(LevelMax + 1)) begin
+        thr1_d = '1;
+      end else if (joint0_q.joint == JointMode2) begin
+        thr1_d = ThrW'(beat0_q.zero_thr) << 1;
+      end else begin
+        thr1_d = (ThrW'(beat0_q.zero_thr) << 2) + ThrW'(beat0_q.zero_thr);
+      end
+      neg_only1_d = (beat0_q.zero_thr == CoefW'(LevelMax + 1));
+    end
+  end
+
+  // Stage 2: division, threshold and orthogonal squares. The peak is the
+  // position of the largest magnitude, whose quotient is the tile's largest.
+  always_comb begin
+    logic [7:0][JointMagW-1:0] max_a;
+    logic [3:0][JointMagW-1:0] max_b;
+    logic [1:0][JointMagW-1:0] max_c;
+    logic [7:0][          0:0] idx_a;
+    logic [3:0][          1:0] idx_b;
+    logic [1:0][          2:0] idx_c;
+    for (int i = 0; i < TileCoefs; i++) begin
+      over[i] = (ThrW'(mag1_q[i]) >= thr1_q) && (!neg_only1_q || neg1_q[i]);
+    end
+    for (int i = 0; i < 8; i++) begin
+      idx_a[i] = (mag1_q[2*i+1] > mag1_q[2*i]);
+      max_a[i] = idx_a[i][0] ? mag1_q[2*i+1] : mag1_q[2*i];
+    end
+    for (int i = 0; i < 4; i++) begin
+      idx_b[i] = (max_a[2*i+1] > max_a[2*i]) ? {1'b1, idx_a[2*i+1]} : {1'b0, idx_a[2*i]};
+      max_b[i] = idx_b[i][1] ? max_a[2*i+1] : max_a[2*i];
+    end
+    for (int i = 0; i < 2; i++) begin
+      idx_c[i] = (max_b[2*i+1] > max_b[2*i]) ? {1'b1, idx_b[2*i+1]} : {1'b0, idx_b[2*i]};
+      max_c[i] = idx_c[i][2] ? max_b[2*i+1] : max_b[2*i];
+    end
+    tile_peak = (max_c[1] > max_c[0]) ? {1'b1, idx_c[1]} : {1'b0, idx_c[0]};
+    tile_hit  = |over;
+  end
+
   always_ff @(posedge clk_i) begin
     data0_q   <= coef_tdata_i;
-    raster0_q <= index[CgIdxW-1:0];
+    raster0_q <= tile[CgIdxW-1:0];
     lw0_q     <= head_lw;
     lh0_q     <= head_lh;
     data1_q   <= data0_q;
     data2_q   <= data1_q;
-    data3_q   <= data2_q;
-    data4_q   <= data3_q;
-    data5_q   <= data4_q;
 
-    // Magnitudes and squares
-    for (int i = 0; i < TileCoefs; i++) begin
-      mag1_q[i]    <= data0_q[CoefW*i+CoefW-1] ? CoefW'(-data0_q[CoefW*i+:CoefW]) :
-          data0_q[CoefW*i+:CoefW];
-      square1_q[i] <= SqW'($signed(data0_q[CoefW*i+:CoefW]) * $signed(data0_q[CoefW*i+:CoefW]));
+    if (joint0_q.cb) begin
+      held_cb_q <= held_cb_d;
     end
+    mag1_q      <= mag1_d;
+    neg1_q      <= neg1_d;
+    orth1_q     <= orth1_d;
+    thr1_q      <= thr1_d;
+    neg_only1_q <= neg_only1_d;
 
-    // Sum of squares
-    for (int i = 0; i < 8; i++) begin
-      sum2_q[i] <= {1'b0, square1_q[2*i]} + {1'b0, square1_q[2*i+1]};
+    for (int i = 0; i < TileCoefs; i++) begin
+      case (joint1_q.joint)
+        JointNone:  quot2_q[i] <= CoefW'(mag1_q[i]);
+        JointMode2: quot2_q[i] <= CoefW'(mag1_q[i] >> 1);
+        default:    quot2_q[i] <= div_five(mag1_q[i]);
+      endcase
+      usq2_q[i] <= joint1_q.cr ? orth_square[i] : '0;
+    end
+    neg2_q  <= neg1_q;
+    peak2_q <= tile_peak;
+    hit2_q  <= tile_hit;
+
+    tile3_q <= joint2_q.cr ? coef3 : data2_q;
+    for (int i = 0; i < TileCoefs; i++) begin
+      square3_q[i] <= sat3[i] ? (neg2_q[i] ? SatSquareNeg : SatSquarePos) : coef_square[i][SqW-1:0];
     end
     for (int i = 0; i < 4; i++) begin
-      sum3_q[i] <= {1'b0, sum2_q[2*i]} + {1'b0, sum2_q[2*i+1]};
+      sum4_q[i] <= (SqW + 2)'(square3_q[4*i]) + (SqW + 2)'(square3_q[4*i+1]) +
+          (SqW + 2)'(square3_q[4*i+2]) + (SqW + 2)'(square3_q[4*i+3]);
     end
-    for (int i = 0; i < 2; i++) begin
-      sum4_q[i] <= {1'b0, sum3_q[2*i]} + {1'b0, sum3_q[2*i+1]};
-    end
-    sum5_q <= {1'b0, sum4_q[0]} + {1'b0, sum4_q[1]};
-
-    // Largest magnitude and threshold hit
-    max2_q <= tile_max;
-    hit2_q <= tile_hit;
+    sum5_q  <= SumSqW'(sum4_q[0]) + SumSqW'(sum4_q[1]) + SumSqW'(sum4_q[2]) + SumSqW'(sum4_q[3]);
+    data4_q <= tile3_q;
+    data5_q <= data4_q;
   end
 
-  // The summary takes the short path, a four-level compare tree in one
-  // cycle, so the block report leads the tile write by three cycles.
+  // Squares
   always_comb begin
-    logic [7:0][CoefW-1:0] max_a;
-    logic [3:0][CoefW-1:0] max_b;
-    logic [1:0][CoefW-1:0] max_c;
     for (int i = 0; i < TileCoefs; i++) begin
-      over[i] = (mag1_q[i] >= beat1_q.zero_thr);
+      orth_square[i] = orth1_q[i] * orth1_q[i];
+      coef_square[i] = quot2_q[i] * quot2_q[i];
     end
-    for (int i = 0; i < 8; i++) begin
-      max_a[i] = (mag1_q[2*i] > mag1_q[2*i+1]) ? mag1_q[2*i] : mag1_q[2*i+1];
+  end
+
+  // Stage 3: joint coefficient, rounded and saturated
+  always_comb begin
+    for (int i = 0; i < TileCoefs; i++) begin
+      sat3[i] = joint2_q.cr && quot2_q[i][CoefW-1] && (!neg2_q[i] || (quot2_q[i][CoefW-2:0] != '0));
+      if (sat3[i]) begin
+        coef3[i] = neg2_q[i] ? SatCoefNeg : SatCoefPos;
+      end else begin
+        coef3[i] = neg2_q[i] ? -quot2_q[i] : quot2_q[i];
+      end
     end
-    for (int i = 0; i < 4; i++) begin
-      max_b[i] = (max_a[2*i] > max_a[2*i+1]) ? max_a[2*i] : max_a[2*i+1];
-    end
-    for (int i = 0; i < 2; i++) begin
-      max_c[i] = (max_b[2*i] > max_b[2*i+1]) ? max_b[2*i] : max_b[2*i+1];
-    end
-    tile_max = (max_c[0] > max_c[1]) ? max_c[0] : max_c[1];
-    tile_hit = |over;
   end
 
   // ---------------------------------------------------------------------------
@@ -417,32 +598,55 @@ module dtq_coef_writer
   logic [ CoefW-1:0] max_q;
   logic              any_q;
   logic [CgIdxW-1:0] last_q;
+  logic              sat_q;
+  logic [ OrthW-1:0] orth_q;
   logic [ CoefW-1:0] base_max;
   logic              base_any;
   logic [CgIdxW-1:0] base_last;
+  logic              base_sat;
+  logic [ OrthW-1:0] base_orth;
+  logic [ CoefW-1:0] tile_max;
   logic              store_hit;
   logic [ CoefW-1:0] new_max;
   logic              new_any;
   logic [CgIdxW-1:0] new_last;
+  logic              new_sat;
+  logic [ OrthW-1:0] new_orth;
 
+  // Every total restarts on the first beat of a block, which for a joint
+  // block is a Cb beat and adds nothing
   assign base_max = beat2_q.start ? '0 : max_q;
   assign base_any = beat2_q.start ? 1'b0 : any_q;
   assign base_last = beat2_q.start ? '0 : last_q;
+  assign base_sat = beat2_q.start ? 1'b0 : sat_q;
+  assign base_orth = beat2_q.start ? '0 : orth_q;
+  assign tile_max = quot2_q[peak2_q];
   assign store_hit = beat2_q.store && hit2_q;
   assign new_any = base_any || store_hit;
   assign new_last  = (store_hit && (!base_any || (beat2_q.cg_scan > base_last))) ?
       beat2_q.cg_scan : base_last;
-  assign new_max = (beat2_q.store && (max2_q > base_max)) ? max2_q : base_max;
+  assign new_max = (beat2_q.store && (tile_max > base_max)) ? tile_max : base_max;
+  assign new_sat = base_sat || (|sat3);
+
+  always_comb begin
+    new_orth = base_orth;
+    for (int i = 0; i < TileCoefs; i++) begin
+      new_orth = new_orth + OrthW'(usq2_q[i]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       max_q              <= '0;
       any_q              <= 1'b0;
       last_q             <= '0;
+      sat_q              <= 1'b0;
+      orth_q             <= '0;
       blk_done_valid_o   <= 1'b0;
       blk_done_job_o     <= '0;
       blk_done_len_err_o <= 1'b0;
       blk_done_info_o    <= '0;
+      blk_done_joint_o   <= '0;
       tid_mismatch_o     <= 1'b0;
       len_error_o        <= 1'b0;
     end else begin
@@ -450,15 +654,20 @@ module dtq_coef_writer
         max_q  <= new_max;
         any_q  <= new_any;
         last_q <= new_last;
+        sat_q  <= new_sat;
+        orth_q <= new_orth;
       end
       blk_done_valid_o   <= beat2_q.valid && beat2_q.stop;
       blk_done_job_o     <= beat2_q.job;
       blk_done_len_err_o <= beat2_q.len_err;
       blk_done_info_o    <= '0;
+      blk_done_joint_o   <= '0;
       if (beat2_q.hold) begin
         blk_done_info_o.max_mag <= new_max[CoefW-1] ? MagW'(LevelMax) : new_max[MagW-1:0];
         blk_done_info_o.any_sig <= new_any;
         blk_done_info_o.last_cg <= new_last;
+        blk_done_joint_o.sat    <= new_sat;
+        blk_done_joint_o.orth   <= new_orth;
       end
       tid_mismatch_o <= accept && mismatch;
       len_error_o    <= end_valid && len_err;
@@ -478,23 +687,25 @@ module dtq_coef_writer
     end
   end
 
-  // The last beat of a whole block is the top tile in scan order
-  assign last_tile_valid_o = beat0_q.valid && beat0_q.stop && beat0_q.hold && beat0_q.store;
-  assign last_tile_job_o   = beat0_q.job;
-  assign last_tile_o       = data0_q;
+  // The last beat of a whole block is the top tile in scan order. Both held
+  // tiles leave from stage 4, where the joint tile is first complete, so that
+  // they always belong to the latest whole block.
+  assign last_tile_valid_o = beat3_q.valid && beat3_q.stop && beat3_q.hold && beat3_q.store;
+  assign last_tile_job_o   = beat3_q.job;
+  assign last_tile_o       = tile3_q;
 
-  // The first beat is CG 0, where a forward walk begins. It is kept here
-  // and offered when its block ends whole, one cycle after the top tile.
+  // The first stored tile is CG 0, where a forward walk begins. It is kept
+  // here and offered with the top tile when its block ends whole.
   logic [TileW-1:0] first_tile_q;
 
   always_ff @(posedge clk_i) begin
-    if (beat0_q.valid && beat0_q.start && beat0_q.store) begin
-      first_tile_q <= data0_q;
+    if (joint2_q.first) begin
+      first_tile_q <= joint2_q.cr ? coef3 : data2_q;
     end
   end
 
-  assign first_tile_valid_o = beat1_q.valid && beat1_q.stop && beat1_q.hold && beat1_q.store;
-  assign first_tile_job_o   = beat1_q.job;
+  assign first_tile_valid_o = last_tile_valid_o;
+  assign first_tile_job_o   = beat3_q.job;
   assign first_tile_o       = first_tile_q;
 
   assign written_valid_o    = beat5_q.valid && beat5_q.stop;
@@ -512,10 +723,37 @@ module dtq_coef_writer
   `DTQ_ASSERT(NoReadyInFirstCycle, $rose(alive_q) |-> !$past(coef_tready_o))
   `DTQ_ASSERT_KNOWN(ReadyKnown, coef_tready_o)
   `DTQ_ASSERT_KNOWN(DoneKnown, blk_done_valid_o)
+  `DTQ_ASSERT(CbBeatNotStored, joint0_q.cb |-> !beat0_q.store)
+  `DTQ_ASSERT(JointBlockEven, end_valid && head_joint && !dropping && !len_err |-> index[0])
+  `DTQ_ASSERT(JointTileHasMode, joint1_q.cr |-> joint1_q.joint != JointNone)
+
+`ifndef SYNTHESIS
+  // A Cr beat pairs with the Cb beat of its own tile. The Cb terms are
+  // overwritten by the first beat of every joint block, so nothing of an
+  // earlier block can pair.
+  logic held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+    end else if (beat0_q.valid && beat0_q.stop) begin
+      held_q <= 1'b0;
+    end else if (joint0_q.cb) begin
+      held_q <= 1'b1;
+    end else if (joint0_q.cr) begin
+      held_q <= 1'b0;
+    end
+  end
+
+  `DTQ_ASSERT(CrBeatHasCb, joint0_q.cr |-> held_q)
+`endif
+
   `DTQ_COVER(TidMismatch, accept && mismatch)
   `DTQ_COVER(CloseByStart, close_end)
   `DTQ_COVER(ShortBlock, beat_end && coef_tlast_i && !last_beat && !dropping)
   `DTQ_COVER(LongBlock, beat_end && !coef_tlast_i)
   `DTQ_COVER(CancelInBlock, in_block && cancel_head && !head.drop)
+  `DTQ_COVER(JointEndOnCb, end_valid && head_joint && !dropping && cb_beat && accept)
+  `DTQ_COVER(JointSaturated, joint2_q.cr && (|sat3))
 
 endmodule
