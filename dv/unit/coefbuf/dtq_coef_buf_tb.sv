@@ -15,32 +15,33 @@ module dtq_coef_buf_tb;
 
   always #5 clk = ~clk;
 
-  logic                             coef_tvalid = 1'b0;
-  logic                             coef_tready;
-  logic          [       AxisW-1:0] coef_tdata = '0;
-  logic          [        TagW-1:0] coef_tid = '0;
-  logic                             coef_tlast = 1'b0;
-  logic                             coef_tuser = 1'b0;
-  logic                             blk_job_valid = 1'b0;
-  dtq_blk_job_t                     blk_job = '0;
-  logic                             blk_start_valid;
-  logic          [      JobIdW-1:0] blk_start_job;
-  logic                             blk_done_valid;
-  logic          [      JobIdW-1:0] blk_done_job;
-  logic                             blk_done_len_err;
-  dtq_blk_info_t                    blk_done_info;
-  logic                             pages_freed_valid;
-  logic          [  PageCountW-1:0] pages_freed_count;
-  logic                             cancel_free_valid = 1'b0;
-  logic          [      JobIdW-1:0] cancel_free_job = '0;
-  logic          [    NumLanes-1:0] rd_req_valid = '0;
-  logic          [    NumLanes-1:0] rd_req_ready;
-  dtq_rd_req_t   [    NumLanes-1:0] rd_req = '0;
-  logic          [NumLaneSlots-1:0] tile_valid;
-  logic          [NumLaneSlots-1:0] tile_ready = '0;
-  dtq_tile_t     [NumLaneSlots-1:0] tile;
-  logic                             tid_mismatch;
-  logic                             len_error;
+  logic                              coef_tvalid = 1'b0;
+  logic                              coef_tready;
+  logic           [       AxisW-1:0] coef_tdata = '0;
+  logic           [        TagW-1:0] coef_tid = '0;
+  logic                              coef_tlast = 1'b0;
+  logic                              coef_tuser = 1'b0;
+  logic                              blk_job_valid = 1'b0;
+  dtq_blk_job_t                      blk_job = '0;
+  logic                              blk_start_valid;
+  logic           [      JobIdW-1:0] blk_start_job;
+  logic                              blk_done_valid;
+  logic           [      JobIdW-1:0] blk_done_job;
+  logic                              blk_done_len_err;
+  dtq_blk_info_t                     blk_done_info;
+  dtq_blk_joint_t                    blk_done_joint;
+  logic                              pages_freed_valid;
+  logic           [  PageCountW-1:0] pages_freed_count;
+  logic                              cancel_free_valid = 1'b0;
+  logic           [      JobIdW-1:0] cancel_free_job = '0;
+  logic           [    NumLanes-1:0] rd_req_valid = '0;
+  logic           [    NumLanes-1:0] rd_req_ready;
+  dtq_rd_req_t    [    NumLanes-1:0] rd_req = '0;
+  logic           [NumLaneSlots-1:0] tile_valid;
+  logic           [NumLaneSlots-1:0] tile_ready = '0;
+  dtq_tile_t      [NumLaneSlots-1:0] tile;
+  logic                              tid_mismatch;
+  logic                              len_error;
 
   dtq_coef_buf u_dut (
       .clk_i              (clk),
@@ -59,6 +60,7 @@ module dtq_coef_buf_tb;
       .blk_done_job_o     (blk_done_job),
       .blk_done_len_err_o (blk_done_len_err),
       .blk_done_info_o    (blk_done_info),
+      .blk_done_joint_o   (blk_done_joint),
       .pages_freed_valid_o(pages_freed_valid),
       .pages_freed_count_o(pages_freed_count),
       .cancel_free_valid_i(cancel_free_valid),
@@ -92,6 +94,42 @@ module dtq_coef_buf_tb;
   always @(posedge clk) cycle <= cycle + 1;
 
   // ---------------------------------------------------------------------------
+  // Joint coefficient reference
+  // ---------------------------------------------------------------------------
+  // One position of a joint block: the rounded joint coefficient, its value
+  // saturated to 16 bits, and the orthogonal numerator
+  function automatic void joint_ref(input int mode, input bit csign, input int a, input int b,
+                                    output int c, output int stored, output longint usq);
+    longint t;
+    longint u;
+    longint k;
+    longint mag;
+    int     s;
+    s = csign ? -1 : 1;
+    case (mode)
+      1: begin
+        t = 4 * a + 2 * s * b;
+        u = a - 2 * s * b;
+        k = 5;
+      end
+      2: begin
+        t = a + s * b;
+        u = a - s * b;
+        k = 2;
+      end
+      default: begin
+        t = 4 * b + 2 * s * a;
+        u = b - 2 * s * a;
+        k = 5;
+      end
+    endcase
+    mag    = ((t < 0 ? -t : t) + k / 2) / k;
+    c      = int'((t < 0) ? -mag : mag);
+    stored = (c > 32767) ? 32767 : (c < -32768) ? -32768 : c;
+    usq    = u * u;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Job model
   // ---------------------------------------------------------------------------
   class job_c;
@@ -106,13 +144,21 @@ module dtq_coef_buf_tb;
     bit                 bank;
     int                 n;
     int                 need;
-    logic signed [15:0] coef       [64] [16];
-    int                 scan_of    [64];
-    int                 raster_of  [64];
+    logic signed [15:0] coef          [64] [16];
+    int                 scan_of       [64];
+    int                 raster_of     [64];
     int                 max_mag;
     bit                 any_sig;
     int                 last_cg;
-    longint             sumsq      [64];
+    longint             sumsq         [64];
+    int                 joint;
+    bit                 csign;
+    logic signed [15:0] cb            [64] [16];
+    logic signed [15:0] cr            [64] [16];
+    bit                 sat;
+    longint             orth;
+    int                 beats;
+    int                 rounding_hits;
 
     function new(int id, int tag, int lw, int lh, bit ts, int mode);
       int w;
@@ -173,6 +219,16 @@ module dtq_coef_buf_tb;
           coef[r][$urandom_range(0, 15)] = $urandom_range(0, 1) ? 16'(thr) : -16'(thr);
         end
       end
+      joint = 0;
+      csign = 1'b0;
+      sat   = 1'b0;
+      orth  = 0;
+      beats = n;
+      summarize();
+    endfunction
+
+    // Block summary of the stored tiles
+    function void summarize();
       max_mag = 0;
       any_sig = 1'b0;
       last_cg = 0;
@@ -192,6 +248,117 @@ module dtq_coef_buf_tb;
       if (max_mag > 32767) max_mag = 32767;
     endfunction
 
+    // Makes the job joint: Cb and Cr tiles by pattern, and the stored tiles,
+    // flag and orthogonal total from the reference
+    //   0: any value, extremes often
+    //   1: values of a few thresholds
+    //   2: rounding cases (odd sums in mode 2, x.4 and x.6 in modes 1 and 3)
+    //   3: full-scale Cb and Cr, of equal signs when CSign is +1 and of
+    //      opposite signs when it is -1
+    //   4: Cb and Cr that give the largest orthogonal numerator
+    function void make_joint(input int mode, input bit sign, input int pattern);
+      joint         = mode;
+      csign         = sign;
+      beats         = 2 * n;
+      rounding_hits = 0;
+      for (int r = 0; r < n; r++) begin
+        for (int i = 0; i < 16; i++) begin
+          int a;
+          int b;
+          case (pattern)
+            0: begin
+              a = pick_full();
+              b = pick_full();
+            end
+            1: begin
+              a = $urandom_range(0, 6 * thr) - 3 * thr;
+              b = $urandom_range(0, 6 * thr) - 3 * thr;
+            end
+            2: begin
+              a = $urandom_range(0, 4000) - 2000;
+              b = $urandom_range(0, 4000) - 2000;
+              if ($urandom_range(0, 3) == 0) begin
+                a = a * 16;
+                b = b * 16;
+              end
+              for (int guard = 0; guard < 8 && !rounding_case(a, b); guard++) b++;
+              if (rounding_case(a, b)) rounding_hits++;
+            end
+            3: begin
+              a = (r + i) % 2 == 0 ? 32767 : -32768;
+              b = a;
+              if (sign) b = -b - ((a < 0) ? 1 : 0);
+            end
+            default: begin
+              a = -32768;
+              b = -32768;
+              if (!sign) begin
+                a = (mode == 3) ? -32768 : 32767;
+                b = (mode == 3) ? 32767 : -32768;
+              end
+            end
+          endcase
+          cb[r][i] = 16'(a);
+          cr[r][i] = 16'(b);
+        end
+      end
+      derive();
+    endfunction
+
+    // Stored tiles, flag and orthogonal total of the Cb and Cr tiles
+    function void derive();
+      sat  = 1'b0;
+      orth = 0;
+      for (int r = 0; r < n; r++) begin
+        for (int i = 0; i < 16; i++) begin
+          int     c;
+          int     stored;
+          longint usq;
+          joint_ref(joint, csign, int'(cb[r][i]), int'(cr[r][i]), c, stored, usq);
+          coef[r][i] = 16'(stored);
+          if (stored != c) sat = 1'b1;
+          orth += usq;
+        end
+      end
+      summarize();
+    endfunction
+
+    function int pick_full();
+      case ($urandom_range(
+          0, 9
+      ))
+        0:       return -32768;
+        1:       return 32767;
+        default: return int'($signed(16'($urandom)));
+      endcase
+    endfunction
+
+    // Odd sum in mode 2, and in modes 1 and 3 a t whose fifth ends in .4
+    // or .6
+    function bit rounding_case(input int a, input int b);
+      int t;
+      int s;
+      s = csign ? -1 : 1;
+      case (joint)
+        2:       t = a + s * b;
+        1:       t = 4 * a + 2 * s * b;
+        default: t = 4 * b + 2 * s * a;
+      endcase
+      if (t < 0) t = -t;
+      if (joint == 2) return t % 2 == 1;
+      return (t % 5 == 2) || (t % 5 == 3);
+    endfunction
+
+    // Beat k of the input block
+    function logic [255:0] in_beat(int k);
+      logic [255:0] b;
+      int           r;
+      if (joint == 0) return beat(k % n);
+      r = (k / 2) % n;
+      for (int i = 0; i < 16; i++) b[16*i+:16] = (k % 2 == 0) ? cb[r][i] : cr[r][i];
+      return b;
+    endfunction
+
     function logic [255:0] beat(int r);
       logic [255:0] b;
       for (int i = 0; i < 16; i++) b[16*i+:16] = coef[r][i];
@@ -206,6 +373,8 @@ module dtq_coef_buf_tb;
       b.cgs_w    = 4'(1 << lw);
       b.cgs_h    = 4'(1 << lh);
       b.zero_thr = 16'(thr);
+      b.joint    = dtq_joint_e'(joint);
+      b.csign    = csign;
       b.drop     = drop;
       return b;
     endfunction
@@ -233,19 +402,20 @@ module dtq_coef_buf_tb;
   // ---------------------------------------------------------------------------
   // Monitors
   // ---------------------------------------------------------------------------
-  int            credits = NumPages;
-  int            mismatches = 0;
-  int            len_errors = 0;
-  int            done_count = 0;
-  int            start_count = 0;
-  int            cut_count = 0;
-  bit            started            [NumJobs];
-  longint        last_beat_cycle;
-  longint        report_cycle;
-  bit            done_seen          [NumJobs];
-  bit            done_err           [NumJobs];
-  dtq_blk_info_t done_info          [NumJobs];
-  bit            rst_seen = 1'b1;
+  int             credits = NumPages;
+  int             mismatches = 0;
+  int             len_errors = 0;
+  int             done_count = 0;
+  int             start_count = 0;
+  int             cut_count = 0;
+  bit             started            [NumJobs];
+  longint         last_beat_cycle;
+  longint         report_cycle;
+  bit             done_seen          [NumJobs];
+  bit             done_err           [NumJobs];
+  dtq_blk_info_t  done_info          [NumJobs];
+  dtq_blk_joint_t done_joint         [NumJobs];
+  bit             rst_seen = 1'b1;
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -265,9 +435,10 @@ module dtq_coef_buf_tb;
         started[blk_done_job] = 1'b0;
         report_cycle          = cycle;
         done_count++;
-        done_seen[blk_done_job] = 1'b1;
-        done_err[blk_done_job]  = blk_done_len_err;
-        done_info[blk_done_job] = blk_done_info;
+        done_seen[blk_done_job]  = 1'b1;
+        done_err[blk_done_job]   = blk_done_len_err;
+        done_info[blk_done_job]  = blk_done_info;
+        done_joint[blk_done_job] = blk_done_joint;
       end
     end
   end
@@ -314,7 +485,7 @@ module dtq_coef_buf_tb;
   // Sends beats 0..beats-1, TLAST on beat last_at (-1 for none)
   task automatic send_block(input job_c j, input int tid, input int beats, input int last_at);
     for (int k = 0; k < beats; k++) begin
-      send_beat(j.beat(k % j.n), tid, k == last_at, k == 0);
+      send_beat(j.in_beat(k % j.beats), tid, k == last_at, k == 0);
     end
   endtask
 
@@ -348,7 +519,7 @@ module dtq_coef_buf_tb;
         announce(second);
       end
       begin
-        send_block(first, first.tag, first.n, first.n - 1);
+        send_block(first, first.tag, first.beats, first.beats - 1);
         send_block(second, second.tag, second_beats, second_beats - 1);
       end
     join
@@ -386,6 +557,10 @@ module dtq_coef_buf_tb;
     check(done_info[j.id].any_sig == j.any_sig, {name, ": any_sig"});
     check(done_info[j.id].last_cg == 6'(j.last_cg), $sformatf(
           "%s: last_cg %0d expected %0d", name, done_info[j.id].last_cg, j.last_cg));
+    check(done_joint[j.id].sat == j.sat, $sformatf(
+          "%s: sat %0d expected %0d", name, done_joint[j.id].sat, j.sat));
+    check(done_joint[j.id].orth == OrthW'(j.orth), $sformatf(
+          "%s: orth %0d expected %0d", name, done_joint[j.id].orth, j.orth));
   endtask
 
   bit     abort_reads = 1'b0;
@@ -488,7 +663,7 @@ module dtq_coef_buf_tb;
   task automatic run_job(input job_c j, input int lane, input int slot, input string name);
     fork
       announce(j);
-      send_block(j, j.tag, j.n, j.n - 1);
+      send_block(j, j.tag, j.beats, j.beats - 1);
     join
     check_done(j, name);
     read_job(j, lane, slot, name);
@@ -1226,6 +1401,398 @@ module dtq_coef_buf_tb;
     ready_pct = 70;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Joint blocks
+  // ---------------------------------------------------------------------------
+  function automatic job_c new_joint(input int lw, input int lh, input bit ts, input int mode,
+                                     input bit sign, input int pattern);
+    job_c j;
+    j = new_job(lw, lh, ts, 0);
+    j.make_joint(mode, sign, pattern);
+    return j;
+  endfunction
+
+  // The writer's division function, called for every value a joint
+  // magnitude can take
+  task automatic test_div_five();
+    int wrong;
+    int first_wrong;
+    wrong       = 0;
+    first_wrong = -1;
+    for (int x = 0; x <= 196610; x++) begin
+      if (u_dut.u_writer.div_five(18'(x)) != 16'(x / 5)) begin
+        if (wrong == 0) first_wrong = x;
+        wrong++;
+      end
+    end
+    check(wrong == 0, $sformatf(
+          "division by 5 over 0..196610: %0d wrong, first at %0d", wrong, first_wrong));
+  endtask
+
+  // The reference against values worked by hand
+  typedef struct {
+    int     mode;
+    bit     sign;
+    int     a;
+    int     b;
+    int     stored;
+    bit     sat;
+    longint usq;
+  } joint_case_t;
+
+  task automatic test_joint_reference();
+    joint_case_t cases[$];
+    cases = '{
+        '{2, 1'b0, 1, 0, 1, 1'b0, 1},
+        '{2, 1'b0, -1, 0, -1, 1'b0, 1},
+        '{2, 1'b1, 2, 5, -2, 1'b0, 49},
+        '{2, 1'b1, 32767, -32768, 32767, 1'b1, 1},
+        '{2, 1'b0, -32768, -32768, -32768, 1'b0, 0},
+        '{1, 1'b0, 0, 1, 0, 1'b0, 4},
+        '{1, 1'b0, 2, 0, 2, 1'b0, 4},
+        '{1, 1'b0, 3, 0, 2, 1'b0, 9},
+        '{1, 1'b1, -3, 0, -2, 1'b0, 9},
+        '{1, 1'b1, 1, 1, 0, 1'b0, 9},
+        '{1, 1'b0, 30000, 30000, 32767, 1'b1, 900000000},
+        '{1, 1'b0, 32767, 32767, 32767, 1'b1, 1073676289},
+        '{3, 1'b0, 0, 2, 2, 1'b0, 4},
+        '{3, 1'b1, 1, 1, 0, 1'b0, 9},
+        '{3, 1'b0, -32768, -32768, -32768, 1'b1, 1073741824},
+        '{3, 1'b1, 7, -3, -5, 1'b0, 121}
+    };
+    foreach (cases[k]) begin
+      int     c;
+      int     stored;
+      longint usq;
+      joint_ref(cases[k].mode, cases[k].sign, cases[k].a, cases[k].b, c, stored, usq);
+      check((stored == cases[k].stored) && ((stored != c) == cases[k].sat) && (usq == cases[k].usq),
+            $sformatf(
+            "joint reference mode %0d sign %0d a %0d b %0d: c' %0d sat %0d u^2 %0d",
+            cases[k].mode,
+            cases[k].sign,
+            cases[k].a,
+            cases[k].b,
+            stored,
+            stored != c,
+            usq
+            ));
+    end
+  endtask
+
+  // Every mode and sign on random, sparse and rounding data, read back
+  task automatic test_joint_modes();
+    int sizes [6][2] = '{'{0, 0}, '{1, 1}, '{3, 3}, '{2, 1}, '{1, 3}, '{2, 2}};
+    int count;
+    count = 0;
+    for (int mode = 1; mode <= 3; mode++) begin
+      for (int sign = 0; sign < 2; sign++) begin
+        for (int pattern = 0; pattern < 3; pattern++) begin
+          job_c j;
+          int   size;
+          size = (count + pattern) % 6;
+          j = new_joint(sizes[size][0], sizes[size][1], (count % 5) == 4, mode, 1'(sign), pattern);
+          if (pattern == 2) begin
+            check(j.rounding_hits == 16 * j.n, $sformatf(
+                  "mode %0d sign %0d: %0d of %0d positions are rounding cases",
+                  mode,
+                  sign,
+                  j.rounding_hits,
+                  16 * j.n
+                  ));
+          end
+          run_job(j, count % NumLanes, count % 2, $sformatf(
+                  "joint mode %0d sign %0d pattern %0d", mode, sign, pattern));
+          count++;
+        end
+      end
+    end
+  endtask
+
+  // Saturation: full-scale Cb and Cr in modes 1 and 3, the one saturating
+  // mode 2 sum, and the largest orthogonal totals
+  task automatic test_joint_extremes();
+    for (int mode = 1; mode <= 3; mode += 2) begin
+      for (int sign = 0; sign < 2; sign++) begin
+        job_c j;
+        j = new_joint(1, 1, 1'b0, mode, 1'(sign), 3);
+        check(j.sat, "full scale: reference sets the flag");
+        run_job(j, mode, sign, $sformatf("full scale mode %0d sign %0d", mode, sign));
+      end
+    end
+
+    // One position of a sparse mode 2 block saturates
+    for (int sign = 0; sign < 2; sign++) begin
+      job_c j;
+      j          = new_joint(1, 0, 1'b0, 2, 1'(sign), 1);
+      j.cb[1][7] = 16'sd32767;
+      j.cr[1][7] = sign ? -16'sd32768 : 16'sd32767;
+      j.derive();
+      check(j.sat == sign, $sformatf("mode 2 sign %0d: reference flag %0d", sign, j.sat));
+      run_job(j, 4, sign, $sformatf("mode 2 sum at full scale, sign %0d", sign));
+    end
+
+    // A 32x32 block at the largest orthogonal numerator in every position
+    for (int mode = 1; mode <= 3; mode++) begin
+      for (int sign = 0; sign < 2; sign++) begin
+        job_c   j;
+        longint largest;
+        j = new_joint(3, 3, 1'b0, mode, 1'(sign), 4);
+        if (mode == 2) largest = sign ? 65536 : 65535;
+        else largest = sign ? 98304 : 98303;
+        check(j.orth == 1024 * largest * largest, $sformatf(
+              "orth at its largest, mode %0d sign %0d: reference %0d", mode, sign, j.orth));
+        run_job(j, 5, sign, $sformatf("orth at its largest, mode %0d sign %0d", mode, sign));
+      end
+    end
+  endtask
+
+  // Checks a block that ended with a length error
+  task automatic check_len_error(input job_c j, input int errors_before, input string name);
+    bit seen;
+    wait_done(j, seen);
+    settle(10);
+    check(seen && done_err[j.id] && (done_info[j.id] == '0) && (done_joint[j.id] == '0), {
+          name, ": length error, empty report"});
+    check(len_errors == errors_before + 1, {name, ": one pulse"});
+  endtask
+
+  // Framing faults of joint blocks, each followed by a good joint block
+  task automatic test_joint_framing();
+    job_c bad;
+    job_c good;
+    int   errors_before;
+    int   credit_before;
+
+    // TLAST on a Cb beat
+    credit_before = credits;
+    errors_before = len_errors;
+    bad           = new_joint(1, 1, 1'b0, 1, 1'b0, 0);
+    fork
+      announce(bad);
+      send_block(bad, bad.tag, 5, 4);
+    join
+    check_len_error(bad, errors_before, "TLAST on a Cb beat");
+    check(credits == credit_before, "TLAST on a Cb beat: credits returned");
+    good = new_joint(1, 1, 1'b0, 1, 1'b0, 3);
+    run_job(good, 0, 0, "after TLAST on a Cb beat");
+
+    // TLAST on a Cr beat before the last
+    errors_before = len_errors;
+    bad           = new_joint(2, 2, 1'b0, 3, 1'b1, 0);
+    fork
+      announce(bad);
+      send_block(bad, bad.tag, 6, 5);
+    join
+    check_len_error(bad, errors_before, "TLAST on an early Cr beat");
+    good = new_joint(2, 2, 1'b0, 3, 1'b1, 0);
+    run_job(good, 1, 1, "after TLAST on an early Cr beat");
+
+    // No TLAST on the last Cr beat
+    errors_before = len_errors;
+    bad           = new_joint(0, 1, 1'b0, 2, 1'b1, 0);
+    fork
+      announce(bad);
+      send_block(bad, bad.tag, bad.beats + 2, bad.beats + 1);
+    join
+    check_len_error(bad, errors_before, "joint block past its last Cr beat");
+    good = new_joint(0, 1, 1'b0, 2, 1'b1, 0);
+    run_job(good, 2, 0, "after a long joint block");
+
+    // A TUSER beat after a Cb beat closes the block
+    errors_before = len_errors;
+    bad           = new_joint(2, 1, 1'b0, 1, 1'b1, 0);
+    good          = new_joint(2, 1, 1'b0, 1, 1'b1, 0);
+    fork
+      begin
+        announce(bad);
+        announce(good);
+      end
+      begin
+        send_block(bad, bad.tag, 3, -1);
+        send_block(good, good.tag, good.beats, good.beats - 1);
+      end
+    join
+    check_len_error(bad, errors_before, "TUSER after a Cb beat");
+    check_done(good, "after TUSER after a Cb beat");
+    read_job(good, 3, 1, "after TUSER after a Cb beat");
+
+    // A wrong TID on the first beat
+    begin
+      int mismatch_before;
+      mismatch_before = mismatches;
+      good            = new_joint(2, 2, 1'b0, 3, 1'b0, 0);
+      fork
+        announce(good);
+        begin
+          send_block(good, (good.tag + 33) % 256, good.beats, good.beats - 1);
+          send_block(good, good.tag, good.beats, good.beats - 1);
+        end
+      join
+      settle(10);
+      check(mismatches == mismatch_before + 1, "joint wrong TID: one pulse");
+      check_done(good, "joint after a wrong TID");
+      read_job(good, 4, 0, "joint after a wrong TID");
+    end
+    settle(20);
+    check(credits == NumPages, "joint framing: every credit returned");
+  endtask
+
+  task automatic test_joint_reset_mid_block();
+    job_c j;
+    job_c k;
+    int   done_before;
+    j = new_joint(3, 3, 1'b0, 1, 1'b1, 0);
+    fork
+      announce(j);
+      send_block(j, j.tag, j.beats, j.beats - 1);
+      begin
+        settle(41);
+        do_reset();
+        done_before = done_count;
+      end
+    join
+    next_id = 0;
+    k       = new_joint(2, 2, 1'b0, 1, 1'b1, 3);
+    run_job(k, 1, 0, "joint after reset in mid-block");
+    check(done_count == done_before + 1, "joint reset in mid-block: old tail not taken as a block");
+  endtask
+
+  // Dropped joint jobs: by the queue, and by a cancel in mid-block
+  task automatic test_joint_drop();
+    job_c j;
+    bit   seen;
+    int   credit_before;
+    credit_before = credits;
+    j             = new_joint(3, 2, 1'b0, 2, 1'b0, 0);
+    j.drop        = 1'b1;
+    fork
+      announce(j);
+      send_block(j, j.tag, 7, 6);
+    join
+    wait_done(j, seen);
+    settle(5);
+    check(seen && !done_err[j.id] && (done_info[j.id] == '0) && (done_joint[j.id] == '0),
+          "joint drop job consumed, empty report");
+    check(credits == credit_before, "joint drop job: no credits");
+
+    j = new_joint(3, 3, 1'b0, 3, 1'b0, 0);
+    fork
+      announce(j);
+      send_block(j, j.tag, j.beats, j.beats - 1);
+      begin
+        settle(50);
+        cancel(j.id);
+      end
+    join
+    wait_done(j, seen);
+    settle(5);
+    check(seen && !done_err[j.id] && (done_info[j.id] == '0) && (done_joint[j.id] == '0),
+          "joint cancel in block: dropped");
+    check(credits == credit_before, "joint cancel in block: credits returned");
+
+    j = new_joint(2, 2, 1'b0, 1, 1'b1, 3);
+    run_job(j, 3, 1, "after dropped joint jobs");
+  endtask
+
+  // Joint and ordinary blocks back to back at one beat per cycle
+  task automatic test_joint_back_to_back();
+    job_c jobs[6];
+    gap_pct = 0;
+    jobs[0] = new_joint(3, 3, 1'b0, 1, 1'b0, 0);
+    jobs[1] = new_job(0, 0, 1'b0, 0);
+    jobs[2] = new_joint(0, 0, 1'b0, 2, 1'b1, 0);
+    jobs[3] = new_joint(2, 3, 1'b1, 3, 1'b1, 2);
+    jobs[4] = new_job(2, 2, 1'b0, 1);
+    jobs[5] = new_joint(1, 2, 1'b0, 2, 1'b0, 3);
+    for (int k = 0; k < 6; k++) announce(jobs[k]);
+    stall_count = 0;
+    counting    = 1'b1;
+    for (int k = 0; k < 6; k++) send_block(jobs[k], jobs[k].tag, jobs[k].beats, jobs[k].beats - 1);
+    counting = 1'b0;
+    check(stall_count == 0, $sformatf(
+          "joint and ordinary back to back: one beat per cycle (%0d stalls)", stall_count));
+    for (int k = 0; k < 6; k++) begin
+      check_done(jobs[k], $sformatf("back to back %0d", k));
+      read_job(jobs[k], k, k % 2, $sformatf("back to back %0d", k));
+    end
+    gap_pct = 20;
+  endtask
+
+  // A dense joint block read from its report, reverse from the top copy and
+  // forward from the first copy
+  int top_copies = 0;
+
+  for (genvar l = 0; l < NumLanes; l++) begin : g_top_copy
+    for (genvar s = 0; s < NumSlots; s++) begin : g_slot
+      always @(negedge clk) begin
+        if (rst_n && u_dut.g_reader[l].u_reader.g_slot[s].u_walker.start_top_tile) begin
+          top_copies++;
+        end
+      end
+    end
+  end
+
+  task automatic test_joint_report_to_tile();
+    gap_pct   = 0;
+    ready_pct = 100;
+    for (int k = 0; k < 4; k++) begin
+      job_c   j;
+      longint beat_end;
+      int     copies_before;
+      int     first_before;
+      j = new_joint((k < 2) ? 3 : 1, (k < 2) ? 3 : 0, k[0], 1 + k % 3, k[1], 0);
+      fork
+        announce(j);
+        send_block(j, j.tag, j.beats, j.beats - 1);
+      join
+      beat_end = last_beat_cycle;
+      check_done(j, "joint report to tile");
+      check(j.last_cg == j.n - 1, "joint report to tile: block is dense");
+      check(report_cycle - beat_end == ReportLatency, $sformatf(
+            "joint report %0d cycles after the last Cr beat, expected %0d",
+            report_cycle - beat_end,
+            ReportLatency
+            ));
+      copies_before = top_copies;
+      first_before  = first_copies;
+      read_job(j, 2 + k % 3, k % 2, "joint report to tile");
+      check(read_first_cycle - beat_end <= CopyLatency, $sformatf(
+            "joint first tile %0d cycles after the last Cr beat, at most %0d expected",
+            read_first_cycle - beat_end,
+            CopyLatency
+            ));
+      if (j.ts) begin
+        check(first_copies == first_before + 1, "joint forward read: first tile from the copy");
+      end else begin
+        check(top_copies == copies_before + 1, "joint reverse read: top tile from the copy");
+      end
+      $display(
+          "NOTE: joint %0dx%0d mode %0d: report %0d, first tile %0d cycles after the last beat",
+          4 << j.lw, 4 << j.lh, j.joint, report_cycle - beat_end, read_first_cycle - beat_end);
+      settle(10);
+    end
+
+    // An ordinary one-tile block right behind takes the copies
+    begin
+      job_c j;
+      job_c single;
+      int   copies_before;
+      j      = new_joint(2, 2, 1'b0, 3, 1'b0, 0);
+      single = new_job(0, 0, 1'b0, 0);
+      send_two(j, single, single.n);
+      check_done(j, "joint copy displaced");
+      check_done(single, "joint copy displaced");
+      copies_before = top_copies;
+      read_job(j, 0, 0, "joint copy displaced");
+      check(top_copies == copies_before, "joint copy displaced: top read from the SRAM");
+      read_job(single, 0, 1, "one-tile block behind a joint block");
+      check(top_copies == copies_before + 1, "one-tile block behind a joint block: copy taken");
+    end
+    settle(10);
+    gap_pct   = 20;
+    ready_pct = 70;
+  endtask
+
   task automatic test_both_slots();
     job_c a;
     job_c b;
@@ -1272,9 +1839,18 @@ module dtq_coef_buf_tb;
     test_write_during_reads();
     test_report_to_tile();
     test_first_tile_copy();
+    test_div_five();
+    test_joint_reference();
+    test_joint_modes();
+    test_joint_extremes();
+    test_joint_framing();
+    test_joint_drop();
+    test_joint_back_to_back();
+    test_joint_report_to_tile();
     settle(20);
     check(credits == NumPages, "every credit returned before reset");
     test_reset_mid_block();
+    test_joint_reset_mid_block();
     test_reset_in_reads();
     gap_pct = 0;
     test_page_reuse();
