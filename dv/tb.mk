@@ -9,7 +9,7 @@ TB_TIMEOUT  ?= 300
 TB_JOBS     ?= $(shell nproc)
 TB_CASES    := dv/tests/cases/table_image_b10.hex dv/tests/cases/table_image_b8.hex \
                dv/tests/cases/table_image_b10_lists.hex
-TB_SV       := dv/tb/dtq_tb_if.sv dv/tb/dtq_tb_pkg.sv dv/tb/dtq_tb_top.sv
+TB_SV       := dv/tb/dtq_tb_if.sv dv/tb/dtq_tb_pkg.sv dv/tb/dtq_tb_top.sv dv/tb/dtq_tb_joint.svh
 TB_MODEL_C  := $(filter-out dv/model/test_%.c,$(wildcard dv/model/*.c))
 TB_MODEL_O  := $(patsubst dv/model/%.c,$(TB_BUILD)/model/%.o,$(TB_MODEL_C))
 TB_VLTSTD   := $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
@@ -47,7 +47,7 @@ $(TB_BUILD)/model/%.o: dv/model/%.c $(wildcard dv/model/*.h)
 $(TB_BIN): $(TB_SV) $(TB_MODEL_O) $(TB_RTL) rtl/dtq_top.f
 	mkdir -p $(TB_BUILD)
 	rm -f $(TB_BIN)
-	verilator $(TB_VFLAGS) $(TB_SV) $(abspath $(TB_MODEL_O)) > $(TB_BUILD)/build.log 2>&1 || \
+	verilator $(TB_VFLAGS) $(filter %.sv,$(TB_SV)) $(abspath $(TB_MODEL_O)) > $(TB_BUILD)/build.log 2>&1 || \
 	  (tail -40 $(TB_BUILD)/build.log; exit 1)
 
 tb-build: $(TB_BIN) $(TB_CASES)

@@ -3358,6 +3358,11 @@ module dtq_tb_top;
   endtask
 
   // ===========================================================================
+  // Joint Cb-Cr tests
+  // ===========================================================================
+  `include "dtq_tb_joint.svh"
+
+  // ===========================================================================
   // Test selection
   // ===========================================================================
   function automatic bit has_scalar_variant(string name);
@@ -3448,7 +3453,11 @@ module dtq_tb_top;
       "dispatch_report_offer":    test_dispatch_report_offer();
       "soak_random":              test_soak_random();
       "cancel_traceback_sweep":   test_cancel_traceback_sweep();
-      default:                    dtq_tb_log::error($sformatf("unknown test %s", name));
+      default: begin
+        bit found;
+        run_joint_test(name, found);
+        if (!found) dtq_tb_log::error($sformatf("unknown test %s", name));
+      end
     endcase
   endtask
 
