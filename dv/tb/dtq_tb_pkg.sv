@@ -19,16 +19,20 @@ package dtq_tb_pkg;
 
   localparam int MetricWords = 8;
   localparam int ImageHeaderBeats = 167;
+  localparam int ChromaBeats = 10;
+  localparam int JointChromaBeats = 15;
   localparam int RateRowBeats = (RateRowW + 127) / 128;
   localparam int MaxCoefs = 1024;
 
   // The model sizes an image by its array, so every image has the 16 rows of a bank
   localparam int ImageRateRows = 16;
   localparam int ImageWords = 4 * (ImageHeaderBeats + ImageRateRows * RateRowBeats);
+  localparam int JointImageWords = ImageWords + 4 * (JointChromaBeats - ChromaBeats);
 
   // Fixed-size arrays, because Verilator passes only these to DPI open arrays
   typedef shortint dtq_tb_block_t[MaxCoefs];
   typedef int unsigned dtq_tb_image_t[ImageWords];
+  typedef int unsigned dtq_tb_joint_image_t[JointImageWords];
 
   // Register offsets
   localparam logic [ApbAddrW-1:0] RegId = 12'h000;
@@ -137,14 +141,16 @@ package dtq_tb_pkg;
   // ===========================================================================
   class dtq_tb_tables;
     int           set_id;
-    int unsigned  words      [];
+    int unsigned  words       [];
     int           bit_depth;
     int           cb_offset;
     int           cr_offset;
     int           ts_min_qp;
-    int           chroma_qp  [2 ] [76];
-    byte unsigned weights    [28] [64];
-    byte unsigned dc_value   [28];
+    int           cbcr_offset;
+    bit           joint;
+    int           chroma_qp   [3 ] [76];
+    byte unsigned weights     [28] [64];
+    byte unsigned dc_value    [28];
     bit           flat_lists;
     string        path;
 
@@ -157,25 +163,32 @@ package dtq_tb_pkg;
       return byte'(w >> (8 * (offset % 4)));
     endfunction
 
-    // Read the fields the decoder-side checker needs
+    // Read the fields the decoder-side checker needs. The CbCr table follows
+    // the Cr table, and every later section moves by the extra chroma beats.
     function bit parse();
+      int moved;
       if (words.size() < ImageHeaderBeats * 4) return 0;
       if (word(0, 0) != 32'h5451_5444) return 0;
-      bit_depth = int'(word(2, 0) & 32'hF);
-      cb_offset = int'($signed(word(2, 1) [4:0]));
-      cr_offset = int'($signed(word(2, 2) [4:0]));
-      ts_min_qp = int'(word(2, 3) & 32'h7F);
+      if (word(1, 2) != ChromaBeats && word(1, 2) != JointChromaBeats) return 0;
+      joint       = word(1, 2) == JointChromaBeats;
+      moved       = int'(word(1, 2)) - ChromaBeats;
+      bit_depth   = int'(word(2, 0) & 32'hF);
+      cb_offset   = int'($signed(word(2, 1) [4:0]));
+      cr_offset   = int'($signed(word(2, 2) [4:0]));
+      ts_min_qp   = int'(word(2, 3) & 32'h7F);
+      cbcr_offset = int'($signed(word(2, 3) [12:8]));
       for (int i = 0; i < 76; i++) begin
         chroma_qp[0][i] = int'($signed(section_byte(41, i) << 1)) >>> 1;
         chroma_qp[1][i] = int'($signed(section_byte(41, 80 + i) << 1)) >>> 1;
+        chroma_qp[2][i] = joint ? int'($signed(section_byte(41, 160 + i) << 1)) >>> 1 : 0;
       end
       flat_lists = 1;
       for (int s = 0; s < 28; s++) begin
         for (int k = 0; k < 64; k++) begin
-          weights[s][k] = section_byte(51 + 4 * s, k);
+          weights[s][k] = section_byte(51 + moved + 4 * s, k);
           if (weights[s][k] != 16) flat_lists = 0;
         end
-        dc_value[s] = section_byte(163, s);
+        dc_value[s] = section_byte(163 + moved, s);
         if (dc_value[s] != 16) flat_lists = 0;
       end
       return 1;
@@ -192,6 +205,14 @@ package dtq_tb_pkg;
     int                        count;
     int                        tiles;
     dtq_tb_block_t             coef;
+
+    // Joint jobs: coef holds the Cb region and coef_cr the Cr region, and
+    // joint_coef the joint block the writer must form from them
+    dtq_tb_block_t             coef_cr;
+    dtq_tb_block_t             joint_coef;
+    bit                        joint_sat;
+    longint                    joint_orth;
+    bit                        joint_formed;
 
     // Expectation
     int                        exp_status;
@@ -243,6 +264,7 @@ package dtq_tb_pkg;
     // Source tweaks
     logic          [ TagW-1:0] coef_tid;
     int                        coef_beats;
+    bit                        coef_open;
     int                        pause_beat;
     int                        pause_cycles;
     bit                        pause_hold;
@@ -256,12 +278,18 @@ package dtq_tb_pkg;
       count = width * height;
       tiles = count / 16;
       foreach (coef[i]) begin
-        coef[i]      = 0;
-        got_level[i] = 0;
-        got_recon[i] = 0;
+        coef[i]       = 0;
+        coef_cr[i]    = 0;
+        joint_coef[i] = 0;
+        got_level[i]  = 0;
+        got_recon[i]  = 0;
       end
+      joint_sat         = 0;
+      joint_orth        = 0;
+      joint_formed      = 0;
       coef_tid          = d.tag;
-      coef_beats        = tiles;
+      coef_beats        = (d.joint != 0) ? 2 * tiles : tiles;
+      coef_open         = 0;
       pause_beat        = -1;
       pause_cycles      = 0;
       pause_hold        = 0;
@@ -291,6 +319,18 @@ package dtq_tb_pkg;
       return desc.log2w == 5 && desc.log2h == 5;
     endfunction
 
+    function bit is_joint();
+      return desc.joint != 0;
+    endfunction
+
+    // Input beat of the block: a joint block sends the Cb tile, then the Cr
+    // tile, of each CG in raster order
+    function logic [AxisW-1:0] coef_beat(int beat);
+      if (!is_joint()) return tile(coef, beat);
+      if (beat[0]) return tile(coef_cr, beat / 2);
+      return tile(coef, beat / 2);
+    endfunction
+
     function logic [AxisW-1:0] tile(ref dtq_tb_block_t values, input int beat);
       int               cgs_w = width / 4;
       int               cg_x = beat % cgs_w;
@@ -316,7 +356,7 @@ package dtq_tb_pkg;
 
     function string name();
       return $sformatf(
-          "tag %0d (%0dx%0d comp %0d qp %0d m%0d ts%0d sl%0d set %0d%s)",
+          "tag %0d (%0dx%0d comp %0d qp %0d m%0d ts%0d sl%0d set %0d%s%s)",
           int'(desc.tag),
           1 << int'(desc.log2w),
           1 << int'(desc.log2h),
@@ -326,7 +366,10 @@ package dtq_tb_pkg;
           int'(desc.ts),
           int'(desc.scaling_id),
           int'(desc.table_set),
-          desc.slice_start ? " ss" : ""
+          desc.slice_start ? " ss" : "",
+          is_joint() ? $sformatf(
+              " joint %0d sign %s", int'(desc.joint), desc.csign ? "-" : "+"
+          ) : ""
       );
     endfunction
   endclass
@@ -456,9 +499,9 @@ package dtq_tb_pkg;
                 99
             ) >= gap_percent)) begin
           vif.coef_tvalid = 1;
-          vif.coef_tdata  = job.tile(job.coef, beat);
+          vif.coef_tdata  = job.coef_beat(beat);
           vif.coef_tid    = job.coef_tid;
-          vif.coef_tlast  = (beat == job.coef_beats - 1);
+          vif.coef_tlast  = (beat == job.coef_beats - 1) && !job.coef_open;
           vif.coef_tuser  = (beat == 0);
         end else begin
           vif.coef_tvalid = 0;
@@ -871,14 +914,23 @@ package dtq_tb_pkg;
 
     static function int set_image(int set_id, int unsigned words[]);
 `ifdef DTQ_TB_MODEL
-      dtq_tb_image_t image;
+      dtq_tb_image_t       image;
+      dtq_tb_joint_image_t joint_image;
+      present = 1;
+      if (words.size() == JointImageWords) begin
+        foreach (joint_image[i]) joint_image[i] = words[i];
+        return dtq_model_set_image(set_id, joint_image);
+      end
       if (words.size() != ImageWords) begin
-        dtq_tb_log::error(
-            $sformatf("image of %0d words, the model call takes %0d", words.size(), ImageWords));
+        dtq_tb_log::error($sformatf(
+                          "image of %0d words, the model call takes %0d or %0d",
+                          words.size(),
+                          ImageWords,
+                          JointImageWords
+                          ));
         return -1;
       end
       foreach (image[i]) image[i] = words[i];
-      present = 1;
       return dtq_model_set_image(set_id, image);
 `else
       return -1;
@@ -900,7 +952,7 @@ package dtq_tb_pkg;
     static function bit job(dtq_tb_job j, int set_id);
 `ifdef DTQ_TB_MODEL
       int unsigned metric[MetricWords];
-      j.exp_status = dtq_model_job(
+      j.exp_status = dtq_model_joint_job(
           set_id,
           int'(j.desc.tag),
           int'(j.desc.log2w),
@@ -911,7 +963,10 @@ package dtq_tb_pkg;
           int'(j.desc.ts),
           int'(j.desc.scaling_id),
           int'(j.desc.method),
+          int'(j.desc.joint),
+          int'(j.desc.csign),
           j.coef,
+          j.coef_cr,
           j.exp_level,
           j.exp_recon,
           metric
@@ -928,7 +983,7 @@ package dtq_tb_pkg;
     static function bit rate(dtq_tb_job j, int set_id, ref dtq_tb_block_t levels,
                              output int unsigned r);
 `ifdef DTQ_TB_MODEL
-      int status = dtq_model_rate(
+      int status = dtq_model_joint_rate(
           set_id,
           int'(j.desc.log2w),
           int'(j.desc.log2h),
@@ -938,6 +993,8 @@ package dtq_tb_pkg;
           int'(j.desc.ts),
           int'(j.desc.scaling_id),
           int'(j.desc.method),
+          int'(j.desc.joint),
+          int'(j.desc.csign),
           levels,
           r
       );
@@ -950,7 +1007,7 @@ package dtq_tb_pkg;
 
     static function longint unsigned lambda(dtq_tb_job j, int set_id);
 `ifdef DTQ_TB_MODEL
-      return dtq_model_lambda(
+      return dtq_model_joint_lambda(
           set_id,
           int'(j.desc.log2w),
           int'(j.desc.log2h),
@@ -959,11 +1016,117 @@ package dtq_tb_pkg;
           int'(j.desc.intra),
           int'(j.desc.ts),
           int'(j.desc.scaling_id),
-          int'(j.desc.method)
+          int'(j.desc.method),
+          int'(j.desc.joint),
+          int'(j.desc.csign)
       );
 `else
       return 0;
 `endif
+    endfunction
+
+    // Joint block of a job from its Cb and Cr regions
+    static function bit joint_block(dtq_tb_job j);
+`ifdef DTQ_TB_MODEL
+      int              sat;
+      longint unsigned orth;
+      dtq_model_joint_block(int'(j.desc.joint), int'(j.desc.csign), j.count, j.coef, j.coef_cr,
+                            j.joint_coef, sat, orth);
+      j.joint_sat    = sat != 0;
+      j.joint_orth   = orth;
+      j.joint_formed = 1;
+      return 1;
+`else
+      return 0;
+`endif
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Joint Cb-Cr coefficient, written from the definition
+  // ===========================================================================
+  class dtq_tb_joint;
+    // One position: the saturated joint coefficient, whether it saturated,
+    // and the orthogonal numerator
+    static function void position(int mode, bit csign, int cb, int cr, output int coef,
+                                  output bit sat, output longint unsigned orth);
+      int     s = csign ? -1 : 1;
+      int     t;
+      int     k;
+      int     c;
+      longint u;
+      case (mode)
+        JointMode2: begin
+          t = cb + s * cr;
+          u = longint'(cb - s * cr);
+          k = 2;
+        end
+        JointMode3: begin
+          t = 4 * cr + 2 * s * cb;
+          u = longint'(cr - 2 * s * cb);
+          k = 5;
+        end
+        default: begin
+          t = 4 * cb + 2 * s * cr;
+          u = longint'(cb - 2 * s * cr);
+          k = 5;
+        end
+      endcase
+      c    = (t < 0) ? -((-t + k / 2) / k) : (t + k / 2) / k;
+      coef = (c > 32767) ? 32767 : (c < -32768) ? -32768 : c;
+      sat  = coef != c;
+      orth = longint'(u * u);
+    endfunction
+
+    // Whole block against the model's joint block; returns the mismatch count
+    static function int check(dtq_tb_job j);
+      int              bad = 0;
+      bit              any_sat = 0;
+      longint unsigned total = 0;
+      for (int i = 0; i < j.count; i++) begin
+        int              c;
+        bit              sat;
+        longint unsigned orth;
+        position(int'(j.desc.joint), j.desc.csign, int'(j.coef[i]), int'(j.coef_cr[i]), c, sat,
+                 orth);
+        any_sat |= sat;
+        total += orth;
+        if (c != int'(j.joint_coef[i])) begin
+          if (bad == 0)
+            dtq_tb_log::error($sformatf(
+                              "joint coefficient at %0d: model %0d, definition %0d (Cb %0d, Cr %0d), %s",
+                              i,
+                              j.joint_coef[i],
+                              c,
+                              j.coef[i],
+                              j.coef_cr[i],
+                              j.name()
+                              ));
+          bad++;
+        end
+      end
+      if (any_sat != j.joint_sat || total != j.joint_orth) begin
+        dtq_tb_log::error($sformatf(
+                          "joint block: model sat %0d orth %0d, definition sat %0d orth %0d, %s",
+                          j.joint_sat,
+                          j.joint_orth,
+                          any_sat,
+                          total,
+                          j.name()
+                          ));
+        bad++;
+      end
+      return bad;
+    endfunction
+
+    // Field errors that the joint fields alone give a descriptor bound to a set
+    static function bit field_error(dtq_desc_t d, dtq_tb_tables t);
+      if (d.joint == JointNone) return 0;
+      if (d.comp == 0 || d.comp == 3) return 1;
+      if ((d.joint == JointMode1 || d.joint == JointMode2) && d.comp != 1) return 1;
+      if (d.joint == JointMode3 && d.comp != 2) return 1;
+      if (d.joint != JointMode2 && !d.intra) return 1;
+      return t == null || !t.joint;
     endfunction
   endclass
 
@@ -982,6 +1145,10 @@ package dtq_tb_pkg;
       int result;
       if (d.comp == 0) begin
         result = qp + offset;
+      end else if (d.joint == JointMode2) begin
+        int qpi = clip3(-offset, 63, qp);
+        int qpc = t.chroma_qp[2][qpi+offset];
+        result = clip3(-offset, 63, qpc + t.cbcr_offset) + offset;
       end else begin
         int qpi = clip3(-offset, 63, qp);
         int qpc = t.chroma_qp[d.comp-1][qpi+offset];
@@ -1037,6 +1204,9 @@ package dtq_tb_pkg;
     int           decoder_checked                 = 0;
     int           decoder_skipped                 = 0;
     int           cost_checked                    = 0;
+    int           joint_jobs                      = 0;
+    int           joint_mismatches                = 0;
+    int           joint_saturated                 = 0;
     int           parity_checked                  = 0;
     int           cancels_honoured                = 0;
     int           cancels_lost                    = 0;
@@ -1196,6 +1366,23 @@ package dtq_tb_pkg;
       end
       job.tables = bank_tables[active_bank];
       if (!dtq_tb_model::job(job, set_id)) job.exp_status = StatusOk;
+
+      // Size errors come before field errors, so a joint field error leaves
+      // the model one of the two
+      if (dtq_tb_joint::field_error(
+              job.desc, job.tables
+          ) && job.exp_status != StatusSizeError && job.exp_status != StatusFieldError)
+        dtq_tb_log::error($sformatf(
+                          "model status %0d for a joint descriptor that breaks a joint rule, %s",
+                          job.exp_status,
+                          job.name()
+                          ));
+      if (job.is_joint() && job.exp_status == StatusOk) begin
+        joint_jobs++;
+        if (!dtq_tb_model::joint_block(job))
+          dtq_tb_log::error($sformatf("no joint block from the model, %s", job.name()));
+        else if (dtq_tb_joint::check(job) != 0) joint_mismatches++;
+      end
       if (job.exp_status == StatusOk && job.force_status >= 0) begin
         job.exp_status = job.force_status;
         for (int i = 0; i < MetricWords; i++) job.exp_metric[i] = 0;
@@ -1318,8 +1505,20 @@ package dtq_tb_pkg;
               int'(job.desc.table_set), int'(job.desc.log2w), int'(job.desc.log2h),
               int'(job.desc.comp), int'(job.desc.qp), int'(job.desc.intra), int'(job.desc.ts),
               int'(job.desc.scaling_id), int'(job.desc.method), job.block_seed);
+      if (job.is_joint())
+        $fwrite(
+            dump_fd,
+            "joint %0d %0d %0d\n",
+            int'(job.desc.joint),
+            int'(job.desc.csign),
+            int'(got.sat)
+        );
       $fwrite(dump_fd, "coef");
       for (int i = 0; i < job.count; i++) $fwrite(dump_fd, " %0d", job.coef[i]);
+      if (job.is_joint()) begin
+        $fwrite(dump_fd, "\ncr");
+        for (int i = 0; i < job.count; i++) $fwrite(dump_fd, " %0d", job.coef_cr[i]);
+      end
       $fwrite(dump_fd, "\nlevel");
       for (int i = 0; i < job.count; i++) $fwrite(dump_fd, " %0d", job.got_level[i]);
       $fwrite(dump_fd, "\nmetric %0d %0d %0d %0d\n", got.status, got.distortion, got.rate,
@@ -1389,6 +1588,9 @@ package dtq_tb_pkg;
         if (got.status != job.exp_status)
           dtq_tb_log::error(
               $sformatf("status %0d, expected %0d, %s", got.status, job.exp_status, job.name()));
+        else if (got.joint != 0 || got.sat != 0)
+          dtq_tb_log::error(
+              $sformatf("error metric with joint %0d sat %0d, %s", got.joint, got.sat, job.name()));
         else if (job.got_metric !== exp_beat)
           dtq_tb_log::error(
               $sformatf(
@@ -1424,6 +1626,18 @@ package dtq_tb_pkg;
                           ));
       end
 
+      // Joint mode and saturation flag against the testbench's own block
+      if (got.joint != job.desc.joint || got.sat != (job.is_joint() && job.joint_sat))
+        dtq_tb_log::error($sformatf(
+                          "metric joint %0d sat %0d, expected joint %0d sat %0d, %s",
+                          got.joint,
+                          got.sat,
+                          job.desc.joint,
+                          job.is_joint() && job.joint_sat,
+                          job.name()
+                          ));
+      if (job.is_joint() && got.sat) joint_saturated++;
+
       check_decoder(job);
       check_cost(job, got);
       check_parity(job);
@@ -1434,6 +1648,7 @@ package dtq_tb_pkg;
       int bad = 0;
       for (int i = 0; i < job.count; i++) begin
         if (got[i] != exp[i]) begin
+          shortint input_value = job.is_joint() ? job.joint_coef[i] : job.coef[i];
           if (bad == 0)
             dtq_tb_log::error($sformatf(
                               "%s mismatch at (%0d,%0d): %0d, model %0d, coefficient %0d, %s",
@@ -1442,7 +1657,7 @@ package dtq_tb_pkg;
                               i / job.width,
                               got[i],
                               exp[i],
-                              job.coef[i],
+                              input_value,
                               job.name()
                               ));
           else if (bad < 4)
@@ -1453,7 +1668,7 @@ package dtq_tb_pkg;
                 i / job.width,
                 got[i],
                 exp[i],
-                job.coef[i]
+                input_value
             );
           bad++;
         end
@@ -1487,7 +1702,10 @@ package dtq_tb_pkg;
       end
     endfunction
 
-    // Invariant: J = D + lambda * R from the emitted levels (R and lambda from the model)
+    // Invariant: J = D + lambda * R from the emitted levels (R and lambda from
+    // the model). A joint job weighs the error E of its joint block and adds
+    // the orthogonal total: D = 2E + orth / 2 in mode 2, (25E + 4 orth) / 20 in
+    // modes 1 and 3, each floored once.
     function void check_cost(dtq_tb_job job, dtq_metric_t got);
       logic            [127:0] distortion = 0;
       logic            [127:0] product;
@@ -1498,10 +1716,13 @@ package dtq_tb_pkg;
       int                      last = -1;
       int                      order          [$];
       for (int i = 0; i < job.count; i++) begin
-        longint diff = longint'(job.coef[i]) - longint'(job.got_recon[i]);
+        longint input_value = longint'(job.is_joint() ? job.joint_coef[i] : job.coef[i]);
+        longint diff = input_value - longint'(job.got_recon[i]);
         distortion += 128'(diff * diff);
         if (job.got_level[i] != 0) nonzero++;
       end
+      if (job.desc.joint == JointMode2) distortion = 2 * distortion + 128'(job.joint_orth) / 2;
+      else if (job.is_joint()) distortion = (25 * distortion + 4 * 128'(job.joint_orth)) / 20;
       if (got.distortion != distortion[DistW-1:0])
         dtq_tb_log::error(
             $sformatf(
@@ -1602,6 +1823,13 @@ package dtq_tb_pkg;
           "SCOREBOARD: %0d jobs, %0d completed, %0d dropped by resets, %0d compared, decoder %0d checked %0d skipped, cost %0d, parity CGs %0d, cancels %0d honoured %0d lost",
           accepted_jobs, completed, flushed, compared, decoder_checked, decoder_skipped,
           cost_checked, parity_checked, cancels_honoured, cancels_lost);
+      if (joint_jobs > 0)
+        $display(
+            "SCOREBOARD: %0d joint jobs bound OK, %0d saturated, %0d joint blocks differing from the definition",
+            joint_jobs,
+            joint_saturated,
+            joint_mismatches
+        );
     endfunction
   endclass
 
@@ -2100,9 +2328,9 @@ package dtq_tb_pkg;
   // ===========================================================================
   // Out of line, as in the top level; fill_coefs calls the generator class
   // verilator lint_off IMPURE
-  function automatic dtq_desc_t make_desc(logic [TagW-1:0] tag, int log2w, int log2h, int comp,
-                                          int qp, bit intra, bit ts, int scaling_id, int method,
-                                          bit slice_start, int set_id);
+  function automatic dtq_desc_t make_desc(
+      logic [TagW-1:0] tag, int log2w, int log2h, int comp, int qp, bit intra, bit ts,
+      int scaling_id, int method, bit slice_start, int set_id, int joint = 0, bit csign = 0);
     /*verilator no_inline_task*/
     dtq_desc_t d;
     d.tag         = tag;
@@ -2116,6 +2344,8 @@ package dtq_tb_pkg;
     d.method      = 3'(method);
     d.slice_start = slice_start;
     d.table_set   = 4'(set_id);
+    d.joint       = 2'(joint);
+    d.csign       = csign;
     return d;
   endfunction
 
@@ -2144,8 +2374,17 @@ package dtq_tb_pkg;
     return rng.range(high);
   endfunction
 
+  // A joint job draws its Cb region, then its Cr region, by the same profile
   function automatic void fill_coefs(dtq_tb_job job, dtq_tb_profile_e profile, int bit_depth,
                                      dtq_tb_rng rng = null);
+    /*verilator no_inline_task*/
+    fill_region(job, job.coef, profile, bit_depth, rng);
+    if (job.is_joint()) fill_region(job, job.coef_cr, profile, bit_depth, rng);
+  endfunction
+
+  function automatic void fill_region(dtq_tb_job job, ref dtq_tb_block_t values,
+                                      input dtq_tb_profile_e profile, input int bit_depth,
+                                      input dtq_tb_rng rng);
     /*verilator no_inline_task*/
     real step = step_of(job.desc, bit_depth);
     int  order                               [$];
@@ -2168,13 +2407,13 @@ package dtq_tb_pkg;
             step * (4.0 + real'(draw(rng, 5600)) / 100.0 * decay);
         default: magnitude = 0.0;
       endcase
-      if (profile == ProfileFullScale) job.coef[index] = negative ? -16'sd32767 : 16'sd32767;
-      else job.coef[index] = clamp16(negative ? -magnitude : magnitude);
+      if (profile == ProfileFullScale) values[index] = negative ? -16'sd32767 : 16'sd32767;
+      else values[index] = clamp16(negative ? -magnitude : magnitude);
     end
     // Dense blocks keep their last possible position at the end of the region
     if (profile == ProfileDense) begin
       int index = order[job.count-1];
-      job.coef[index] = clamp16(step * 2.5);
+      values[index] = clamp16(step * 2.5);
     end
   endfunction
   // verilator lint_on IMPURE

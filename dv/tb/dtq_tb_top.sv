@@ -10,6 +10,18 @@ module dtq_tb_top;
 
   localparam int HalfPeriod = 5;
   localparam int MaxImageWords = 16384;
+
+  // Image choices of make_set: 8 and 10 are the flat images of that bit depth
+  localparam int ImageB8 = 8;
+  localparam int ImageB10 = 10;
+  localparam int ImageLists = 11;
+  localparam int ImageB10Joint = 12;
+  localparam int ImageB10JointP6 = 13;
+  localparam int ImageB8Joint = 14;
+
+  // Share of the chroma jobs drawn joint by the random generators, where the
+  // set holds the joint table
+  localparam int JointPercent = 30;
   localparam int ScalarMethods[3] = '{MethodDz, MethodRdoq, MethodSdh};
 
   logic clk;
@@ -229,7 +241,11 @@ module dtq_tb_top;
   int unsigned image_b10        [MaxImageWords];
   int unsigned image_b8         [MaxImageWords];
   int unsigned image_lists      [MaxImageWords];
+  int unsigned image_joint      [MaxImageWords];
+  int unsigned image_joint_p6   [MaxImageWords];
+  int unsigned image_b8_joint   [MaxImageWords];
   bit          lists_present;
+  bit          joint_present    [            3];
   string       test_name;
   int          seed;
   longint      max_cycles;
@@ -245,29 +261,40 @@ module dtq_tb_top;
   // reads of bench variables as IMPURE.
   // verilator lint_off IMPURE
 
-  // Image of a set, copied from a generated file and given its set id. Bit
-  // depth 8 and 10 select the flat images, and 11 the 10-bit image with lists.
+  // Image of a set, copied from a generated file and given its set id
+  function automatic int unsigned image_word(int image, int index);
+    /*verilator no_inline_task*/
+    case (image)
+      ImageB8:         return image_b8[index];
+      ImageLists:      return image_lists[index];
+      ImageB10Joint:   return image_joint[index];
+      ImageB10JointP6: return image_joint_p6[index];
+      ImageB8Joint:    return image_b8_joint[index];
+      default:         return image_b10[index];
+    endcase
+  endfunction
+
+  function automatic string image_file(int image);
+    /*verilator no_inline_task*/
+    case (image)
+      ImageB8:         return "table_image_b8.hex";
+      ImageLists:      return "table_image_b10_lists.hex";
+      ImageB10Joint:   return "table_image_b10_joint.hex";
+      ImageB10JointP6: return "table_image_b10_joint_p6.hex";
+      ImageB8Joint:    return "table_image_b8_joint.hex";
+      default:         return "table_image_b10.hex";
+    endcase
+  endfunction
+
   function automatic dtq_tb_tables make_set(int set_id, int bit_depth);
     /*verilator no_inline_task*/
     dtq_tb_tables t = new();
-    int           words;
-    case (bit_depth)
-      8: begin
-        words  = int'(image_b8[2]) / 4;
-        t.path = {case_dir, "/table_image_b8.hex"};
-      end
-      11: begin
-        words  = int'(image_lists[2]) / 4;
-        t.path = {case_dir, "/table_image_b10_lists.hex"};
-      end
-      default: begin
-        words  = int'(image_b10[2]) / 4;
-        t.path = {case_dir, "/table_image_b10.hex"};
-      end
-    endcase
+    int           words = int'(image_word(bit_depth, 2)) / 4;
+    if (bit_depth >= ImageB10Joint && !joint_present[bit_depth-ImageB10Joint])
+      dtq_tb_log::error($sformatf("%s not found, run the image generator", image_file(bit_depth)));
+    t.path  = {case_dir, "/", image_file(bit_depth)};
     t.words = new[words];
-    for (int i = 0; i < words; i++)
-    t.words[i] = (bit_depth == 8) ? image_b8[i] : (bit_depth == 11) ? image_lists[i] : image_b10[i];
+    for (int i = 0; i < words; i++) t.words[i] = image_word(bit_depth, i);
     t.words[1] = (t.words[1] & ~32'hF00) | (32'(set_id) << 8);
     if (!t.parse()) dtq_tb_log::error("generated table image does not parse");
     t.set_id = set_id;
@@ -281,10 +308,18 @@ module dtq_tb_top;
     dtq_tb_tables t = make_set(set_id, bit_depth);
     t.words[9]  = 32'(cb_offset) & 32'h1F;
     t.words[10] = 32'(cr_offset) & 32'h1F;
-    t.words[11] = 32'(ts_min_qp) & 32'h7F;
+    t.words[11] = (t.words[11] & ~32'h7F) | (32'(ts_min_qp) & 32'h7F);
     t.path      = "";
     if (!t.parse()) dtq_tb_log::error("patched table image does not parse");
     return t;
+  endfunction
+
+  // Same image with another CbCr QP offset (slice parameter word 3, bits 12:8)
+  function automatic void set_cbcr_offset(dtq_tb_tables t, int offset);
+    /*verilator no_inline_task*/
+    t.words[11] = (t.words[11] & ~32'h1F00) | ((32'(offset) & 32'h1F) << 8);
+    t.path      = "";
+    if (!t.parse()) dtq_tb_log::error("patched table image does not parse");
   endfunction
 
   function automatic int bit_depth_of(int set_id);
@@ -293,9 +328,10 @@ module dtq_tb_top;
     return 10;
   endfunction
 
-  function automatic dtq_tb_job new_job(
-      dtq_tb_profile_e profile, int log2w, int log2h, int comp, int qp, int method, bit ts = 0,
-      bit intra = 1, int scaling_id = 31, bit slice_start = 0, int set_id = 1, int tag = -1);
+  function automatic dtq_tb_job new_job(dtq_tb_profile_e profile, int log2w, int log2h, int comp,
+                                        int qp, int method, bit ts = 0, bit intra = 1,
+                                        int scaling_id = 31, bit slice_start = 0, int set_id = 1,
+                                        int tag = -1, int joint = 0, bit csign = 0);
     /*verilator no_inline_task*/
     logic      [TagW-1:0] t = (tag < 0) ? env.new_tag() : TagW'(tag);
     dtq_tb_job            job;
@@ -307,9 +343,69 @@ module dtq_tb_top;
     end
 
     job = new(
-        make_desc(t, log2w, log2h, comp, qp, intra, ts, scaling_id, method, slice_start, set_id));
+        make_desc(
+            t,
+            log2w,
+            log2h,
+            comp,
+            qp,
+            intra,
+            ts,
+            scaling_id,
+            method,
+            slice_start,
+            set_id,
+            joint,
+            csign
+        )
+    );
     fill_coefs(job, profile, bit_depth_of(set_id));
     return job;
+  endfunction
+
+  // Joint job of a mode, on the component that codes its residual
+  function automatic dtq_tb_job new_joint_job(
+      dtq_tb_profile_e profile, int log2w, int log2h, int joint, bit csign, int qp, int method,
+      bit ts = 0, bit intra = 1, int scaling_id = 31, bit slice_start = 0, int set_id = 1);
+    /*verilator no_inline_task*/
+    return new_job(
+        profile,
+        log2w,
+        log2h,
+        (joint == JointMode3) ? 2 : 1,
+        qp,
+        method,
+        ts,
+        intra,
+        scaling_id,
+        slice_start,
+        set_id,
+        -1,
+        joint,
+        csign
+    );
+  endfunction
+
+  function automatic dtq_tb_job issue_joint(
+      dtq_tb_profile_e profile, int log2w, int log2h, int joint, bit csign, int qp, int method,
+      bit ts = 0, bit intra = 1, int scaling_id = 31, bit slice_start = 0, int set_id = 1);
+    /*verilator no_inline_task*/
+    dtq_tb_job job = new_joint_job(
+        profile, log2w, log2h, joint, csign, qp, method, ts, intra, scaling_id, slice_start, set_id
+    );
+    env.issuer.push(job);
+    return job;
+  endfunction
+
+  // Legal joint mode of an intra or inter job: 1 to 3 intra, 2 inter
+  function automatic int random_joint_mode(bit intra);
+    /*verilator no_inline_task*/
+    return intra ? int'($urandom_range(3, 1)) : JointMode2;
+  endfunction
+
+  function automatic bit set_has_joint(int set_id);
+    /*verilator no_inline_task*/
+    return env.sb.sets[set_id] != null && env.sb.sets[set_id].joint;
   endfunction
 
   function automatic dtq_tb_job issue(dtq_tb_profile_e profile, int log2w, int log2h, int comp,
@@ -323,7 +419,9 @@ module dtq_tb_top;
     return job;
   endfunction
 
-  // Random legal job of a set
+  // Random legal job of a set. Where the set holds the joint table, a share
+  // of the chroma jobs is joint, drawn after the other fields so that a set
+  // without it keeps the draws it had.
   function automatic dtq_tb_job random_job(int set_id, int qp_low = 22, int qp_high = 42);
     /*verilator no_inline_task*/
     int              comp = ($urandom_range(99) < 60) ? 0 : $urandom_range(2, 1);
@@ -333,6 +431,29 @@ module dtq_tb_top;
     int              log2h = $urandom_range(limit, 2);
     int              method = $urandom_range(3);
     dtq_tb_profile_e profile = ($urandom_range(1) == 1) ? ProfileDense : ProfileRandom;
+    if (comp != 0 && set_has_joint(set_id) && $urandom_range(99) < JointPercent) begin
+      bit intra = 1'($urandom_range(1));
+      return issue_joint(
+          profile,
+          log2w,
+          log2h,
+          random_joint_mode(
+              intra
+          ),
+          1'($urandom_range(
+              1
+          )),
+          $urandom_range(
+              qp_high, qp_low
+          ),
+          method,
+          ts,
+          intra,
+          31,
+          0,
+          set_id
+      );
+    end
     return issue(
         profile,
         log2w,
@@ -471,7 +592,7 @@ module dtq_tb_top;
   endtask
 
   task automatic test_methods_random();
-    bring_up();
+    bring_up(1, ImageB10Joint);
     env.set_ready(ReadyNinety);
     void'(issue(ProfileRandom, 3, 3, 0, 30, MethodRdoq, 0, 1, 31, 1, 1));
     for (int i = 0; i < 60; i++) void'(random_job(1));
@@ -479,7 +600,7 @@ module dtq_tb_top;
   endtask
 
   task automatic test_random_backpressure();
-    bring_up();
+    bring_up(1, ImageB10Joint);
     env.set_ready(ReadyRandom, 30);
     env.src.gap_percent    = 30;
     env.issuer.gap_percent = 30;
@@ -3059,6 +3180,105 @@ module dtq_tb_top;
       if (dtq_tb_log::errors != errors_before)
         $display("NOTE: checker disagreement on %s", job.name());
     end
+    crosscheck_joint();
+  endtask
+
+  // Joint jobs of every mode and sign on the three joint images, through the
+  // same checkers, with the joint block checked against its definition
+  task automatic crosscheck_joint();
+    /*verilator no_inline_task*/
+    dtq_tb_tables sets          [6];
+    int           errors_before;
+    for (int s = 3; s <= 5; s++) begin
+      sets[s] = make_set(s, ImageB10Joint + s - 3);
+      if (!sets[s].joint) dtq_tb_log::error($sformatf("image of set %0d has no CbCr table", s));
+      if (!env.sb.use_image(s, sets[s])) dtq_tb_log::error($sformatf("model refused image %0d", s));
+      env.sb.sets[s] = sets[s];
+    end
+    for (int i = 0; i < 240; i++) begin
+      int set_id = 3 + i % 3;
+      bit intra = (i % 4 != 3);
+      int joint = intra ? 1 + (i / 3) % 3 : JointMode2;
+      bit ts = (i % 9 == 4);
+      int low = (set_id == 5) ? 0 : -12;
+      dtq_tb_job job = new_joint_job(
+          (i % 5 == 0) ? ProfileFullScale : (i % 3 == 0) ? ProfileDense : ProfileRandom,
+          $urandom_range(
+              5, 2
+          ),
+          $urandom_range(
+              5, 2
+          ),
+          joint,
+          1'((i / 9) % 2),
+          (i % 13 == 0) ? 63 : low + int'($urandom_range(
+              63 - low
+          )),
+          (i / 2) % 4,
+          ts,
+          intra,
+          31,
+          0,
+          set_id
+      );
+      if (!dtq_tb_model::job(job, set_id) || !dtq_tb_model::joint_block(job)) begin
+        dtq_tb_log::error("model not linked");
+        break;
+      end
+      if (job.exp_status != StatusOk) begin
+        dtq_tb_log::error(
+            $sformatf("model status %0d for a legal joint job, %s", job.exp_status, job.name()));
+        continue;
+      end
+      errors_before = dtq_tb_log::errors;
+      void'(dtq_tb_joint::check(job));
+      job.got_level = job.exp_level;
+      job.got_recon = job.exp_recon;
+      for (int w = 0; w < MetricWords; w++) job.got_metric[32*w+:32] = job.exp_metric[w];
+      job.lvl_beats = job.tiles;
+      job.rec_beats = job.tiles;
+      job.met_done  = 1;
+      job.tables    = sets[set_id];
+      job.bound     = 1;
+      env.sb.joint_jobs++;
+      env.sb.jobs.push_back(job);
+      env.sb.try_complete(job);
+      if (dtq_tb_log::errors != errors_before)
+        $display("NOTE: checker disagreement on %s", job.name());
+    end
+
+    // Illegal joint descriptors must be field errors in the model: luma, Cr
+    // with modes 1 and 2, Cb with mode 3, inter modes 1 and 3, comp 3, and a
+    // set without the CbCr table
+    for (int i = 0; i < 8; i++) begin
+      int illegal_comp[8] = '{0, 2, 2, 1, 1, 1, 3, 1};
+      int illegal_joint[8] = '{2, 1, 2, 3, 1, 3, 2, 2};
+      bit intra = i != 4 && i != 5;
+      int set_id = (i == 7) ? 1 : 3;
+      dtq_tb_job job = new_job(
+          ProfileRandom,
+          3,
+          3,
+          illegal_comp[i],
+          30,
+          MethodRdoq,
+          0,
+          intra,
+          31,
+          0,
+          set_id,
+          -1,
+          illegal_joint[i],
+          1
+      );
+      void'(dtq_tb_model::job(job, set_id));
+      if (job.exp_status != StatusFieldError)
+        dtq_tb_log::error($sformatf(
+                          "model status %0d for an illegal joint descriptor, field error expected, %s",
+                          job.exp_status,
+                          job.name()
+                          ));
+    end
   endtask
 
   // ===========================================================================
@@ -3489,6 +3709,22 @@ module dtq_tb_top;
         $fclose(fd);
         $readmemh({case_dir, "/table_image_b10_lists.hex"}, image_lists);
         lists_present = image_lists[0] == 32'h5451_5444;
+      end
+    end
+    for (int j = 0; j < 3; j++) begin
+      string file;
+      int    fd;
+      file             = {case_dir, "/", image_file(ImageB10Joint + j)};
+      fd               = $fopen(file, "r");
+      joint_present[j] = 0;
+      if (fd != 0) begin
+        $fclose(fd);
+        case (j)
+          0:       $readmemh(file, image_joint);
+          1:       $readmemh(file, image_joint_p6);
+          default: $readmemh(file, image_b8_joint);
+        endcase
+        joint_present[j] = image_word(ImageB10Joint + j, 0) == 32'h5451_5444;
       end
     end
     if (image_b10[0] != 32'h5451_5444 || image_b8[0] != 32'h5451_5444)
@@ -4041,23 +4277,24 @@ module dtq_tb_top;
   endfunction
 
   task automatic test_soak_random();
-    dtq_tb_shape_t              shapes           [         $];
-    dtq_tb_job                  jobs             [         $];
-    dtq_tb_soak_cancel_t        cancels          [         $];
-    int                         strangers = 0;
-    int                         percents         [SoakPhases];
-    int                         phase_cycles     [SoakPhases];
-    int                         phase = 0;
-    longint                     phase_end;
-    longint                     started;
-    longint                     deadline;
-    longint                     coefficients = 0;
-    int                         methods          [         2] [4] = '{'{0, 0, 0, 0}, '{0, 0, 0, 0}};
-    int                         sent = 0;
-    int                         on_valid = 0;
-    logic                [31:0] done_count;
-    logic                [31:0] drop_count;
-    bring_up();
+    dtq_tb_shape_t shapes[$];
+    dtq_tb_job jobs[$];
+    dtq_tb_soak_cancel_t cancels[$];
+    int strangers = 0;
+    int percents[SoakPhases];
+    int phase_cycles[SoakPhases];
+    int phase = 0;
+    longint phase_end;
+    longint started;
+    longint deadline;
+    longint coefficients = 0;
+    int methods[2][4] = '{'{0, 0, 0, 0}, '{0, 0, 0, 0}};
+    int sent = 0;
+    int on_valid = 0;
+    logic [31:0] done_count;
+    logic [31:0] drop_count;
+    int joint_modes[4] = '{0, 0, 0, 0};
+    bring_up(1, ImageB10Joint);
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDq, 0, 1, 31, 1, 1));
     env.wait_idle(20000);
     env.apb.write(RegCntCancelDone, 0);
@@ -4084,16 +4321,29 @@ module dtq_tb_top;
       dtq_tb_profile_e profile = soak_profile();
       int qp = soak_qp();
       bit intra = 1'($urandom_range(1));
+      int joint = (shapes[i].comp != 0 && $urandom_range(
+          99
+      ) < JointPercent) ? random_joint_mode(
+          intra
+      ) : JointNone;
       dtq_tb_job job = new_job(
           profile,
           shapes[i].log2w,
           shapes[i].log2h,
-          shapes[i].comp,
+          (joint == JointNone) ? shapes[i].comp : (joint == JointMode3) ? 2 : 1,
           qp,
           method,
           1'(shapes[i].ts),
-          intra
+          intra,
+          31,
+          0,
+          1,
+          -1,
+          joint,
+          1'($urandom_range(
+              1))
       );
+      joint_modes[joint]++;
       jobs.push_back(job);
       methods[shapes[i].ts][method]++;
       if ($urandom_range(99) < SoakCancelPercent) begin
@@ -4186,6 +4436,8 @@ module dtq_tb_top;
         "NOTE: soak_random: %0d jobs, %0d coefficients, %0d cycles; cancels sent %0d (%0d at a first TVALID, %0d of unused tags), honoured %0d, dropped %0d; %0d ready phases",
         jobs.size(), coefficients, now() - started, sent, on_valid, strangers, done_count,
         drop_count, phase + 1);
+    $display("NOTE: soak_random: joint jobs of mode 1 %0d, mode 2 %0d, mode 3 %0d", joint_modes[1],
+             joint_modes[2], joint_modes[3]);
   endtask
 
   // ===========================================================================
