@@ -8,7 +8,8 @@ TB_LIST     ?= dv/tests.list
 TB_TIMEOUT  ?= 300
 TB_JOBS     ?= $(shell nproc)
 TB_CASES    := dv/tests/cases/table_image_b10.hex dv/tests/cases/table_image_b8.hex \
-               dv/tests/cases/table_image_b10_lists.hex
+               dv/tests/cases/table_image_b10_lists.hex dv/tests/cases/table_image_b10_joint.hex \
+               dv/tests/cases/table_image_b10_joint_p6.hex dv/tests/cases/table_image_b8_joint.hex
 TB_SV       := dv/tb/dtq_tb_if.sv dv/tb/dtq_tb_pkg.sv dv/tb/dtq_tb_top.sv dv/tb/dtq_tb_joint.svh
 TB_MODEL_C  := $(filter-out dv/model/test_%.c,$(wildcard dv/model/*.c))
 TB_MODEL_O  := $(patsubst dv/model/%.c,$(TB_BUILD)/model/%.o,$(TB_MODEL_C))
@@ -34,6 +35,16 @@ dv/tests/cases/table_image_b8.hex: dv/gen_table_image.py
 
 dv/tests/cases/table_image_b10_lists.hex: dv/gen_table_image.py
 	python3 dv/gen_table_image.py -o $@ --bit-depth 10 --set-id 2 --scaling-lists
+
+dv/tests/cases/table_image_b10_joint.hex: dv/gen_table_image.py
+	python3 dv/gen_table_image.py -o $@ --bit-depth 10 --set-id 3 --joint --cbcr-offset -2
+
+dv/tests/cases/table_image_b10_joint_p6.hex: dv/gen_table_image.py
+	python3 dv/gen_table_image.py -o $@ --bit-depth 10 --set-id 4 --joint --cbcr-offset 6
+
+dv/tests/cases/table_image_b8_joint.hex: dv/gen_table_image.py
+	python3 dv/gen_table_image.py -o $@ --bit-depth 8 --set-id 5 --joint --cbcr-offset 3 \
+	  --rate-variant 1
 
 tb-images: $(TB_CASES)
 
