@@ -70,6 +70,14 @@ module dtq_tb_cover
   localparam logic [ApbAddrW-1:0] AddrCntLen = 12'h054;
   localparam logic [2:0] LoadResultMalformed = 3'd3;
 
+  // How a joint block ended
+  localparam int FrameNone = 0;
+  localparam int FrameWhole = 1;
+  localparam int FrameShort = 2;
+  localparam int FrameTlastCb = 3;
+  localparam int FrameTuserAfterCb = 4;
+  localparam int FrameLong = 5;
+
   // ===========================================================================
   // Lane probes
   // ===========================================================================
@@ -144,6 +152,7 @@ module dtq_tb_cover
   int              job_lvl_beats   [Window];
   bit              job_cg0_coded   [Window];
   bit              job_cancel_held [Window];
+  int              job_frame       [Window];
 
   int              accept_count;
   int              done_count;
@@ -164,6 +173,12 @@ module dtq_tb_cover
     for (int k = done_count; k < accept_count; k++)
     if (job_desc[k%Window].tag == tag && job_status[k%Window] == 4'hF) return k;
     return -1;
+  endfunction
+
+  function automatic int job_tiles(int w);
+    int cgs_w = (job_desc[w].log2w >= 3'd5) ? 8 : (1 << (int'(job_desc[w].log2w) - 2));
+    int cgs_h = (job_desc[w].log2h >= 3'd5) ? 8 : (1 << (int'(job_desc[w].log2h) - 2));
+    return cgs_w * cgs_h;
   endfunction
 
   function automatic bit is_32x32(int index);
@@ -252,6 +267,16 @@ module dtq_tb_cover
     EvC43FollowsLastIdle,
     EvC45ZeroRate,
     EvC46CancelHeld,
+    EvC48SatMode1,
+    EvC48SatMode2,
+    EvC48SatMode3,
+    EvC49JointWhole,
+    EvC49JointShort,
+    EvC49JointTlastCb,
+    EvC49JointTuserAfterCb,
+    EvC49JointTidMismatch,
+    EvC49JointDropped,
+    EvC49JointResetCbHeld,
     EvCount
   } cover_event_e;
 
@@ -282,6 +307,8 @@ module dtq_tb_cover
   logic [1:0] smp_comp;
   logic [6:0] smp_qp;
   logic [3:0] smp_status;
+  logic [1:0] smp_joint;
+  logic       smp_csign;
 
   covergroup cg_c01_methods;
     cp_method: coverpoint smp_method {
@@ -346,6 +373,12 @@ module dtq_tb_cover
     x_method_cg0: cross cp_method, cp_cg0;
   endgroup
 
+  covergroup cg_c47_joint_modes;
+    cp_mode: coverpoint smp_joint {bins mode1 = {1}; bins mode2 = {2}; bins mode3 = {3};}
+    cp_sign: coverpoint smp_csign {bins plus = {0}; bins minus = {1};}
+    x_mode_sign: cross cp_mode, cp_sign;
+  endgroup
+
   cg_c01_methods      u_cg_c01_methods = new;
   cg_c02_luma_sizes   u_cg_c02_luma_sizes = new;
   cg_c02_chroma_sizes u_cg_c02_chroma_sizes = new;
@@ -353,18 +386,21 @@ module dtq_tb_cover
   cg_c28_status       u_cg_c28_status = new;
   cg_c34_ts_qp        u_cg_c34_ts_qp = new;
   cg_c44_cg0_flag     u_cg_c44_cg0_flag = new;
+  cg_c47_joint_modes  u_cg_c47_joint_modes = new;
 
   // ===========================================================================
   // Monitor
   // ===========================================================================
   function automatic void on_reset();
     if (rst_q) begin
-      reset_in_block       = in_block && in_matched;
-      stale_tag            = (in_block && in_matched) ? int'(job_desc[in_next%Window].tag) : -1;
-      reset_in_traffic     = accept_count > done_count;
-      hit[EvC40ResetBeat]  = beat_held_q;
-      hit[EvC40ResetAr]    = ar_held_q;
+      reset_in_block = in_block && in_matched;
+      stale_tag = (in_block && in_matched) ? int'(job_desc[in_next%Window].tag) : -1;
+      reset_in_traffic = accept_count > done_count;
+      hit[EvC40ResetBeat] = beat_held_q;
+      hit[EvC40ResetAr] = ar_held_q;
       hit[EvC40ResetBurst] = ar_pending && load_beats_left > 0;
+      hit[EvC49JointResetCbHeld] = in_block && in_matched && in_next < accept_count &&
+          job_desc[in_next%Window].joint != 0 && job_in_count[in_next%Window][0];
     end
     accept_count      = 0;
     done_count        = 0;
@@ -514,10 +550,19 @@ module dtq_tb_cover
     end
   endfunction
 
-  // Blocks come in descriptor order, so in_next names the job of the next one
+  // Blocks come in descriptor order, so in_next names the job of the next one.
+  // A joint block takes two beats per tile, Cb then Cr, so an odd beat count
+  // means a Cb beat is held.
   function automatic void on_coef_beat();
     int w = in_next % Window;
+    if (coef_tuser_i && in_block && in_matched) begin
+      if (job_in_count[w][0]) job_frame[w] = FrameTuserAfterCb;
+      in_next++;
+      w = in_next % Window;
+    end
     if (coef_tuser_i) begin
+      if (in_next < accept_count && job_desc[w].joint != 0 && job_desc[w].tag != coef_tid_i)
+        hit[EvC49JointTidMismatch] = 1;
       in_block   = 1;
       in_matched = in_next < accept_count && job_desc[w].tag == coef_tid_i;
       if (tag_errored[coef_tid_i] && accept_count - tag_index[coef_tid_i] > NumJobs)
@@ -551,6 +596,15 @@ module dtq_tb_cover
       job_in_count[w]++;
     end
     if (coef_tlast_i) begin
+      if (in_matched && job_desc[w].joint != 0) begin
+        int tiles = job_tiles(w);
+        if (job_in_count[w] == 2 * tiles) job_frame[w] = FrameWhole;
+        else if (job_in_count[w] > 2 * tiles) job_frame[w] = FrameLong;
+        else if (job_in_count[w][0]) job_frame[w] = FrameTlastCb;
+        else job_frame[w] = FrameShort;
+        if (in_next < done_count && job_status[w] != StatusOk && job_status[w] != StatusLenError)
+          hit[EvC49JointDropped] = 1;
+      end
       if (in_matched) begin
         job_in_done[w] = 1;
         for (int j = done_count; j < in_next; j++) begin
@@ -625,6 +679,7 @@ module dtq_tb_cover
     job_lvl_beats[w]        = 0;
     job_cg0_coded[w]        = 0;
     job_cancel_held[w]      = 0;
+    job_frame[w]            = FrameNone;
     tag_errored[desc_i.tag] = 0;
     tag_index[desc_i.tag]   = accept_count;
     if (int'(desc_i.table_set) == load_set) load_set_named = 1;
@@ -659,6 +714,20 @@ module dtq_tb_cover
       if (job_cancel_held[w]) hit[EvC46CancelHeld] = 1;
     end
     if (met.status == StatusLenError && job_in_gap[w]) hit[EvC42LenErrorGap] = 1;
+    if (met.status == StatusOk && d.joint != 0) begin
+      smp_joint = d.joint;
+      smp_csign = d.csign;
+      u_cg_c47_joint_modes.sample();
+      if (met.sat) hit[EvC48SatMode1+int'(d.joint)-1] = 1;
+      if (job_frame[w] == FrameWhole) hit[EvC49JointWhole] = 1;
+    end
+    if (met.status == StatusLenError && d.joint != 0) begin
+      if (job_frame[w] == FrameShort) hit[EvC49JointShort] = 1;
+      if (job_frame[w] == FrameTlastCb) hit[EvC49JointTlastCb] = 1;
+      if (job_frame[w] == FrameTuserAfterCb) hit[EvC49JointTuserAfterCb] = 1;
+    end
+    if (d.joint != 0 && job_in_done[w] && met.status != StatusOk && met.status != StatusLenError)
+      hit[EvC49JointDropped] = 1;
     if (met.status == StatusOk) begin
       smp_method = d.method;
       smp_chroma = d.comp != CompY;
@@ -906,6 +975,26 @@ module dtq_tb_cover
   cover property (@(posedge clk_i) ev_q[EvC45ZeroRate]);
   c46_cancel_held_streams :
   cover property (@(posedge clk_i) ev_q[EvC46CancelHeld]);
+  c48_sat_mode1 :
+  cover property (@(posedge clk_i) ev_q[EvC48SatMode1]);
+  c48_sat_mode2 :
+  cover property (@(posedge clk_i) ev_q[EvC48SatMode2]);
+  c48_sat_mode3 :
+  cover property (@(posedge clk_i) ev_q[EvC48SatMode3]);
+  c49_joint_whole :
+  cover property (@(posedge clk_i) ev_q[EvC49JointWhole]);
+  c49_joint_short :
+  cover property (@(posedge clk_i) ev_q[EvC49JointShort]);
+  c49_joint_tlast_cb :
+  cover property (@(posedge clk_i) ev_q[EvC49JointTlastCb]);
+  c49_joint_tuser_after_cb :
+  cover property (@(posedge clk_i) ev_q[EvC49JointTuserAfterCb]);
+  c49_joint_tid_mismatch :
+  cover property (@(posedge clk_i) ev_q[EvC49JointTidMismatch]);
+  c49_joint_dropped :
+  cover property (@(posedge clk_i) ev_q[EvC49JointDropped]);
+  c49_joint_reset_cb_held :
+  cover property (@(posedge clk_i) ev_q[EvC49JointResetCbHeld]);
 
 endmodule
 
