@@ -1096,6 +1096,14 @@ module dtq_tb_top;
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDz, 0, 1, 29));
     void'(issue(ProfileRandom, 2, 2, 0, -20, MethodDz));
     void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDz));
+
+    // Joint descriptors on a bank without the CbCr table: a legal mode is a
+    // field error, a size error still wins, and a field error beats a QP error
+    void'(issue_joint(ProfileRandom, 3, 3, JointMode2, 0, 30, MethodRdoq));
+    void'(issue_joint(ProfileRandom, 2, 3, JointMode3, 1, 30, MethodDq, 0, 1));
+    void'(issue_joint(ProfileRandom, 6, 2, JointMode2, 0, 30, MethodDz));
+    void'(issue_joint(ProfileRandom, 2, 2, JointMode1, 1, -20, MethodSdh));
+    void'(issue(ProfileRandom, 3, 3, 0, 30, MethodDz, 0, 1, 31, 0, 1));
     env.wait_idle(100000);
 
     // Duplicate tag while the first job waits for its block
