@@ -11,15 +11,7 @@ localparam int JointSetId[JointSets] = '{3, 4, 5};
 localparam int JointBitDepth[JointSets] = '{10, 10, 8};
 localparam int JointCbcrOffset[JointSets] = '{-2, 6, 3};
 
-string joint_files[JointSets] = '{
-    "table_image_b10_joint.hex",
-    "table_image_b10_joint_p6.hex",
-    "table_image_b8_joint.hex"
-};
-int unsigned joint_image_0[MaxImageWords];
-int unsigned joint_image_1[MaxImageWords];
-int unsigned joint_image_2[MaxImageWords];
-bit joint_read[JointSets];
+localparam int JointImage[JointSets] = '{ImageB10Joint, ImageB10JointP6, ImageB8Joint};
 
 function automatic int joint_index(int set_id);
   /*verilator no_inline_task*/
@@ -27,39 +19,24 @@ function automatic int joint_index(int set_id);
   return -1;
 endfunction
 
-// Image of a joint set, read from its file on first use
+// Image of a joint set, with the fields the expectations were worked from
 function automatic dtq_tb_tables make_joint_set(int set_id);
   /*verilator no_inline_task*/
-  dtq_tb_tables t = new();
   int           k = joint_index(set_id);
-  int           words;
-  string        path;
+  dtq_tb_tables t;
   if (k < 0) begin
     dtq_tb_log::error($sformatf("set %0d has no joint image", set_id));
-    return t;
+    return null;
   end
-  path = {case_dir, "/", joint_files[k]};
-  if (!joint_read[k]) begin
-    case (k)
-      0:       $readmemh(path, joint_image_0);
-      1:       $readmemh(path, joint_image_1);
-      default: $readmemh(path, joint_image_2);
-    endcase
-    joint_read[k] = 1;
-  end
-  words = int'((k == 0) ? joint_image_0[2] : (k == 1) ? joint_image_1[2] : joint_image_2[2]) / 4;
-  if (words <= 0 || words > MaxImageWords) begin
-    dtq_tb_log::error($sformatf("joint image %s missing or unreadable", path));
-    return t;
-  end
-  t.words = new[words];
-  for (int i = 0; i < words; i++)
-  t.words[i] = (k == 0) ? joint_image_0[i] : (k == 1) ? joint_image_1[i] : joint_image_2[i];
-  t.path = path;
-  if (!t.parse()) dtq_tb_log::error($sformatf("joint image %s does not parse", path));
-  if (t.bit_depth != JointBitDepth[k])
-    dtq_tb_log::error($sformatf("joint image %s has bit depth %0d", path, t.bit_depth));
-  t.set_id = set_id;
+  t = make_set(set_id, JointImage[k]);
+  if (t.bit_depth != JointBitDepth[k] || !t.joint || t.cbcr_offset != JointCbcrOffset[k])
+    dtq_tb_log::error($sformatf(
+                      "joint image of set %0d: bit depth %0d, CbCr table %0d, CbCr offset %0d",
+                      set_id,
+                      t.bit_depth,
+                      t.joint,
+                      t.cbcr_offset
+                      ));
   return t;
 endfunction
 
@@ -229,25 +206,14 @@ endfunction
 
 // Joint job with Cb and Cr drawn from a profile. The component follows the
 // mode unless the caller names one, so illegal pairs can be built.
-function automatic dtq_tb_job new_joint_job(
+function automatic dtq_tb_job joint_test_job(
     dtq_tb_profile_e profile, int log2w, int log2h, int mode, bit csign, int qp, int method,
     bit ts = 0, bit intra = 1, bit slice_start = 0, int set_id = 3, int comp = -1, int tag = -1);
   /*verilator no_inline_task*/
-  logic      [TagW-1:0] t = (tag < 0) ? env.new_tag() : TagW'(tag);
-  dtq_desc_t            d;
-  dtq_tb_job            job;
-  dtq_tb_job            cr;
   if (comp < 0) comp = (mode == JointMode3) ? CompCr : CompCb;
-  d       = make_desc(t, log2w, log2h, comp, qp, intra, ts, 31, method, slice_start, set_id);
-  d.joint = dtq_joint_e'(mode);
-  d.csign = csign;
-  job     = new(d);
-  cr      = new(d);
-  fill_coefs(job, profile, bit_depth_of(set_id));
-  fill_coefs(cr, profile, bit_depth_of(set_id));
-  job.coef_cr = cr.coef;
-  if (mode != 0) job.coef_beats = 2 * job.tiles;
-  return job;
+  return new_job(
+      profile, log2w, log2h, comp, qp, method, ts, intra, 31, slice_start, set_id, tag, mode, csign
+  );
 endfunction
 
 function automatic void joint_push(dtq_tb_job job, int want = -1, int want_sat = -1);
@@ -258,11 +224,11 @@ function automatic void joint_push(dtq_tb_job job, int want = -1, int want_sat =
   env.issuer.push(job);
 endfunction
 
-function automatic dtq_tb_job joint_issue(dtq_tb_profile_e profile, int log2w, int log2h, int mode,
-                                          bit csign, int qp, int method, bit ts = 0, bit intra = 1,
-                                          bit slice_start = 0, int set_id = 3, int want = -1);
+function automatic dtq_tb_job joint_test_issue(
+    dtq_tb_profile_e profile, int log2w, int log2h, int mode, bit csign, int qp, int method,
+    bit ts = 0, bit intra = 1, bit slice_start = 0, int set_id = 3, int want = -1);
   /*verilator no_inline_task*/
-  dtq_tb_job job = new_joint_job(
+  dtq_tb_job job = joint_test_job(
       profile, log2w, log2h, mode, csign, qp, method, ts, intra, slice_start, set_id
   );
   joint_push(job, want);
@@ -519,12 +485,12 @@ endfunction
 task automatic test_joint_modes();
   joint_begin();
   bring_up_joint(3);
-  void'(joint_issue(ProfileDense, 3, 3, JointMode2, 0, 30, MethodDq, 0, 1, 1));
+  void'(joint_test_issue(ProfileDense, 3, 3, JointMode2, 0, 30, MethodDq, 0, 1, 1));
   for (int round = 0; round < 2; round++)
     for (int mode = 1; mode <= 3; mode++)
       for (int csign = 0; csign < 2; csign++)
         for (int method = 0; method < 4; method++)
-          void'(joint_issue(
+          void'(joint_test_issue(
               round == 0 ? ProfileDense : ProfileRandom,
               $urandom_range(
                   5, 2
@@ -548,11 +514,11 @@ task automatic test_joint_sizes();
   int n = 0;
   joint_begin();
   bring_up_joint(3);
-  void'(joint_issue(ProfileDense, 2, 2, JointMode1, 0, 30, MethodDq, 0, 1, 1));
+  void'(joint_test_issue(ProfileDense, 2, 2, JointMode1, 0, 30, MethodDq, 0, 1, 1));
   for (int mode = 1; mode <= 3; mode++)
     for (int log2w = 2; log2w <= 5; log2w++)
       for (int log2h = 2; log2h <= 5; log2h++) begin
-        void'(joint_issue(ProfileDense, log2w, log2h, mode, 1'(n % 2), 27 + n % 8, n % 4));
+        void'(joint_test_issue(ProfileDense, log2w, log2h, mode, 1'(n % 2), 27 + n % 8, n % 4));
         n++;
       end
   env.wait_idle(400000);
@@ -565,12 +531,12 @@ task automatic test_joint_ts();
   int n = 0;
   joint_begin();
   bring_up_joint(3);
-  void'(joint_issue(ProfileDense, 2, 2, JointMode2, 0, 30, MethodRdoq, 1, 1, 1));
+  void'(joint_test_issue(ProfileDense, 2, 2, JointMode2, 0, 30, MethodRdoq, 1, 1, 1));
   for (int mode = 1; mode <= 3; mode++)
     for (int csign = 0; csign < 2; csign++)
       for (int log2w = 2; log2w <= 5; log2w++)
         for (int log2h = 2; log2h <= 5; log2h++) begin
-          void'(joint_issue(
+          void'(joint_test_issue(
               n % 3 == 0 ? ProfileRandom : ProfileDense,
               log2w,
               log2h,
@@ -591,11 +557,11 @@ task automatic test_joint_inter();
   int n = 0;
   joint_begin();
   bring_up_joint(3);
-  void'(joint_issue(ProfileDense, 3, 3, JointMode2, 0, 30, MethodDz, 0, 0, 1));
+  void'(joint_test_issue(ProfileDense, 3, 3, JointMode2, 0, 30, MethodDz, 0, 0, 1));
   for (int round = 0; round < 2; round++)
     for (int csign = 0; csign < 2; csign++)
       for (int method = 0; method < 4; method++) begin
-        void'(joint_issue(
+        void'(joint_test_issue(
             round == 0 ? ProfileDense : ProfileRandom,
             2 + n % 4,
             5 - (n / 2) % 4,
@@ -609,7 +575,7 @@ task automatic test_joint_inter();
         n++;
       end
   for (int csign = 0; csign < 2; csign++)
-    void'(joint_issue(ProfileDense, 3, 2, JointMode2, 1'(csign), 32, MethodRdoq, 1, 0));
+    void'(joint_test_issue(ProfileDense, 3, 2, JointMode2, 1'(csign), 32, MethodRdoq, 1, 0));
   env.wait_idle(300000);
   joint_end("joint_inter", 19);
 endtask
@@ -623,81 +589,91 @@ task automatic test_joint_validation();
   // Set 1 carries no CbCr table, so every joint job bound to it is a field error
   bring_up();
   void'(issue(ProfileRandom, 3, 3, 0, 30, MethodDz, 0, 1, 31, 1, 1));
-  void'(joint_issue(ProfileDense, 3, 3, JointMode2, 0, 30, MethodDz, 0, 1, 0, 1, StatusFieldError));
-  void'(joint_issue(
+  void'(joint_test_issue(
+      ProfileDense, 3, 3, JointMode2, 0, 30, MethodDz, 0, 1, 0, 1, StatusFieldError
+  ));
+  void'(joint_test_issue(
       ProfileDense, 3, 3, JointMode1, 1, 30, MethodRdoq, 0, 1, 0, 1, StatusFieldError
   ));
-  void'(joint_issue(ProfileDense, 2, 3, JointMode3, 0, 30, MethodDq, 0, 1, 0, 1, StatusFieldError));
-  void'(joint_issue(ProfileDense, 6, 3, JointMode2, 0, 30, MethodDz, 0, 1, 0, 1, StatusSizeError));
-  void'(joint_issue(
+  void'(joint_test_issue(
+      ProfileDense, 2, 3, JointMode3, 0, 30, MethodDq, 0, 1, 0, 1, StatusFieldError
+  ));
+  void'(joint_test_issue(
+      ProfileDense, 6, 3, JointMode2, 0, 30, MethodDz, 0, 1, 0, 1, StatusSizeError
+  ));
+  void'(joint_test_issue(
       ProfileDense, 3, 3, JointMode2, 0, -13, MethodDz, 0, 1, 0, 1, StatusFieldError
   ));
-  void'(joint_issue(ProfileDense, 3, 3, JointMode2, 0, 30, MethodDz, 0, 1, 0, 7, StatusTableError));
+  void'(joint_test_issue(
+      ProfileDense, 3, 3, JointMode2, 0, 30, MethodDz, 0, 1, 0, 7, StatusTableError
+  ));
   env.wait_idle(100000);
 
   // Set 3 holds the CbCr table
   load_joint(3);
   job = issue(ProfileDense, 3, 3, 0, 30, MethodDq, 0, 1, 31, 1, 3);
-  job = new_joint_job(ProfileDense, 3, 3, 0, 1, 30, MethodDq, 0, 1, 0, 3, CompY);
+  job = joint_test_job(ProfileDense, 3, 3, 0, 1, 30, MethodDq, 0, 1, 0, 3, CompY);
   joint_push(job, StatusOk);
-  job = new_joint_job(ProfileDense, 3, 2, 0, 1, 30, MethodRdoq, 0, 0, 0, 3, CompCr);
+  job = joint_test_job(ProfileDense, 3, 2, 0, 1, 30, MethodRdoq, 0, 0, 0, 3, CompCr);
   joint_push(job, StatusOk);
 
   // Inter jobs: modes 1 and 3 refused, mode 2 taken
-  void'(joint_issue(
+  void'(joint_test_issue(
       ProfileDense, 3, 3, JointMode1, 0, 30, MethodRdoq, 0, 0, 0, 3, StatusFieldError
   ));
-  void'(joint_issue(
+  void'(joint_test_issue(
       ProfileDense, 3, 3, JointMode3, 1, 30, MethodRdoq, 0, 0, 0, 3, StatusFieldError
   ));
-  void'(joint_issue(ProfileDense, 3, 3, JointMode2, 1, 30, MethodRdoq, 0, 0, 0, 3, StatusOk));
-  void'(joint_issue(
+  void'(joint_test_issue(ProfileDense, 3, 3, JointMode2, 1, 30, MethodRdoq, 0, 0, 0, 3, StatusOk));
+  void'(joint_test_issue(
       ProfileDense, 2, 2, JointMode1, 0, 30, MethodRdoq, 1, 0, 0, 3, StatusFieldError
   ));
 
   // Wrong component
   for (int mode = 1; mode <= 3; mode++) begin
-    job = new_joint_job(ProfileDense, 3, 3, mode, 0, 30, MethodDz, 0, 1, 0, 3, CompY);
+    job = joint_test_job(ProfileDense, 3, 3, mode, 0, 30, MethodDz, 0, 1, 0, 3, CompY);
     joint_push(job, StatusFieldError);
-    job = new_joint_job(ProfileDense, 3, 3, mode, 1, 30, MethodDz, 0, 1, 0, 3, CompRsvd);
+    job = joint_test_job(ProfileDense, 3, 3, mode, 1, 30, MethodDz, 0, 1, 0, 3, CompRsvd);
     joint_push(job, StatusFieldError);
-    job = new_joint_job(ProfileDense, 3, 3, mode, 0, 30, MethodDz, 0, 1, 0, 3,
-                        mode == JointMode3 ? CompCb : CompCr);
+    job = joint_test_job(ProfileDense, 3, 3, mode, 0, 30, MethodDz, 0, 1, 0, 3,
+                         mode == JointMode3 ? CompCb : CompCr);
     joint_push(job, StatusFieldError);
   end
 
   // Check order: table and size errors come first, the field error before the QP error
-  job = new_joint_job(ProfileDense, 3, 3, JointMode3, 0, 30, MethodDz, 0, 1, 0, 9, CompCb);
+  job = joint_test_job(ProfileDense, 3, 3, JointMode3, 0, 30, MethodDz, 0, 1, 0, 9, CompCb);
   joint_push(job, StatusTableError);
-  job = new_joint_job(ProfileDense, 3, 6, JointMode3, 0, 30, MethodDz, 0, 1, 0, 3, CompCb);
+  job = joint_test_job(ProfileDense, 3, 6, JointMode3, 0, 30, MethodDz, 0, 1, 0, 3, CompCb);
   joint_push(job, StatusSizeError);
-  job = new_joint_job(ProfileDense, 3, 3, JointMode1, 0, 30, MethodDz, 0, 1, 0, 3, CompY);
+  job = joint_test_job(ProfileDense, 3, 3, JointMode1, 0, 30, MethodDz, 0, 1, 0, 3, CompY);
   job.desc.log2w = 3'd1;
   joint_push(job, StatusSizeError);
-  job = new_joint_job(ProfileDense, 6, 6, JointMode1, 0, 30, MethodDz, 0, 1, 0, 3, CompY);
+  job = joint_test_job(ProfileDense, 6, 6, JointMode1, 0, 30, MethodDz, 0, 1, 0, 3, CompY);
   joint_push(job, StatusSizeError);
-  job = new_joint_job(ProfileDense, 3, 3, JointMode3, 0, -13, MethodDz, 0, 1, 0, 3, CompCb);
+  job = joint_test_job(ProfileDense, 3, 3, JointMode3, 0, -13, MethodDz, 0, 1, 0, 3, CompCb);
   joint_push(job, StatusFieldError);
-  void'(joint_issue(
+  void'(joint_test_issue(
       ProfileDense, 3, 3, JointMode1, 0, -13, MethodDz, 0, 0, 0, 3, StatusFieldError
   ));
-  void'(joint_issue(ProfileDense, 3, 3, JointMode2, 0, -13, MethodDz, 0, 1, 0, 3, StatusQpError));
-  void'(joint_issue(ProfileDense, 3, 3, JointMode2, 0, -12, MethodDz, 0, 1, 0, 3, StatusOk));
+  void'(joint_test_issue(
+      ProfileDense, 3, 3, JointMode2, 0, -13, MethodDz, 0, 1, 0, 3, StatusQpError
+  ));
+  void'(joint_test_issue(ProfileDense, 3, 3, JointMode2, 0, -12, MethodDz, 0, 1, 0, 3, StatusOk));
   env.wait_idle(200000);
 
   // Against a duplicate tag: the field error comes first
   env.src.hold = 1;
-  held = joint_issue(ProfileDense, 3, 3, JointMode2, 0, 30, MethodRdoq, 0, 1, 0, 3, StatusOk);
-  job = new_joint_job(ProfileDense, 3, 3, JointMode1, 0, 30, MethodRdoq, 0, 0, 0, 3, -1,
-                      int'(held.desc.tag));
+  held = joint_test_issue(ProfileDense, 3, 3, JointMode2, 0, 30, MethodRdoq, 0, 1, 0, 3, StatusOk);
+  job = joint_test_job(ProfileDense, 3, 3, JointMode1, 0, 30, MethodRdoq, 0, 0, 0, 3, -1,
+                       int'(held.desc.tag));
   joint_push(job, StatusFieldError);
-  job = new_joint_job(ProfileDense, 3, 3, JointMode2, 1, 30, MethodRdoq, 0, 1, 0, 3, -1,
-                      int'(held.desc.tag));
+  job = joint_test_job(ProfileDense, 3, 3, JointMode2, 1, 30, MethodRdoq, 0, 1, 0, 3, -1,
+                       int'(held.desc.tag));
   job.force_status = StatusDupTag;
   joint_push(job, StatusDupTag);
   wait_cycles(200);
   env.src.hold = 0;
-  void'(joint_issue(ProfileDense, 4, 3, JointMode3, 1, 30, MethodSdh));
+  void'(joint_test_issue(ProfileDense, 4, 3, JointMode3, 1, 30, MethodSdh));
   env.wait_idle(100000);
   joint_end("joint_validation", 7);
 endtask
@@ -714,22 +690,24 @@ task automatic test_joint_qp_extremes();
       env.wait_idle(400000);
       load_joint(sets[k]);
     end
-    void'(joint_issue(ProfileDense, 3, 3, JointMode2, 0, low, MethodDq, 0, 1, 1, sets[k]));
+    void'(joint_test_issue(ProfileDense, 3, 3, JointMode2, 0, low, MethodDq, 0, 1, 1, sets[k]));
     for (int mode = 1; mode <= 3; mode++)
     for (int method = 0; method < 4; method++) begin
-      void'(joint_issue(
+      void'(joint_test_issue(
           ProfileDense, 3, 2 + n % 2, mode, 1'(n % 2), low, method, 0, 1, 0, sets[k]
       ));
-      void'(joint_issue(
+      void'(joint_test_issue(
           ProfileDense, 2 + n % 2, 3, mode, 1'(n / 2 % 2), 63, method, 0, 1, 0, sets[k]
       ));
       n++;
     end
-    void'(joint_issue(ProfileFullScale, 3, 3, JointMode1, 0, low, MethodRdoq, 0, 1, 0, sets[k]));
-    void'(joint_issue(ProfileFullScale, 2, 2, JointMode2, 1, 63, MethodDq, 0, 1, 0, sets[k]));
-    void'(joint_issue(ProfileDense, 2, 2, JointMode2, 0, 63, MethodDz, 1, 1, 0, sets[k]));
-    void'(joint_issue(ProfileDense, 2, 2, JointMode3, 1, low, MethodDz, 1, 1, 0, sets[k]));
-    void'(joint_issue(
+    void'(joint_test_issue(
+        ProfileFullScale, 3, 3, JointMode1, 0, low, MethodRdoq, 0, 1, 0, sets[k]
+    ));
+    void'(joint_test_issue(ProfileFullScale, 2, 2, JointMode2, 1, 63, MethodDq, 0, 1, 0, sets[k]));
+    void'(joint_test_issue(ProfileDense, 2, 2, JointMode2, 0, 63, MethodDz, 1, 1, 0, sets[k]));
+    void'(joint_test_issue(ProfileDense, 2, 2, JointMode3, 1, low, MethodDz, 1, 1, 0, sets[k]));
+    void'(joint_test_issue(
         ProfileDense, 2, 2, JointMode2, 0, low - 1, MethodDz, 0, 1, 0, sets[k], StatusQpError
     ));
   end
@@ -767,7 +745,7 @@ function automatic dtq_tb_job qp_order_job(int set_id, int qp, int mode, bit csi
   int places[6] = '{0, 1, 8, 9, 18, 27};
   real steps[6] = '{2.0, 1.0, 1.0, 2.0, 1.0, 1.0};
   int s = csign ? -1 : 1;
-  dtq_tb_job job = new_joint_job(
+  dtq_tb_job job = joint_test_job(
       ProfileZero, 3, 3, mode, csign, qp, method, 0, 1, slice_start, set_id
   );
   real step = joint_step(job.desc, bit_depth_of(set_id), qp_prime);
@@ -918,11 +896,11 @@ task automatic test_joint_lambda();
       env.wait_idle(300000);
       load_joint(sets[k]);
     end
-    void'(joint_issue(ProfileDense, 3, 3, JointMode2, 0, 30, MethodDq, 0, 1, 1, sets[k]));
+    void'(joint_test_issue(ProfileDense, 3, 3, JointMode2, 0, 30, MethodDq, 0, 1, 1, sets[k]));
     foreach (qps[q])
     for (int mode = 1; mode <= 3; mode++)
     for (int csign = 0; csign < 2; csign++) begin
-      jobs.push_back(joint_issue(
+      jobs.push_back(joint_test_issue(
                      ProfileDense,
                      2 + n % 3,
                      3 + n % 2,
@@ -984,7 +962,7 @@ endtask
 function automatic dtq_tb_job saturation_job(int log2w, int log2h, int mode, bit csign, int qp,
                                              int method, int a, int b, bit one_place);
   /*verilator no_inline_task*/
-  dtq_tb_job job = new_joint_job(
+  dtq_tb_job job = joint_test_job(
       one_place ? ProfileRandom : ProfileZero, log2w, log2h, mode, csign, qp, method
   );
   for (int i = 0; i < job.count; i++) begin
@@ -999,7 +977,7 @@ task automatic test_joint_saturation();
   int n = 0;
   joint_begin();
   bring_up_joint(3);
-  void'(joint_issue(ProfileDense, 2, 2, JointMode1, 0, 30, MethodDz, 0, 1, 1));
+  void'(joint_test_issue(ProfileDense, 2, 2, JointMode1, 0, 30, MethodDz, 0, 1, 1));
 
   // Modes 1 and 3: equal signs for CSign +1, opposite for -1 (4a + 2sb = 180000 and more)
   for (int mode = 1; mode <= 3; mode += 2)
@@ -1029,7 +1007,7 @@ task automatic test_joint_saturation();
   // A clean block right after each saturated one
   for (int mode = 1; mode <= 3; mode++) begin
     joint_push(saturation_job(4, 4, mode, 1'(n), 30, MethodDq, 32767, 32767, 0), StatusOk, -1);
-    void'(joint_issue(ProfileDense, 4, 4, mode, 1'(n), 30, MethodDq, 0, 1, 0, 3, StatusOk));
+    void'(joint_test_issue(ProfileDense, 4, 4, mode, 1'(n), 30, MethodDq, 0, 1, 0, 3, StatusOk));
     n++;
   end
   env.wait_idle(300000);
@@ -1046,9 +1024,9 @@ endtask
 function automatic dtq_tb_job sparse_job(int log2w, int log2h, int mode, bit csign, int method,
                                          int qp, bit cancel);
   /*verilator no_inline_task*/
-  int        order                                                                   [$];
+  int        order                                                                    [$];
   int        s = csign ? -1 : 1;
-  dtq_tb_job job = new_joint_job(ProfileZero, log2w, log2h, mode, csign, qp, method);
+  dtq_tb_job job = joint_test_job(ProfileZero, log2w, log2h, mode, csign, qp, method);
   real       step;
   int        big;
   step = joint_step(job.desc, 10, joint_step_qp(env.sb.sets[3], job.desc));
@@ -1104,7 +1082,7 @@ task automatic test_joint_sparse();
   int n = 0;
   joint_begin();
   bring_up_joint(3);
-  void'(joint_issue(ProfileSubThreshold, 3, 3, JointMode2, 0, 30, MethodRdoq, 0, 1, 1));
+  void'(joint_test_issue(ProfileSubThreshold, 3, 3, JointMode2, 0, 30, MethodRdoq, 0, 1, 1));
   for (int mode = 1; mode <= 3; mode++)
     for (int csign = 0; csign < 2; csign++)
       for (int method = 0; method < 4; method++) begin
@@ -1124,59 +1102,47 @@ task automatic test_joint_framing();
   dtq_tb_job        good;
   dtq_tb_job        rogue;
   logic      [31:0] count;
-  int               base;
   joint_begin();
   bring_up_joint(3);
-  void'(joint_issue(ProfileDense, 2, 2, JointMode2, 0, 30, MethodDz, 0, 1, 1));
+  void'(joint_test_issue(ProfileDense, 2, 2, JointMode2, 0, 30, MethodDz, 0, 1, 1));
   env.wait_idle(20000);
   env.apb.write(RegCntTidMismatch, 0);
   env.apb.write(RegCntLenError, 0);
 
   // TLAST on the third beat of an 8x8 joint block (a Cb beat), then on its first
-  job              = new_joint_job(ProfileDense, 3, 3, JointMode1, 0, 30, MethodRdoq);
+  job              = joint_test_job(ProfileDense, 3, 3, JointMode1, 0, 30, MethodRdoq);
   job.coef_beats   = 3;
   job.force_status = StatusLenError;
   joint_push(job, StatusLenError);
-  void'(joint_issue(ProfileDense, 3, 3, JointMode1, 0, 30, MethodRdoq, 0, 1, 0, 3, StatusOk));
-  job              = new_joint_job(ProfileDense, 4, 4, JointMode3, 1, 30, MethodDq);
+  void'(joint_test_issue(ProfileDense, 3, 3, JointMode1, 0, 30, MethodRdoq, 0, 1, 0, 3, StatusOk));
+  job              = joint_test_job(ProfileDense, 4, 4, JointMode3, 1, 30, MethodDq);
   job.coef_beats   = 1;
   job.force_status = StatusLenError;
   joint_push(job, StatusLenError);
-  void'(joint_issue(ProfileDense, 4, 4, JointMode3, 1, 30, MethodDq, 0, 1, 0, 3, StatusOk));
+  void'(joint_test_issue(ProfileDense, 4, 4, JointMode3, 1, 30, MethodDq, 0, 1, 0, 3, StatusOk));
   env.wait_idle(50000);
 
-  // A TUSER beat after the third beat (a Cb beat): the source stops the
-  // block there and starts the next, while no beat is offered
-  job              = new_joint_job(ProfileDense, 3, 3, JointMode2, 1, 30, MethodSdh);
-  job.pause_beat   = 3;
-  job.pause_hold   = 1;
+  // The next block's TUSER beat closes a joint block after its third beat (a Cb beat)
+  job              = joint_test_job(ProfileDense, 3, 3, JointMode2, 1, 30, MethodSdh);
+  job.coef_beats   = 3;
+  job.coef_open    = 1;
   job.force_status = StatusLenError;
   joint_push(job, StatusLenError);
-  good = joint_issue(ProfileDense, 3, 3, JointMode2, 1, 30, MethodSdh, 0, 1, 0, 3, StatusOk);
-  base = env.src.beats_sent;
-  begin
-    longint deadline = now() + 20000;
-    while ((env.src.beats_sent < base + 3 || good.accept_cycle < 0 || tb_if.coef_tvalid) &&
-             now() < deadline)
-    @(negedge clk);
-    if (now() >= deadline) dtq_tb_log::error("joint_framing: cut block never paused");
-  end
-  wait_cycles(4);
-  env.src.abort_req = 1;
+  void'(joint_test_issue(ProfileDense, 3, 3, JointMode2, 1, 30, MethodSdh, 0, 1, 0, 3, StatusOk));
   env.wait_idle(50000);
 
   // Wrong TID on the first beat of a joint block, then the right block
   env.src.hold = 1;
-  good         = joint_issue(ProfileDense, 3, 3, JointMode3, 0, 30, MethodDq, 0, 1, 0, 3, StatusOk);
+  good = joint_test_issue(ProfileDense, 3, 3, JointMode3, 0, 30, MethodDq, 0, 1, 0, 3, StatusOk);
   wait_cycles(100);
-  rogue          = new_joint_job(ProfileDense, 3, 3, JointMode3, 0, 30, MethodDq);
+  rogue          = joint_test_job(ProfileDense, 3, 3, JointMode3, 0, 30, MethodDq);
   rogue.coef_tid = good.desc.tag + 8'd1;
   env.src.blocks = new();
   env.src.push(rogue);
   env.src.push(good);
   env.src.hold = 0;
   env.wait_idle(50000);
-  void'(joint_issue(ProfileDense, 5, 5, JointMode1, 1, 32, MethodDq, 0, 1, 0, 3, StatusOk));
+  void'(joint_test_issue(ProfileDense, 5, 5, JointMode1, 1, 32, MethodDq, 0, 1, 0, 3, StatusOk));
   env.wait_idle(50000);
 
   env.apb.read(RegCntTidMismatch, count);
@@ -1192,11 +1158,12 @@ task automatic test_joint_reset_mid_block();
   int        result;
   joint_begin();
   bring_up_joint(3);
-  void'(joint_issue(ProfileDense, 3, 3, JointMode2, 0, 30, MethodDq, 0, 1, 1));
-  for (int i = 0; i < 4; i++) void'(joint_issue(ProfileDense, 4, 4, 1 + i % 3, 1'(i), 30, i % 4));
+  void'(joint_test_issue(ProfileDense, 3, 3, JointMode2, 0, 30, MethodDq, 0, 1, 1));
+  for (int i = 0; i < 4; i++)
+    void'(joint_test_issue(ProfileDense, 4, 4, 1 + i % 3, 1'(i), 30, i % 4));
 
   // The source waits before beat 9 (a Cr beat), so the Cb beat before it is held
-  job            = new_joint_job(ProfileDense, 4, 4, JointMode1, 0, 30, MethodDq);
+  job            = joint_test_job(ProfileDense, 4, 4, JointMode1, 0, 30, MethodDq);
   job.pause_beat = 9;
   job.pause_hold = 1;
   env.issuer.push(job);
@@ -1215,11 +1182,11 @@ task automatic test_joint_reset_mid_block();
   if (result != LoadOk) dtq_tb_log::error($sformatf("reload gave %0d", result));
 
   // Good joint blocks, the first with the held block's mode and the stale tag
-  job = new_joint_job(ProfileDense, 4, 4, JointMode1, 0, 30, MethodDq, 0, 1, 1, 3, -1,
-                      int'(job.desc.tag));
+  job = joint_test_job(ProfileDense, 4, 4, JointMode1, 0, 30, MethodDq, 0, 1, 1, 3, -1,
+                       int'(job.desc.tag));
   joint_push(job, StatusOk);
   for (int i = 0; i < 9; i++)
-    void'(joint_issue(
+    void'(joint_test_issue(
         ProfileDense,
         2 + i % 4,
         5 - i % 4,
@@ -1244,19 +1211,19 @@ task automatic test_joint_cancel();
   logic      [31:0] count;
   joint_begin();
   bring_up_joint(3);
-  void'(joint_issue(ProfileDense, 2, 2, JointMode2, 0, 30, MethodDz, 0, 1, 1));
+  void'(joint_test_issue(ProfileDense, 2, 2, JointMode2, 0, 30, MethodDz, 0, 1, 1));
   env.wait_idle(20000);
   env.apb.write(RegCntCancelDone, 0);
   env.apb.write(RegCntCancelDrop, 0);
 
   for (int round = 0; round < 3; round++) begin
     int mode = 1 + round;
-    victim            = new_joint_job(ProfileDense, 4, 4, mode, 1'(round), 30, round + 1);
+    victim            = joint_test_job(ProfileDense, 4, 4, mode, 1'(round), 30, round + 1);
     victim.pause_beat = 9 + 4 * round;
     victim.pause_hold = 1;
     joint_push(victim, StatusCancelled);
-    behind =
-        joint_issue(ProfileDense, 3, 4, mode, 1'(round), 30, MethodDq, 0, 1, 0, 3, StatusCancelled);
+    behind = joint_test_issue(ProfileDense, 3, 4, mode, 1'(round), 30, MethodDq, 0, 1, 0, 3,
+                              StatusCancelled);
     begin
       longint deadline = now() + 20000;
       while (!(victim.first_coef_cycle >= 0 && behind.accept_cycle >= 0 && !tb_if.coef_tvalid) &&
@@ -1269,7 +1236,7 @@ task automatic test_joint_cancel();
     while (!behind.cancel_sent) @(negedge clk);
     wait_cycles(20);
     victim.pause_hold = 0;
-    void'(joint_issue(ProfileDense, 4, 3, mode, 1'(round), 30, round, 0, 1, 0, 3, StatusOk));
+    void'(joint_test_issue(ProfileDense, 4, 3, mode, 1'(round), 30, round, 0, 1, 0, 3, StatusOk));
     env.wait_idle(100000);
   end
   env.apb.read(RegCntCancelDone, count);
@@ -1309,16 +1276,18 @@ task automatic test_joint_table_swap();
 
   // Joint jobs of set 3 in flight while set 1 becomes active
   env.set_ready(ReadyStall);
-  void'(joint_issue(ProfileDense, 4, 4, JointMode2, 0, 30, MethodDq, 0, 1, 1, 3, StatusOk));
+  void'(joint_test_issue(ProfileDense, 4, 4, JointMode2, 0, 30, MethodDq, 0, 1, 1, 3, StatusOk));
   for (int i = 0; i < 8; i++)
-    void'(joint_issue(ProfileDense, 4, 4, 1 + i % 3, 1'(i % 2), 30, i % 4, 0, 1, 0, 3, StatusOk));
+    void'(joint_test_issue(
+        ProfileDense, 4, 4, 1 + i % 3, 1'(i % 2), 30, i % 4, 0, 1, 0, 3, StatusOk
+    ));
   env.load(make_set(1, 10), 1, result);
   if (result != LoadOk) dtq_tb_log::error($sformatf("LOAD of set 1 gave %0d", result));
   expect_joint_bits("sets 3 and 1 ready");
   env.apb.write(RegStatus, 32'h0008_0000);
   void'(issue(ProfileDense, 4, 4, 1, 30, MethodDq, 0, 1, 31, 1, 1));
   for (int i = 0; i < 6; i++) begin
-    void'(joint_issue(
+    void'(joint_test_issue(
         ProfileDense, 4, 3, 1 + i % 3, 1'(i % 2), 30, i % 4, 0, 1, 0, 1, StatusFieldError
     ));
     void'(issue(ProfileDense, 4, 3, 1 + i % 2, 30, i % 4, 0, 1, 31, 0, 1));
@@ -1329,15 +1298,17 @@ task automatic test_joint_table_swap();
   expect_reg(RegStatus, 32'h0008_0000, 32'h0008_0000, "swap to set 1 seen");
 
   // Back to set 3, then set 4 over set 1 with set 3's joint jobs in flight
-  void'(joint_issue(ProfileDense, 3, 3, JointMode3, 1, 30, MethodRdoq, 0, 1, 1, 3, StatusOk));
+  void'(joint_test_issue(ProfileDense, 3, 3, JointMode3, 1, 30, MethodRdoq, 0, 1, 1, 3, StatusOk));
   env.set_ready(ReadyStall);
   for (int i = 0; i < 8; i++)
-    void'(joint_issue(ProfileDense, 4, 4, 1 + i % 3, 1'(i / 4), 34, i % 4, 0, 1, 0, 3, StatusOk));
+    void'(joint_test_issue(
+        ProfileDense, 4, 4, 1 + i % 3, 1'(i / 4), 34, i % 4, 0, 1, 0, 3, StatusOk
+    ));
   load_joint(4);
   expect_joint_bits("sets 3 and 4 ready");
   env.apb.write(RegStatus, 32'h0008_0000);
   for (int i = 0; i < 8; i++)
-    void'(joint_issue(
+    void'(joint_test_issue(
         ProfileDense, 4, 4, 1 + i % 3, 1'(i / 4), 34, i % 4, 0, 1, i == 0, 4, StatusOk
     ));
   wait_cycles(2000);
@@ -1356,15 +1327,15 @@ task automatic test_joint_residence_32x32();
   joint_begin();
   bring_up_joint(3);
   env.set_ready(ReadyAlways);
-  void'(joint_issue(ProfileRandom, 2, 2, JointMode2, 0, 30, MethodDq, 0, 1, 1));
+  void'(joint_test_issue(ProfileRandom, 2, 2, JointMode2, 0, 30, MethodDq, 0, 1, 1));
   env.wait_idle(20000);
   for (int phase = 0; phase < ArrivalPhases; phase++) begin
     dtq_tb_job job;
     longint    entry;
     longint    exit_cycles;
     wait_arrival_phase(phase);
-    job =
-        joint_issue(ProfileDense, 5, 5, JointMode2, 1'(phase), 30, MethodDq, 0, 1, 0, 3, StatusOk);
+    job = joint_test_issue(ProfileDense, 5, 5, JointMode2, 1'(phase), 30, MethodDq, 0, 1, 0, 3,
+                           StatusOk);
     env.wait_idle(20000);
     accepts[phase] = job.accept_cycle;
     if (job.last_coef_cycle - job.first_coef_cycle + 1 < 2 * job.tiles)
