@@ -19,7 +19,11 @@ the abandon broadcast leaving the job queue from a register, with one copy
 per lane, held on the changed job interface. Rows 41 to 45 come from a
 review of the plan for joint Cb-Cr residual quantization, which found the
 joint coefficient, weight and orthogonal term exact for all three modes and
-both signs wherever the coefficient is neither rounded nor clipped. Each
+both signs wherever the coefficient is neither rounded nor clipped. Rows 46
+and 47 come from a review of the joint design as built (the weight applied
+to D in the output unit, the joint totals carried through the job queue,
+the two QPs of a joint job and the longer QP pipeline), held on its written
+design. Each
 finding below was worked as a concrete case. The table gives the failing
 case, its severity, the fix now in the design or the reason for none, and the
 test or run that covers it. Test names refer to ``dv/tests.list`` and the
@@ -539,3 +543,37 @@ unit test directories under ``dv/unit``.
      - Top-level tests ``joint_validation`` (inter jobs with mode 1 and
        with mode 3 complete as field errors) and ``joint_inter`` (inter
        mode 2 of every method runs).
+   * - 46
+     - Rounding of the joint coefficient moves D away from the two
+       components' error, most where the residual is small. In mode 2 with
+       s = +1, a 4x4 block with a = 1 and b = 0 at every position quantizes
+       to zero and reports D = 2 x 16 + 16 / 2 = 40, where the true error
+       and the D of separate Cb and Cr jobs are 16. In mode 1 with a = b = 1
+       the block reports D = 23 against 32. The weight applied once to E is
+       exact, so D equals its definition bit for bit, but the definition
+       holds the error of the rounded c.
+     - medium
+     - None in this design. D is specified on the rounded and clipped c
+       and the functional specification states the deviation (section
+       Distortion of the joint blocks). An exact D needs the rounding
+       remainder of every position beside its tile (2 bits in mode 2, 3 in
+       modes 1 and 3) and a correction in the dequantizer's sum, a change of
+       the coefficient buffer's tile format that is left to later work.
+     - ``dv/model`` checks of the double-precision trellis on unrounded
+       joint coefficients (the rounding shows as misses of the joint share,
+       Dunbar-TQ Verification Plan, section Limitations). No test checks D
+       against the true two-component error.
+   * - 47
+     - The QP unit's response moved from 7 to 11 cycles after its request,
+       which delays the announcement of every job to the coefficient writer
+       by 4 cycles. With the job ring full, a block whose first beat is
+       ready at its descriptor waits for that announcement, so the residence
+       of every job grows by up to 4 cycles (about -0.007 coefficients per
+       cycle at 4.0 by the review's estimate) and the 16x16 latency counted
+       from a first beat offered with its descriptor by up to 4 cycles.
+     - low
+     - Measured rather than changed: the fixed-mix figures stay above their
+       targets. Answering the writer's fields (zero threshold, joint mode
+       and sign) at the old latency would take the 4 cycles back.
+     - ``throughput``, ``throughput_lists`` and ``latency``, measured
+       before and after the change.

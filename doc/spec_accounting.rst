@@ -48,6 +48,16 @@ integer, D of a block with ``sat`` set is therefore a lower bound on the two
 components' error, and the metric beat carries the flag so that mode
 decision can drop or discount the candidate.
 
+Rounding is the usual case, because t is odd at about half the positions in
+mode 2 and not a multiple of 5 at four fifths of them in modes 1 and 3. At a
+position with remainder delta = t/k - c, D differs from the two
+components' error by wj x delta x (2 (c - r) + delta). The difference is
+small where r is close to c and largest where the position reconstructs to
+zero, so D of a sparse joint block with small residuals can lie well above
+or below the error of the same block coded as separate Cb and Cr jobs (in
+mode 2 with s = +1, a = 1 and b = 0 everywhere in a 4x4 block that
+quantizes to zero, D is 40 against 16).
+
 Rate
 ----
 
