@@ -50,8 +50,9 @@ decision can drop or discount the candidate.
 
 Rounding is the usual case, because t is odd at about half the positions in
 mode 2 and not a multiple of 5 at four fifths of them in modes 1 and 3. At a
-position with remainder delta = t/k - c, D differs from the two
-components' error by wj x delta x (2 (c - r) + delta). The difference is
+position with remainder delta = t/k - c, the position's term of D less its
+share of the two components' error is -wj x delta x (2 (c - r) + delta),
+before the final floor. The difference is
 small where r is close to c and largest where the position reconstructs to
 zero, so D of a sparse joint block with small residuals can lie well above
 or below the error of the same block coded as separate Cb and Cr jobs (in
