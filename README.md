@@ -53,6 +53,15 @@ SystemVerilog for one 400 MHz clock on ASAP7.
   block's tiles are written.
 - APB4 registers, interrupts and counters, and an AXI4 read master that loads
   table images into the shadow bank while jobs run.
+- Joint Cb-Cr residual quantization (TuCResMode 1, 2 and 3 with the
+  picture's CSign): the coefficient writer forms the joint block from the Cb
+  and Cr tiles of one stream block (2N beats), with the /5 by a constant
+  multiply, a saturation flag and the orthogonal total. The QP unit derives
+  Qp'CbCr from the image's CbCr table in the standard's order, takes lambda
+  at Qp'Cb (modes 1 and 2) or Qp'Cr (mode 3) and weighs the inverse lambda
+  and distortion scale by 2 or 5/4. The lanes run a joint job as a chroma
+  job, and the output unit reports the weighted D with the joint and
+  saturation bits on the metric beat.
 
 ## Layout
 
@@ -419,6 +428,40 @@ them, are given below.
 | Whole build and `smoke` run from the netlists | `make gate-smoke` | 14 min 3 s | 2.9 GB |
 | `random_backpressure`, 121 us of simulated time | `make gate-smoke GATE_TEST=random_backpressure GATE_SEED=4` | 4 min 52 s | 0.1 GB |
 
+## Joint Cb-Cr quantization
+
+Joint Cb-Cr quantization is specified in the functional specification
+(section Joint Cb-Cr Blocks) and the interface. Its closure (quality run
+with joint jobs, new mutant rows, full timing, layouts of the changed units
+and gate level) has not been done yet, so the release statement above is
+that of release 1.0. The figures below were measured on commit e0572b6,
+whose RTL is that of this tree.
+
+| Figure | Target | Measured | Measured by |
+| --- | --- | --- | --- |
+| Top-level tests against the model | all pass | 114 passed, 3 failed, the 3 now listed as known issues | `make test` (test list of e0572b6) |
+| Unit testbenches | all pass | 10 of 10 pass | `make test` |
+| Fixed-mix throughput, 90% ready, eight seeds | at least 4.0 | 4.148 (slowest seed 3.931, slowest batch 3.417) | test `throughput`, `combined` line |
+| The same with scaling lists | at least 4.0 | 4.216 (slowest seed 4.075, slowest batch 3.429) | test `throughput_lists`, `combined` line |
+| Latency of a dense 16x16 | at most 720 | 605 cycles for every method | test `latency` |
+| Dense joint 32x32, last Cr beat to first loop position | at most 8 | 8 and 7 cycles on the two arrival phases | test `joint_residence_32x32` |
+| Dense 32x32, last loop position to metric beat | at most 200 | 181 cycles | test `residence_32x32` |
+
+Synthesis of the changed units alone (`make synth DESIGN_NAME=<unit>`,
+port paths carry both constraint delays) gave at every internal endpoint at
+least +478.2 ps for the job queue (35,084 cells), +653.5 ps for the
+coefficient writer (90,073 cells, 40,395 before), +552.5 ps for the QP unit
+and +873.9 ps for the metric unit. The whole design was not synthesized or
+timed after the change. On commit ff56911, `make pnr` laid out the table
+loader (6,213 cells, setup +606.2 / +956.7 ps, hold +83.3 / +38.3 ps) and
+the table store (26,949 cells, setup +568.0 / +1,170.0 ps, hold +104.3 /
++49.8 ps), both with no DRC, no unrouted net and no slew, capacitance or
+fanout violation in their flow reports. On commit ef24cf9, whose candidate
+generator RTL is that of this tree, the candidate generator was laid out
+whole for the first time: 52,545 cells, 40.8% utilization, setup +468.5 /
++1,140.5 ps, hold +65.0 / +31.3 ps, no DRC, no unrouted net and no slew
+violation, in 1.34 h at a peak of 15.3 GB with 4 router threads.
+
 ## Known issues
 
 Each line gives a known issue and its reason.
@@ -506,3 +549,22 @@ Each line gives a known issue and its reason.
   the precondition of `chain_small` (the next block's data must be in time)
   was restated with the block report when dispatch moved ahead of the last
   input beat.
+- Joint Cb-Cr: `finish_queue`, which passed before the feature, no longer
+  reaches its directed case, because the QP unit now answers after 11
+  cycles (7 before) and the held tiles are ready later; `joint_validation`
+  and `joint_cancel` fail on wrong expectations of the tests themselves (a
+  64x64 luma joint job is a field error, not a size error, and the expected
+  status of cancelled jobs). All three are listed as known issues.
+- Joint Cb-Cr: D is defined on the rounded joint coefficient, so it departs
+  from the two components' error where c is rounded, most for small
+  residuals (design review row 46). A model-only run of the double-precision
+  trellis on unrounded joint coefficients gave 229 of 298 joint blocks within
+  0.1% of J, the misses at QP below 20 and at saturation.
+- Joint Cb-Cr: the job queue exports the joint totals of every job in its
+  job view, which raised its port bits from 3,203 to 4,816, about 96% of the
+  pin slots of its laid-out die, and the coefficient writer more than doubled
+  (90,073 cells), too large to route whole here. `dtq_qp_scale` holds about
+  630 lines of logic, past the style's split point.
+- Joint Cb-Cr: the QP unit's longer response (design review row 47) and
+  the new cover points C47 to C49 have not been measured in `make coverage`
+  outside the landing's run.
