@@ -565,6 +565,8 @@ Each line gives a known issue and its reason.
   pin slots of its laid-out die, and the coefficient writer more than doubled
   (90,073 cells), too large to route whole here. `dtq_qp_scale` holds about
   630 lines of logic, past the style's split point.
-- Joint Cb-Cr: the QP unit's longer response (design review row 47) and
-  the new cover points C47 to C49 have not been measured in `make coverage`
-  outside the landing's run.
+- Joint Cb-Cr: cover point C49's `c49_joint_short` (a short joint block
+  ending on a Cr beat) is not hit, because no test of the list sends one yet,
+  and is listed as a known issue in `dv/coverage/exclusions`. `make coverage`
+  on commit 020e37f gave 98.4% of lines, 97.8% of branches and 45 of 46 cover
+  points met.
