@@ -304,13 +304,24 @@ package dtq_pkg;
     logic [CgIdxW-1:0] last_cg;
   } dtq_blk_info_t;
 
-  // Joint block summary: saturation flag and the sum of the orthogonal
-  // numerators over the coded region
-  localparam int unsigned OrthW = 44;
+  // Joint remainder rho = t - k c per position, and the exact joint value in
+  // fixed point, |x| * 2^XFracW
+  // verilog_format: off
+  localparam int unsigned OrthW          = 44;
+  localparam int unsigned JointRhoW           = 3;
+  localparam int unsigned JointRhoTileW       = JointRhoW * TileCoefs;
+  localparam int unsigned XFracW         = 6;
+  localparam int unsigned XMagW          = 22;
+  localparam int unsigned PSumW          = 32;
+  localparam int unsigned QSumW          = 28;
+  // verilog_format: on
 
+  // Joint block totals: saturation flag, the sum of the orthogonal numerators
+  // and the sum of 2k rho c + rho^2 over the coded region
   typedef struct packed {
-    logic             sat;
-    logic [OrthW-1:0] orth;
+    logic                    sat;
+    logic [OrthW-1:0]        orth;
+    logic signed [PSumW-1:0] psum;
   } dtq_blk_joint_t;
 
   // ---------------------------------------------------------------------------
@@ -381,14 +392,15 @@ package dtq_pkg;
   // CG tile from a reader to its lane, in processing order
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [JobIdW-1:0]               job;
-    logic [CgIdxW-1:0]               cg_scan;
-    logic [CgPosW-1:0]               cg_x;
-    logic [CgPosW-1:0]               cg_y;
-    logic                            first;
-    logic                            last;
-    logic [SumSqW+CgIdxW-1:0]        skipped_sumsq;
-    logic [TileCoefs-1:0][CoefW-1:0] coef;
+    logic [JobIdW-1:0]                   job;
+    logic [CgIdxW-1:0]                   cg_scan;
+    logic [CgPosW-1:0]                   cg_x;
+    logic [CgPosW-1:0]                   cg_y;
+    logic                                first;
+    logic                                last;
+    logic [SumSqW+CgIdxW-1:0]            skipped_sumsq;
+    logic [TileCoefs-1:0][CoefW-1:0]     coef;
+    logic [TileCoefs-1:0][JointRhoW-1:0] rho;
   } dtq_tile_t;
 
   // ---------------------------------------------------------------------------
@@ -420,19 +432,20 @@ package dtq_pkg;
   // A set-up record (setup set) takes one issue turn per step and carries no
   // coefficient. Every record names its slot and block parity.
   typedef struct packed {
-    logic                    slot;
-    logic                    parity;
-    logic [JobIdW-1:0]       job;
-    logic                    setup;
-    logic [1:0]              setup_step;
-    logic [ScanPosW-1:0]     scan_pos;
-    logic [PosW-1:0]         pos_x;
-    logic [PosW-1:0]         pos_y;
-    logic                    blk_first;
-    logic                    cg_first;
-    logic                    cg_last;
-    logic                    blk_last;
-    logic signed [CoefW-1:0] coef;
+    logic                        slot;
+    logic                        parity;
+    logic [JobIdW-1:0]           job;
+    logic                        setup;
+    logic [1:0]                  setup_step;
+    logic [ScanPosW-1:0]         scan_pos;
+    logic [PosW-1:0]             pos_x;
+    logic [PosW-1:0]             pos_y;
+    logic                        blk_first;
+    logic                        cg_first;
+    logic                        cg_last;
+    logic                        blk_last;
+    logic signed [CoefW-1:0]     coef;
+    logic signed [JointRhoW-1:0] rho;
   } dtq_cand_in_t;
 
   typedef struct packed {
@@ -443,38 +456,40 @@ package dtq_pkg;
   } dtq_cand_t;
 
   typedef struct packed {
-    logic                    slot;
-    logic                    parity;
-    logic [JobIdW-1:0]       job;
-    logic                    setup;
-    logic [1:0]              setup_step;
-    dtq_lane_cfg_t           cfg;
-    logic [ScanPosW-1:0]     scan_pos;
-    logic [PosW-1:0]         pos_x;
-    logic [PosW-1:0]         pos_y;
-    logic                    blk_first;
-    logic                    cg_first;
-    logic                    cg_last;
-    logic                    blk_last;
-    logic signed [CoefW-1:0] coef;
-    logic [WeightW-1:0]      weight;
-    dtq_cand_t [1:0][1:0]    cand;
-    logic [CostW-1:0]        dist_zero;
-    logic signed [QErrW-1:0] qerr_zero;
-    logic                    zero_ok;
+    logic                        slot;
+    logic                        parity;
+    logic [JobIdW-1:0]           job;
+    logic                        setup;
+    logic [1:0]                  setup_step;
+    dtq_lane_cfg_t               cfg;
+    logic [ScanPosW-1:0]         scan_pos;
+    logic [PosW-1:0]             pos_x;
+    logic [PosW-1:0]             pos_y;
+    logic                        blk_first;
+    logic                        cg_first;
+    logic                        cg_last;
+    logic                        blk_last;
+    logic signed [CoefW-1:0]     coef;
+    logic signed [JointRhoW-1:0] rho;
+    logic [WeightW-1:0]          weight;
+    dtq_cand_t [1:0][1:0]        cand;
+    logic [CostW-1:0]            dist_zero;
+    logic signed [QErrW-1:0]     qerr_zero;
+    logic                        zero_ok;
   } dtq_cand_rec_t;
 
   // ---------------------------------------------------------------------------
   // Decided levels from traceback to group decision, eight per beat
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic signed [CoefW-1:0] coef;
-    logic [WeightW-1:0]      weight;
-    logic signed [CoefW-1:0] level;
-    logic [1:0]              state;
-    logic signed [RateW-1:0] rate_up;
-    logic signed [RateW-1:0] rate_down;
-    logic signed [QErrW-1:0] qerr;
+    logic signed [CoefW-1:0]     coef;
+    logic signed [JointRhoW-1:0] rho;
+    logic [WeightW-1:0]          weight;
+    logic signed [CoefW-1:0]     level;
+    logic [1:0]                  state;
+    logic signed [RateW-1:0]     rate_up;
+    logic signed [RateW-1:0]     rate_down;
+    logic signed [QErrW-1:0]     qerr;
   } dtq_decided_t;
 
   // verilog_format: off
@@ -503,20 +518,21 @@ package dtq_pkg;
   // Decided CG from group decision to the dequantizer, raster order
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [JobIdW-1:0]                 job;
-    logic [CgPosW-1:0]                 cg_x;
-    logic [CgPosW-1:0]                 cg_y;
-    logic                              blk_first;
-    logic                              blk_last;
-    dtq_job_t                          params;
-    logic [SumSqW+CgIdxW-1:0]          skipped_sumsq;
-    logic [CountW-1:0]                 nonzero;
-    logic [PosW-1:0]                   last_x;
-    logic [PosW-1:0]                   last_y;
-    logic [TileCoefs-1:0][CoefW-1:0]   coef;
-    logic [TileCoefs-1:0][WeightW-1:0] weight;
-    logic [TileCoefs-1:0][CoefW-1:0]   level;
-    logic [TileCoefs-1:0][1:0]         state;
+    logic [JobIdW-1:0]                   job;
+    logic [CgPosW-1:0]                   cg_x;
+    logic [CgPosW-1:0]                   cg_y;
+    logic                                blk_first;
+    logic                                blk_last;
+    dtq_job_t                            params;
+    logic [SumSqW+CgIdxW-1:0]            skipped_sumsq;
+    logic [CountW-1:0]                   nonzero;
+    logic [PosW-1:0]                     last_x;
+    logic [PosW-1:0]                     last_y;
+    logic [TileCoefs-1:0][CoefW-1:0]     coef;
+    logic [TileCoefs-1:0][JointRhoW-1:0] rho;
+    logic [TileCoefs-1:0][WeightW-1:0]   weight;
+    logic [TileCoefs-1:0][CoefW-1:0]     level;
+    logic [TileCoefs-1:0][1:0]           state;
   } dtq_cg_tile_t;
 
   // ---------------------------------------------------------------------------
@@ -534,14 +550,15 @@ package dtq_pkg;
 
   // End-of-block summary from a lane
   typedef struct packed {
-    logic [JobIdW-1:0]  job;
-    dtq_job_hdr_t       hdr;
-    logic [LambdaW-1:0] lambda;
-    logic [DistW-1:0]   distortion;
-    logic [CountW-1:0]  nonzero;
-    logic               any_nonzero;
-    logic [PosW-1:0]    last_x;
-    logic [PosW-1:0]    last_y;
+    logic [JobIdW-1:0]       job;
+    dtq_job_hdr_t            hdr;
+    logic [LambdaW-1:0]      lambda;
+    logic [DistW-1:0]        distortion;
+    logic signed [QSumW-1:0] qsum;
+    logic [CountW-1:0]       nonzero;
+    logic                    any_nonzero;
+    logic [PosW-1:0]         last_x;
+    logic [PosW-1:0]         last_y;
   } dtq_blk_done_t;
 
   // ---------------------------------------------------------------------------
@@ -575,14 +592,15 @@ package dtq_pkg;
 
   // Accountant result, one per finished block
   typedef struct packed {
-    logic [JobIdW-1:0]     job;
-    logic [LambdaW-1:0]    lambda;
-    logic [DistW-1:0]      distortion;
-    logic [RateTotalW-1:0] rate;
-    logic [CountW-1:0]     nonzero;
-    logic                  any_nonzero;
-    logic [PosW-1:0]       last_x;
-    logic [PosW-1:0]       last_y;
+    logic [JobIdW-1:0]       job;
+    logic [LambdaW-1:0]      lambda;
+    logic [DistW-1:0]        distortion;
+    logic signed [QSumW-1:0] qsum;
+    logic [RateTotalW-1:0]   rate;
+    logic [CountW-1:0]       nonzero;
+    logic                    any_nonzero;
+    logic [PosW-1:0]         last_x;
+    logic [PosW-1:0]         last_y;
   } dtq_acct_result_t;
 
   // ---------------------------------------------------------------------------
@@ -722,12 +740,13 @@ package dtq_pkg;
 
   // Tile record queued in a reader slot
   typedef struct packed {
-    logic [CgIdxW-1:0]               cg_scan;
-    logic [CgPosW-1:0]               cg_x;
-    logic [CgPosW-1:0]               cg_y;
-    logic                            first;
-    logic                            last;
-    logic [TileCoefs-1:0][CoefW-1:0] coef;
+    logic [CgIdxW-1:0]                   cg_scan;
+    logic [CgPosW-1:0]                   cg_x;
+    logic [CgPosW-1:0]                   cg_y;
+    logic                                first;
+    logic                                last;
+    logic [TileCoefs-1:0][CoefW-1:0]     coef;
+    logic [TileCoefs-1:0][JointRhoW-1:0] rho;
   } dtq_coef_rd_entry_t;
 
   // ---------------------------------------------------------------------------
@@ -785,14 +804,15 @@ package dtq_pkg;
 
   // One survivor stage of a scalar job
   typedef struct packed {
-    logic [SurvRecW-89-1:0]  spare;
-    logic signed [CoefW-1:0] coef;
-    logic [WeightW-1:0]      weight;
-    dtq_edge_e               edge_kind;
-    logic [MagW-1:0]         level;
-    logic signed [QErrW-1:0] qerr;
-    logic signed [RateW-1:0] rate_up;
-    logic signed [RateW-1:0] rate_down;
+    logic [SurvRecW-92-1:0]      spare;
+    logic signed [JointRhoW-1:0] rho;
+    logic signed [CoefW-1:0]     coef;
+    logic [WeightW-1:0]          weight;
+    dtq_edge_e                   edge_kind;
+    logic [MagW-1:0]             level;
+    logic signed [QErrW-1:0]     qerr;
+    logic signed [RateW-1:0]     rate_up;
+    logic signed [RateW-1:0]     rate_down;
   } dtq_surv_rec_t;
 
   // One survivor stage of a DQ job: per destination state the chosen edge,
@@ -804,32 +824,34 @@ package dtq_pkg;
   } dtq_dq_choice_t;
 
   typedef struct packed {
-    logic [SurvRecW-CoefW-WeightW-2*MagW-4*NumCodedStates-1:0] spare;
-    logic signed [CoefW-1:0]                                   coef;
-    logic [WeightW-1:0]                                        weight;
-    logic [1:0][MagW-1:0]                                      base;
-    dtq_dq_choice_t [NumCodedStates-1:0]                       choice;
+    logic [SurvRecW-JointRhoW-CoefW-WeightW-2*MagW-4*NumCodedStates-1:0] spare;
+    logic signed [JointRhoW-1:0]                                         rho;
+    logic signed [CoefW-1:0]                                             coef;
+    logic [WeightW-1:0]                                                  weight;
+    logic [1:0][MagW-1:0]                                                base;
+    dtq_dq_choice_t [NumCodedStates-1:0]                                 choice;
   } dtq_surv_dq_t;
 
 
   // Position header, carried through the rate estimator into the loop
   typedef struct packed {
-    logic                    slot;
-    logic                    parity;
-    logic [JobIdW-1:0]       job;
-    logic                    setup;
-    logic [1:0]              setup_step;
-    logic                    blk_first;
-    logic [CgPosW-1:0]       cg_x;
-    logic [CgPosW-1:0]       cg_y;
-    logic                    dc_cg;
-    logic [3:0]              cg_pos;
-    logic                    cg_first;
-    logic                    cg_last;
-    logic                    blk_last;
-    logic signed [CoefW-1:0] coef;
-    logic [WeightW-1:0]      weight;
-    logic                    zero_ok;
+    logic                        slot;
+    logic                        parity;
+    logic [JobIdW-1:0]           job;
+    logic                        setup;
+    logic [1:0]                  setup_step;
+    logic                        blk_first;
+    logic [CgPosW-1:0]           cg_x;
+    logic [CgPosW-1:0]           cg_y;
+    logic                        dc_cg;
+    logic [3:0]                  cg_pos;
+    logic                        cg_first;
+    logic                        cg_last;
+    logic                        blk_last;
+    logic signed [CoefW-1:0]     coef;
+    logic signed [JointRhoW-1:0] rho;
+    logic [WeightW-1:0]          weight;
+    logic                        zero_ok;
   } dtq_pos_hdr_t;
 
   // Position record from the rate estimator to the trellis. Transform-skip

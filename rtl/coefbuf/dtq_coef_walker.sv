@@ -340,6 +340,7 @@ module dtq_coef_walker
     entry_in.first   = pend_first_q;
     entry_in.last    = pend_last_q;
     entry_in.coef    = resp_tile_i;
+    entry_in.rho     = '0;
     if (push_empty) begin
       entry_in       = '0;
       entry_in.first = 1'b1;

@@ -556,6 +556,7 @@ module dtq_cand_gen
     out_o.cg_last   = meta_q[Stages-1].cg_last;
     out_o.blk_last  = meta_q[Stages-1].blk_last;
     out_o.coef      = meta_q[Stages-1].coef;
+    out_o.rho       = meta_q[Stages-1].rho;
     out_o.weight    = weight_q[Stages-1];
     if (meta_q[Stages-1].setup) begin
       out_o.cfg = out_cfg;

@@ -205,18 +205,19 @@ module dtq_group_dec
   // Tile store: one entry per CG from its first beat until the dequantizer takes it
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [JobIdW-1:0]                 job;
-    logic [CgPosW-1:0]                 cg_x;
-    logic [CgPosW-1:0]                 cg_y;
-    logic                              blk_first;
-    logic                              blk_last;
-    logic [CountW-1:0]                 nonzero;
-    logic [PosW-1:0]                   last_x;
-    logic [PosW-1:0]                   last_y;
-    logic [TileCoefs-1:0][CoefW-1:0]   coef;
-    logic [TileCoefs-1:0][WeightW-1:0] weight;
-    logic [TileCoefs-1:0][CoefW-1:0]   level;
-    logic [TileCoefs-1:0][1:0]         state;
+    logic [JobIdW-1:0]                   job;
+    logic [CgPosW-1:0]                   cg_x;
+    logic [CgPosW-1:0]                   cg_y;
+    logic                                blk_first;
+    logic                                blk_last;
+    logic [CountW-1:0]                   nonzero;
+    logic [PosW-1:0]                     last_x;
+    logic [PosW-1:0]                     last_y;
+    logic [TileCoefs-1:0][CoefW-1:0]     coef;
+    logic [TileCoefs-1:0][JointRhoW-1:0] rho;
+    logic [TileCoefs-1:0][WeightW-1:0]   weight;
+    logic [TileCoefs-1:0][CoefW-1:0]     level;
+    logic [TileCoefs-1:0][1:0]           state;
   } entry_t;
 
   entry_t     [  Entries-1:0] store_q;
@@ -245,6 +246,7 @@ module dtq_group_dec
           if (half_q == 1'(h)) begin
             for (int unsigned i = 0; i < BeatItems; i++) begin
               store_q[e].coef[CgScanRaster[4'(BeatItems*h+i)]]   <= beat_i.item[i].coef;
+              store_q[e].rho[CgScanRaster[4'(BeatItems*h+i)]]    <= beat_i.item[i].rho;
               store_q[e].weight[CgScanRaster[4'(BeatItems*h+i)]] <= beat_i.item[i].weight;
               store_q[e].level[CgScanRaster[4'(BeatItems*h+i)]]  <= beat_i.item[i].level;
               store_q[e].state[CgScanRaster[4'(BeatItems*h+i)]]  <= beat_i.item[i].state;
@@ -393,6 +395,7 @@ module dtq_group_dec
     tile_o.last_x        = read_entry.last_x;
     tile_o.last_y        = read_entry.last_y;
     tile_o.coef          = read_entry.coef;
+    tile_o.rho           = read_entry.rho;
     tile_o.weight        = read_entry.weight;
     tile_o.level         = read_entry.level;
     tile_o.state         = read_entry.state;

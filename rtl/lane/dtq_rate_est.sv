@@ -297,6 +297,7 @@ module dtq_rate_est
     a_d.hdr.cg_last   = cand_i.cg_last;
     a_d.hdr.blk_last  = cand_i.blk_last;
     a_d.hdr.coef      = cand_i.coef;
+    a_d.hdr.rho       = cand_i.rho;
     a_d.hdr.weight    = cand_i.weight;
     a_d.hdr.zero_ok   = cand_i.zero_ok;
     a_d.ts            = ts_a;

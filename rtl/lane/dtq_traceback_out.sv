@@ -113,6 +113,7 @@ module dtq_traceback_out
       out_beat.item[i].state = item_state_q[i];
       if (!item_zero_q) begin
         out_beat.item[i].coef   = item_dq_q ? dq_rec.coef : rec.coef;
+        out_beat.item[i].rho    = item_dq_q ? dq_rec.rho : rec.rho;
         out_beat.item[i].weight = item_dq_q ? dq_rec.weight : rec.weight;
       end
       if (item_live_q[i] && item_dq_q) begin

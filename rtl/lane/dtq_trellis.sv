@@ -619,6 +619,7 @@ module dtq_trellis
     post_d.sdh           = s1_q.pos.cfg.sdh;
     post_d.dq            = s1_q.dq;
     post_d.rec.coef      = s1_q.pos.hdr.coef;
+    post_d.rec.rho       = s1_q.pos.hdr.rho;
     post_d.rec.weight    = s1_q.pos.hdr.weight;
     post_d.rec.edge_kind = win_kind;
     post_d.rec.level     = win_level;
@@ -630,6 +631,7 @@ module dtq_trellis
     // DQ stage: choices of all four states over the candidate bases
     dq_rec               = '0;
     dq_rec.coef          = s1_q.pos.hdr.coef;
+    dq_rec.rho           = s1_q.pos.hdr.rho;
     dq_rec.weight        = s1_q.pos.hdr.weight;
     dq_rec.base          = dq_base;
     dq_rec.choice        = dq_choice;

@@ -248,6 +248,7 @@ module dtq_acct_settle
       result_q.job         <= settle_q.job;
       result_q.lambda      <= settle_q.lambda;
       result_q.distortion  <= settle_q.distortion;
+      result_q.qsum        <= settle_q.qsum;
       result_q.rate        <= settle_rate;
       result_q.nonzero     <= settle_q.nonzero;
       result_q.any_nonzero <= settle_q.any_nonzero;

@@ -23,6 +23,11 @@ module dtq_output
     input logic         [JobIdW-1:0] disp_job_i,
     input dtq_job_hdr_t              disp_hdr_i,
 
+    // Joint block totals with the coefficient buffer's block report
+    input logic                        blk_joint_valid_i,
+    input logic           [JobIdW-1:0] blk_joint_job_i,
+    input dtq_blk_joint_t              blk_joint_i,
+
     // Rate rows for the accountants
     input logic         rate_wr_valid_i,
     input dtq_rate_wr_t rate_wr_i,
