@@ -85,6 +85,7 @@ module dtq_group_dec
       hdr_i.disp.params.hdr.log2w,
       hdr_i.disp.params.hdr.log2h,
       hdr_i.disp.info.max_mag,
+      hdr_i.disp.params.hdr.joint != JointNone,
       hdr_i.disp.params.q.inv_lambda_exp
   );
 
@@ -155,6 +156,7 @@ module dtq_group_dec
   tree_meta_t                                cg_meta;
   logic         [BeatItems-1:0][  CoefW-1:0] beat_level;
   logic         [BeatItems-1:0][WeightW-1:0] beat_weight;
+  logic         [BeatItems-1:0]              beat_x_neg;
   beat_item_t   [BeatItems-1:0]              beat_item;
   logic                                      apply_valid;
   group_moves_t                              group_moves;
@@ -169,6 +171,7 @@ module dtq_group_dec
     for (int unsigned i = 0; i < BeatItems; i++) begin
       beat_level[i]          = beat_i.item[i].level;
       beat_weight[i]         = beat_i.item[i].weight;
+      beat_x_neg[i]          = x_negative(beat_i.item[i].coef, beat_i.item[i].rho);
       beat_item[i].qerr      = beat_i.item[i].qerr;
       beat_item[i].rate_up   = beat_i.item[i].rate_up;
       beat_item[i].rate_down = beat_i.item[i].rate_down;
@@ -215,6 +218,7 @@ module dtq_group_dec
     logic [PosW-1:0]                     last_y;
     logic [TileCoefs-1:0][CoefW-1:0]     coef;
     logic [TileCoefs-1:0][JointRhoW-1:0] rho;
+    logic [TileCoefs-1:0]                x_neg;
     logic [TileCoefs-1:0][WeightW-1:0]   weight;
     logic [TileCoefs-1:0][CoefW-1:0]     level;
     logic [TileCoefs-1:0][1:0]           state;
@@ -247,6 +251,7 @@ module dtq_group_dec
             for (int unsigned i = 0; i < BeatItems; i++) begin
               store_q[e].coef[CgScanRaster[4'(BeatItems*h+i)]]   <= beat_i.item[i].coef;
               store_q[e].rho[CgScanRaster[4'(BeatItems*h+i)]]    <= beat_i.item[i].rho;
+              store_q[e].x_neg[CgScanRaster[4'(BeatItems*h+i)]]  <= beat_x_neg[i];
               store_q[e].weight[CgScanRaster[4'(BeatItems*h+i)]] <= beat_i.item[i].weight;
               store_q[e].level[CgScanRaster[4'(BeatItems*h+i)]]  <= beat_i.item[i].level;
               store_q[e].state[CgScanRaster[4'(BeatItems*h+i)]]  <= beat_i.item[i].state;
@@ -274,7 +279,7 @@ module dtq_group_dec
   // compare runs, so only the one-hot pick lies between the compare and the
   // store write.
   logic [TileCoefs-1:0][CoefW-1:0] apply_levels;
-  logic [TileCoefs-1:0]            apply_coef_neg;
+  logic [TileCoefs-1:0]            apply_x_neg;
   logic                            apply_first;
   logic [NumGroups-1:0][      3:0] cand_raster;
   logic [NumGroups-1:0][CoefW-1:0] cand_level;
@@ -288,17 +293,14 @@ module dtq_group_dec
   logic [     PosW-1:0]            blk_last_x_q;
   logic [     PosW-1:0]            blk_last_y_q;
 
+  // A raised zero takes the sign of x, kept at intake so that the zero test of
+  // the coefficient stays off the pick path
   assign apply_levels = store_q[apply_entry_q].level;
   assign apply_first  = store_q[apply_entry_q].blk_first;
+  assign apply_x_neg  = store_q[apply_entry_q].x_neg;
 
-  always_comb begin
-    for (int unsigned r = 0; r < TileCoefs; r++) begin
-      apply_coef_neg[r] = store_q[apply_entry_q].coef[r][CoefW-1];
-    end
-  end
-
-  assign apply_fix   = winner.valid;
-  assign last_raster = CgScanRaster[apply_meta.last_pos];
+  assign apply_fix    = winner.valid;
+  assign last_raster  = CgScanRaster[apply_meta.last_pos];
 
   always_comb begin
     logic signed [CoefW-1:0] old_level;
@@ -306,7 +308,7 @@ module dtq_group_dec
     for (int unsigned g = 0; g < NumGroups; g++) begin
       cand_raster[g] = CgScanRaster[group_moves[g].index[MoveIdxW-1:1]];
       old_level = apply_levels[cand_raster[g]];
-      negative = (old_level < 0) || ((old_level == '0) && apply_coef_neg[cand_raster[g]]);
+      negative = (old_level < 0) || ((old_level == '0) && apply_x_neg[cand_raster[g]]);
       cand_level[g]  = (negative == group_moves[g].index[0]) ? old_level + CoefW'(1) :
                                                                old_level - CoefW'(1);
       cand_raise[g] = (old_level == '0);
@@ -375,7 +377,10 @@ module dtq_group_dec
   // ---------------------------------------------------------------------------
   // Output
   // ---------------------------------------------------------------------------
+  // The signs of x serve only the fix-up
+  /* verilator lint_off UNUSEDSIGNAL */
   entry_t read_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign read_entry   = store_q[read_entry_q];
   assign tile_valid_o = done_q[read_entry_q];
@@ -404,7 +409,16 @@ module dtq_group_dec
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  logic [1:0] prev_state_q;
+  logic [          1:0] prev_state_q;
+
+  // Zero coefficients of the CG being decided, for the cover of a raise by rho
+  logic [TileCoefs-1:0] apply_coef_zero;
+
+  always_comb begin
+    for (int unsigned r = 0; r < TileCoefs; r++) begin
+      apply_coef_zero[r] = (store_q[apply_entry_q].coef[r] == '0);
+    end
+  end
 
   // DQ state of the last position of the previous beat, for the chain check
   always_ff @(posedge clk_i) begin
@@ -453,9 +467,15 @@ module dtq_group_dec
   `DTQ_ASSERT(UncodedCgIsZero, beat_accept && !beat_i.cg_coded |-> beat_all_zero(beat_i.item))
   `DTQ_ASSERT(FixKeepsLast, apply_valid && apply_fix |-> !(apply_at[last_raster] && apply_drop))
   `DTQ_ASSERT(FixAtOnePosition, apply_valid && apply_fix |-> $onehot(apply_at))
+  `DTQ_ASSERT(
+      RaisedZeroSignOfX,
+      apply_valid && apply_fix && apply_raise |-> (apply_level[CoefW-1] == |(apply_at & apply_x_neg)))
   `DTQ_COVER(FixupApplied, apply_valid && apply_fix)
   `DTQ_COVER(FixupDrops, apply_valid && apply_fix && apply_drop)
   `DTQ_COVER(FixupRaisesZero, apply_valid && apply_fix && apply_raise)
+  `DTQ_COVER(
+      FixupRaisesZeroOfRho,
+      apply_valid && apply_fix && apply_raise && (|(apply_at & apply_x_neg & apply_coef_zero)))
   `DTQ_COVER(TileBackpressure, tile_valid_o && !tile_ready_i)
   `DTQ_COVER(StoreFull, used_q == EntryCountW'(Entries))
 

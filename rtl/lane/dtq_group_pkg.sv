@@ -124,6 +124,26 @@ package dtq_group_pkg;
     end
   endfunction
 
+  // Bit length of the bound on |x|: max |c| for an ordinary job, max |c| + 1
+  // for a joint job, whose exact value can exceed its coefficient by 0.4
+  function automatic logic [4:0] x_bound_bits(logic [MagW-1:0] max_mag, logic joint);
+    logic [MagW:0] bound;
+    bound        = {1'b0, max_mag} + (MagW + 1)'(joint);
+    x_bound_bits = '0;
+    for (int unsigned i = 0; i <= MagW; i++) begin
+      if (bound[i]) begin
+        x_bound_bits = 5'(i + 1);
+      end
+    end
+  endfunction
+
+  // Sign of the exact joint value x = c + rho / k. It follows c, and the
+  // remainder where c is 0, so rho = 0 leaves the sign of c.
+  function automatic logic x_negative(logic signed [CoefW-1:0] coef,
+                                      logic signed [JointRhoW-1:0] rho);
+    return coef[CoefW-1] || ((coef == '0) && rho[JointRhoW-1]);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Cost-domain arithmetic
   // ---------------------------------------------------------------------------
@@ -152,9 +172,10 @@ package dtq_group_pkg;
 
   // Cost binary point of a block
   function automatic logic [CostPointW-1:0] cost_point(logic [2:0] log2w, logic [2:0] log2h,
-                                                       logic [MagW-1:0] max_mag,
+                                                       logic [MagW-1:0] max_mag, logic joint,
                                                        logic signed [7:0] inv_lambda_exp);
-    return cost_point_terms(cost_region(log2w, log2h), bit_length(max_mag), 10'(inv_lambda_exp));
+    return cost_point_terms(cost_region(log2w, log2h), x_bound_bits(max_mag, joint),
+                            10'(inv_lambda_exp));
   endfunction
 
   // Distortion shift of a block, before the 2 * log2(w) of each position

@@ -69,9 +69,12 @@ module tb_group_dec;
     return x >>> (-s);
   endfunction
 
+  // The bound on |x| is max |c|, or max |c| + 1 for a joint job
   function automatic int cost_point_ref(dtq_dispatch_t d);
     int lm, lr, fb;
-    lm = (d.info.max_mag == 0) ? 0 : floor_log2(longint'(d.info.max_mag)) + 1;
+    longint bound;
+    bound = longint'(d.info.max_mag) + ((d.params.hdr.joint != JointNone) ? 1 : 0);
+    lm = (bound == 0) ? 0 : floor_log2(bound) + 1;
     lr = ((d.params.hdr.log2w > 5) ? 5 : int'(d.params.hdr.log2w)) +
          ((d.params.hdr.log2h > 5) ? 5 : int'(d.params.hdr.log2h));
     fb = 29 - lr - 2 * lm - int'(d.params.q.inv_lambda_exp);
@@ -111,8 +114,28 @@ module tb_group_dec;
   bit full_rate;
   int first_to_zero;
   int zero_raised;
+  int zero_raised_rho;
+  int raise_checked;
+  int fb_bumped;
+  int shift_errors;
+  int shifts_checked;
   int span3_left;
   int ts_left_alone;
+
+  // Stored joint coefficient c' and remainder rho of the combination t in a
+  // joint mode, k = 2 in mode 2 and 5 in modes 1 and 3. A clipped position of
+  // mode 1 or 3 is saturated and keeps rho 0.
+  function automatic void joint_ref(int mode, int t, output int coef, output int rho);
+    int k;
+    int mag;
+    int c;
+    k    = (mode == 2) ? 2 : 5;
+    mag  = (t < 0) ? -t : t;
+    c    = (mode == 2) ? (mag + 1) / 2 : (mag + 2) / 5;
+    c    = (t < 0) ? -c : c;
+    coef = (c > 32767) ? 32767 : (c < -32768) ? -32768 : c;
+    rho  = (coef != c && mode != 2) ? 0 : t - k * coef;
+  endfunction
 
   // Applies the fix-up in place on one CG in scan order
   function automatic void sign_hide(dtq_dispatch_t d, ref dtq_decided_t it[16]);
@@ -174,7 +197,12 @@ module tb_group_dec;
     fixups++;
     if (it[best_pos].level == 0) zero_raised++;
     if (best_down && best_pos == f && (it[f].level == 1 || it[f].level == -1)) first_to_zero++;
-    if (it[best_pos].level < 0 || (it[best_pos].level == 0 && it[best_pos].coef < 0)) begin
+    if (it[best_pos].level == 0 && it[best_pos].coef == 0 && it[best_pos].rho != 0) begin
+      zero_raised_rho++;
+    end
+    // A raised zero takes the sign of x, negative for c' < 0 or c' = 0 and rho < 0
+    if (it[best_pos].level < 0 || (it[best_pos].level == 0 &&
+        (it[best_pos].coef < 0 || (it[best_pos].coef == 0 && it[best_pos].rho < 0)))) begin
       it[best_pos].level = best_down ? it[best_pos].level + 1 : it[best_pos].level - 1;
     end else begin
       it[best_pos].level = best_down ? it[best_pos].level - 1 : it[best_pos].level + 1;
@@ -263,6 +291,27 @@ module tb_group_dec;
     end
   end
 
+  // Cost shifts of every block from the specification's cost point
+  always @(posedge clk) begin
+    if (rst_n && hdr_valid && hdr_ready) begin
+      int                           fb;
+      logic signed [           9:0] dist_shift;
+      logic signed [RateShiftW-1:0] rate_shift;
+      fb         = cost_point_ref(hdr.disp);
+      dist_shift = dut.in_meta.dist_shift;
+      rate_shift = dut.in_meta.rate_shift;
+      shifts_checked++;
+      if (int'(dist_shift) != int'(hdr.disp.params.q.dist_scale_exp) + fb - 10 ||
+          int'(rate_shift) != fb - 8) begin
+        shift_errors++;
+        if (shift_errors <= 5) begin
+          $display("FAIL job %0d cost shifts %0d %0d, expected fb %0d", hdr.disp.job, dist_shift,
+                   rate_shift, fb);
+        end
+      end
+    end
+  end
+
   // The test ends as a failure once it runs past MaxCycles
   task automatic finish_test();
     $display("%0d passed, %0d failed", passed, failed);
@@ -307,11 +356,21 @@ module tb_group_dec;
     if (!full_rate && $urandom % 4 == 0) @(negedge clk);
   endtask
 
-  function automatic dtq_decided_t random_item(int style, int k);
+  function automatic dtq_decided_t random_item(int style, int k, int joint);
     dtq_decided_t it;
     int           r;
-    it        = '0;
-    it.coef   = 16'($urandom);
+    int           coef;
+    int           rho;
+    it      = '0;
+    it.coef = 16'($urandom);
+    // Joint coefficients from a combination t, a third of them near zero
+    if (joint != 0) begin
+      joint_ref(joint,
+                ($urandom % 3 == 0) ? int'($urandom % 7) - 3 : int'($urandom % 131072) - 65536,
+                coef, rho);
+      it.coef = 16'(coef);
+      it.rho  = 3'(rho);
+    end
     it.weight = (style == 2 || style == 5) ? 8'd16 : 8'($urandom);
     it.state  = 2'd0;
     r         = int'($urandom % 10);
@@ -368,14 +427,37 @@ module tb_group_dec;
     // Distortion shifts up to about 80, so that move costs saturate
     if (style == 7) h.disp.params.q.dist_scale_exp = 8'(20 + $urandom % 40);
     h.disp.info.max_mag = 15'($urandom);
-    h.skipped_sumsq     = 41'({$urandom, $urandom});
-    nonzero             = 0;
-    last_x              = 0;
-    last_y              = 0;
+    // A third of the SDH and RDOQ blocks are joint; at max |c| = 2^n - 1 the
+    // joint bound max |c| + 1 has one bit more
+    if ($urandom % 3 == 0) begin
+      h.disp.params.hdr.intra = $urandom % 2;
+      h.disp.params.hdr.joint = h.disp.params.hdr.intra ? dtq_joint_e'(1 + $urandom % 3) :
+                                                          JointMode2;
+      h.disp.params.hdr.csign = $urandom % 2;
+      h.disp.params.hdr.comp = (h.disp.params.hdr.joint == JointMode3) ? CompCr : CompCb;
+      if ($urandom % 4 == 0) begin
+        h.disp.info.max_mag = 15'((1 << (1 + $urandom % 15)) - 1);
+        fb_bumped++;
+      end
+    end
+    // Finding 24 of the joint remainder: mode 1, CSign +1, Cb 0 and Cr -1
+    // give c' = 0 and rho = -2, and the cheapest move raises that zero
+    if (style == 8) begin
+      h.disp.params.hdr.method = MethodSdh;
+      h.disp.params.hdr.ts     = 1'b0;
+      h.disp.params.hdr.intra  = 1'b1;
+      h.disp.params.hdr.joint  = JointMode1;
+      h.disp.params.hdr.csign  = 1'b0;
+      h.disp.params.hdr.comp   = CompCb;
+    end
+    h.skipped_sumsq = 41'({$urandom, $urandom});
+    nonzero         = 0;
+    last_x          = 0;
+    last_y          = 0;
     for (int cg = 0; cg < num_cgs; cg++) begin
       blk_coded[cg] = ($urandom % 5 != 0);
       for (int k = 0; k < 16; k++) begin
-        blk_items[cg][k] = random_item(style, k);
+        blk_items[cg][k] = random_item(style, k, int'(h.disp.params.hdr.joint));
         if (!blk_coded[cg]) blk_items[cg][k].level = 0;
       end
       // Two nonzero levels 3 or 4 apart with the wrong parity
@@ -405,6 +487,35 @@ module tb_group_dec;
         blk_items[cg][f].qerr      = -16'sd2048;
         blk_items[cg][f].rate_down = -16'sd1024;
         blk_coded[cg]              = 1'b1;
+      end
+    end
+    // First nonzero -1 at scan position 2 and last 1 at 8, an even sum, so
+    // the parity is wrong. Raising position 4 (t = -2 in even CGs, +2 in odd
+    // ones) gains distortion and costs the least rate.
+    if (style == 8) begin
+      for (int cg = 0; cg < num_cgs; cg++) begin
+        int coef, rho;
+        for (int k = 0; k < 16; k++) begin
+          joint_ref(1, 2 * (int'($urandom % 3) - 1), coef, rho);
+          blk_items[cg][k].level     = 0;
+          blk_items[cg][k].coef      = 16'(coef);
+          blk_items[cg][k].rho       = 3'(rho);
+          blk_items[cg][k].qerr      = 0;
+          blk_items[cg][k].rate_up   = 16'sd1024;
+          blk_items[cg][k].rate_down = 16'sd1024;
+        end
+        joint_ref(1, 4 * 0 + 2 * ((cg % 2 == 0) ? -1 : 1), coef, rho);
+        blk_items[cg][2].level   = -16'sd1;
+        blk_items[cg][2].coef    = -16'sd3;
+        blk_items[cg][2].rho     = 3'sd0;
+        blk_items[cg][8].level   = 16'sd1;
+        blk_items[cg][8].coef    = 16'sd2;
+        blk_items[cg][8].rho     = 3'sd0;
+        blk_items[cg][4].coef    = 16'(coef);
+        blk_items[cg][4].rho     = 3'(rho);
+        blk_items[cg][4].qerr    = 16'sd3277;
+        blk_items[cg][4].rate_up = 16'sd256;
+        blk_coded[cg]            = 1'b1;
       end
     end
     // DQ states in decoding order from the top of the block
@@ -440,9 +551,19 @@ module tb_group_dec;
         dtq_decided_t fixed[16];
         fixed = it;
         sign_hide(h.disp, fixed);
+        if (style == 8) begin
+          raise_checked++;
+          if (it[4].coef != 0 || it[4].rho != ((cg % 2 == 0) ? -3'sd2 : 3'sd2) ||
+              fixed[4].level != ((cg % 2 == 0) ? -16'sd1 : 16'sd1)) begin
+            $display("FAIL reference raise: c' %0d rho %0d level %0d", it[4].coef, it[4].rho,
+                     fixed[4].level);
+            failed++;
+          end
+        end
         for (int k = 0; k < 16; k++) begin
           r           = 4 * scan_y[k] + scan_x[k];
           t.coef[r]   = fixed[k].coef;
+          t.rho[r]    = fixed[k].rho;
           t.weight[r] = fixed[k].weight;
           t.level[r]  = fixed[k].level;
           t.state[r]  = fixed[k].state;
@@ -473,7 +594,7 @@ module tb_group_dec;
       5:       return 3;
       6:       return 4;
       7:       return 6;
-      8:       return 7;
+      8:       return (n % 18 == 8) ? 8 : 7;
       default: return 0;
     endcase
   endfunction
@@ -489,6 +610,11 @@ module tb_group_dec;
     failed          = 0;
     fixups          = 0;
     zero_raised     = 0;
+    zero_raised_rho = 0;
+    raise_checked   = 0;
+    fb_bumped       = 0;
+    shift_errors    = 0;
+    shifts_checked  = 0;
     span3_left      = 0;
     ts_left_alone   = 0;
     first_to_zero   = 0;
@@ -612,6 +738,16 @@ module tb_group_dec;
                ts_left_alone);
       failed++;
     end
+    if (shift_errors != 0 || shifts_checked < 900 || fb_bumped < 20) begin
+      $display("FAIL %0d of %0d blocks with cost shifts off, %0d joint blocks at 2^n - 1",
+               shift_errors, shifts_checked, fb_bumped);
+      failed++;
+    end
+    if (raise_checked < 20 || zero_raised_rho < 40) begin
+      $display("FAIL zeros raised by rho: %0d directed, %0d in all", raise_checked,
+               zero_raised_rho);
+      failed++;
+    end
     if (fixups < 100 || first_to_zero == 0 || zero_raised == 0 || span3_left == 0) begin
       $display("FAIL too few fix-ups exercised: %0d, first to zero %0d", fixups, first_to_zero);
       failed++;
@@ -622,6 +758,9 @@ module tb_group_dec;
     $display(
         "fix-ups %0d, first nonzero to zero %0d, zero raised %0d, span 3 left alone %0d, ts left alone %0d",
         fixups, first_to_zero, zero_raised, span3_left, ts_left_alone);
+    $display(
+        "zeros raised with c' = 0 by the sign of rho %0d, directed %0d, cost shifts checked %0d",
+        zero_raised_rho, raise_checked, shifts_checked);
     finish_test();
   end
 
