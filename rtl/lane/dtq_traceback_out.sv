@@ -6,6 +6,7 @@
 
 module dtq_traceback_out
   import dtq_pkg::*;
+  import dtq_group_pkg::x_negative;
 #(
     parameter  int unsigned OutDepth = 4,
     localparam int unsigned OutPtrW  = $clog2(OutDepth)
@@ -89,27 +90,32 @@ module dtq_traceback_out
     end
   end
 
-  // Signed levels: the magnitude, or its negation for a negative coefficient
+  // Signed levels, negative where the exact value x is. Both signs are formed
+  // ahead and the sign only selects, because its zero test arrives late.
   always_comb begin
     out_beat = item_beat_q;
     for (int i = 0; i < TbBeatItems; i++) begin
-      dtq_surv_rec_t             rec;
+      dtq_surv_rec_t              rec;
       // The spare bits of either record and the edge kind are not read
       /* verilator lint_off UNUSEDSIGNAL */
-      dtq_surv_dq_t              dq_rec;
-      dtq_dq_choice_t            choice;
+      dtq_surv_dq_t               dq_rec;
+      dtq_dq_choice_t             choice;
       /* verilator lint_on UNUSEDSIGNAL */
-      logic           [     1:0] src_state;
-      logic           [MagW-1:0] base;
-      logic                      step;
-      logic                      sign;
-      rec                    = item_rec_q[i];
-      dq_rec                 = dtq_surv_dq_t'(rec);
-      src_state              = item_state_q[i];
-      choice                 = dq_rec.choice[item_enter_q[i]];
-      base                   = dq_rec.base[src_state[1]];
-      step                   = base[0] != (item_enter_q[i][1] ^ src_state[0]);
-      sign                   = item_dq_q ? dq_rec.coef[CoefW-1] : rec.coef[CoefW-1];
+      logic           [      1:0] src_state;
+      logic           [ MagW-1:0] base;
+      logic                       step;
+      logic                       sign;
+      logic           [CoefW-1:0] dq_level;
+      logic           [CoefW-1:0] dq_level_neg;
+      rec = item_rec_q[i];
+      dq_rec = dtq_surv_dq_t'(rec);
+      src_state = item_state_q[i];
+      choice = dq_rec.choice[item_enter_q[i]];
+      base = dq_rec.base[src_state[1]];
+      step = base[0] != (item_enter_q[i][1] ^ src_state[0]);
+      sign = item_dq_q ? x_negative(dq_rec.coef, dq_rec.rho) : x_negative(rec.coef, rec.rho);
+      dq_level = CoefW'(base) + CoefW'(step);
+      dq_level_neg = ~CoefW'(base) + CoefW'(!step);
       out_beat.item[i].state = item_state_q[i];
       if (!item_zero_q) begin
         out_beat.item[i].coef   = item_dq_q ? dq_rec.coef : rec.coef;
@@ -118,10 +124,10 @@ module dtq_traceback_out
       end
       if (item_live_q[i] && item_dq_q) begin
         if (choice.nz) begin
-          out_beat.item[i].level = ({1'b0, base} ^ {CoefW{sign}}) + CoefW'(sign ^ step);
+          out_beat.item[i].level = sign ? dq_level_neg : dq_level;
         end
       end else if (item_live_q[i]) begin
-        out_beat.item[i].level     = ({1'b0, rec.level} ^ {CoefW{sign}}) + CoefW'(sign);
+        out_beat.item[i].level     = sign ? -CoefW'(rec.level) : CoefW'(rec.level);
         out_beat.item[i].qerr      = rec.qerr;
         out_beat.item[i].rate_up   = rec.rate_up;
         out_beat.item[i].rate_down = rec.rate_down;
