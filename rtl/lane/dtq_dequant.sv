@@ -40,6 +40,8 @@ module dtq_dequant
   localparam int unsigned ErrW = CoefW + 2;
   localparam int unsigned SqW = 2 * ErrW;
   localparam int unsigned SkipW = SumSqW + CgIdxW;
+  localparam int unsigned TermW = CoefW + 2;
+  localparam int unsigned HalfQW = TermW + $clog2(TileCoefs / 2);
   localparam int unsigned NumScales = 12;
 
   // A tile holds a result credit for the five cycles from its intake to its
@@ -62,23 +64,49 @@ module dtq_dequant
   typedef logic signed [DzW-1:0] dz_t;
   typedef logic signed [ProdW-1:0] prod_t;
   typedef logic signed [ErrW-1:0] err_t;
+  typedef logic signed [TermW-1:0] term_t;
+  typedef logic signed [HalfQW-1:0] half_q_t;
+  typedef logic signed [QSumW-1:0] qsum_t;
   typedef logic [DoneIdxW-1:0] done_idx_t;
 
   // Half tile in flight
   typedef struct packed {
-    logic [JobIdW-1:0]               job;
-    logic [CgPosW-1:0]               cg_x;
-    logic [CgPosW-1:0]               cg_y;
-    logic                            half;
-    logic                            blk_first;
-    logic                            blk_last;
-    logic [SkipW-1:0]                start_sum;
-    logic [HalfCoefs-1:0][CoefW-1:0] level;
-    logic [HalfCoefs-1:0][1:0]       state;
+    logic [JobIdW-1:0]                   job;
+    logic [CgPosW-1:0]                   cg_x;
+    logic [CgPosW-1:0]                   cg_y;
+    logic                                half;
+    logic                                blk_first;
+    logic                                blk_last;
+    logic [SkipW-1:0]                    start_sum;
+    logic [HalfCoefs-1:0][CoefW-1:0]     level;
+    logic [HalfCoefs-1:0][1:0]           state;
+    logic [HalfCoefs-1:0][JointRhoW-1:0] rho;
   } half_meta_t;
 
   function automatic done_idx_t next_done(done_idx_t index);
     return (32'(index) == DoneDepth - 1) ? '0 : index + DoneIdxW'(1);
+  endfunction
+
+  // rho r for rho in -2..2: r or 2r by the low bits, negated by the sign bit
+  function automatic term_t rho_term(logic signed [JointRhoW-1:0] rho, coef_t recon);
+    term_t magnitude;
+    if (rho[0]) begin
+      magnitude = TermW'(recon);
+    end else if (rho[1]) begin
+      magnitude = TermW'(recon) <<< 1;
+    end else begin
+      magnitude = '0;
+    end
+    return rho[JointRhoW-1] ? -magnitude : magnitude;
+  endfunction
+
+  function automatic logic rho_in_range(logic [TileCoefs-1:0][JointRhoW-1:0] rho);
+    rho_in_range = 1'b1;
+    for (int unsigned i = 0; i < TileCoefs; i++) begin
+      if ((signed'(rho[i]) > 3'sd2) || (signed'(rho[i]) < -3'sd2)) begin
+        rho_in_range = 1'b0;
+      end
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -170,6 +198,7 @@ module dtq_dequant
       s0_meta.level[i] = tile_q.level[half_q*HalfCoefs+i];
       s0_coef[i]       = tile_q.coef[half_q*HalfCoefs+i];
       s0_meta.state[i] = tile_q.state[half_q*HalfCoefs+i];
+      s0_meta.rho[i]   = tile_q.rho[half_q*HalfCoefs+i];
       s0_wa[i]         = WaW'(weight) * WaW'(s0_scale);
       if (tile_q.params.q.dq) begin
         s0_dz[i] = (DzW'(level) <<< 1);
@@ -338,18 +367,21 @@ module dtq_dequant
   );
 
   // ---------------------------------------------------------------------------
-  // Stages 4 to 6: square, half sum, block distortion
+  // Stages 4 to 6: square and rho r, half sums, block totals E and Q
   // ---------------------------------------------------------------------------
-  logic                          s4_valid_q;
-  logic                          s4_first_q;
-  logic                          s4_done_q;
-  logic [    SkipW-1:0]          s4_start_q;
-  logic [HalfCoefs-1:0][SqW-1:0] s4_sq_q;
-  logic                          s5_valid_q;
-  logic                          s5_first_q;
-  logic                          s5_done_q;
-  logic [    DistW-1:0]          s5_sum_q;
-  logic [    DistW-1:0]          s4_sum;
+  logic                             s4_valid_q;
+  logic                             s4_first_q;
+  logic                             s4_done_q;
+  logic    [    SkipW-1:0]          s4_start_q;
+  logic    [HalfCoefs-1:0][SqW-1:0] s4_sq_q;
+  term_t   [HalfCoefs-1:0]          s4_term_q;
+  logic                             s5_valid_q;
+  logic                             s5_first_q;
+  logic                             s5_done_q;
+  logic    [    DistW-1:0]          s5_sum_q;
+  half_q_t                          s5_qsum_q;
+  logic    [    DistW-1:0]          s4_sum;
+  half_q_t                          s4_qsum;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -368,34 +400,54 @@ module dtq_dequant
     end
   end
 
+  // Balanced tree of the eight terms
+  always_comb begin
+    half_q_t pair[HalfCoefs/2];
+    half_q_t quad[HalfCoefs/4];
+    for (int unsigned i = 0; i < HalfCoefs / 2; i++) begin
+      pair[i] = HalfQW'(s4_term_q[2*i]) + HalfQW'(s4_term_q[2*i+1]);
+    end
+    for (int unsigned i = 0; i < HalfCoefs / 4; i++) begin
+      quad[i] = pair[2*i] + pair[2*i+1];
+    end
+    s4_qsum = quad[0] + quad[1];
+  end
+
   always_ff @(posedge clk_i) begin
     if (s3_valid_q) begin
       s4_first_q <= s3_meta_q.blk_first && !s3_meta_q.half;
       s4_done_q  <= s3_meta_q.blk_last && s3_meta_q.half;
       s4_start_q <= s3_meta_q.start_sum;
       for (int unsigned i = 0; i < HalfCoefs; i++) begin
-        s4_sq_q[i] <= SqW'(s3_err_q[i] * s3_err_q[i]);
+        s4_sq_q[i]   <= SqW'(s3_err_q[i] * s3_err_q[i]);
+        s4_term_q[i] <= rho_term(s3_meta_q.rho[i], coef_t'(s3_recon_q[i]));
       end
     end
     if (s4_valid_q) begin
       s5_first_q <= s4_first_q;
       s5_done_q  <= s4_done_q;
       s5_sum_q   <= s4_sum;
+      s5_qsum_q  <= s4_qsum;
     end
   end
 
-  logic [DistW-1:0] dist_q;
-  logic [DistW-1:0] dist_next;
-  logic             dist_done;
+  logic  [DistW-1:0] dist_q;
+  logic  [DistW-1:0] dist_next;
+  logic              dist_done;
+  qsum_t             qsum_q;
+  qsum_t             qsum_next;
 
   assign dist_next = (s5_first_q ? '0 : dist_q) + s5_sum_q;
+  assign qsum_next = (s5_first_q ? '0 : qsum_q) + QSumW'(s5_qsum_q);
   assign dist_done = s5_valid_q && s5_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dist_q <= '0;
+      qsum_q <= '0;
     end else if (s5_valid_q) begin
       dist_q <= dist_next;
+      qsum_q <= qsum_next;
     end
   end
 
@@ -426,6 +478,7 @@ module dtq_dequant
       end
       if (dist_done && (blk_fill_q == DoneIdxW'(b))) begin
         blk_q[b].distortion <= dist_next;
+        blk_q[b].qsum       <= qsum_next;
       end
     end
   end
@@ -483,6 +536,8 @@ module dtq_dequant
   `DTQ_ASSERT(FillAllocated, dist_done |-> (blk_pending_q != '0) && !blk_ready_q[blk_fill_q])
   `DTQ_ASSERT(PendingWithinUsed, blk_pending_q <= done_used_q)
   `DTQ_ASSERT(ShiftInRange, s1_valid_q |-> (s1_shift_q >= -6'sd8))
+  `DTQ_ASSERT(RhoInRange, in_valid_i |-> rho_in_range(in_i.rho))
+  `DTQ_ASSERT(RhoOnlyJoint, in_valid_i && (in_i.params.hdr.joint == JointNone) |-> (in_i.rho == '0))
   `DTQ_COVER(ResBackpressure, res_valid_o && !res_ready_i)
   `DTQ_COVER(DoneBackpressure, done_valid_o && !done_ready_i)
   `DTQ_COVER(BackToBackTiles, accept && busy_q)

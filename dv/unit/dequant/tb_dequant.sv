@@ -69,6 +69,39 @@ module tb_dequant;
     return int'(value);
   endfunction
 
+  // Stored joint coefficient c' and remainder rho of the combination t in a
+  // joint mode: k = 2 in mode 2 and 5 in modes 1 and 3. A clipped position of
+  // mode 1 or 3 is saturated and keeps rho 0; mode 2 keeps rho = t - 2c'.
+  function automatic void joint_ref(int mode, int t, output int coef, output int rho);
+    int k;
+    int mag;
+    int c;
+    k    = (mode == 2) ? 2 : 5;
+    mag  = (t < 0) ? -t : t;
+    c    = (mode == 2) ? (mag + 1) / 2 : (mag + 2) / 5;
+    c    = (t < 0) ? -c : c;
+    coef = (c > 32767) ? 32767 : (c < -32768) ? -32768 : c;
+    rho  = (coef != c && mode != 2) ? 0 : t - k * coef;
+  endfunction
+
+  // A combination t of a joint mode, mostly near zero
+  function automatic int random_t(int mode);
+    int limit;
+    limit = (mode == 2) ? 65536 : 196608;
+    case ($urandom % 4)
+      0:       return int'($urandom % 41) - 20;
+      1:       return int'($urandom % 2001) - 1000;
+      2:       return ($urandom % 2) ? limit - 1 - int'($urandom % 8) : -limit + int'($urandom % 8);
+      default: return int'($urandom % (2 * limit)) - limit;
+    endcase
+  endfunction
+
+  function automatic longint qsum_of(dtq_blk_done_t d);
+    logic signed [QSumW-1:0] q;
+    q = d.qsum;
+    return longint'(q);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Expectations and checkers
   // ---------------------------------------------------------------------------
@@ -83,6 +116,10 @@ module tb_dequant;
   int               blocks_finished;
   int               blocks_lost;
   bit               block_ok;
+  // Joint blocks, those with Q nonzero, and rho r terms by rho and sign of r
+  int               joint_blocks;
+  int               joint_q_nonzero;
+  int               rho_terms       [5] [2];
 
   always @(posedge clk) begin
     if (rst_n && res_valid && res_ready) begin
@@ -118,8 +155,8 @@ module tb_dequant;
         e = exp_done.pop_front();
         blocks_finished++;
         if (done !== e) begin
-          $display("FAIL summary job %0d: D %0d expected %0d", e.job, done.distortion,
-                   e.distortion);
+          $display("FAIL summary job %0d: E %0d expected %0d, Q %0d expected %0d", e.job,
+                   done.distortion, e.distortion, qsum_of(done), qsum_of(e));
           failed++;
         end else begin
           passed++;
@@ -247,6 +284,13 @@ module tb_dequant;
                      4'(bit_depth + int'(p.q.gamma) + size_sum / 2 - 5 + int'(p.q.dq));
     p.q.bit_depth = 4'(bit_depth);
     p.q.lambda = {$urandom, $urandom};
+    // A third of the jobs are joint, in any mode; mode 2 alone for inter
+    if ($urandom % 3 == 0) begin
+      p.hdr.intra = $urandom % 2;
+      p.hdr.joint = p.hdr.intra ? dtq_joint_e'(1 + $urandom % 3) : JointMode2;
+      p.hdr.csign = $urandom % 2;
+      p.hdr.comp  = (p.hdr.joint == JointMode3) ? CompCr : CompCb;
+    end
     return p;
   endfunction
 
@@ -255,12 +299,14 @@ module tb_dequant;
     dtq_result_tile_t r;
     dtq_blk_done_t    d;
     longint           total;
-    int c, lv;
+    longint           qtotal;
+    int c, lv, rho, recon;
     t               = '0;
     t.job           = 5'(job);
     t.params        = p;
     t.skipped_sumsq = 41'({$urandom, $urandom} % 64'h1_0000_0000_00);
     total           = longint'(t.skipped_sumsq);
+    qtotal          = 0;
     for (int n = 0; n < num_tiles; n++) begin
       t.cg_x      = 3'($urandom);
       t.cg_y      = 3'($urandom);
@@ -275,18 +321,24 @@ module tb_dequant;
       r.cg_x      = t.cg_x;
       r.cg_y      = t.cg_y;
       for (int i = 0; i < 16; i++) begin
-        c  = int'($urandom % 65536) - 32768;
+        c   = int'($urandom % 65536) - 32768;
+        rho = 0;
+        if (p.hdr.joint != JointNone)
+          joint_ref(int'(p.hdr.joint), random_t(int'(p.hdr.joint)), c, rho);
         lv = int'($urandom % (2 * mag + 1)) - mag;
         if ($urandom % 8 == 0) lv = ($urandom % 2) ? 32767 : -32768;
-        t.coef[i] = 16'(c);
-        t.level[i] = 16'(lv);
+        t.coef[i]   = 16'(c);
+        t.rho[i]    = 3'(rho);
+        t.level[i]  = 16'(lv);
         t.weight[i] = 8'(1 + $urandom % 255);
-        t.state[i] = p.q.dq ? 2'($urandom) : 2'd0;
-        r.level[i] = t.level[i];
-        r.state[i] = t.state[i];
-        r.recon[i] = 16'(recon_ref(p, lv, int'(t.state[i]), int'(t.weight[i])));
-        total = total + longint'(c - recon_ref(p, lv, int'(t.state[i]), int'(t.weight[i]))) *
-            longint'(c - recon_ref(p, lv, int'(t.state[i]), int'(t.weight[i])));
+        t.state[i]  = p.q.dq ? 2'($urandom) : 2'd0;
+        recon       = recon_ref(p, lv, int'(t.state[i]), int'(t.weight[i]));
+        r.level[i]  = t.level[i];
+        r.state[i]  = t.state[i];
+        r.recon[i]  = 16'(recon);
+        total       = total + longint'(c - recon) * longint'(c - recon);
+        qtotal      = qtotal + longint'(rho) * longint'(recon);
+        if (rho != 0 && recon != 0) rho_terms[rho+2][(recon>0)?1 : 0]++;
       end
       exp_res.push_back(r);
       if (t.blk_last) begin
@@ -295,11 +347,14 @@ module tb_dequant;
         d.hdr         = p.hdr;
         d.lambda      = p.q.lambda;
         d.distortion  = 48'(total);
+        d.qsum        = 28'(qtotal);
         d.nonzero     = t.nonzero;
         d.any_nonzero = (t.nonzero != 0);
         d.last_x      = t.last_x;
         d.last_y      = t.last_y;
         exp_done.push_back(d);
+        if (p.hdr.joint != JointNone) joint_blocks++;
+        if (p.hdr.joint != JointNone && qtotal != 0) joint_q_nonzero++;
       end
       send(t);
     end
@@ -418,6 +473,125 @@ module tb_dequant;
     send(t);
   endtask
 
+  // Every rho and both signs of r in each half of a tile of a mode-1 job,
+  // with clipped reconstructions, at qP 16 where r = 4 level. By hand, the
+  // first half adds -8 to Q and the second half 196602.
+  task automatic directed_q();
+    dtq_job_t p;
+    dtq_cg_tile_t t;
+    dtq_result_tile_t r;
+    dtq_blk_done_t d;
+    longint total;
+    longint qtotal;
+    int rho_list[16] = '{-2, -2, -1, -1, 1, 1, 2, 2, 2, -2, 1, -1, 0, 2, -1, 0};
+    int level_list[16] = '{3, -4, 5, -6, 7, -8, 9, -11, 9000, -9000, 8191, -8192, 13, 0, 0, 0};
+    int recon;
+    p            = '0;
+    p.hdr.ts     = 1'b1;
+    p.hdr.method = MethodRdoq;
+    p.hdr.comp   = CompCb;
+    p.hdr.intra  = 1'b1;
+    p.hdr.joint  = JointMode1;
+    p.hdr.log2w  = 3'd2;
+    p.hdr.log2h  = 3'd2;
+    p.q.rem_m    = 3'd4;
+    p.q.shift_p  = 4'd2;
+    p.q.bd_shift = 4'd10;
+    t            = '0;
+    t.job        = 5'd11;
+    t.params     = p;
+    t.blk_first  = 1'b1;
+    t.blk_last   = 1'b1;
+    r            = '0;
+    r.job        = 5'd11;
+    r.lane       = 3'(LaneId);
+    total        = 0;
+    qtotal       = 0;
+    for (int i = 0; i < 16; i++) begin
+      recon       = recon_ref(p, level_list[i], 0, 16);
+      t.coef[i]   = 16'(level_list[i]);
+      t.rho[i]    = 3'(rho_list[i]);
+      t.level[i]  = 16'(level_list[i]);
+      t.weight[i] = 8'd16;
+      r.level[i]  = t.level[i];
+      r.recon[i]  = 16'(recon);
+      total       = total + longint'(level_list[i] - recon) * longint'(level_list[i] - recon);
+      qtotal      = qtotal + longint'(rho_list[i]) * longint'(recon);
+    end
+    if (qtotal != -8 + 196602) begin
+      $display("FAIL reference Q of the directed tile %0d, by hand 196594", qtotal);
+      failed++;
+    end
+    exp_res.push_back(r);
+    d            = '0;
+    d.job        = 5'd11;
+    d.hdr        = p.hdr;
+    d.distortion = 48'(total);
+    d.qsum       = 28'(qtotal);
+    exp_done.push_back(d);
+    send(t);
+  endtask
+
+  // Worked block of the specification: mode 3, CSign -1, Cb 1 and Cr 2 at
+  // all 16 positions give t = 6, c' = 1 and rho = 1. Every level is 1 and
+  // reconstructs to 2 at qP 10, so E = 16 and Q = 32.
+  task automatic directed_worked();
+    dtq_job_t         p;
+    dtq_cg_tile_t     t;
+    dtq_result_tile_t r;
+    dtq_blk_done_t    d;
+    int               coef;
+    int               rho;
+    joint_ref(3, 4 * 2 - 2 * 1, coef, rho);
+    if (coef != 1 || rho != 1) begin
+      $display("FAIL reference joint coefficient %0d and rho %0d of t = 6 in mode 3", coef, rho);
+      failed++;
+    end
+    p            = '0;
+    p.hdr.ts     = 1'b1;
+    p.hdr.method = MethodRdoq;
+    p.hdr.comp   = CompCr;
+    p.hdr.intra  = 1'b1;
+    p.hdr.joint  = JointMode3;
+    p.hdr.csign  = 1'b1;
+    p.hdr.log2w  = 3'd2;
+    p.hdr.log2h  = 3'd2;
+    p.q.rem_m    = 3'd4;
+    p.q.shift_p  = 4'd1;
+    p.q.bd_shift = 4'd10;
+    t            = '0;
+    t.job        = 5'd12;
+    t.params     = p;
+    t.blk_first  = 1'b1;
+    t.blk_last   = 1'b1;
+    t.nonzero    = 11'd16;
+    t.last_x     = 5'd3;
+    t.last_y     = 5'd3;
+    r            = '0;
+    r.job        = 5'd12;
+    r.lane       = 3'(LaneId);
+    for (int i = 0; i < 16; i++) begin
+      t.coef[i]   = 16'(coef);
+      t.rho[i]    = 3'(rho);
+      t.level[i]  = 16'sd1;
+      t.weight[i] = 8'd16;
+      r.level[i]  = 16'sd1;
+      r.recon[i]  = 16'sd2;
+    end
+    exp_res.push_back(r);
+    d             = '0;
+    d.job         = 5'd12;
+    d.hdr         = p.hdr;
+    d.distortion  = 48'd16;
+    d.qsum        = 28'sd32;
+    d.nonzero     = 11'd16;
+    d.any_nonzero = 1'b1;
+    d.last_x      = 5'd3;
+    d.last_y      = 5'd3;
+    exp_done.push_back(d);
+    send(t);
+  endtask
+
   // Expected outputs still pending come out within WaitLimit cycles
   task automatic drain();
     for (int n = 0; n < WaitLimit && (exp_res.size() != 0 || exp_done.size() != 0); n++) begin
@@ -436,6 +610,9 @@ module tb_dequant;
     blocks_finished = 0;
     blocks_lost     = 0;
     block_ok        = 1'b1;
+    joint_blocks    = 0;
+    joint_q_nonzero = 0;
+    rho_terms       = '{default: 0};
     strict          = 1'b0;
     timing_errors   = 0;
     timing_checked  = 0;
@@ -459,6 +636,8 @@ module tb_dequant;
 
     directed_dq();
     directed_ts();
+    directed_q();
+    directed_worked();
     drain();
 
     // Tiles back to back with ready outputs: one taken every second cycle,
@@ -537,6 +716,19 @@ module tb_dequant;
       $display("FAIL %0d tiles and %0d summaries missing", exp_res.size(), exp_done.size());
       failed++;
     end
+    for (int v = 0; v < 5; v++) begin
+      for (int sign = 0; sign < 2; sign++) begin
+        if (v != 2 && rho_terms[v][sign] < 20) begin
+          $display("FAIL only %0d random terms of rho %0d with r %s", rho_terms[v][sign], v - 2,
+                   sign ? "positive" : "negative");
+          failed++;
+        end
+      end
+    end
+    if (joint_blocks < 50 || joint_q_nonzero < 20) begin
+      $display("FAIL too few joint blocks %0d, with Q nonzero %0d", joint_blocks, joint_q_nonzero);
+      failed++;
+    end
     if (blocks_lost != 1 || blocks_checked != blocks_started - blocks_lost) begin
       $display("FAIL %0d blocks started, %0d lost to the reset, %0d checked", blocks_started,
                blocks_lost, blocks_checked);
@@ -546,6 +738,7 @@ module tb_dequant;
              blocks_checked);
     $display("tiles timed at full rate %0d, result latency %0d, summary latency %0d",
              timing_checked, ResLatency, DoneLatency);
+    $display("joint blocks %0d, with Q nonzero %0d", joint_blocks, joint_q_nonzero);
     finish_test();
   end
 
