@@ -248,7 +248,7 @@ module dtq_lane_tb;
         gp       = 16 * c + n;
         x        = 4 * cx + ScanX[n];
         y        = 4 * cy + ScanY[n];
-        sign     = (b.coef[gp] < 0) ? -1 : 1;
+        sign     = exact_negative(b, gp) ? -1 : 1;
         zero_sum = sat_cost(zero_sum + b.dzero[gp]);
         zero_all &= b.zero_ok[gp];
 
@@ -384,6 +384,11 @@ module dtq_lane_tb;
     int                bt_down         [MaxPos];
     int                bt_coef         [MaxPos];
     int                bt_weight       [MaxPos];
+    int                bt_rho          [MaxPos];
+    // Joint mode, and Q from the result tiles and from the summary
+    int                joint;
+    longint            res_qsum;
+    longint            done_qsum;
     bit                bt_coded        [    64];
   endclass
 
@@ -411,6 +416,9 @@ module dtq_lane_tb;
   int        next_gp            [int];
 
   // Counts
+  int        joint_checked;
+  int        joint_q_nonzero;
+  int        joint_zero_rho;
   int        n_dispatched;
   int        n_checked;
   int        n_abandoned;
@@ -454,6 +462,21 @@ module dtq_lane_tb;
   lane_blk_c all_blocks         [       $];
   longint    stall_until;
   int        both_queued_cycles;
+
+  // Stored joint coefficient c' and remainder rho of the combination t in a
+  // joint mode, k = 2 in mode 2 and 5 in modes 1 and 3. A clipped position of
+  // mode 1 or 3 is saturated and keeps rho 0.
+  function automatic void joint_ref(int mode, int t, output int coef, output int rho);
+    int k;
+    int mag;
+    int c;
+    k    = (mode == 2) ? 2 : 5;
+    mag  = (t < 0) ? -t : t;
+    c    = (mode == 2) ? (mag + 1) / 2 : (mag + 2) / 5;
+    c    = (t < 0) ? -c : c;
+    coef = (c > 32767) ? 32767 : (c < -32768) ? -32768 : c;
+    rho  = (coef != c && mode != 2) ? 0 : t - k * coef;
+  endfunction
 
   function automatic lane_blk_c make_block(int force_cgs, bit force_ts = 1'b0, int force_meth = -1);
     int            sizes[4] = '{1, 2, 4, 8};
@@ -504,6 +527,9 @@ module dtq_lane_tb;
         end
       end
     end
+    // Half the other chroma blocks are joint, in mode 2 alone when inter
+    b.joint = 0;
+    if (force_cgs == 0 && b.chroma && $urandom_range(0, 1) == 0) b.joint = $urandom_range(1, 3);
     for (int i = 0; i < 16 * b.num_cg; i++) begin
       int r;
       r = $urandom_range(0, 99);
@@ -511,11 +537,23 @@ module dtq_lane_tb;
           $urandom_range(0, 300) : (r < 97) ? $urandom_range(0, 1500) : $urandom_range(0, 20000);
       if ($urandom_range(0, 1)) b.coef[i] = -b.coef[i];
       if (b.empty) b.coef[i] = 0;
+      b.rho[i] = 0;
+      // The combination t near k times the drawn value, stored as c' and rho
+      if (b.joint != 0 && !b.empty) begin
+        joint_ref(b.joint, ((b.joint == 2) ? 2 : 5) * b.coef[i] + $urandom_range(0, 4) - 2,
+                  b.coef[i], b.rho[i]);
+      end
     end
-    d                          = '0;
-    d.params.hdr.method        = dtq_method_e'(meth);
-    d.params.hdr.comp          = b.chroma ? CompCb : CompY;
-    d.params.hdr.intra         = $urandom_range(0, 1);
+    d                   = '0;
+    d.params.hdr.method = dtq_method_e'(meth);
+    d.params.hdr.comp   = b.chroma ? CompCb : CompY;
+    d.params.hdr.intra  = $urandom_range(0, 1);
+    if (b.joint != 0) begin
+      d.params.hdr.joint = dtq_joint_e'(b.joint);
+      d.params.hdr.csign = $urandom_range(0, 1);
+      d.params.hdr.comp  = (b.joint == 3) ? CompCr : CompCb;
+      if (b.joint != 2) d.params.hdr.intra = 1'b1;
+    end
     d.params.hdr.log2w         = 3'(b.log2w);
     d.params.hdr.log2h         = 3'(b.log2h);
     d.params.hdr.cgs_w         = 4'(b.cgs_w);
@@ -974,6 +1012,7 @@ module dtq_lane_tb;
       b.bt_down[p]   = int'($signed(bt.item[i].rate_down));
       b.bt_coef[p]   = int'($signed(bt.item[i].coef));
       b.bt_weight[p] = int'(bt.item[i].weight);
+      b.bt_rho[p]    = int'($signed(bt.item[i].rho));
     end
     if (!bt.half && c < 64) b.bt_coded[c] = bt.cg_coded;
     b.beats++;
@@ -1052,12 +1091,13 @@ module dtq_lane_tb;
         ok = ok && b.bt_state[p] == 0;
       end
       if (p < coded_end) begin
-        ok = ok && b.bt_coef[p] == b.coef[p] && b.bt_weight[p] == b.weight[p];
+        ok = ok && b.bt_coef[p] == b.coef[p] && b.bt_weight[p] == b.weight[p] &&
+            b.bt_rho[p] == b.rho[p];
       end else begin
-        ok = ok && b.bt_coef[p] == 0 && b.bt_weight[p] == 0;
+        ok = ok && b.bt_coef[p] == 0 && b.bt_weight[p] == 0 && b.bt_rho[p] == 0;
       end
       check(ok, $sformatf(
-            "job %0d pos %0d beat level %0d state %0d qerr %0d rates %0d %0d coef %0d weight %0d, expected %0d %0d %0d %0d %0d %0d %0d",
+            "job %0d pos %0d beat level %0d state %0d qerr %0d rates %0d %0d coef %0d weight %0d rho %0d, expected %0d %0d %0d %0d %0d %0d %0d %0d",
             b.job,
             p,
             b.bt_level[p],
@@ -1067,13 +1107,15 @@ module dtq_lane_tb;
             b.bt_down[p],
             b.bt_coef[p],
             b.bt_weight[p],
+            b.bt_rho[p],
             b.exp_level[p],
             b.exp_state[p],
             b.exp_qerr[p],
             b.exp_up[p],
             b.exp_down[p],
             (p < coded_end) ? b.coef[p] : 0,
-            (p < coded_end) ? b.weight[p] : 0
+            (p < coded_end) ? b.weight[p] : 0,
+            (p < coded_end) ? b.rho[p] : 0
             ));
     end
     if (!b.ts) begin
@@ -1230,7 +1272,10 @@ module dtq_lane_tb;
     check(c == b.res_tiles, $sformatf(
           "job %0d tile %0d is CG %0d, forward scan order", res.job, b.res_tiles, c));
     for (int n = 0; n < 16 && c >= 0; n++) begin
+      logic signed [CoefW-1:0] recon;
       res_level[res.job][16*c+n] = int'($signed(res.level[4*ScanY[n]+ScanX[n]]));
+      recon                      = res.recon[4*ScanY[n]+ScanX[n]];
+      if (16 * c + n < b.positions) b.res_qsum += longint'(b.rho[16*c+n]) * longint'(recon);
     end
     b.res_tiles++;
     check(b.res_tiles <= b.num_cg, $sformatf("job %0d extra tile", res.job));
@@ -1273,6 +1318,11 @@ module dtq_lane_tb;
     b.done_got        = 1'b1;
     b.done_time       = $time;
     done_nz[done.job] = int'(done.nonzero);
+    begin
+      logic signed [QSumW-1:0] qsum;
+      qsum        = done.qsum;
+      b.done_qsum = longint'(qsum);
+    end
     finish_block(b);
   endtask
 
@@ -1307,6 +1357,21 @@ module dtq_lane_tb;
       end
     end
     check(done_nz[job] == nz, $sformatf("job %0d nonzero count", job));
+    // Q is the sum of rho r over the processed positions, 0 for an ordinary job
+    check(b.done_qsum == b.res_qsum, $sformatf(
+          "job %0d joint mode %0d Q %0d, from its result tiles %0d",
+          job,
+          b.joint,
+          b.done_qsum,
+          b.res_qsum
+          ));
+    if (b.joint != 0) begin
+      joint_checked++;
+      if (b.res_qsum != 0) joint_q_nonzero++;
+      for (int p = 0; p < b.positions; p++) begin
+        if (b.coef[p] == 0 && b.rho[p] != 0) joint_zero_rho++;
+      end
+    end
     total_nz += nz;
     b.finished = 1'b1;
     b.checked  = 1'b1;
@@ -1347,6 +1412,7 @@ module dtq_lane_tb;
     end else begin
       for (int n = 0; n < 16; n++) begin
         tile[s].coef[4*ScanY[n]+ScanX[n]] = CoefW'(b.coef[16*c+n]);
+        tile[s].rho[4*ScanY[n]+ScanX[n]]  = JointRhoW'(b.rho[16*c+n]);
       end
     end
     tile_valid[s] = 1'b1;
@@ -1831,6 +1897,9 @@ module dtq_lane_tb;
     surv_pages_aband   = 0;
     surv_blocks_read   = 0;
     beats_checked      = 0;
+    joint_checked      = 0;
+    joint_q_nonzero    = 0;
+    joint_zero_rho     = 0;
     bp_left            = 0;
     id_next            = 0;
     n_dispatched       = 0;
@@ -2161,6 +2230,11 @@ module dtq_lane_tb;
     $display("%0d per-cycle invariant failures", invariant_fails);
     $display("%0d candidate weights checked against the scaling list", list_checked);
     check(list_checked > 1000, $sformatf("%0d candidate weights checked", list_checked));
+    $display(
+        "%0d joint blocks checked, %0d with Q nonzero, %0d positions with c' = 0 and rho nonzero",
+        joint_checked, joint_q_nonzero, joint_zero_rho);
+    check(joint_checked > 100 && joint_q_nonzero > 50 && joint_zero_rho > 1000, $sformatf(
+          "%0d joint blocks checked", joint_checked));
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
