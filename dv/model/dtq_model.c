@@ -296,44 +296,83 @@ static int64_t joint_round(int64_t t, int k) {
   return t < 0 ? -magnitude : magnitude;
 }
 
-void dtq_ref_joint_block(int joint, int csign, int count, const int16_t *cb,
-                         const int16_t *cr, int16_t *coef, int *sat, uint64_t *orth) {
+void dtq_ref_joint_remainder(int joint, int csign, int count, const int16_t *cb,
+                             const int16_t *cr, int16_t *coef, int8_t *rem, int *sat,
+                             uint64_t *orth, int64_t *psum) {
   int s = csign ? -1 : 1;
 
   *sat  = 0;
   *orth = 0;
+  *psum = 0;
   for (int i = 0; i < count; i++) {
     int64_t a = cb[i];
     int64_t b = cr ? cr[i] : 0;
     int64_t t;
     int64_t u;
     int64_t c;
+    int64_t clipped;
+    int64_t rho;
+    int     k;
 
     switch (joint) {
       case DTQ_JOINT_MODE1:
         t = 4 * a + 2 * s * b;
         u = a - 2 * s * b;
-        c = joint_round(t, 5);
+        k = 5;
         break;
       case DTQ_JOINT_MODE2:
         t = a + s * b;
         u = a - s * b;
-        c = joint_round(t, 2);
+        k = 2;
         break;
       case DTQ_JOINT_MODE3:
         t = 4 * b + 2 * s * a;
         u = b - 2 * s * a;
-        c = joint_round(t, 5);
+        k = 5;
         break;
       default:
+        t = a;
         u = 0;
-        c = a;
+        k = 1;
         break;
     }
+    c       = joint_round(t, k);
+    clipped = c > 32767 ? 32767 : (c < -32768 ? -32768 : c);
+    rho     = t - k * clipped;
 
-    if (c > 32767 || c < -32768) *sat = 1;
-    coef[i] = (int16_t)(c > 32767 ? 32767 : (c < -32768 ? -32768 : c));
+    // Mode 2 keeps rho = 1 at its one clipped value, so only modes 1 and 3 saturate
+    if (clipped != c && k == 5) {
+      *sat = 1;
+      rho  = 0;
+    }
+
+    coef[i] = (int16_t)clipped;
+    if (rem) rem[i] = (int8_t)rho;
     *orth += (uint64_t)(u * u);
+    *psum += 2 * k * rho * clipped + rho * rho;
+  }
+}
+
+void dtq_ref_joint_block(int joint, int csign, int count, const int16_t *cb,
+                         const int16_t *cr, int16_t *coef, int *sat, uint64_t *orth) {
+  int64_t psum;
+  dtq_ref_joint_remainder(joint, csign, count, cb, cr, coef, 0, sat, orth, &psum);
+}
+
+// Floor of the numerators of a joint job's D, which are never negative
+uint64_t dtq_ref_joint_distortion(int joint, uint64_t energy, int64_t psum, int64_t qsum,
+                                  uint64_t orth) {
+  int64_t numerator;
+  switch (joint) {
+    case DTQ_JOINT_MODE2:
+      numerator = 4 * (int64_t)energy + psum - 4 * qsum + (int64_t)orth;
+      return numerator < 0 ? 0 : (uint64_t)numerator / 2;
+    case DTQ_JOINT_MODE1:
+    case DTQ_JOINT_MODE3:
+      numerator = 25 * (int64_t)energy + psum - 10 * qsum + 4 * (int64_t)orth;
+      return numerator < 0 ? 0 : (uint64_t)numerator / 20;
+    default:
+      return energy;
   }
 }
 
@@ -386,6 +425,8 @@ int dtq_ref_joint_job(int set_id, const dtq_ref_desc_t *desc, const int16_t *cb,
   int                  sat    = 0;
   uint64_t             orth   = 0;
   uint64_t             energy = 0;
+  int64_t              psum   = 0;
+  int64_t              qsum   = 0;
 
   memset(result, 0, sizeof(*result));
   result->tag    = desc->tag & 0xff;
@@ -400,9 +441,10 @@ int dtq_ref_joint_job(int set_id, const dtq_ref_desc_t *desc, const int16_t *cb,
     return status;
   }
 
-  // Joint coefficients
+  // Joint coefficients and their remainders
   if (desc->joint != DTQ_JOINT_NONE) {
-    dtq_ref_joint_block(desc->joint, desc->csign, ctx.count, cb, cr, joint_coef, &sat, &orth);
+    dtq_ref_joint_remainder(desc->joint, desc->csign, ctx.count, cb, cr, joint_coef, ctx.rem,
+                            &sat, &orth, &psum);
     coef = joint_coef;
   }
 
@@ -411,25 +453,14 @@ int dtq_ref_joint_job(int set_id, const dtq_ref_desc_t *desc, const int16_t *cb,
   dtq_quant_block(&ctx, coef, level);
   dtq_dequant_block(&ctx, level, recon);
 
-  // Distortion over the whole region
+  // E on the stored coefficients and Q over the whole region
   for (int i = 0; i < ctx.count; i++) {
     int64_t error = (int64_t)coef[i] - recon[i];
     energy += (uint64_t)(error * error);
+    qsum += (int64_t)ctx.rem[i] * recon[i];
   }
 
-  // Weighted joint distortion plus the orthogonal part, floored once
-  switch (desc->joint) {
-    case DTQ_JOINT_MODE2:
-      result->distortion = 2 * energy + orth / 2;
-      break;
-    case DTQ_JOINT_MODE1:
-    case DTQ_JOINT_MODE3:
-      result->distortion = (25 * energy + 4 * orth) / 20;
-      break;
-    default:
-      result->distortion = energy;
-      break;
-  }
+  result->distortion = dtq_ref_joint_distortion(desc->joint, energy, psum, qsum, orth);
   if (result->distortion > DTQ_DIST_MAX) result->distortion = DTQ_DIST_MAX;
 
   // Last position and nonzero count
@@ -449,6 +480,9 @@ int dtq_ref_joint_job(int set_id, const dtq_ref_desc_t *desc, const int16_t *cb,
   result->joint  = desc->joint;
   result->sat    = sat;
   result->orth   = orth;
+  result->energy = energy;
+  result->qsum   = qsum;
+  result->psum   = psum;
   dtq_ref_pack_metric(result);
   return status;
 }
@@ -527,6 +561,11 @@ int dtq_ref_weights(int set_id, const dtq_ref_desc_t *desc, int cg_x, int cg_y,
 
 int dtq_ref_candidates(int set_id, const dtq_ref_desc_t *desc, int max_mag, int coef,
                        int weight, dtq_ref_cand_t *cand) {
+  return dtq_ref_joint_candidates(set_id, desc, max_mag, coef, 0, weight, cand);
+}
+
+int dtq_ref_joint_candidates(int set_id, const dtq_ref_desc_t *desc, int max_mag, int coef,
+                             int rem, int weight, dtq_ref_cand_t *cand) {
   static dtq_job_ctx_t ctx;
   static int16_t       probe[DTQ_REF_MAX_COEFS];
   int                  status = dtq_job_setup(set_id, desc, &ctx);
@@ -540,7 +579,7 @@ int dtq_ref_candidates(int set_id, const dtq_ref_desc_t *desc, int max_mag, int 
   probe[0] = (int16_t)(max_mag > 32767 ? 32767 : max_mag);
   dtq_block_info(&ctx, probe);
 
-  dtq_candidates(&ctx, coef, weight, &rec);
+  dtq_candidates_x(&ctx, dtq_ref_joint_x(desc->joint, coef, rem), weight, &rec);
   cand->fb = ctx.fb;
   for (int i = 0; i < 4; i++) {
     cand->valid[i] = rec.cand[i >> 1][i & 1].valid;

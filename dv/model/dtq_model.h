@@ -91,6 +91,9 @@ typedef struct {
   int      sat;
   uint64_t orth;
   uint32_t metric[DTQ_REF_METRIC_WORDS];
+  uint64_t energy;
+  int64_t  qsum;
+  int64_t  psum;
 } dtq_ref_result_t;
 
 // -----------------------------------------------------------------------------
@@ -137,6 +140,20 @@ int dtq_ref_joint_job(int set_id, const dtq_ref_desc_t *desc, const int16_t *cb,
 void dtq_ref_joint_block(int joint, int csign, int count, const int16_t *cb,
                          const int16_t *cr, int16_t *coef, int *sat, uint64_t *orth);
 
+// The same with the remainder rho = t - k c' of every position (0 where a
+// mode-1 or mode-3 position saturates, 0 for joint = 0) and the block total
+// P = sum of (2 k rho c' + rho^2)
+void dtq_ref_joint_remainder(int joint, int csign, int count, const int16_t *cb,
+                             const int16_t *cr, int16_t *coef, int8_t *rem, int *sat,
+                             uint64_t *orth, int64_t *psum);
+
+// Fixed-point joint value xq = 64 c' + jr (6 fraction bits); 64 coef for joint = 0
+int32_t dtq_ref_joint_x(int joint, int coef, int rem);
+
+// Reported D of a job from E, P, Q and orth by its joint mode (E for joint = 0)
+uint64_t dtq_ref_joint_distortion(int joint, uint64_t energy, int64_t psum, int64_t qsum,
+                                  uint64_t orth);
+
 // Exact rate (U24.8 bits) of a given level array for a job; returns the status
 int dtq_ref_rate(int set_id, const dtq_ref_desc_t *desc, const int16_t *level,
                  uint32_t *rate);
@@ -178,6 +195,11 @@ typedef struct {
 
 int dtq_ref_candidates(int set_id, const dtq_ref_desc_t *desc, int max_mag, int coef,
                        int weight, dtq_ref_cand_t *cand);
+
+// The same for a joint job's coefficient c' and its remainder rho; for an
+// ordinary descriptor rem must be 0
+int dtq_ref_joint_candidates(int set_id, const dtq_ref_desc_t *desc, int max_mag, int coef,
+                             int rem, int weight, dtq_ref_cand_t *cand);
 
 // J = (D << 8) + ((lambda * R) >> 16), truncated to 64 bits
 uint64_t dtq_ref_cost(uint64_t distortion, uint32_t rate, uint64_t lambda);

@@ -87,6 +87,8 @@ typedef struct {
   uint64_t         final_cost;
   int              zero_coded_cg;
   uint8_t          weight[DTQ_REF_MAX_COEFS];
+  // Joint remainder by raster position, 0 for an ordinary job
+  int8_t           rem[DTQ_REF_MAX_COEFS];
   // CG coordinates by CG scan index
   int              cg_x[64];
   int              cg_y[64];
@@ -116,6 +118,13 @@ typedef struct {
 
 void dtq_candidates(const dtq_job_ctx_t *ctx, int coef, int weight,
                     dtq_cand_rec_t *rec);
+
+// Candidates of a value xq in 1/64 of a coefficient unit
+void dtq_candidates_x(const dtq_job_ctx_t *ctx, int64_t xq, int weight,
+                      dtq_cand_rec_t *rec);
+
+// xq of the stored coefficient at a raster position, with its remainder
+int64_t dtq_joint_xq(const dtq_job_ctx_t *ctx, int coef, int raster);
 
 // Sign-hiding fix-up; inputs by scan position, out by raster position
 void dtq_sdh_fixup(const dtq_job_ctx_t *ctx, const int16_t *coef, const int16_t *by_scan,

@@ -185,7 +185,11 @@ void dtq_block_info(dtq_job_ctx_t *ctx, const int16_t *coef) {
     }
   }
 
-  lm = ctx->max_mag ? floor_log2((uint64_t)ctx->max_mag) + 1 : 0;
+  // A joint job bounds |x| by max_mag + 1
+  {
+    int bound = ctx->max_mag + (ctx->desc.joint != DTQ_JOINT_NONE);
+    lm        = bound ? floor_log2((uint64_t)bound) + 1 : 0;
+  }
   lr = (ctx->desc.log2w > 5 ? 5 : ctx->desc.log2w) + (ctx->desc.log2h > 5 ? 5 : ctx->desc.log2h);
   fb = 29 - lr - 2 * lm - ctx->inv_lambda_exp;
   ctx->fb = fb < 0 ? 0 : (fb > 24 ? 24 : fb);
@@ -215,11 +219,35 @@ static void set_cand(dtq_cand_rec_t *rec, int64_t v, int qz, int level, int reco
 }
 
 void dtq_candidates(const dtq_job_ctx_t *ctx, int coef, int weight, dtq_cand_rec_t *rec) {
+  dtq_candidates_x(ctx, 64 * (int64_t)coef, weight, rec);
+}
+
+// jr of a remainder: exact halves in mode 2, round(64 rho / 5) in modes 1 and 3
+static int64_t joint_fraction(int joint, int rem) {
+  int magnitude = rem < 0 ? -rem : rem;
+  int fraction;
+  if (joint == DTQ_JOINT_MODE2) return 32 * (int64_t)rem;
+  if (joint != DTQ_JOINT_MODE1 && joint != DTQ_JOINT_MODE3) return 0;
+  fraction = magnitude == 1 ? 13 : (magnitude == 2 ? 26 : 0);
+  return rem < 0 ? -fraction : fraction;
+}
+
+int32_t dtq_ref_joint_x(int joint, int coef, int rem) {
+  return (int32_t)(64 * (int64_t)coef + joint_fraction(joint, rem));
+}
+
+int64_t dtq_joint_xq(const dtq_job_ctx_t *ctx, int coef, int raster) {
+  return dtq_ref_joint_x(ctx->desc.joint, coef, ctx->rem[raster]);
+}
+
+// Every decision is taken on xq = 64 x; an ordinary job's xq = 64 c gives the
+// rules on c bit for bit
+void dtq_candidates_x(const dtq_job_ctx_t *ctx, int64_t xq, int weight, dtq_cand_rec_t *rec) {
   int      w         = weight ? weight : 1;
   int      sw        = floor_log2((uint64_t)w);
-  uint64_t magnitude = (uint64_t)(coef < 0 ? -coef : coef);
+  uint64_t magnitude = (uint64_t)(xq < 0 ? -xq : xq);
   uint64_t mult      = (dtq_table_rw(w) * dtq_table_ra(ctx->gamma, ctx->mq)) >> 14;
-  int      sv        = 17 + sw + ctx->pq - ctx->bdq;
+  int      sv        = 17 + sw + ctx->pq - ctx->bdq + 6;
   uint64_t v;
   int      wn        = w << (7 - sw);
   int      method    = ctx->scalar_method;
@@ -240,13 +268,13 @@ void dtq_candidates(const dtq_job_ctx_t *ctx, int coef, int weight, dtq_cand_rec
   rec->shd = 2 * sw + ctx->dist_scale_exp + ctx->fb - 10;
 
   rec->dist_zero = dtq_shl48(magnitude * magnitude * (uint64_t)ctx->inv_lambda_mant,
-                             ctx->inv_lambda_exp + ctx->fb);
+                             ctx->inv_lambda_exp + ctx->fb - 12);
   rec->qerr_zero = v > 32767 ? 32767 : (int)v;
   rec->zero_ok   = 1;
 
-  // Exact indices: x = X / (1024 W)
+  // Exact indices: x = X / (1024 W), with X and W both times 64
   {
-    uint64_t big_w = (uint64_t)w * (uint64_t)dtq_level_scale[ctx->gamma][ctx->mq];
+    uint64_t big_w = 64 * (uint64_t)w * (uint64_t)dtq_level_scale[ctx->gamma][ctx->mq];
     uint64_t big_x = magnitude << (ctx->bdq - ctx->pq + 10);
     uint64_t ls    = (big_x + 512 * big_w) / (1024 * big_w);
     uint64_t lz    = (big_x + 2 * (uint64_t)ctx->dz_offset * big_w) / (1024 * big_w);

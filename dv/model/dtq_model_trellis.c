@@ -147,14 +147,15 @@ static void trellis_regular(dtq_job_ctx_t *ctx, const int16_t *coef, int16_t *ou
   cur[NODE_U].reachable = 1;
 
   for (int k = top; k >= 0; k--) {
-    int    cg     = k >> 4;
-    int    pos    = k & 15;
-    int    raster = ctx->scan_to_raster[k];
-    int    x      = raster % ctx->width;
-    int    y      = raster / ctx->width;
-    int    sign   = coef[raster] < 0 ? -1 : 1;
-    int    forced;
-    edge_t edge[NUM_NODES];
+    int     cg     = k >> 4;
+    int     pos    = k & 15;
+    int     raster = ctx->scan_to_raster[k];
+    int     x      = raster % ctx->width;
+    int     y      = raster / ctx->width;
+    int64_t xq     = dtq_joint_xq(ctx, coef[raster], raster);
+    int     sign   = xq < 0 ? -1 : 1;
+    int     forced;
+    edge_t  edge[NUM_NODES];
 
     // CG start
     if (pos == 15) {
@@ -166,7 +167,7 @@ static void trellis_regular(dtq_job_ctx_t *ctx, const int16_t *coef, int16_t *ou
       all_zero = 1;
     }
 
-    dtq_candidates(ctx, coef[raster], ctx->weight[raster], &rec);
+    dtq_candidates_x(ctx, xq, ctx->weight[raster], &rec);
     zero_sum = sat_add(zero_sum, rec.dist_zero);
     forced   = forced_magnitude(&rec);
     if (is_dz && forced != 0) all_zero = 0;
@@ -357,7 +358,7 @@ void dtq_sdh_fixup(const dtq_job_ctx_t *ctx, const int16_t *coef, const int16_t 
       }
       if (!allow_up && !allow_down) continue;
 
-      dtq_candidates(ctx, coef[raster], ctx->weight[raster], &rec);
+      dtq_candidates_x(ctx, dtq_joint_xq(ctx, coef[raster], raster), ctx->weight[raster], &rec);
       if (allow_up) {
         int64_t cost = dtq_shl49s((int64_t)(4096 - 2 * qerr) * rec.sp, rec.shd) +
                        dtq_conv_signed(rate_up[k], ctx->fb);
@@ -383,7 +384,8 @@ void dtq_sdh_fixup(const dtq_job_ctx_t *ctx, const int16_t *coef, const int16_t 
       int raster = ctx->scan_to_raster[k];
       int value  = by_scan[k];
       if (up)
-        value = value == 0 ? (coef[raster] < 0 ? -1 : 1) : (value < 0 ? value - 1 : value + 1);
+        value = value == 0 ? (dtq_joint_xq(ctx, coef[raster], raster) < 0 ? -1 : 1)
+                           : (value < 0 ? value - 1 : value + 1);
       else
         value = value < 0 ? value + 1 : value - 1;
       out[raster] = (int16_t)value;
@@ -416,7 +418,8 @@ static void trellis_ts(dtq_job_ctx_t *ctx, const int16_t *coef, int16_t *out) {
     int         raster = ctx->scan_to_raster[k];
     int         x      = raster % ctx->width;
     int         y      = raster / ctx->width;
-    int         sign   = coef[raster] < 0 ? -1 : 1;
+    int64_t     xq     = dtq_joint_xq(ctx, coef[raster], raster);
+    int         sign   = xq < 0 ? -1 : 1;
     int         list[3];
     int         count;
     int         any_coded = 0;
@@ -431,7 +434,7 @@ static void trellis_ts(dtq_job_ctx_t *ctx, const int16_t *coef, int16_t *out) {
       all_zero = 1;
     }
 
-    dtq_candidates(ctx, coef[raster], ctx->weight[raster], &rec);
+    dtq_candidates_x(ctx, xq, ctx->weight[raster], &rec);
     zero_sum = sat_add(zero_sum, rec.dist_zero);
     if (is_dz && forced_magnitude(&rec) != 0) all_zero = 0;
 

@@ -1410,10 +1410,10 @@ static void test_joint_block(void) {
   check_joint_one("mode 3 full scale negative", 3, 0, -32768, -32768, -32768, 1,
                   (uint64_t)32768 * 32768);
 
-  // Mode 2 saturates only at t = 65535
+  // Mode 2 clips only at t = 65535, where rho = 1 keeps x exact and sat clear
   check_joint_one("mode 2 top", 2, 0, 32767, 32767, 32767, 0, 0);
   check_joint_one("mode 2 bottom", 2, 0, -32768, -32768, -32768, 0, 0);
-  check_joint_one("mode 2 saturates", 2, 1, 32767, -32768, 32767, 1, 1);
+  check_joint_one("mode 2 clips without sat", 2, 1, 32767, -32768, 32767, 0, 1);
   check_joint_one("mode 2 minus sign bottom", 2, 1, -32768, 32767, -32768, 0, 1);
 
   // Orthogonal total at its largest, 1024 x 98304^2
@@ -1630,7 +1630,24 @@ static void test_joint_validation(void) {
            DTQ_STATUS_FIELD_ERROR);
 }
 
-// D of a joint job from E and the orthogonal total, and its metric bits
+// Four times the squared error of Cb and Cr in the transform domain, each
+// reconstructed from the joint reconstruction by the mode's rule
+static uint64_t two_component_error4(int mode, int csign, int count, const int16_t *cb,
+                                     const int16_t *cr, const int16_t *recon) {
+  int64_t  s     = csign ? -1 : 1;
+  uint64_t total = 0;
+  for (int i = 0; i < count; i++) {
+    int64_t r2  = 2 * (int64_t)recon[i];
+    int64_t cb2 = mode == DTQ_JOINT_MODE3 ? s * r2 / 2 : r2;
+    int64_t cr2 = mode == DTQ_JOINT_MODE1 ? s * r2 / 2 : (mode == DTQ_JOINT_MODE2 ? s * r2 : r2);
+    int64_t eb  = 2 * (int64_t)cb[i] - cb2;
+    int64_t er  = 2 * (int64_t)cr[i] - cr2;
+    total += (uint64_t)(eb * eb) + (uint64_t)(er * er);
+  }
+  return total;
+}
+
+// D of a joint job against the two components' error, and its metric bits
 static void test_joint_distortion(void) {
   static int16_t   cb[1024];
   static int16_t   cr[1024];
@@ -1665,7 +1682,7 @@ static void test_joint_distortion(void) {
   cr[0] = 7;
   desc  = make_joint(2, 2, DTQ_JOINT_MODE3, 1, 63, DTQ_METHOD_DZ);
   dtq_ref_joint_job(10, &desc, cb, cr, level, recon, &result);
-  CHECK_EQ("mode 3 hand D", result.distortion, (25 * 16 + 4 * 169) / 20);
+  CHECK_EQ("mode 3 hand D", result.distortion, 3 * 3 + 7 * 7);
   CHECK_EQ("mode 3 metric joint bits", (result.metric[5] >> 18) & 7, 3);
 
   // Full-scale equal-sign Cb and Cr saturate modes 1 and 3
@@ -1691,7 +1708,6 @@ static void test_joint_distortion(void) {
     int      amplitude = 1 << (rng() % 16);
     int      sat;
     uint64_t orth;
-    uint64_t energy = 0;
     uint64_t expect;
     uint32_t rate;
 
@@ -1715,12 +1731,9 @@ static void test_joint_distortion(void) {
     }
 
     dtq_ref_joint_block(mode, csign, count, cb, cr, coef, &sat, &orth);
-    for (int i = 0; i < count; i++) {
-      int64_t error = (int64_t)coef[i] - recon[i];
-      energy += (uint64_t)(error * error);
-    }
-    expect = mode == DTQ_JOINT_MODE2 ? 2 * energy + orth / 2 : (25 * energy + 4 * orth) / 20;
-    if (result.distortion != expect || result.orth != orth) bad_d++;
+    expect = two_component_error4(mode, csign, count, cb, cr, recon) / 4;
+    if ((sat ? result.distortion > expect : result.distortion != expect) || result.orth != orth)
+      bad_d++;
     dtq_ref_rate(10, &desc, level, &rate);
     if (rate != result.rate || result.lambda != dtq_ref_lambda(10, &desc) ||
         result.cost != dtq_ref_cost(result.distortion, rate, result.lambda))
