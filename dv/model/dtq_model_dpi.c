@@ -221,6 +221,30 @@ void dtq_model_joint_block(int joint, int csign, int count, const svOpenArrayHan
   write_shorts(coef, coef_buf, count);
 }
 
+void dtq_model_joint_remainder(int joint, int csign, int count, const svOpenArrayHandle cb,
+                               const svOpenArrayHandle cr, const svOpenArrayHandle coef,
+                               const svOpenArrayHandle rem, int *sat, uint64_t *orth,
+                               int64_t *psum) {
+  int16_t cb_buf[DTQ_REF_MAX_COEFS];
+  int16_t cr_buf[DTQ_REF_MAX_COEFS];
+  int16_t coef_buf[DTQ_REF_MAX_COEFS];
+  int8_t  rem_buf[DTQ_REF_MAX_COEFS];
+  int     size = array_size(rem);
+  if (count < 0) count = 0;
+  if (count > DTQ_REF_MAX_COEFS) count = DTQ_REF_MAX_COEFS;
+  read_shorts(cb, cb_buf, count);
+  read_shorts(cr, cr_buf, count);
+  dtq_ref_joint_remainder(joint, csign, count, cb_buf, cr_buf, coef_buf, rem_buf, sat, orth,
+                          psum);
+  write_shorts(coef, coef_buf, count);
+  for (int i = 0; i < size; i++) *(int8_t *)array_elem(rem, i) = (i < count) ? rem_buf[i] : 0;
+}
+
+uint64_t dtq_model_joint_distortion(int joint, uint64_t energy, int64_t psum, int64_t qsum,
+                                    uint64_t orth) {
+  return dtq_ref_joint_distortion(joint, energy, psum, qsum, orth);
+}
+
 // -----------------------------------------------------------------------------
 // Unit-level views
 // -----------------------------------------------------------------------------
@@ -257,17 +281,18 @@ int dtq_model_weights(int set_id, int log2w, int log2h, int ts, int scaling_id, 
   return status;
 }
 
-int dtq_model_candidates(int set_id, int log2w, int log2h, int comp, int qp, int intra,
-                         int ts, int scaling_id, int method, int max_mag, int coef,
-                         int weight, const svOpenArrayHandle valid,
-                         const svOpenArrayHandle level, const svOpenArrayHandle cost,
-                         const svOpenArrayHandle qerr, uint64_t *dist_zero, int *qerr_zero,
-                         int *zero_ok, int *fb) {
+int dtq_model_joint_candidates(int set_id, int log2w, int log2h, int comp, int qp, int intra,
+                               int ts, int scaling_id, int method, int joint, int csign,
+                               int max_mag, int coef, int rem, int weight,
+                               const svOpenArrayHandle valid, const svOpenArrayHandle level,
+                               const svOpenArrayHandle cost, const svOpenArrayHandle qerr,
+                               uint64_t *dist_zero, int *qerr_zero, int *zero_ok, int *fb) {
   dtq_ref_desc_t desc;
   dtq_ref_cand_t cand;
   int            status;
-  make_desc(&desc, 0, log2w, log2h, comp, qp, intra, ts, scaling_id, method);
-  status = dtq_ref_candidates(set_id, &desc, max_mag, coef, weight, &cand);
+  make_joint_desc(&desc, 0, log2w, log2h, comp, qp, intra, ts, scaling_id, method, joint,
+                  csign);
+  status = dtq_ref_joint_candidates(set_id, &desc, max_mag, coef, joint ? rem : 0, weight, &cand);
   for (int i = 0; i < 4; i++) {
     if (i < array_size(valid)) *(int32_t *)array_elem(valid, i) = cand.valid[i];
     if (i < array_size(level)) *(int32_t *)array_elem(level, i) = cand.level[i];
@@ -279,6 +304,17 @@ int dtq_model_candidates(int set_id, int log2w, int log2h, int comp, int qp, int
   *zero_ok   = cand.zero_ok;
   *fb        = cand.fb;
   return status;
+}
+
+int dtq_model_candidates(int set_id, int log2w, int log2h, int comp, int qp, int intra,
+                         int ts, int scaling_id, int method, int max_mag, int coef,
+                         int weight, const svOpenArrayHandle valid,
+                         const svOpenArrayHandle level, const svOpenArrayHandle cost,
+                         const svOpenArrayHandle qerr, uint64_t *dist_zero, int *qerr_zero,
+                         int *zero_ok, int *fb) {
+  return dtq_model_joint_candidates(set_id, log2w, log2h, comp, qp, intra, ts, scaling_id,
+                                    method, 0, 0, max_mag, coef, 0, weight, valid, level, cost,
+                                    qerr, dist_zero, qerr_zero, zero_ok, fb);
 }
 
 #ifdef __cplusplus

@@ -252,4 +252,55 @@ import "DPI-C" function void dtq_model_joint_block(
   output longint unsigned orth
 );
 
+// Joint block with the remainder rho of every position and the total P
+import "DPI-C" function void dtq_model_joint_remainder(
+  input  int              joint,
+  input  int              csign,
+  input  int              count,
+  input  shortint         cb   [],
+  input  shortint         cr   [],
+  output shortint         coef [],
+  output byte             rem  [],
+  output int              sat,
+  output longint unsigned orth,
+  output longint          psum
+);
+
+// Reported D from E, P, Q and orth by the joint mode (E for mode 0)
+import "DPI-C" function longint unsigned dtq_model_joint_distortion(
+  input int              joint,
+  input longint unsigned energy,
+  input longint          psum,
+  input longint          qsum,
+  input longint unsigned orth
+);
+
+// Candidates of a joint coefficient c' with its remainder rho (rem is not
+// read for joint = 0)
+import "DPI-C" function int dtq_model_joint_candidates(
+  input  int              set_id,
+  input  int              log2w,
+  input  int              log2h,
+  input  int              comp,
+  input  int              qp,
+  input  int              intra,
+  input  int              ts,
+  input  int              scaling_id,
+  input  int              method,
+  input  int              joint,
+  input  int              csign,
+  input  int              max_mag,
+  input  int              coef,
+  input  int              rem,
+  input  int              weight,
+  output int              valid     [],
+  output int              level     [],
+  output longint unsigned cost      [],
+  output int              qerr      [],
+  output longint unsigned dist_zero,
+  output int              qerr_zero,
+  output int              zero_ok,
+  output int              fb
+);
+
 `endif
