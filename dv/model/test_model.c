@@ -1009,6 +1009,16 @@ static void test_extremes(void) {
 // Levels costed again in the cost domain over the positions the trellis
 // processes: from the top of last_cg down for the reverse scan, the whole
 // region for transform skip, every table entry converted on its own
+// A joint job's positions are costed on xq = 64 c' + jr, jr = 32 rho in mode 2
+// and round(64 rho / 5) in modes 1 and 3
+static int64_t test_xq(const dtq_job_ctx_t *ctx, int coef, int raster) {
+  static const int64_t fifths[5] = {-26, -13, 0, 13, 26};
+  int                  rho       = ctx->rem[raster];
+  if (ctx->desc.joint == DTQ_JOINT_NONE) return 64 * (int64_t)coef;
+  if (ctx->desc.joint == DTQ_JOINT_MODE2) return 64 * (int64_t)coef + 32 * rho;
+  return 64 * (int64_t)coef + fifths[rho + 2];
+}
+
 static uint64_t path_cost_again(const dtq_job_ctx_t *ctx, const int16_t *coef, const int16_t *level) {
   uint64_t cost  = 0;
   int      state = 0;
@@ -1021,7 +1031,7 @@ static uint64_t path_cost_again(const dtq_job_ctx_t *ctx, const int16_t *coef, c
     int            raster = ctx->scan_to_raster[k];
     int            mag    = level[raster] < 0 ? -level[raster] : level[raster];
     dtq_cand_rec_t rec;
-    dtq_candidates(ctx, coef[raster], ctx->weight[raster], &rec);
+    dtq_candidates_x(ctx, test_xq(ctx, coef[raster], raster), ctx->weight[raster], &rec);
     cost += mag == 0 ? rec.dist_zero : rec.cand[ctx->dq ? state >> 1 : 0][mag & 1].cost;
     if (ctx->dq && k <= last) state = dtq_state_next[state][mag & 1];
   }
@@ -1759,6 +1769,599 @@ static void test_joint_distortion(void) {
   CHECK_EQ("joint error job metric word 5", result.metric[5], 0);
 }
 
+// -----------------------------------------------------------------------------
+// Joint remainder
+// -----------------------------------------------------------------------------
+// c, c', rho, sat and P of one position by the rule, written out apart from the model
+typedef struct {
+  int64_t t;
+  int64_t k;
+  int64_t stored;
+  int64_t rho;
+  int     sat;
+} joint_pos_t;
+
+static joint_pos_t joint_rule(int mode, int csign, int a, int b) {
+  joint_pos_t p;
+  int64_t     s = csign ? -1 : 1;
+  int64_t     c;
+  int64_t     mag;
+  p.t = mode == DTQ_JOINT_MODE2 ? a + s * b
+      : (mode == DTQ_JOINT_MODE1 ? 4 * (int64_t)a + 2 * s * b : 4 * (int64_t)b + 2 * s * a);
+  p.k      = mode == DTQ_JOINT_MODE2 ? 2 : 5;
+  mag      = p.t < 0 ? -p.t : p.t;
+  c        = (mag + p.k / 2) / p.k;
+  c        = p.t < 0 ? -c : c;
+  p.stored = c > 32767 ? 32767 : (c < -32768 ? -32768 : c);
+  p.sat    = p.stored != c && p.k == 5;
+  p.rho    = p.sat ? 0 : p.t - p.k * p.stored;
+  return p;
+}
+
+static void test_joint_remainder(void) {
+  int16_t  cb[16];
+  int16_t  cr[16];
+  int16_t  coef[16];
+  int8_t   rem[16];
+  int      sat;
+  uint64_t orth;
+  int64_t  psum;
+  int      bad       = 0;
+  int      bad_x     = 0;
+  int      sat_seen  = 0;
+  int      rho_seen[3][5];
+
+  memset(rho_seen, 0, sizeof(rho_seen));
+  for (int block = 0; block < 20000; block++) {
+    int     mode   = 1 + block % 3;
+    int     csign  = (block / 3) & 1;
+    int     amp    = 1 << (rng() % 16);
+    int     any    = 0;
+    int64_t expect = 0;
+    for (int i = 0; i < 16; i++) {
+      int a = (int)(rng() % (2 * (uint32_t)amp + 1)) - amp;
+      int b = (int)(rng() % (2 * (uint32_t)amp + 1)) - amp;
+      if (rng() % 16 == 0) a = (rng() & 1) ? 32767 : -32768;
+      if (rng() % 16 == 0) b = (rng() & 1) ? 32767 : -32768;
+      cb[i] = (int16_t)(a > 32767 ? 32767 : a);
+      cr[i] = (int16_t)(b > 32767 ? 32767 : b);
+    }
+    dtq_ref_joint_remainder(mode, csign, 16, cb, cr, coef, rem, &sat, &orth, &psum);
+    for (int i = 0; i < 16; i++) {
+      joint_pos_t p = joint_rule(mode, csign, cb[i], cr[i]);
+      int64_t     xq;
+      double      x_error;
+      any |= p.sat;
+      expect += 2 * p.k * p.rho * p.stored + p.rho * p.rho;
+      if (coef[i] != p.stored || rem[i] != p.rho) bad++;
+      if (!p.sat) rho_seen[mode - 1][p.rho + 2]++;
+
+      // xq within 0.4 / 64 of t / k, with the sign of t
+      xq      = dtq_ref_joint_x(mode, coef[i], rem[i]);
+      x_error = fabs((double)xq / 64.0 - (double)p.t / (double)p.k);
+      if (!p.sat && (x_error > 0.4 / 64 + 1e-12 || (xq < 0) != (p.t < 0) || (xq == 0) != (p.t == 0)))
+        bad_x++;
+    }
+    if (sat != any || psum != expect) bad++;
+    sat_seen += sat;
+  }
+  CHECK_EQ("joint remainder c', rho, sat and P", bad, 0);
+  CHECK_EQ("joint xq within 1/160 with the sign of t", bad_x, 0);
+  check(sat_seen > 0, "joint remainder blocks with sat", sat_seen, 1);
+  for (int mode = 1; mode <= 3; mode++)
+    for (int rho = -2; rho <= 2; rho++) {
+      int legal = mode != DTQ_JOINT_MODE2 || (rho >= -1 && rho <= 1);
+      check(legal ? rho_seen[mode - 1][rho + 2] > 0 : rho_seen[mode - 1][rho + 2] == 0,
+            mode == 1 ? "mode 1 rho range" : (mode == 2 ? "mode 2 rho range" : "mode 3 rho range"),
+            rho_seen[mode - 1][rho + 2], rho);
+    }
+
+  // The fraction jr of every remainder
+  CHECK_EQ("xq mode 2 rho 1", dtq_ref_joint_x(2, 5, 1), 64 * 5 + 32);
+  CHECK_EQ("xq mode 2 rho -1", dtq_ref_joint_x(2, -5, -1), -64 * 5 - 32);
+  CHECK_EQ("xq mode 1 rho 1", dtq_ref_joint_x(1, 3, 1), 64 * 3 + 13);
+  CHECK_EQ("xq mode 1 rho -2", dtq_ref_joint_x(1, 3, -2), 64 * 3 - 26);
+  CHECK_EQ("xq mode 3 rho 2", dtq_ref_joint_x(3, -1, 2), -64 + 26);
+  CHECK_EQ("xq mode 3 rho -1", dtq_ref_joint_x(3, 0, -1), -13);
+  CHECK_EQ("xq ordinary", dtq_ref_joint_x(0, -7, 0), -448);
+  CHECK_EQ("xq largest", dtq_ref_joint_x(1, -32768, -2), -2097178);
+
+  // Mode 2 ends: t = 65535 clips with rho 1 and no sat, t = -65536 is exact
+  cb[0] = 32767;
+  cr[0] = -32768;
+  dtq_ref_joint_remainder(2, 1, 1, cb, cr, coef, rem, &sat, &orth, &psum);
+  CHECK_EQ("mode 2 t 65535 c'", coef[0], 32767);
+  CHECK_EQ("mode 2 t 65535 rho", rem[0], 1);
+  CHECK_EQ("mode 2 t 65535 sat", sat, 0);
+  CHECK_EQ("mode 2 t 65535 P", psum, 4 * 32767 + 1);
+  cb[0] = -32768;
+  cr[0] = -32768;
+  dtq_ref_joint_remainder(2, 0, 1, cb, cr, coef, rem, &sat, &orth, &psum);
+  CHECK_EQ("mode 2 t -65536 c'", coef[0], -32768);
+  CHECK_EQ("mode 2 t -65536 rho", rem[0], 0);
+
+  // A saturated mode-1 position stores rho 0 (t = 163838, c = 32768)
+  cb[0] = 32767;
+  cr[0] = 16385;
+  dtq_ref_joint_remainder(1, 0, 1, cb, cr, coef, rem, &sat, &orth, &psum);
+  CHECK_EQ("mode 1 saturated rho", rem[0], 0);
+  CHECK_EQ("mode 1 saturated P", psum, 0);
+  CHECK_EQ("mode 1 saturated sat", sat, 1);
+
+  // An ordinary block has rho 0 and P 0
+  for (int i = 0; i < 16; i++) {
+    cb[i] = (int16_t)(1000 * i - 7000);
+    cr[i] = 3;
+  }
+  dtq_ref_joint_remainder(0, 0, 16, cb, cr, coef, rem, &sat, &orth, &psum);
+  CHECK_EQ("ordinary rho", memcmp(rem, (int8_t[16]){0}, 16), 0);
+  CHECK_EQ("ordinary P", psum, 0);
+}
+
+// A joint job with the same a and b at every position of its region
+static void uniform_joint_job(int set_id, const dtq_ref_desc_t *desc, int a, int b,
+                              int16_t *level, int16_t *recon, dtq_ref_result_t *result) {
+  static int16_t cb[1024];
+  static int16_t cr[1024];
+  int            width;
+  int            height;
+  int            count = dtq_ref_region(desc, &width, &height);
+  for (int i = 0; i < count; i++) {
+    cb[i] = (int16_t)a;
+    cr[i] = (int16_t)b;
+  }
+  dtq_ref_joint_job(set_id, desc, cb, cr, level, recon, result);
+}
+
+static int count_value(const int16_t *values, int count, int value) {
+  int found = 0;
+  for (int i = 0; i < count; i++) found += values[i] == value;
+  return found;
+}
+
+// The worked blocks of the joint remainder review, and the mode-2 block at t = 65535
+static void test_joint_worked(void) {
+  static const struct {
+    const char *name;
+    int         mode;
+    int         csign;
+    int         a;
+    int         b;
+    int64_t     psum;
+    int64_t     orth;
+  } zero_cases[3] = {
+    {"worked mode 2 plus", 2, 0, 1, 0, -48, 16},
+    {"worked mode 2 minus", 2, 1, 1, 0, -48, 16},
+    {"worked mode 1 plus", 1, 0, 1, 0, -144, 16},
+  };
+  static int16_t   cb[1024];
+  static int16_t   cr[1024];
+  static int16_t   level[1024];
+  static int16_t   recon[1024];
+  char             label[96];
+  dtq_ref_desc_t   desc;
+  dtq_ref_result_t result;
+
+  // Every level 0 at QpY 63: E = 16, Q = 0, D = 16, the two components' error
+  load_joint_image(10, 10, 3, -4, -2, 0);
+  dtq_ref_set_dz(171, 85);
+  for (int n = 0; n < 3; n++) {
+    desc = make_joint(2, 2, zero_cases[n].mode, zero_cases[n].csign, 63, DTQ_METHOD_DZ);
+    uniform_joint_job(10, &desc, zero_cases[n].a, zero_cases[n].b, level, recon, &result);
+    snprintf(label, sizeof(label), "%s levels zero", zero_cases[n].name);
+    CHECK_EQ(label, count_value(level, 16, 0), 16);
+    snprintf(label, sizeof(label), "%s E", zero_cases[n].name);
+    CHECK_EQ(label, result.energy, 16);
+    snprintf(label, sizeof(label), "%s P", zero_cases[n].name);
+    CHECK_EQ(label, result.psum, zero_cases[n].psum);
+    snprintf(label, sizeof(label), "%s Q", zero_cases[n].name);
+    CHECK_EQ(label, result.qsum, 0);
+    snprintf(label, sizeof(label), "%s orth", zero_cases[n].name);
+    CHECK_EQ(label, result.orth, zero_cases[n].orth);
+    snprintf(label, sizeof(label), "%s D", zero_cases[n].name);
+    CHECK_EQ(label, result.distortion, 16);
+    snprintf(label, sizeof(label), "%s sat", zero_cases[n].name);
+    CHECK_EQ(label, result.sat, 0);
+  }
+
+  // Mode 3, s = -1, a = 1, b = 2 with r = 2 everywhere: 4 per position. A
+  // transform-skip 4x4 at Qp'Cr 10 reconstructs level 1 as (16 x 64 x 2 + 512) >> 10 = 2,
+  // and x = 1.2 is 0.6 steps, so DZ at a dead-zone offset of 256 codes level 1.
+  load_joint_image(15, 10, 0, 0, 0, 0);
+  dtq_ref_set_dz(256, 256);
+  desc    = make_joint(2, 2, DTQ_JOINT_MODE3, 1, -2, DTQ_METHOD_DZ);
+  desc.ts = 1;
+  uniform_joint_job(15, &desc, 1, 2, level, recon, &result);
+  dtq_ref_set_dz(171, 85);
+  CHECK_EQ("worked mode 3 r = 2", count_value(recon, 16, 2), 16);
+  CHECK_EQ("worked mode 3 E", result.energy, 16);
+  CHECK_EQ("worked mode 3 P", result.psum, 16 * 11);
+  CHECK_EQ("worked mode 3 Q", result.qsum, 16 * 2);
+  CHECK_EQ("worked mode 3 orth", result.orth, 16 * 16);
+  CHECK_EQ("worked mode 3 D", result.distortion, 64);
+  CHECK_EQ("worked mode 3 metric D", (result.metric[1] >> 2) | ((uint64_t)(result.metric[2] & 0x3ffff) << 30),
+           64);
+  CHECK_EQ("worked mode 3 formula", dtq_ref_joint_distortion(3, 1, 11, 2, 16), 4);
+
+  // Mode 2, s = -1, a = 32767, b = -32768: t = 65535, no sat, D exact, every method
+  for (int method = 0; method < 4; method++) {
+    for (int qp = -12; qp <= 63; qp += 25) {
+      desc = make_joint(2, 2, DTQ_JOINT_MODE2, 1, qp, method);
+      uniform_joint_job(10, &desc, 32767, -32768, level, recon, &result);
+      for (int i = 0; i < 16; i++) {
+        cb[i] = 32767;
+        cr[i] = -32768;
+      }
+      snprintf(label, sizeof(label), "t 65535 method %d qp %d sat", method, qp);
+      CHECK_EQ(label, result.sat | ((result.metric[5] >> 20) & 1), 0);
+      snprintf(label, sizeof(label), "t 65535 method %d qp %d D", method, qp);
+      CHECK_EQ(label, result.distortion, two_component_error4(2, 1, 16, cb, cr, recon) / 4);
+      snprintf(label, sizeof(label), "t 65535 method %d qp %d status", method, qp);
+      CHECK_EQ(label, result.status, DTQ_STATUS_OK);
+    }
+  }
+}
+
+static int bit_length(uint64_t value) {
+  int n = 0;
+  while (value) {
+    n++;
+    value >>= 1;
+  }
+  return n;
+}
+
+// Candidate indices, v and the zero distortion of a joint coefficient, checked
+// on x against the defining inequalities, and the joint cost binary point
+static void test_joint_candidates(void) {
+  int bad_index = 0;
+  int bad_v     = 0;
+  int bad_zero  = 0;
+  int bad_fb    = 0;
+  int checked   = 0;
+
+  load_joint_image(10, 10, 3, -4, -2, 0);
+  dtq_ref_set_dz(171, 85);
+  for (int n = 0; n < 40000; n++) {
+    int            mode   = 1 + (int)(rng() % 3);
+    int            method = (int)(rng() % 4);
+    int            limit  = mode == DTQ_JOINT_MODE2 ? 1 : 2;
+    int            amp    = 1 << (rng() % 16);
+    int            coef   = (int)(rng() % (2 * (uint32_t)amp + 1)) - amp;
+    int            rem    = (int)(rng() % (2 * (uint32_t)limit + 1)) - limit;
+    int            weight = 1 + (int)(rng() % 255);
+    int            max_mag;
+    int32_t        fields[DTQ_REF_QPARAM_FIELDS];
+    dtq_ref_desc_t desc;
+    dtq_ref_cand_t cand;
+    int64_t        xq;
+    __int128       big_n;
+    __int128       unit;
+    int            e;
+    int            expect_fb;
+
+    desc    = make_joint(2 + (int)(rng() % 4), 2 + (int)(rng() % 4), mode, (int)(rng() & 1),
+                         -12 + (int)(rng() % 76), method);
+    desc.ts = (rng() % 5) == 0;
+    coef    = coef > 32767 ? 32767 : (coef < -32768 ? -32768 : coef);
+    if (coef == 0 && rem != 0 && (rem < 0) != (rng() & 1)) rem = -rem;
+    max_mag = (coef < 0 ? -coef : coef) + (int)(rng() % 64);
+    max_mag = max_mag > 32767 ? 32767 : max_mag;
+    if (dtq_ref_joint_candidates(10, &desc, max_mag, coef, rem, weight, &cand) != DTQ_STATUS_OK ||
+        dtq_ref_qparams(10, &desc, fields) != DTQ_STATUS_OK) {
+      bad_index++;
+      continue;
+    }
+    checked++;
+
+    // x in steps is big_n / (1024 unit)
+    xq    = dtq_ref_joint_x(mode, coef, rem);
+    e     = fields[5] - fields[2];
+    big_n = (__int128)(xq < 0 ? -xq : xq) << (e + 10);
+    unit  = (__int128)64 * weight * dtq_level_scale[fields[4]][fields[3]];
+
+    // Indices from the valid candidates of the effective method
+    {
+      int scalar = desc.ts && (method == DTQ_METHOD_SDH || method == DTQ_METHOD_DQ)
+                       ? DTQ_METHOD_RDOQ : method;
+      int top0 = 0;
+      int top1 = 0;
+      for (int i = 0; i < 2; i++) {
+        if (cand.valid[i] && cand.level[i] > top0) top0 = cand.level[i];
+        if (cand.valid[2 + i] && cand.level[2 + i] > top1) top1 = cand.level[2 + i];
+      }
+      if (scalar == DTQ_METHOD_DQ && !desc.ts) {
+        int k0 = top0 - 1;
+        int k1 = top1 - 1;
+        if (k0 < 32766 && !(2 * k0 * 1024 * unit <= big_n && big_n < (2 * k0 + 2) * 1024 * unit))
+          bad_index++;
+        if (k1 < 32766 && !((2 * k1 - 1) * 1024 * unit <= big_n && big_n < (2 * k1 + 1) * 1024 * unit))
+          bad_index++;
+      } else if (scalar == DTQ_METHOD_DZ) {
+        __int128 shifted = big_n + 2 * (__int128)fields[6] * unit;
+        if (top0 < 32767 && !(top0 * 1024 * unit <= shifted && shifted < (top0 + 1) * 1024 * unit))
+          bad_index++;
+        if (cand.zero_ok != (top0 == 0)) bad_index++;
+      } else {
+        if (top0 < 32767 && top0 > 0 &&
+            !((2 * top0 - 1) * 512 * unit <= big_n && big_n < (2 * top0 + 1) * 512 * unit))
+          bad_index++;
+        if (top0 == 0 && big_n >= 512 * unit) bad_index++;
+      }
+    }
+
+    // v never above x * 2^12 and less than 2^12 below it
+    if (cand.qerr_zero < 32767 &&
+        !((__int128)cand.qerr_zero * unit * 1024 <= 4096 * big_n &&
+          4096 * big_n < ((__int128)cand.qerr_zero + 4096) * unit * 1024))
+      bad_v++;
+
+    // dist_zero = floor(xq^2 ilm 2^(ile + fb - 12)), saturating at 2^48 - 1
+    {
+      int      shift  = fields[11] + cand.fb - 12;
+      __int128 square = (__int128)xq * xq * fields[10];
+      __int128 expect = shift >= 0 ? (shift > 60 ? (((__int128)1) << 100) : square << shift)
+                                   : (shift < -100 ? 0 : square >> -shift);
+      if (expect > (__int128)DTQ_DIST_MAX) expect = DTQ_DIST_MAX;
+      if ((__int128)cand.dist_zero != expect) bad_zero++;
+    }
+
+    // fb from the bit length of max_mag + 1
+    expect_fb = 29 - (desc.log2w > 5 ? 5 : desc.log2w) - (desc.log2h > 5 ? 5 : desc.log2h) -
+                2 * bit_length((uint64_t)max_mag + 1) - fields[11];
+    expect_fb = expect_fb < 0 ? 0 : (expect_fb > 24 ? 24 : expect_fb);
+    if (cand.fb != expect_fb) bad_fb++;
+  }
+  CHECK_EQ("joint candidate indices on x", bad_index, 0);
+  CHECK_EQ("joint v on x", bad_v, 0);
+  CHECK_EQ("joint zero distortion on x", bad_zero, 0);
+  CHECK_EQ("joint cost binary point from max_mag + 1", bad_fb, 0);
+  check(checked > 39000, "joint candidate cases", checked, 39000);
+
+  // The bound of a joint job is max_mag + 1: 255 takes lm 9 where an ordinary job
+  // takes 8, and 32767 takes lm 16
+  {
+    dtq_ref_desc_t desc = make_joint(5, 5, DTQ_JOINT_MODE1, 0, -12, DTQ_METHOD_RDOQ);
+    dtq_ref_desc_t plain;
+    dtq_ref_cand_t joint_cand;
+    dtq_ref_cand_t plain_cand;
+    int32_t        fields[DTQ_REF_QPARAM_FIELDS];
+    int32_t        plain_fields[DTQ_REF_QPARAM_FIELDS];
+    plain       = desc;
+    plain.joint = 0;
+    dtq_ref_joint_candidates(10, &desc, 255, 255, 1, 16, &joint_cand);
+    dtq_ref_candidates(10, &plain, 255, 255, 16, &plain_cand);
+    dtq_ref_qparams(10, &desc, fields);
+    dtq_ref_qparams(10, &plain, plain_fields);
+    CHECK_EQ("32x32 joint fb at max_mag 255", joint_cand.fb, 29 - 10 - 18 - fields[11]);
+    CHECK_EQ("32x32 ordinary fb at max_mag 255", plain_cand.fb, 29 - 10 - 16 - plain_fields[11]);
+    desc        = make_joint(2, 2, DTQ_JOINT_MODE1, 0, -12, DTQ_METHOD_RDOQ);
+    plain       = desc;
+    plain.joint = 0;
+    dtq_ref_joint_candidates(10, &desc, 32767, 32767, 0, 16, &joint_cand);
+    dtq_ref_candidates(10, &plain, 32767, 32767, 16, &plain_cand);
+    dtq_ref_qparams(10, &desc, fields);
+    dtq_ref_qparams(10, &plain, plain_fields);
+    CHECK_EQ("4x4 joint fb at max_mag 32767", joint_cand.fb, 29 - 4 - 32 - fields[11]);
+    CHECK_EQ("4x4 ordinary fb at max_mag 32767", plain_cand.fb, 29 - 4 - 30 - plain_fields[11]);
+  }
+
+  // A 32x32 mode-1 block of a = b = 1 (c' = 1, x = 1.2) is costed on xq = 77
+  {
+    dtq_ref_desc_t desc = make_joint(5, 5, DTQ_JOINT_MODE1, 0, -12, DTQ_METHOD_RDOQ);
+    dtq_ref_cand_t with_rem;
+    dtq_ref_cand_t without;
+    dtq_ref_joint_candidates(10, &desc, 1, 1, 1, 16, &with_rem);
+    dtq_ref_joint_candidates(10, &desc, 1, 1, 0, 16, &without);
+    check(with_rem.dist_zero > without.dist_zero, "x = 1.2 costs more than c' = 1 as zero",
+          (long long)with_rem.dist_zero, (long long)without.dist_zero);
+    check(fabs((double)with_rem.dist_zero / (double)without.dist_zero - 5929.0 / 4096.0) < 1e-3,
+          "x = 1.2 zero distortion 77^2 / 64^2 of c' = 1", (long long)with_rem.dist_zero,
+          (long long)without.dist_zero);
+  }
+}
+
+// Sign of a raised zero in the parity fix-up: the sign of x
+static void test_joint_sdh_sign(void) {
+  dtq_ref_desc_t desc = make_joint(2, 2, DTQ_JOINT_MODE1, 0, 30, DTQ_METHOD_SDH);
+  dtq_job_ctx_t  ctx;
+  int16_t        by_scan[16];
+  int16_t        qerr[16];
+  int16_t        rate_up[16];
+  int16_t        rate_down[16];
+  int16_t        coef[16];
+  int16_t        out[16];
+  int            raster;
+
+  load_joint_image(10, 10, 3, -4, -2, 0);
+  memset(by_scan, 0, sizeof(by_scan));
+  by_scan[0] = -1;
+  by_scan[4] = 1;
+  for (int k = 0; k < 16; k++) {
+    coef[k]    = 50;
+    qerr[k]    = 0;
+    rate_up[k] = rate_down[k] = 512;
+  }
+  qerr[2]    = 2048;
+  rate_up[2] = 0;
+
+  // Mode 1, s = +1, a = 0, b = -1: t = -2, c' = 0, rho = -2, x = -0.4
+  for (int rem = -2; rem <= 2; rem += 2) {
+    dtq_job_setup(10, &desc, &ctx);
+    raster           = ctx.scan_to_raster[2];
+    coef[raster]     = 0;
+    ctx.rem[raster]  = (int8_t)rem;
+    dtq_block_info(&ctx, coef);
+    for (int k = 0; k < 16; k++) out[ctx.scan_to_raster[k]] = by_scan[k];
+    dtq_sdh_fixup(&ctx, coef, by_scan, qerr, rate_up, rate_down, out);
+    CHECK_EQ(rem < 0 ? "raised zero of x -0.4" : (rem > 0 ? "raised zero of x +0.4" : "raised zero of x 0"),
+             out[raster], rem < 0 ? -1 : 1);
+  }
+
+  // The same position through the job: a = 0, b = -1 there gives rho = -2
+  {
+    int16_t cb[16] = {0};
+    int16_t cr[16] = {0};
+    int16_t joint_coef[16];
+    int8_t  rem[16];
+    int     sat;
+    uint64_t orth;
+    int64_t  psum;
+    cr[0] = -1;
+    dtq_ref_joint_remainder(1, 0, 16, cb, cr, joint_coef, rem, &sat, &orth, &psum);
+    CHECK_EQ("finding 24 c'", joint_coef[0], 0);
+    CHECK_EQ("finding 24 rho", rem[0], -2);
+    CHECK_EQ("finding 24 xq", dtq_ref_joint_x(1, 0, rem[0]), -26);
+  }
+}
+
+// D of random joint jobs against the two components' error worked from a, b and
+// the reconstruction, with the totals and the level signs
+static void test_joint_random_d(int jobs) {
+  static int16_t   cb[1024];
+  static int16_t   cr[1024];
+  static int16_t   level[1024];
+  static int16_t   recon[1024];
+  static int16_t   check_recon[1024];
+  dtq_ref_desc_t   desc;
+  dtq_ref_result_t result;
+  int              bad_d      = 0;
+  int              bad_sums   = 0;
+  int              bad_sign   = 0;
+  int              bad_recon  = 0;
+  int              bad_path   = 0;
+  int              bad_dz     = 0;
+  int              exact      = 0;
+  int              bounded    = 0;
+  int              fractional = 0;
+  int              zero_coded = 0;
+  int              paths      = 0;
+  int              dz_levels  = 0;
+  static int16_t   coef[1024];
+  static dtq_job_ctx_t ctx;
+  int              ctx_sat;
+  uint64_t         ctx_orth;
+  int64_t          ctx_psum;
+
+  load_joint_image(10, 10, 3, -4, -2, 0);
+  load_joint_image(12, 8, 0, 0, 0, 0);
+  for (int job = 0; job < jobs; job++) {
+    int      fine   = (job & 3) == 0;
+    int      set_id = (rng() & 3) || fine ? 10 : 12;
+    int      mode   = 1 + (int)(rng() % 3);
+    int      csign  = (int)(rng() & 1);
+    int      method = (int)(rng() % 4);
+    int      low    = set_id == 10 ? -12 : 0;
+    int      qp     = fine ? -12 + (int)(rng() % 13) : low + (int)(rng() % (uint32_t)(64 - low));
+    int      amp    = fine ? 1 + (int)(rng() % 2) : 1 << (rng() % (qp < 20 ? 6 : 16));
+    int      width;
+    int      height;
+    int      count;
+    uint64_t energy = 0;
+    int64_t  psum   = 0;
+    int64_t  qsum   = 0;
+    uint64_t error4;
+    int      sat    = 0;
+
+    dtq_ref_set_dz((int)(rng() % 300), (int)(rng() % 300));
+    desc       = make_joint(2 + (int)(rng() % 4), 2 + (int)(rng() % 4), mode, csign, qp, method);
+    desc.ts    = (rng() % 5) == 0;
+    desc.intra = mode == DTQ_JOINT_MODE2 ? (int)(rng() & 1) : 1;
+    if (fine) desc.log2w = desc.log2h = 5;
+    count      = dtq_ref_region(&desc, &width, &height);
+    for (int i = 0; i < count; i++) {
+      int a = (int)(rng() % (2 * (uint32_t)amp + 1)) - amp;
+      int b = (int)(rng() % (2 * (uint32_t)amp + 1)) - amp;
+      if ((rng() % 128) == 0 && !fine) {
+        a = (rng() & 1) ? 32767 : -32768;
+        b = (rng() & 1) ? 32767 : -32768;
+      }
+      cb[i] = (int16_t)(a > 32767 ? 32767 : a);
+      cr[i] = (int16_t)(b > 32767 ? 32767 : b);
+    }
+    dtq_ref_joint_job(set_id, &desc, cb, cr, level, recon, &result);
+    if (result.status != DTQ_STATUS_OK) {
+      bad_d++;
+      continue;
+    }
+
+    // Totals from the rule, and the sign of every level against t
+    for (int i = 0; i < count; i++) {
+      joint_pos_t p = joint_rule(mode, csign, cb[i], cr[i]);
+      int64_t     error = p.stored - recon[i];
+      sat |= p.sat;
+      energy += (uint64_t)(error * error);
+      psum += 2 * p.k * p.rho * p.stored + p.rho * p.rho;
+      qsum += p.rho * recon[i];
+      if (level[i] != 0 && p.t != 0 && (level[i] < 0) != (p.t < 0)) bad_sign++;
+      if (level[i] != 0 && p.stored == 0 && p.t < 0 && !desc.ts) zero_coded++;
+    }
+    if (result.energy != energy || result.psum != psum || result.qsum != qsum || result.sat != sat)
+      bad_sums++;
+
+    // D against the error of Cb and Cr, exact without sat and a lower bound with it
+    error4 = two_component_error4(mode, csign, count, cb, cr, recon);
+    if (sat) {
+      bounded++;
+      if (result.distortion > error4 / 4) bad_d++;
+    } else {
+      exact++;
+      fractional += psum != 0;
+      if (result.distortion != error4 / 4) bad_d++;
+    }
+    dtq_ref_dequant(set_id, &desc, level, check_recon);
+    if (memcmp(check_recon, recon, sizeof(int16_t) * (size_t)count) != 0) bad_recon++;
+
+    // The survivor's cost equals its levels costed again on xq
+    dtq_job_setup(set_id, &desc, &ctx);
+    dtq_ref_joint_remainder(mode, csign, count, cb, cr, coef, ctx.rem, &ctx_sat, &ctx_orth,
+                            &ctx_psum);
+    dtq_block_info(&ctx, coef);
+    if ((method != DTQ_METHOD_SDH || desc.ts) && method != DTQ_METHOD_DZ && ctx.any_sig) {
+      int16_t  again[1024];
+      uint64_t cost;
+      dtq_quant_block(&ctx, coef, again);
+      cost = path_cost_again(&ctx, coef, again);
+      if (ctx.final_cost < DTQ_COST_MAX && !ctx.zero_coded_cg) {
+        paths++;
+        if (cost != ctx.final_cost) bad_path++;
+      }
+    }
+
+    // DZ levels against a dead-zone quantizer of t / k in double precision,
+    // away from the fixed-point error of xq (0.4 / 64 of a unit)
+    if (method == DTQ_METHOD_DZ) {
+      for (int k = 0; k < count; k++) {
+        int         raster = ctx.scan_to_raster[k];
+        joint_pos_t p      = joint_rule(mode, csign, cb[raster], cr[raster]);
+        double      step   = (double)(ctx.weight[raster] ? ctx.weight[raster] : 1) *
+                      dtq_level_scale[ctx.gamma][ctx.mq] * ldexp(1.0, ctx.pq - ctx.bdq);
+        double      x      = fabs((double)p.t / (double)p.k) / step + ctx.dz_offset / 512.0;
+        int         expect = (int)floor(x);
+        int         got    = level[raster] < 0 ? -level[raster] : level[raster];
+        if (p.sat) continue;
+        if (expect > 32767) expect = 32767;
+        if (k > 16 * ctx.last_cg + 15 || !ctx.any_sig) expect = 0;
+        dz_levels += expect != 0;
+        if (got != expect && fabs(x - floor(x + 0.5)) > 1e-3 + x / 8192.0 + 0.4 / 64 / step) bad_dz++;
+      }
+    }
+  }
+  dtq_ref_set_dz(171, 85);
+  CHECK_EQ("random joint survivor cost on xq", bad_path, 0);
+  CHECK_EQ("random joint DZ levels on t / k", bad_dz, 0);
+  check(paths > jobs / 4, "random joint survivor costs checked", paths, jobs / 4);
+  check(dz_levels > jobs, "random joint DZ levels checked", dz_levels, jobs);
+  CHECK_EQ("random joint D against the two components' error", bad_d, 0);
+  CHECK_EQ("random joint E, P, Q and sat", bad_sums, 0);
+  CHECK_EQ("random joint level signs are the signs of t", bad_sign, 0);
+  CHECK_EQ("random joint reconstruction", bad_recon, 0);
+  check(exact > jobs / 2, "random joint blocks without sat", exact, jobs / 2);
+  check(bounded > jobs / 50, "random joint blocks with sat", bounded, jobs / 50);
+  check(fractional > jobs / 4, "random joint blocks with a nonzero P", fractional, jobs / 4);
+  check(zero_coded > 0, "random joint negative levels coded where c' = 0", zero_coded, 1);
+}
+
 static void test_joint_image(void) {
   image_spec_t   spec = default_spec(6, 10);
   dtq_ref_desc_t desc = make_desc(4, 3, 1, 37, DTQ_METHOD_RDOQ);
@@ -1928,6 +2531,11 @@ int main(int argc, char **argv) {
   test_joint_lambda();
   test_joint_validation();
   test_joint_distortion();
+  test_joint_remainder();
+  test_joint_worked();
+  test_joint_candidates();
+  test_joint_sdh_sign();
+  test_joint_random_d(4000);
   test_joint_image();
   for (int i = 1; i < argc; i++) test_image_file(argv[i]);
   test_image_pairs();
