@@ -21,6 +21,9 @@ LEVEL_MAX = 32767
 COST_MAX = (1 << 48) - 1
 
 METHOD_DZ, METHOD_RDOQ, METHOD_SDH, METHOD_DQ = 0, 1, 2, 3
+
+# Dead-zone offsets after reset, in 1/512 of a step
+DZ_INTRA, DZ_INTER = 171, 85
 JOINT_NONE, JOINT_MODE1, JOINT_MODE2, JOINT_MODE3 = 0, 1, 2, 3
 
 # Table image layout, in 16-byte beats
@@ -144,8 +147,10 @@ class JointBlock:
 
     t is the exact combination and k its divisor, so t / k is the unrounded,
     unsaturated joint coefficient. stored is the rounded and clipped
-    coefficient of the design, sat its saturation flag and orth the exact
-    orthogonal total (the numerator, before the weight).
+    coefficient c' of the design and rem its remainder rho = t - k c' (0 at a
+    saturated position of modes 1 and 3). sat is the saturation flag, orth
+    the exact orthogonal total (sum of u^2) and psum the total P of
+    2 k rho c' + rho^2.
     """
 
     def __init__(self, mode, csign, cb, cr):
@@ -163,18 +168,40 @@ class JointBlock:
         else:
             raise ValueError(f"joint mode {mode}")
         rounded = np.sign(t) * ((np.abs(t) + k // 2) // k)
-        self.mode, self.csign = mode, csign
+        self.mode, self.csign, self.sign = mode, csign, s
+        self.cb, self.cr = a, b
         self.t, self.k = t, k
         self.real = t / float(k)
         self.stored = np.clip(rounded, -32768, 32767)
-        self.sat = int((self.stored != rounded).any())
-        self.orth = int(np.sum(u * u))
 
-    def distortion(self, energy):
-        """Reported D from E, the squared error of the stored coefficients."""
+        # Mode 2 keeps rho = 1 at t = 65535; modes 1 and 3 saturate
+        clipped = self.stored != rounded
+        saturated = clipped if k == 5 else np.zeros_like(clipped)
+        self.rem = np.where(saturated, 0, t - k * self.stored)
+        self.sat = int(saturated.any())
+        self.orth = int(np.sum(u * u))
+        self.psum = int(np.sum(2 * k * self.rem * self.stored + self.rem * self.rem))
+
+    def distortion(self, recon):
+        """Reported D from E, P, Q and orth, for the joint reconstruction recon."""
+        recon = np.asarray(recon, dtype=np.int64)
+        energy = int(np.sum((self.stored - recon) ** 2))
+        qsum = int(np.sum(self.rem * recon))
         if self.mode == JOINT_MODE2:
-            return 2 * energy + self.orth // 2
-        return (25 * energy + 4 * self.orth) // 20
+            return (4 * energy + self.psum - 4 * qsum + self.orth) // 2
+        return (25 * energy + self.psum - 10 * qsum + 4 * self.orth) // 20
+
+    def true_error4(self, recon):
+        """Four times the squared error of Cb and Cr in the transform domain, each
+        reconstructed from recon by the mode's rule (exact integers)."""
+        r2 = 2 * np.asarray(recon, dtype=np.int64)
+        if self.mode == JOINT_MODE1:
+            cb2, cr2 = r2, self.sign * r2 // 2
+        elif self.mode == JOINT_MODE2:
+            cb2, cr2 = r2, self.sign * r2
+        else:
+            cb2, cr2 = self.sign * r2 // 2, r2
+        return int(np.sum((2 * self.cb - cb2) ** 2 + (2 * self.cr - cr2) ** 2))
 
 
 # -----------------------------------------------------------------------------
@@ -281,6 +308,7 @@ class Job:
         self.comp, self.qp, self.ts = comp, qp, ts
         self.scaling_id, self.method = scaling_id, method
         self.joint = joint
+        self.intra = intra
         self.geometry = Geometry.get(min(log2w, 5), min(log2h, 5))
         geo = self.geometry
 
@@ -412,9 +440,9 @@ class Job:
         return dist, rate8, dist + self.lam * rate8 / 256.0
 
     def joint_distortion(self, block, level):
-        """Reported D of a joint job: the weight on the error of the stored block, plus orth."""
+        """Reported D of a joint job, from E, P, Q and orth of its reconstruction."""
         recon, _ = self.reconstruct(np.asarray(level, dtype=np.int64))
-        return block.distortion(int(np.sum((block.stored - recon) ** 2)))
+        return block.distortion(recon)
 
     def evaluate_unrounded(self, coef, level):
         """J with the squared error against the unrounded reconstruction, as the trellis costs it
@@ -888,6 +916,19 @@ def sdh_fixup(job, coef, level):
 
     level[raster] = fixed
     return level
+
+
+# -----------------------------------------------------------------------------
+# Dead-zone quantizer in double precision
+# -----------------------------------------------------------------------------
+def dz_levels(job, coef, dz_offset=None):
+    """Levels (raster order) of the plain dead-zone rule floor(x + dz / 512) on
+    real coefficients, with the offset of the job's intra bit after reset."""
+    if dz_offset is None:
+        dz_offset = DZ_INTRA if job.intra else DZ_INTER
+    coef = np.asarray(coef, dtype=np.float64)
+    mag = np.minimum(np.floor(np.abs(coef) / job.step + dz_offset / 512.0), LEVEL_MAX)
+    return np.where(coef < 0, -1, 1) * mag.astype(np.int64)
 
 
 # -----------------------------------------------------------------------------

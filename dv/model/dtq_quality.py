@@ -152,14 +152,20 @@ def worker_init(tables):
 
 def measure(batch):
     """Both J of every block. A joint block is costed on its unrounded joint
-    coefficients with the weight on the error and without the orthogonal total,
-    and its reported D is recomputed from the stored coefficients."""
+    coefficients with the weight on the error and without the orthogonal total
+    (on both sides), and its reported D is recomputed from the stored
+    coefficients, their remainders and the reconstruction. A DZ block is
+    compared with the dead-zone rule in double precision."""
     jobs = [make_job(WORKER_TABLES, record) for record in batch]
     blocks = [ft.JointBlock(record["joint"], record["csign"], record["coef"], record["cr"])
               if job.joint else None for job, record in zip(jobs, batch)]
     coefs = [block.real if block else np.array(record["coef"], dtype=np.int64)
              for block, record in zip(blocks, batch)]
-    levels = ft.float_levels(jobs, coefs)
+    trellis = [i for i, job in enumerate(jobs) if job.scalar_method != ft.METHOD_DZ]
+    levels = [ft.dz_levels(job, coef) for job, coef in zip(jobs, coefs)]
+    for i, level in zip(trellis, ft.float_levels([jobs[i] for i in trellis],
+                                                 [coefs[i] for i in trellis])):
+        levels[i] = level
     results = []
     for job, coef, block, record, float_level in zip(jobs, coefs, blocks, batch, levels):
         level = np.array(record["level"], dtype=np.int64)
@@ -167,10 +173,13 @@ def measure(batch):
         _, _, j_float = job.evaluate(coef, float_level)
         if block:
             dist = job.joint_distortion(block, level)
+            recon, _ = job.reconstruct(level)
+            error = block.true_error4(recon) // 4
+            exact = dist <= error if block.sat else dist == error
         recomputed = (dist, rate8, job.metric(dist, rate8))
         metric_ok = recomputed == (record["D"], record["R"], record["J"])
         if block:
-            metric_ok = metric_ok and block.sat == record["sat"]
+            metric_ok = metric_ok and exact and block.sat == record["sat"]
             recomputed += (block.sat,)
         results.append((j_given, j_float, metric_ok, recomputed))
     return results
@@ -201,11 +210,78 @@ def describe(record, bit_depth):
             f"bits {bit_depth} ts {record['ts']} list {record['scaling_id']}{joint}")
 
 
+def run_joint_share(args, records, tables):
+    """Share of joint blocks within the tolerance, every method, with every miss.
+    A trellis method passes at most TOLERANCE above the double-precision
+    trellis; a DZ block, whose reference is a rule and no optimum, passes
+    within TOLERANCE of it on either side."""
+    checked = [r for r in records if r["status"] == 0 and "joint" in r]
+    skipped = len(records) - len(checked)
+    if not checked:
+        raise DumpError("the dump holds no joint block with status 0")
+    work = list(batches(tables, checked))
+    if args.jobs > 1:
+        with ProcessPoolExecutor(max_workers=args.jobs, initializer=worker_init,
+                                 initargs=(tables,)) as pool:
+            answers = list(pool.map(measure, work))
+    else:
+        worker_init(tables)
+        answers = [measure(batch) for batch in work]
+
+    label = f" ({args.label})" if args.label else ""
+    passed = misses = metric_bad = clear = clear_passed = 0
+    by_kind = {}
+    for batch, answer in zip(work, answers):
+        for record, (j_given, j_float, metric_ok, recomputed) in zip(batch, answer):
+            bits = tables[record["set_id"]].bit_depth
+            if record["method"] == ft.METHOD_DZ:
+                ok = abs(j_given - j_float) <= TOLERANCE * j_float
+            else:
+                ok = j_given <= j_float * (1.0 + TOLERANCE)
+            kind = f"mode {record['joint']} {METHODS[record['method']]}" + (" TS" if record["ts"] else "")
+            tally = by_kind.setdefault(kind, [0, 0])
+            tally[0] += 1
+            tally[1] += ok
+            passed += ok
+            clear += not record["sat"]
+            clear_passed += ok and not record["sat"]
+            if not ok:
+                misses += 1
+                gap = (j_given - j_float) / j_float if j_float > 0 else float("inf")
+                print(f"miss {describe(record, bits)} J {j_given:.9g} J_float {j_float:.9g} "
+                      f"gap {100.0 * gap:+.4f}%")
+            if not metric_ok:
+                metric_bad += 1
+                if metric_bad <= args.show_metric:
+                    print(f"note metric {describe(record, bits)} reported D {record['D']} R {record['R']} "
+                          f"J {record['J']}, recomputed D {recomputed[0]} R {recomputed[1]} "
+                          f"J {recomputed[2]} sat {recomputed[3]}")
+    for kind in sorted(by_kind):
+        count, good = by_kind[kind]
+        print(f"joint share{label} {kind}: {good} of {count} blocks within {100 * TOLERANCE:g}%")
+    print(f"joint share{label}: skipped {skipped} ordinary jobs or jobs with a status other than 0")
+    print(f"joint share{label}: metric D, R, J or sat differs from the recomputation on "
+          f"{metric_bad} of {len(checked)} blocks")
+    if clear:
+        print(f"joint share{label}: {clear_passed} of {clear} blocks without sat within "
+              f"{100 * TOLERANCE:g}% ({100.0 * clear_passed / clear:.2f}%), "
+              f"{len(checked) - clear} blocks with sat")
+    if args.require_metric and metric_bad:
+        print(f"joint share{label}: FAIL, metric fields differ from the recomputation")
+        return 1
+    print(f"joint share{label}: {passed} of {len(checked)} joint blocks within "
+          f"{100 * TOLERANCE:g}% of the double-precision J ({100.0 * passed / len(checked):.2f}%), "
+          f"{misses} misses")
+    return 0
+
+
 def run(args):
     images, records = parse_dump(args.dump)
     if not records:
         raise DumpError("the dump holds no job")
     tables = load_images(images, args.dump)
+    if args.joint_share:
+        return run_joint_share(args, records, tables)
 
     skipped_status = [r for r in records if r["status"] != 0]
     skipped_dz = [r for r in records if r["status"] == 0 and r["method"] == ft.METHOD_DZ]
@@ -294,6 +370,9 @@ def main():
                         help="metric differences printed (all are counted)")
     parser.add_argument("--require-metric", action="store_true",
                         help="also fail when a reported D, R or J differs from the recomputation")
+    parser.add_argument("--joint-share", action="store_true",
+                        help="joint blocks only, DZ included; report the share and every miss, "
+                             "no minimum")
     args = parser.parse_args()
     if not 1 <= args.jobs <= 4:
         parser.error("--jobs must be 1 to 4")
