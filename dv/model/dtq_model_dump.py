@@ -40,7 +40,8 @@ class Result(ctypes.Structure):
                 ("distortion", ctypes.c_uint64), ("rate", ctypes.c_uint32),
                 ("cost", ctypes.c_uint64), ("lambda_", ctypes.c_uint64),
                 ("joint", ctypes.c_int), ("sat", ctypes.c_int), ("orth", ctypes.c_uint64),
-                ("metric", ctypes.c_uint32 * 8)]
+                ("metric", ctypes.c_uint32 * 8), ("energy", ctypes.c_uint64),
+                ("qsum", ctypes.c_int64), ("psum", ctypes.c_int64)]
 
 
 def load_model(path, root, images):
@@ -98,14 +99,17 @@ def corner_jobs():
     return jobs
 
 
-def random_joint_job(rng):
-    """Joint descriptor: every mode and sign, intra, or inter in mode 2."""
-    ts = int(rng.random() < 0.125)
-    joint = int(rng.integers(1, 4))
+def random_joint_job(rng, index):
+    """Joint descriptor: mode, sign, method and transform skip in turn by the
+    block's index (every fourth round transform skip), intra, or inter in mode 2."""
+    joint = 1 + index % 3
+    csign = (index // 3) % 2
+    method = (index // 6) % 4
+    ts = int((index // 24) % 4 == 3)
     return dict(set_id=int(rng.choice(list(JOINT_IMAGES))), log2w=int(rng.integers(2, 6)),
                 log2h=int(rng.integers(2, 6)), comp=2 if joint == 3 else 1, qp=None,
                 intra=1 if joint != 2 else int(rng.integers(0, 2)), ts=ts, scaling_id=31,
-                method=int(rng.integers(0, 4)), joint=joint, csign=int(rng.integers(0, 2)))
+                method=method, joint=joint, csign=csign)
 
 
 def random_block(rng, job, full_scale=False):
@@ -149,7 +153,7 @@ def main():
             seed = args.seed * 1000003 + index
             rng = np.random.default_rng(seed)
             if index >= args.blocks:
-                fields, full_scale = random_joint_job(rng), rng.random() < 0.03
+                fields, full_scale = random_joint_job(rng, index - args.blocks), rng.random() < 0.03
                 low_qp = -6 * (tables[fields["set_id"]].bit_depth - 8)
                 fields["qp"] = int(rng.integers(low_qp, 64))
             elif index < len(corners):

@@ -16,11 +16,26 @@ QUALITY_BLOCKS ?= 400
 QUALITY_JOINT  ?= 120
 QUALITY_SEED   ?= 1
 QUALITY_JOBS   ?= 4
+JOINT_BLOCKS   ?= 1200
+JOINT_SEED     ?= 1
+JOINT_JOBS     ?= 2
 
-.PHONY: run quality
-run: $(BUILD)/test_model
+.PHONY: run quality joint-share
+run: $(BUILD)/test_model joint-share
 	$(BUILD)/test_model $(IMAGES) $(JOINT_IMAGES) | tee $(BUILD)/test_model.log
 	grep -qE '^[0-9]+ passed, 0 failed' $(BUILD)/test_model.log
+
+# Joint blocks of the model against the double-precision trellis, every mode,
+# sign, method and transform skip over the QP range. The share is printed with
+# every miss and has no minimum; a missing or unparsed summary fails.
+joint-share: $(BUILD)/libdtq_model.so
+	rm -f $(BUILD)/joint_share.dump $(BUILD)/joint_share.log
+	python3 dv/model/dtq_model_dump.py --lib $< --blocks 0 --joint-blocks $(JOINT_BLOCKS) \
+	    --seed $(JOINT_SEED) -o $(BUILD)/joint_share.dump
+	python3 dv/model/dtq_quality.py $(BUILD)/joint_share.dump --jobs $(JOINT_JOBS) \
+	    --label model-only --joint-share --require-metric | tee $(BUILD)/joint_share.log
+	grep -qE '^joint share \(model-only\): [0-9]+ of $(JOINT_BLOCKS) joint blocks within .* [0-9]+ misses$$' \
+	    $(BUILD)/joint_share.log
 
 $(BUILD)/test_model: dv/model/test_model.c $(MODEL_SRC) $(wildcard dv/model/*.h)
 	@mkdir -p $(BUILD)
