@@ -4,7 +4,9 @@
 # =============================================================================
 """Usage: layout_report.py WORK_HOME... Each WORK_HOME is a flow work folder
 (build/syn/<design>). Exits non-zero if any report is missing or unparsed, or
-if a layout misses routing, DRC or slack."""
+if a layout misses routing, DRC, slack, maximum slew or maximum capacitance.
+The slew and capacitance columns give the count of pins over the limit and
+the worst slack as a fraction of the limit, negative when over it."""
 
 import json
 import pathlib
@@ -46,7 +48,11 @@ class Layout:
         for key, name in (("cells", "finish__design__instance__count__stdcell"),
                           ("area", "finish__design__instance__area"),
                           ("util", "finish__design__instance__utilization"),
-                          ("drc", "detailedroute__route__drc_errors")):
+                          ("drc", "detailedroute__route__drc_errors"),
+                          ("slew", "finish__timing__drv__max_slew"),
+                          ("slew_margin", "finish__timing__drv__max_slew_limit"),
+                          ("cap", "finish__timing__drv__max_cap"),
+                          ("cap_margin", "finish__timing__drv__max_cap_limit")):
             if name in metrics:
                 self.values[key] = metrics[name]
             else:
@@ -134,6 +140,10 @@ class Layout:
                     misses.append(f"{check} {corner}")
         if self.values["drc"]:
             misses.append("DRC")
+        if self.values["slew"]:
+            misses.append("max slew")
+        if self.values["cap"]:
+            misses.append("max capacitance")
         if self.values["unrouted"]:
             misses.append("unrouted nets")
         return "FAIL: " + ", ".join(misses) if misses else "PASS"
@@ -150,7 +160,8 @@ def main():
 
     # Table
     header = ("design", "cells", "area um2", "util %", "setup WC", "setup BC",
-              "hold WC", "hold BC", "DRC", "unrouted", "wall h", "peak GB", "verdict")
+              "hold WC", "hold BC", "DRC", "unrouted", "slew over", "slew margin", "cap over",
+              "cap margin", "wall h", "peak GB", "verdict")
     print("| " + " | ".join(header) + " |")
     print("|" + "|".join(" --- " for _ in header) + "|")
     failed = 0
@@ -168,7 +179,9 @@ def main():
                cell(values, "util_pct", "{:.1f}"), cell(values, "setup_WC", "{:+,.1f}"),
                cell(values, "setup_BC", "{:+,.1f}"), cell(values, "hold_WC", "{:+,.1f}"),
                cell(values, "hold_BC", "{:+,.1f}"), cell(values, "drc", "{}"),
-               cell(values, "unrouted", "{}"), cell(values, "wall_h", "{:.2f}"),
+               cell(values, "unrouted", "{}"), cell(values, "slew", "{}"),
+               cell(values, "slew_margin", "{:+.3f}"), cell(values, "cap", "{}"),
+               cell(values, "cap_margin", "{:+.3f}"), cell(values, "wall_h", "{:.2f}"),
                cell(values, "peak", "{:.1f}"), verdict)
         print("| " + " | ".join(row) + " |")
     return 1 if failed else 0
