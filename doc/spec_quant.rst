@@ -245,7 +245,10 @@ of the smallest nonzero level with the smallest weight of the job, and
 Level 1 of a scalar job and level 1 of the Q1 quantizer of a DQ job both
 have ``dz = 1``, so the same formula covers both. A coefficient with
 ``|c| < T`` quantizes to zero under every method, because its nearest
-nonzero reconstruction is at least ``R1``.
+nonzero reconstruction is at least ``R1``. For a joint job the test is made
+on the stored ``c'``. A position with ``|c'| < T`` has ``|x| < T - 1/2``,
+below ``R1 / 2``, because mode 2 rounds away from zero and modes 1 and 3
+leave at most 0.4 out, so zero is its nearest level as well.
 
 Lambda and Cost Scales
 ----------------------
@@ -291,7 +294,8 @@ the scale is formed from the inverse lambda and the step instead of from
 Every cost-domain distortion of a job is formed from these fields: the
 candidates' costs, the zero distortion and with it the skip edge, the move
 costs of sign hiding and the cost binary point. A joint job's decisions
-therefore weigh its residual by ``wj`` with no other change in the lanes.
+therefore weigh its residual by ``wj``, and they are taken on its exact
+joint value (sections Candidate Levels and Cost-Domain Distortion).
 
 The dead-zone offset ``dz_offset`` is the intra or the inter register value
 (9 bits, in units of 1/512 of a step), chosen by the descriptor's intra bit
@@ -306,14 +310,17 @@ the block's largest magnitude, the coded-region size and the inverse lambda,
 so that the sum of the zero distortions over the coded region stays below
 ``2^45``:
 
-* ``lm`` is the bit length of ``max_mag`` (0 for 0, else
-  ``floor(log2(max_mag)) + 1``).
+* ``lm`` is the bit length of ``max_mag`` for an ordinary job and of
+  ``max_mag + 1`` for a joint job (0 for 0, else ``floor(log2(n)) + 1`` for
+  the value ``n``), so ``lm`` is at most 16.
 * ``lr = Min(lw, 5) + Min(lh, 5)``.
 * ``fb = Clip3(0, 24, 29 - lr - 2 * lm - inv_lambda_exp)``, where the
   inverse lambda of a joint job holds its weight.
 
-The lower bound is 0 because blocks of full-scale coefficients at the
-lowest QPs need fewer than 8 fraction bits. An example is a 32x32 block at
+A joint job takes ``max_mag + 1`` because ``|x|`` exceeds ``|c'|`` by up
+to 1/2, and the zero distortions grow with it. The lower bound is 0 because
+blocks of full-scale coefficients at the lowest QPs need fewer than 8
+fraction bits. An example is a 32x32 block at
 QP -12 and 10 bits with every coefficient at +-32767 (``lm = 15``).
 
 Rate-table entries are U8.8 bits. A table entry ``e`` is brought into the
@@ -328,30 +335,34 @@ towards minus infinity. The candidate generator exports ``fb``
 Candidate Levels
 ----------------
 
-The candidate generator takes a coefficient ``c`` (signed 16 bits) and its
-weight ``w``. The magnitude in units of the position's step is the rational
-number ``x = |c| / Delta = |c| * 2^E / W`` with ``W = w * a[gamma][mq]`` and
-``E = bdq - pq`` (-7..13). The candidate levels are derived from ``x``
-exactly, so a coefficient exactly half-way between two levels is rounded as
-in real arithmetic. With the integers ``X = |c| * 2^(E + 10)`` and
-``W``, the indices are:
+The candidate generator takes a coefficient ``c`` (signed 16 bits), its
+remainder ``rho`` and its weight ``w``. It works on the fixed-point value
+``xq = 64 * c + jr`` of section Exact Joint Value, which is ``64 * c`` for an
+ordinary job, where ``rho`` is 0. For a joint job ``c`` is the stored ``c'``,
+and ``|xq| / 64`` takes the place of ``|c|``. The magnitude in units of the
+position's step is the rational number
+``xs = |xq| / (64 * Delta) = |xq| * 2^E / (64 * W)`` with
+``W = w * a[gamma][mq]`` and ``E = bdq - pq`` (-7..13). The candidate levels
+are derived from ``xs`` exactly, so a value exactly half-way between two
+levels is rounded as in real arithmetic. With the integers
+``X = |xq| * 2^(E + 7)`` and ``W``, the indices are:
 
-* ``Ls = Min(32767, floor((X + 512 * W) / (1024 * W)))``, which is
-  ``round(x)``;
-* ``Lz = Min(32767, floor((X + 2 * dz_offset * W) / (1024 * W)))``, which is
-  ``floor(x + dz_offset / 512)``;
-* ``K0 = Min(32766, floor(X / (2048 * W)))``, which is ``floor(x / 2)``;
-* ``K1 = Min(32766, floor((X + 1024 * W) / (2048 * W)))``, which is
-  ``floor((x + 1) / 2)``.
+* ``Ls = Min(32767, floor((X + 2^12 * W) / (2^13 * W)))``, which is
+  ``round(xs)``;
+* ``Lz = Min(32767, floor((X + 16 * dz_offset * W) / (2^13 * W)))``, which
+  is ``floor(xs + dz_offset / 512)``;
+* ``K0 = Min(32766, floor(X / (2^14 * W)))``, which is ``floor(xs / 2)``;
+* ``K1 = Min(32766, floor((X + 2^13 * W) / (2^14 * W)))``, which is
+  ``floor((xs + 1) / 2)``.
 
-Distortions and errors use the U17.12 approximation ``v`` of ``x * 2^12``,
+Distortions and errors use the U17.12 approximation ``v`` of ``xs * 2^12``,
 with ``sw = floor(log2(w))``:
 
 * ``M = floor(RW[w] * RA[gamma][mq] / 2^14)``.
 * ``sv = 17 + sw + pq - bdq`` (always 4..31).
-* ``v = Min(2^29 - 1, floor(|c| * M / 2^sv))``.
+* ``v = Min(2^29 - 1, floor(|xq| * M / 2^(sv + 6)))``.
 
-Because both tables round down, ``v`` never exceeds ``x * 2^12``. The design
+Because both tables round down, ``v`` never exceeds ``xs * 2^12``. The design
 relies on ``v`` being less than ``2^12 - 1`` below it over the whole input
 range, so that an index formed from ``v`` (for example
 ``floor((v + 2^11) / 2^12)``) is the exact index or one less. The hardware
@@ -387,12 +398,12 @@ reconstruction in steps.
 
 Transform-skip jobs follow the row of their effective method. The two DQ
 candidates of each quantizer are the reconstruction points on either side of
-``x``, so one is even and one is odd. A value exactly on a boundary takes
-the upper pair, as in the examples below for ``x``:
+``xs``, so one is even and one is odd. A value exactly on a boundary takes
+the upper pair, as in the examples below for ``xs``:
 
-* RDOQ at ``x = 2.5``: ``Ls = 3``, candidates 3 and 2.
-* Q0 at ``x = 4``: ``K0 = 2``, reconstructions 4 and 6.
-* Q1 at ``x = 3``: ``K1 = 2``, reconstructions 3 and 5.
+* RDOQ at ``xs = 2.5``: ``Ls = 3``, candidates 3 and 2.
+* Q0 at ``xs = 4``: ``K0 = 2``, reconstructions 4 and 6.
+* Q1 at ``xs = 3``: ``K1 = 2``, reconstructions 3 and 5.
 
 The output flag ``zero_ok`` is 0 only
 for a DZ coefficient with a nonzero level, and the loop must then take that
@@ -411,17 +422,26 @@ cost domain. For a candidate with reconstruction ``r``:
 * ``shd = 2 * sw + dist_scale_exp + fb - 10``.
 * ``cost = shl48(d2 * sp, shd)``.
 
-The distortion of the zero level is computed from the coefficient itself:
-``dist_zero = shl48(c^2 * inv_lambda_mant, inv_lambda_exp + fb)``. Both
-saturate at ``2^48 - 1``. An error of four steps or more is counted as
-``4 - 2^-12`` steps. This happens only when ``v`` or an index is clamped, and
-the candidate is then still the closest one available.
+The distortion of the zero level is computed from ``xq`` itself:
+``dist_zero = shl48(xq^2 * inv_lambda_mant, inv_lambda_exp + fb - 12)``,
+where ``xq^2`` is below ``2^43``. Both saturate at ``2^48 - 1``, the zero distortion also
+where its shift is negative. An error of four steps or more is counted as
+``4 - 2^-12`` steps. This happens only when ``v`` or an index is clamped,
+and the candidate is then still the closest one available.
 
 Each candidate also carries its quantization error for sign hiding,
 ``qerr = Clip3(-2^15, 2^15 - 1, v - r * 2^12)`` (S3.12, 16 bits), and the
 zero level carries ``qerr_zero = Min(2^15 - 1, v)``. The lane keeps the error
 of the chosen level with the decision and passes it to the group decision
 (section Sign Data Hiding).
+
+Every value of this section and of section Candidate Levels is therefore
+taken on ``x`` for a joint job: the candidates, their costs and errors, the
+zero distortion and with it the skip edge and the group zero-out. For an
+ordinary job ``xq = 64 * c``, so ``xs = |c| * 2^E / W``,
+``v = Min(2^29 - 1, floor(|c| * M / 2^sv))`` and
+``dist_zero = shl48(c^2 * inv_lambda_mant, inv_lambda_exp + fb)``, bit for
+bit, and the ordinary job's results do not depend on the remainder path.
 
 Candidate Record
 ----------------
@@ -452,9 +472,9 @@ The record's fields are listed in the table below.
    * - ``cg_first``, ``cg_last``, ``blk_last``
      - 1 each
      - Position flags, as taken
-   * - ``coef``, ``weight``
-     - 16, 8
-     - Coefficient and weight, as taken
+   * - ``coef``, ``rho``, ``weight``
+     - 16, 3, 8
+     - Coefficient, remainder and weight, as taken
    * - ``cand[qz][par]``
      - 4 x 80
      - ``valid``, ``level`` (15 bits), ``cost`` (48 bits), ``qerr``
