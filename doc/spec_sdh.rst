@@ -85,7 +85,12 @@ lane fills them from the path that traceback follows.
      - Content
    * - ``coef``
      - 16
-     - Input coefficient, 0 for CGs above the last possible CG
+     - Stored coefficient (c' of a joint job), 0 for CGs above the last
+       possible CG
+   * - ``rho``
+     - 3
+     - Signed remainder of the position (section Remainder), 0 for an
+       ordinary job and for CGs above the last possible CG
    * - ``weight``
      - 8
      - Scaling weight of the position
@@ -113,6 +118,13 @@ and half 0. The header (``dtq_blk_hdr_t``) holds the job's dispatch
 record and the reader's total of the sums of squares above the last
 possible CG, and is taken in the same cycle as that beat.
 
+The tile handed to the dequantizer (``dtq_cg_tile_t``) holds, for each of
+its 16 positions in raster order, the coefficient, its remainder, the
+weight, the level after the fix-up and the DQ state. The dequantizer sums
+the block's E and, for a joint job, its Q (section Distortion) and sends
+both in the lane's block summary (``distortion`` and ``qsum`` of
+``dtq_blk_done_t``).
+
 Last Position and Counts
 ------------------------
 
@@ -138,12 +150,16 @@ magnitude by one. A CG with ``l - f`` exactly 3 is left alone.
 Moves
 -----
 
-A move raises (up) or lowers (down) the magnitude of one position by one
-and keeps its sign. A raised zero takes the sign of its coefficient,
-negative when ``c < 0`` and positive otherwise. The moves allowed at a
-position ``k`` with magnitude ``n`` are listed in the table below. The rows
-follow the special cases of the VVC quantization article, section on the
-encoder optimization of sign data hiding.
+A move raises (up) or lowers (down) the magnitude of one position by one and
+keeps its sign. A raised zero takes the sign of the position's exact value.
+It is negative when ``c < 0``, or when ``c = 0`` and ``rho < 0``, and
+positive otherwise. For an ordinary job ``rho`` is 0, so this is the sign of
+the coefficient. For a joint job it is the sign of x, which can be nonzero
+where ``c'`` is 0. In mode 1 with s = +1, a = 0 and b = -1, ``c' = 0`` and
+``rho = -2``, so x = -0.4 and the raised zero becomes -1. The moves allowed
+at a position ``k`` with magnitude ``n`` are listed in the table below. The
+rows follow the special cases of the VVC quantization article, section on
+the encoder optimization of sign data hiding.
 
 .. list-table:: Allowed moves
    :header-rows: 1
@@ -187,8 +203,10 @@ The cost of a move is its change in distortion plus its change in rate, in
 the job's cost domain with ``fb`` fraction bits (section Cost Binary Point).
 The distortion change is formed in steps from the chosen level's error,
 because moving a level by one changes ``(v - r)^2`` by ``1 - 2 * (v - r)``
-upwards and ``1 + 2 * (v - r)`` downwards. For DQ jobs the step would
-differ, but sign hiding is never applied to them. With ``sp`` and ``shd``
+upwards and ``1 + 2 * (v - r)`` downwards. ``qerr`` comes from ``v``, which
+is taken on x for a joint job, so the move costs are too, in fields of the
+same width. For DQ jobs the step would differ, but sign hiding is never
+applied to them. With ``sp`` and ``shd``
 of the position (section Cost-Domain Distortion):
 
 * ``xu = 2^12 - 2 * qerr`` and ``xd = 2^12 + 2 * qerr`` (signed).
