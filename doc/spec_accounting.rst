@@ -8,8 +8,8 @@ on the metric stream. The decisions of the trellis use estimates in the cost
 domain, and the reported figures do not. D is summed by the dequantizer from
 the final reconstruction, and R is recomputed from the final levels by
 the rate accountant of the lane that quantized the job. J is formed from D, R
-and the job's lambda on the way to the metric stream. The output unit applies
-the joint weight and the orthogonal total to D of a joint job before J.
+and the job's lambda on the way to the metric stream. The output unit forms
+D of a joint job from the lane's sums and the block's joint totals before J.
 
 Distortion
 ----------
@@ -21,43 +21,162 @@ reconstructed as zero and contribute c^2, which the CG reader takes from the
 sums of squares stored at input. D is an exact unsigned integer. Its largest
 value, 1024 x 65535^2, is below 2^42, so the 48-bit field never saturates.
 
-For a joint job the lane forms the same sum, called E here, on the joint
-block: the sum of (c' - r)^2 over the coded region, with c' the stored joint
-coefficient and r the joint reconstruction, including the sums of squares
-of the joint tiles above the last possible CG. E is exact and below 2^42.
-The output unit applies the joint weight to E and adds the block's
-orthogonal total ``orth`` (section Joint Coefficients), exactly and with a
-single floor at the end:
+Joint Distortion
+~~~~~~~~~~~~~~~~
 
-* mode 2: D = 2E + floor(orth / 2);
-* modes 1 and 3: D = floor((25E + 4 orth) / 20).
+D of a joint job is the squared error of Cb and Cr together. It is formed
+from the four exact sums of the table below, where c' is the stored joint
+coefficient, rho its remainder (section Remainder), r the joint
+reconstruction on the reconstruction stream (clipped to 16 bits) and u the
+orthogonal term of section Joint Coefficients.
 
-The weight applies to the energy of the tiles above the last possible CG as
-to every other term of E. D of a joint job is below 2^44, so the 48-bit field
-never saturates. The output unit divides by 5 with a multiplication by a
-constant, in stages that delay D of a joint job by a few cycles before J.
+.. list-table:: Sums of a joint D
+   :header-rows: 1
+   :widths: 12 20 22 46
 
-When no joint coefficient of the block needs rounding or clipping, D is the
-squared error of Cb and Cr together in the transform domain, floored,
-because wj (t/k - r)^2 + u^2 / k is the two components' error at each
-position. A block with ``sat`` set follows the same formula. At a clipped
-position the reconstruction never lies beyond the clipped coefficient,
-because reconstructions are clipped to the same 16-bit range, so the
-position's term is below its true error. Apart from the rounding of c to an
-integer, D of a block with ``sat`` set is therefore a lower bound on the two
-components' error, and the metric beat carries the flag so that mode
-decision can drop or discount the candidate.
+   * - Sum
+     - Width
+     - Formed by
+     - Definition
+   * - E
+     - 48 bits, unsigned, below 2^42
+     - Dequantizer (``distortion``)
+     - Sum of (c' - r)^2 over the coded region, the tiles above the last
+       possible CG taken from the reader's sums of squares, as D of an
+       ordinary job. No weight is applied.
+   * - Q
+     - ``QSumW`` = 28 bits, signed, below 2^27 in magnitude
+     - Dequantizer (``qsum``)
+     - Sum of rho x r over the processed positions. 0 for an ordinary job.
+   * - P
+     - ``PSumW`` = 32 bits, signed, below 2^30 in magnitude
+     - Coefficient writer (``psum``)
+     - Sum of (2 k rho c' + rho^2) over the coded region (section
+       Remainder)
+   * - orth
+     - ``OrthW`` = 44 bits, unsigned
+     - Coefficient writer (``orth``)
+     - Sum of u^2 over the coded region
 
-Rounding is the usual case, because t is odd at about half the positions in
-mode 2 and not a multiple of 5 at four fifths of them in modes 1 and 3. At a
-position with remainder delta = t/k - c, the position's term of D less its
-share of the two components' error is -wj x delta x (2 (c - r) + delta),
-before the final floor. The difference is
-small where r is close to c and largest where the position reconstructs to
-zero, so D of a sparse joint block with small residuals can lie well above
-or below the error of the same block coded as separate Cb and Cr jobs (in
-mode 2 with s = +1, a = 1 and b = 0 everywhere in a 4x4 block that
-quantizes to zero, D is 40 against 16).
+The output unit reports D as follows, with a single floor at the end:
+
+* mode 2: D = floor((4E + P - 4Q + orth) / 2);
+* modes 1 and 3: D = floor((25E + P - 10Q + 4 orth) / 20);
+* ordinary job: D = E.
+
+The numerators are signed sums, but never negative. Per position they equal
+(k c' + rho - k r)^2 + u^2 in mode 2 and (k c' + rho - k r)^2 + 4u^2 in
+modes 1 and 3, with r = 0 above the last possible CG. D of a joint job is
+therefore at least 0 and below 2^44, and the 48-bit field never saturates.
+The numerator of modes 1 and 3 is below 2^47. The output unit divides it by
+20 with a multiplication by a constant in its own pipeline stages, which
+delay D of a joint job by a few cycles before J.
+
+For every block without ``sat``, D is the two components' squared error in
+the transform domain, floored:
+
+   D = floor(sum over the coded region of (a - rCb)^2 + (b - rCr)^2)
+
+where a and b are the Cb and Cr input coefficients and rCb and rCr the
+mode's reconstructions of the two components from r, unrounded, as listed
+below.
+
+.. list-table:: Reconstruction of the two components
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Mode
+     - rCb
+     - rCr
+   * - 1
+     - r
+     - s r / 2
+   * - 2
+     - r
+     - s r
+   * - 3
+     - s r / 2
+     - r
+
+At a saturated position of a block with ``sat`` the sums take t as k c'.
+The reconstruction never lies beyond c', because reconstructions are
+clipped to the same 16-bit range and a level never has the sign opposite to
+x, so the position's term is at most its share of the two components'
+error. D of a block with ``sat`` is therefore a lower bound on that error,
+and the metric beat carries the flag so that mode decision can drop or
+discount the candidate.
+
+The table below works four blocks through the formula. Each is a 4x4 block
+(one CG) with the same a and b at all 16 positions and the same
+reconstruction r everywhere. Each D equals the two components' error.
+
+.. list-table:: Worked joint blocks
+   :header-rows: 1
+   :widths: 8 6 10 6 24 7 7 7 8 16
+
+   * - Mode
+     - s
+     - a, b
+     - r
+     - t, c', rho, u
+     - E
+     - P
+     - Q
+     - orth
+     - D
+   * - 2
+     - +1
+     - 1, 0
+     - 0
+     - 1, 1, -1, 1
+     - 16
+     - -48
+     - 0
+     - 16
+     - (64 - 48 + 16) / 2 = 16
+   * - 2
+     - -1
+     - 1, 0
+     - 0
+     - 1, 1, -1, 1
+     - 16
+     - -48
+     - 0
+     - 16
+     - (64 - 48 + 16) / 2 = 16
+   * - 1
+     - +1
+     - 1, 0
+     - 0
+     - 4, 1, -1, 1
+     - 16
+     - -144
+     - 0
+     - 16
+     - (400 - 144 + 64) / 20 = 16
+   * - 3
+     - -1
+     - 1, 2
+     - 2
+     - 6, 1, 1, 4
+     - 16
+     - 176
+     - 32
+     - 256
+     - (400 + 176 - 320 + 1024) / 20 = 64
+
+In the last row rCb = s r / 2 = -1 and rCr = 2, so each position's error is
+(1 + 1)^2 + (2 - 2)^2 = 4, and the block's error is 64.
+
+The lane sends E and Q in its block summary (``distortion`` and ``qsum`` of
+``dtq_blk_done_t``), and the accountant passes both on in its result
+(``dtq_acct_result_t``). ``sat``, ``orth`` and P reach the output unit with
+the coefficient buffer's block report (``blk_done_joint_o``) for every block
+reported without a length error. The output unit writes them into a table of
+``NumJobs`` entries indexed by job id, and reads the job's entry when it
+forms the job's metric. A block is reported before its job's tiles are
+requested, so the entry is written before the metric that reads it. The job
+queue does not carry the joint totals.
 
 Rate
 ----
