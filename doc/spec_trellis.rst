@@ -109,7 +109,12 @@ Zero is a candidate only when the record's ``zero_ok`` is set, which the
 candidate generator clears for a DZ coefficient with a nonzero level.
 
 Two candidates with the same magnitude are one candidate. The sign of a
-nonzero level is the sign of the coefficient. The distortion D'(a) of a
+nonzero level is the sign of the coefficient's exact value. It is negative
+when the coefficient c is below 0, or when c is 0 and its remainder rho is
+below 0, and positive otherwise. For an ordinary job this is the sign of c,
+and for a joint job the sign of x (section Exact Joint Value), which can be
+nonzero where c' is 0. The sign enters the transform-skip templates and
+sign contexts by the same rule. The distortion D'(a) of a
 nonzero candidate a is the cost of its entry, and D'(0) is ``dist_zero``.
 
 Edges
@@ -536,17 +541,17 @@ span it measured there.
        beat offered
      - 131
 
-Each item carries the coefficient, its weight (both 0 in the CGs above the
-last possible CG), the signed level, the quantization error of the chosen
-level and, for DQ, the state in which the coefficient was quantized (0 for
-the scalar methods and on the uncoded part). In a skipped CG of a DQ job the
-states follow the transition table through the 16 zeros from the state t of
-the skip edge: scan index n carries t, except that it carries 3 - t when t
-is 1 or 2 and n is even. For the scalar methods the quantization
-error is ``qerr`` of the chosen candidate, or ``qerr_zero`` where a coded edge
-chose zero, and 0 on the uncoded part, in skipped CGs and above the last
-possible CG. DQ items carry a quantization error of 0, because sign hiding
-never applies to DQ jobs.
+Each item carries the coefficient, its remainder and its weight (all 0 in
+the CGs above the last possible CG), the signed level, the quantization
+error of the chosen level and, for DQ, the state in which the coefficient
+was quantized (0 for the scalar methods and on the uncoded part). In a
+skipped CG of a DQ job the states follow the transition table through the 16
+zeros from the state t of the skip edge: scan index n carries t, except that
+it carries 3 - t when t is 1 or 2 and n is even. For the scalar methods the
+quantization error is ``qerr`` of the chosen candidate, or ``qerr_zero``
+where a coded edge chose zero, and 0 on the uncoded part, in skipped CGs and
+above the last possible CG. DQ items carry a quantization error of 0,
+because sign hiding never applies to DQ jobs.
 
 Sign-Hiding Rates
 ~~~~~~~~~~~~~~~~~
@@ -592,15 +597,21 @@ then selects them with the winning edge, writes each state's frontier from
 its ancestor's frontier and the finished CG, and writes the next CG's halo
 from the same selection.
 
-Each stage leaves one survivor record of 96 bits. A scalar record holds the
-chosen edge of state 0, its level, its quantization error and the two
-sign-hiding rates. A DQ record holds, for each destination state, the kind of
-the chosen edge, which of the two source states that reach it was taken and
-whether the level is nonzero, together with the base level of each
-quantizer: the smaller of its two candidate levels, or one less than its
-only valid candidate. The level of a DQ edge follows from its source state,
-whose quantizer gives the candidate pair, and from the parity that leads to
-the destination.
+Each stage leaves one survivor record of 96 bits. Both kinds of record hold
+the stage's coefficient, its weight and its remainder (``rho``, 3 bits). The
+lane slot issues each coefficient with the rho of its tile, and rho reaches
+the loop through the candidate record and the position header. A scalar
+record also holds the chosen edge of state 0, its level, its quantization
+error and the two sign-hiding rates, and leaves 4 bits spare. A DQ record
+holds, for each destination state, the kind of the chosen edge, which of the
+two source states that reach it was taken and whether the level is nonzero,
+together with the base level of each quantizer: the smaller of its two
+candidate levels, or one less than its only valid candidate, and leaves 23
+bits spare. The level of a DQ edge follows from its source state, whose
+quantizer gives the candidate pair, and from the parity that leads to the
+destination. rho fits the spare bits of both records, so a survivor row
+stays four records (384 bits) wide and the survivor memory keeps its macro
+count.
 
 Block Turnover
 --------------
@@ -727,11 +738,11 @@ pages. The other entry of the slot carries another job and is not affected.
 A running traceback returns its pages at once. If it has already formed the
 block's first beat, it completes the block with zero beats so that the group
 decision never holds a partial block, and otherwise the block ends with no
-beat. These beats carry zero levels,
-coefficients and weights. For a DQ job their states continue the transition
-table through the zeros from the state s of the last item sent, so the state
-chain of the block stays unbroken. Scan index n carries s, except that it
-carries 3 - s when s is 1 or 2 and n is even. The back end may therefore
-still deliver result tiles and a block summary of an abandoned job, which the
-output unit discards by job id. ``jobs_held_o`` keeps the job's bit set until
-nothing of it remains in the lane.
+beat. These beats carry zero levels, coefficients, remainders and weights.
+For a DQ job their states continue the transition table through the zeros
+from the state s of the last item sent, so the state chain of the block
+stays unbroken. Scan index n carries s, except that it carries 3 - s when s
+is 1 or 2 and n is even. The back end may therefore still deliver result
+tiles and a block summary of an abandoned job, which the output unit
+discards by job id. ``jobs_held_o`` keeps the job's bit set until nothing of
+it remains in the lane.
