@@ -78,7 +78,7 @@ tile is sent and then the Cr tile, so beat 2t holds the Cb coefficients and
 beat 2t + 1 the Cr coefficients of the CG at raster index t. The writer holds
 each Cb beat until the Cr beat of the same CG arrives, forms the joint tile
 from the two (specification, section Joint Cb-Cr Blocks) and stores only the
-joint tile.
+joint tile, with the remainder of each of its positions beside it.
 
 Blocks
 ------
@@ -116,8 +116,9 @@ The outcome of every matched block is reported once, in block order, with
 ``blk_done_len_err`` and the block summary. ``blk_done_valid_o`` is high 4
 cycles after the cycle in which the block ends (the cycle of its last beat, or
 of the TUSER beat that closes it), for joint blocks as for the others. The
-report goes to the job queue, and to every lane unless it carries a length
-error, so no lane ever requests the tiles of a block with a length error. The
+report goes to the job queue, and to every lane and the output unit unless
+it carries a length error, so no lane ever requests the tiles of a block
+with a length error. The
 outcomes are listed below. L is the block's length in beats, cgs_w x cgs_h
 for an ordinary job and 2 x cgs_w x cgs_h for a joint job. Beats are counted
 from 1, and a dropping job is one that the job queue announced with its drop
@@ -166,8 +167,8 @@ short block and a length error. The held Cb beat and any joint tile still
 being formed belong to their block alone. They are discarded whenever the
 block ends, whatever its outcome, and never pair with a beat of another
 block. Every per-block value (``max_mag``, ``any_sig``, ``last_cg``, the
-orthogonal total and the saturation flag) starts again at the first beat of
-each block.
+orthogonal total, the remainder total and the saturation flag) starts again
+at the first beat of each block.
 
 Reset and Resynchronization
 ---------------------------
@@ -231,14 +232,16 @@ threshold T is the job's ``zero_thr`` from the QP and scaling unit.
 The CG scan index follows the up-right diagonal order over the cgs_w by cgs_h
 grid: diagonals d = cg_x + cg_y in rising order, and cg_y from high to low
 inside a diagonal. Beside each tile the writer stores the tile's sum of
-squares, the sum of c^2 over its 16 coefficients (35 bits, exact). Outcomes
-other than the first row of the table above report a zero summary.
+squares, the sum of c^2 over its 16 coefficients (35 bits, exact), and its
+16 remainders (48 bits, zero for an ordinary job). Outcomes other than the
+first row of the table above report a zero summary.
 
 For a joint block every value above, the sums of squares included, is formed
 from the stored joint coefficients c' and not from the Cb or Cr input. The
 writer also reports the block's joint summary (``dtq_blk_joint_t``) on
-``blk_done_joint_o``, valid with ``blk_done_valid_o``. Its fields are listed
-below. Both are zero for an ordinary block, and for a joint block with any
+``blk_done_joint_o``, valid with ``blk_done_valid_o``, which the output unit
+takes for every report without a length error. Its fields are listed below.
+Every field is zero for an ordinary block, and for a joint block with any
 outcome other than the first row of the table of section Block Outcomes.
 
 .. list-table:: Joint summary fields
@@ -250,12 +253,17 @@ outcome other than the first row of the table of section Block Outcomes.
      - Value
    * - ``sat``
      - 1
-     - High if the joint coefficient was clipped to 16 bits at some position
-       of the coded region
+     - High if the block is of mode 1 or 3 and its joint coefficient was
+       saturated (clipped to 16 bits) at some position of the coded region.
+       Never high in mode 2.
    * - ``orth``
      - 44 (``OrthW``)
      - The orthogonal total, the exact sum of the orthogonal numerator u^2
        of the specification over every position of the coded region
+   * - ``psum``
+     - 32 (``PSumW``), signed
+     - The remainder total P, the exact sum of 2 k rho c' + rho^2 of the
+       specification over every position of the coded region
 
 Page Credits
 ------------
@@ -323,6 +331,10 @@ The record fields are set as listed below.
        transform-skip block that is not empty). Zero on other records.
    * - ``coef``
      - The stored tile, in the input layout
+   * - ``rho``
+     - The stored remainders of the tile, position i = 4y + x in bits
+       3i + 2 to 3i as a signed 3-bit value (``JointRhoW``). Zero for an
+       ordinary job and in the record of an empty block.
 
 Every tile above ``last_cg`` costs one SRAM read before the first record, so
 the first record of a sparse block waits at least one cycle for each of them.
@@ -341,16 +353,16 @@ beat). When a reader accepts a request for a dense block (``any_sig`` high,
 transform-skip block that is not empty whose first tile is still held, it
 presents that tile in the next cycle without an SRAM read, and reads the
 remaining tiles from the SRAM. For a joint block the held tiles are joint
-tiles, and its last input beat is its last Cr beat, from which the cycle
-counts below are taken. A lane slot that takes the report in cycle r
-sends its request in cycle r+1, so with the slot idle the block's first
-tile is presented 6 cycles after its last input beat, and its first loop
-position issues at most 8 cycles after that beat. Each register holds the
-tile of one block, and a block that ends whole replaces both. When another
-block ends within those cycles, the first tile therefore comes from the
-SRAM instead, after the write, and the first loop position is later. A
-block that ends with a length error or is dropped leaves both registers as
-they were.
+tiles and keep their remainders, and its last input beat is its last Cr
+beat, from which the cycle counts below are taken. A lane slot that takes
+the report in cycle r sends its request in cycle r+1, so with the slot idle
+the block's first tile is presented 6 cycles after its last input beat, and
+its first loop position issues at most 8 cycles after that beat. Each
+register holds the tile of one block, and a block that ends whole replaces
+both. When another block ends within those cycles, the first tile therefore
+comes from the SRAM instead, after the write, and the first loop position is
+later. A block that ends with a length error or is dropped leaves both
+registers as they were.
 
 The tile record carries no scaling weights. The job's scaling list reaches
 the lane with its dispatch record, and the lane's candidate generator derives
@@ -361,8 +373,9 @@ every response has room when it arrives.
 SRAM Arbitration
 ----------------
 
-The SRAM has four banks. A bank is a tile RAM and a sum-of-squares RAM that
-share one address and are accessed together. Tile t of a job (its raster CG
+The SRAM has four banks. A bank is a tile RAM, a sum-of-squares RAM and a
+remainder RAM (256 rows of 48 bits) that share one address and are accessed
+together. Tile t of a job (its raster CG
 index) is stored in entry t div 16 of the job's page list. With P the
 physical page of that entry, the tile sits in row 4P + (t mod 16) div 4 of
 bank (t mod 4) XOR (P mod 4). The writer takes its bank in every cycle in
