@@ -72,10 +72,10 @@ ready are single-cycle pulses unless stated otherwise.
      - in
      - 1, ``JobIdW``
      - First beat of the job's block taken by the coefficient writer
-   * - ``blk_done_valid_i``, ``blk_done_job_i``, ``blk_done_len_err_i``, ``blk_done_info_i``, ``blk_done_joint_i``
+   * - ``blk_done_valid_i``, ``blk_done_job_i``, ``blk_done_len_err_i``, ``blk_done_info_i``
      - in
-     - 1, ``JobIdW``, 1, ``dtq_blk_info_t``, ``dtq_blk_joint_t``
-     - Block consumed through TLAST, with its summary and its joint summary
+     - 1, ``JobIdW``, 1, ``dtq_blk_info_t``
+     - Block consumed through TLAST, with its summary
    * - ``pages_freed_valid_i``, ``pages_freed_count_i``
      - in
      - 1, ``PageCountW``
@@ -367,12 +367,13 @@ before the block is reported. The queue marks the job's block started, which
 makes a ``StatusOk`` job ready for dispatch.
 
 ``blk_done_valid_i`` reports the blocks in announcement order, and
-``blk_done_job_i`` must name the oldest announced job whose block has not been
-reported. The queue marks the job's block consumed and stores
-``blk_done_info_i`` for dispatch and ``blk_done_joint_i`` (the saturation flag
-``sat`` and the orthogonal total ``orth``) for the output unit. With ``blk_done_len_err_i`` set, a job with
-``StatusOk`` becomes ``StatusLenError``. It is not dispatched if it has not
-been chosen, and is abandoned if it has (section Dispatch).
+``blk_done_job_i`` must name the oldest announced job whose block has not
+been reported. The queue marks the job's block consumed and stores
+``blk_done_info_i`` for dispatch. The joint summary of the block goes from
+the coefficient buffer to the output unit directly, and the queue does not
+take it. With ``blk_done_len_err_i`` set, a job with ``StatusOk`` becomes
+``StatusLenError``. It is not dispatched if it has not been chosen, and is
+abandoned if it has (section Dispatch).
 
 The parameter response (``qp_resp_i``, a ``dtq_job_t``) is written into the
 job-parameter store and read back at dispatch into ``disp_o.params``. The QP
@@ -584,12 +585,10 @@ count has dropped. A job is in flight, for the duplicate-tag check, up to and
 including the cycle of its retirement. One job retires per cycle at most.
 
 ``job_info_o[job]`` holds ``valid``, ``tag``, ``status``, ``dispatched``,
-``lane``, ``ring_base``, ``cgs_w``, ``cgs_h``, ``joint`` and ``joint_info``.
-``joint`` is the job's mode from its descriptor, and ``joint_info`` is the
-``blk_done_joint_i`` value of its block report, valid from the cycle after
-the report. Entries that are not valid show zeros. For a job whose status is
-not ``StatusOk`` the two joint fields may hold any value, because the output
-unit reports them as zero. ``head_o`` is the oldest job and ``tail_o`` is the next id to
+``lane``, ``ring_base``, ``cgs_w``, ``cgs_h`` and ``joint``. ``joint`` is
+the job's mode from its descriptor. Entries that are not valid show zeros.
+For a job whose status is not ``StatusOk`` ``joint`` may hold any value,
+because the output unit reports it as zero. ``head_o`` is the oldest job and ``tail_o`` is the next id to
 allocate. The ring is empty when ``job_info_o[head_o].valid`` is low and full
 when ``job_info_o[tail_o].valid`` is high.
 
