@@ -98,17 +98,18 @@ Bits         Field     Content
 113:82       rate      R in bits, unsigned with 8 fraction bits
 177:114      cost      J, unsigned with 8 fraction bits
 179:178      joint     Joint Cb-Cr mode of the job, 0 for an ordinary job
-180          sat       A joint coefficient of the block was clipped to 16 bits
+180          sat       A mode 1 or 3 joint coefficient was saturated to 16 bits
 255:181      reserved  Zero
 ============ ========= ======================================================
 
 The last significant coefficient is the last nonzero level in forward scan
 order (section Scan Orders of the specification). For a job
 whose levels are all zero, last_x and last_y are zero. D, R and J are defined
-in the specification, section Accounting. D of a joint job covers both chroma
-components, and D of a job with sat set is a lower bound on their error
-(section Distortion of the specification), so mode decision should not
-compare it as exact.
+in the specification, section Accounting. D of a joint job without sat is
+the squared error of both chroma components together in the transform
+domain, floored. With sat set, D is a lower bound on that error (section
+Distortion of the specification), so mode decision should not compare it as
+exact. Mode 2 never sets sat.
 
 Status Codes
 ~~~~~~~~~~~~
