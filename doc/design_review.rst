@@ -9,25 +9,29 @@ Review Table
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. A second review of the plan followed later. Rows
-17 to 21 come from a review of block turnover in a slot, rows 22 to 29
-from a review of the interface between the lane units that implements it,
-and rows 30 to 36 from a review of the changes that shorten a large job's
+17 to 21 come from a review of block turnover in a slot, rows 22 to 29 from
+a review of the interface between the lane units that implements it, and
+rows 30 to 36 from a review of the changes that shorten a large job's
 residence around its loop (traceback at eight stages per cycle, the rate
 accountant trailing the tile writes, and dispatch ahead of the last input
-beat), held on their written design. Rows 37 to 40 come from a review of
-the abandon broadcast leaving the job queue from a register, with one copy
-per lane, held on the changed job interface. Rows 41 to 45 come from a
-review of the plan for joint Cb-Cr residual quantization, which found the
-joint coefficient, weight and orthogonal term exact for all three modes and
-both signs wherever the coefficient is neither rounded nor clipped. Rows 46
-and 47 come from a review of the joint design as built (the weight applied
-to D in the output unit, the joint totals carried through the job queue,
-the two QPs of a joint job and the longer QP pipeline), held on its written
-design. Each
-finding below was worked as a concrete case. The table gives the failing
-case, its severity, the fix now in the design or the reason for none, and the
-test or run that covers it. Test names refer to ``dv/tests.list`` and the
-unit test directories under ``dv/unit``.
+beat), held on their written design. Rows 37 to 40 come from a review of the
+abandon broadcast leaving the job queue from a register, with one copy per
+lane, held on the changed job interface. Rows 41 to 45 come from a review of
+the plan for joint Cb-Cr residual quantization, which found the joint
+coefficient, weight and orthogonal term exact for all three modes and both
+signs wherever the coefficient is neither rounded nor clipped. Rows 46 and
+47 come from a review of the joint design as built (the weight applied to D
+in the output unit, the joint totals carried through the job queue, the two
+QPs of a joint job and the longer QP pipeline), held on its written design.
+Rows 48 to 52 come from a review of the joint remainder, held on its plan
+before design work. The plan keeps the rounding remainder beside every joint
+coefficient, takes every decision on the exact joint value and reports the
+two components' exact error, where the first joint design reported D = 40
+for a 4x4 mode-2 block of a = 1 and b = 0 whose true error is 16 (row 46).
+Each finding below was worked as a concrete case. The table gives the
+failing case, its severity, the fix now in the design or the reason for
+none, and the test or run that covers it. Test names refer to
+``dv/tests.list`` and the unit test directories under ``dv/unit``.
 
 .. list-table:: Findings
    :header-rows: 1
@@ -517,10 +521,13 @@ unit test directories under ``dv/unit``.
        unclipped c when joint blocks enter that run. D applies the weight to every
        per-position error and to the energy above the last possible CG.
      - Top-level tests ``joint_saturation`` (full-scale Cb and Cr of equal
-       sign in modes 1 and 3, flag set and D as specified, and mode 2 at
-       its one saturating sum) and ``joint_sparse`` (J invariant). The
-       quality run holds no joint blocks yet (Dunbar-TQ Verification Plan,
-       section Limitations).
+       sign in modes 1 and 3, flag set and D as specified) and
+       ``joint_sparse`` (J invariant), with the check of D against the two
+       components' error in both. The model's joint-share run
+       (``make -f dv/model/model.mk joint-share``) gives the
+       double-precision trellis the unrounded, unclipped values. The
+       quality run through the design holds no joint blocks (Dunbar-TQ
+       Verification Plan, section Limitations).
    * - 44
      - Mode 2 priced its bits at the lambda of Qp'CbCr. With a joint offset
        of -2 and equal tables that lambda was 0.63 of Cb's, so mode 2 at
@@ -553,16 +560,17 @@ unit test directories under ``dv/unit``.
        exact, so D equals its definition bit for bit, but the definition
        holds the error of the rounded c.
      - medium
-     - None in this design. D is specified on the rounded and clipped c
-       and the functional specification states the deviation (section
-       Distortion of the joint blocks). An exact D needs the rounding
-       remainder of every position beside its tile (2 bits in mode 2, 3 in
-       modes 1 and 3) and a correction in the dequantizer's sum, a change of
-       the coefficient buffer's tile format that is left to later work.
-     - ``dv/model`` checks of the double-precision trellis on unrounded
-       joint coefficients (the rounding shows as misses of the joint share,
-       Dunbar-TQ Verification Plan, section Limitations). No test checks D
-       against the true two-component error.
+     - The coefficient writer keeps the remainder rho = t - k c' of every
+       joint position beside its tile, and rho travels with its coefficient
+       to the dequantizer. Every decision of a joint job is taken on the
+       exact value x = c' + rho / k, and D is formed from E, P, Q and the
+       orthogonal total, so it equals the two components' error floored for
+       every block without ``sat`` (functional specification, sections
+       Remainder, Exact Joint Value and Distortion). The case above now
+       reports 16, and the mode-1 block 32.
+     - Top-level test ``joint_d_worked``, the check of D against the two
+       components' error in every joint test, and the model's joint-share
+       run (``make -f dv/model/model.mk joint-share``).
    * - 47
      - The QP unit's response moved from 7 to 11 cycles after its request,
        which delays the announcement of every job to the coefficient writer
@@ -577,3 +585,71 @@ unit test directories under ``dv/unit``.
        and sign) at the old latency would take the 4 cycles back.
      - ``throughput``, ``throughput_lists`` and ``latency``, measured
        before and after the change.
+   * - 48
+     - The D formulas of the joint remainder plan were fed a weighted E and
+       an orthogonal total already divided by k. In mode 2 with s = +1, a
+       4x4 block of a = 1 and b = 0 with every level 0 has a true error of
+       16. With orth taken as 8 the formula gave 12, with E weighted as well
+       44, and with E taken on x it gave -8, which wraps in an unsigned
+       field. In mode 1 with a = 1 and b = 0 it gave 13 against 16 with orth
+       taken as 3.2.
+     - high
+     - E is the unweighted sum of (c' - r)^2 on the stored c', with the
+       unweighted energy of the tiles above the last possible CG. orth is
+       the integer sum of u^2. The weight enters D only through the mode's
+       formula (functional specification, section Distortion).
+     - Top-level test ``joint_d_worked`` (the four worked blocks of that
+       section: mode 2 with both signs, mode 1, and mode 3 with s = -1,
+       a = 1, b = 2 and r = 2, which gives 4 per position and 64 for the
+       block), and the testbench's check of every joint D against the two
+       components' error, computed from the Cb and Cr input and not taken
+       from the model.
+   * - 49
+     - rho had no path to the dequantizer or the fix-up. The pages of a 4x4
+       joint job are free about 8 cycles after its last Cr beat, and the
+       next block can overwrite them, while the dequantizer needs rho about
+       50 cycles later. A dense 16x16 frees its pages near cycle 488, and
+       its dequantizer runs from cycle 530 to 600.
+     - medium
+     - rho travels with its coefficient through the candidate record, the
+       position header, the survivor record (3 bits that the 96-bit record
+       left spare, so the row width and macro count stay), traceback and
+       the group decision to the dequantizer. The fix-up's errors come from
+       v of x in steps with 12 fraction bits, so their fields keep their
+       width.
+     - Top-level test ``joint_chain_pages`` (back-to-back joint 4x4 and
+       16x16 chains in one lane, with the next block overwriting the freed
+       pages, against the model) and the survivor-memory assertions.
+   * - 50
+     - The cost binary point was bounded by max \|c\| while the decisions
+       run on x. A 32x32 mode-1 block of a = b = 1 with s = +1 has c' = 1
+       and x = 1.2 at every position, so the uncoded path's D is 1.44 times
+       the bound and the 48-bit path cost can wrap.
+     - medium
+     - The binary point of a joint job is chosen from the bit length of
+       ``max_mag`` + 1 (functional specification, section Cost Binary
+       Point).
+     - Top-level test ``joint_binary_point`` (32x32 mode-1 blocks of
+       a = b = 1 and of small coefficients, at QP -12 and at the QP where
+       the binary point is finest, against the model).
+   * - 51
+     - A raised zero took the sign of c' where x is nonzero. In mode 1 with
+       s = +1, a = 0 and b = -1, c' = 0 and x = -0.4. Raising the zero to -1
+       adds 0.25 to the two components' error, and raising it to +1 adds
+       2.25 (weight 5/4).
+     - low
+     - A raised zero takes the sign of x, which is the sign of t: negative
+       when c' < 0, or when c' = 0 and rho < 0 (functional specification,
+       section Moves).
+     - Top-level test ``joint_sdh_raise`` (an SDH block whose cheapest move
+       raises such a zero, against the model).
+   * - 52
+     - Mode 2 saturated without need. With s = -1, a = 32767 and
+       b = -32768, t = 65535, and c = 32768 is clipped to 32767. The block
+       was flagged, although rho = 1 makes x = 32767.5 exact.
+     - low
+     - In mode 2 the clipped position keeps rho = t - 2c' and sets no flag.
+       Only modes 1 and 3 saturate (functional specification, section
+       Remainder).
+     - Top-level test ``joint_mode2_clip`` (that block, with no flag and D
+       equal to the two components' error).
