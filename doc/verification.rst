@@ -296,15 +296,24 @@ in the testbench from the job's input and its emitted beats.
        same cycle as that TVALID or later must lose.
 
 For a joint job the checkers work on the joint block, which the testbench
-forms from the Cb and Cr input on its own by the rule of section Joint
-Coefficients of the specification. The reconstruction checker decodes the
-emitted joint levels at the job's step QP, which it derives for mode 2 from
-the CbCr table and offset of the image. The cost check sums E from the joint
-coefficients and the emitted reconstruction, forms D from E and the
-orthogonal total by the rule of section Distortion of the specification, and
-checks J with the model's rate of the joint levels and the model's lambda of
-the job. It also recomputes ``sat`` from the input and checks the ``joint``
-and ``sat`` bits of the metric beat.
+forms from the Cb and Cr input on its own by the rules of sections Joint
+Coefficients and Remainder of the specification. The reconstruction checker
+decodes the emitted joint levels at the job's step QP, which it derives for
+mode 2 from the CbCr table and offset of the image. The cost check sums E
+and Q from its own c' and rho and the emitted reconstruction, forms D from
+E, P, Q and the orthogonal total by the rule of section Distortion of the
+specification, and checks J with the model's rate of the joint levels and
+the model's lambda of the job. It also recomputes ``sat`` from the input and
+checks the ``joint`` and ``sat`` bits of the metric beat.
+
+The D check compares the D of every joint job with the two components' own
+error. From the Cb and Cr input and the emitted reconstruction r, the
+testbench sums (a - rCb)^2 + (b - rCr)^2 over the coded region with the
+mode's rCb and rCr (section Distortion of the specification), exactly in
+integers, and takes its floor. D must equal it for a block without ``sat``
+and must not exceed it for a block with ``sat``. Nothing of this check comes
+from the model. It runs in every joint test and on the joint jobs of the
+random tests.
 
 The test ``model_crosscheck`` runs the checkers on the model's own results for
 400 random jobs over both bit depths, and checks that the levels
@@ -692,12 +701,33 @@ invariant checkers.
        the Cr lambda in mode 3, against the model and the J invariant.
    * - ``joint_saturation``
      - Full-scale Cb and Cr of equal sign in modes 1 and 3, which set the
-       saturation flag with D as specified, and mode 2 at its one
-       saturating sum
+       saturation flag with D as specified
    * - ``joint_sparse``
      - Sparse joint blocks with sub-threshold coefficients above the last
-       possible CG, so that the weighted energy total enters D, checked by
-       the J invariant
+       possible CG, so that their energy total enters D, checked by the J
+       invariant
+   * - ``joint_d_worked``
+     - The four worked blocks of section Distortion of the specification
+       (mode 2 with s = +1 and s = -1, mode 1, and mode 3 with s = -1,
+       a = 1, b = 2 and r = 2), each at a QP that gives the reconstruction of
+       that table. D is checked against 16, 16, 16 and 64, which the test
+       works out itself, and the levels against the model.
+   * - ``joint_chain_pages``
+     - Back-to-back chains of joint 4x4 and 16x16 blocks in one lane, with
+       the next block overwriting the pages that the previous one freed
+       while its remainders are still on their way to the dequantizer
+   * - ``joint_binary_point``
+     - 32x32 mode-1 blocks of a = b = 1 and of small coefficients, at QP -12
+       and at the QP where the binary point is finest
+   * - ``joint_sdh_raise``
+     - An SDH joint block whose cheapest move raises a zero with c' = 0 and
+       a negative remainder, which must become -1, against the model
+   * - ``joint_mode2_clip``
+     - The mode-2 block of s = -1, a = 32767 and b = -32768 (t = 65535), which
+       must report no ``sat`` flag and D equal to the two components' error
+   * - ``joint_short_cr``
+     - A joint block with TLAST on a Cr beat before its last beat, a length
+       error, followed by a good joint block
    * - ``joint_framing``
      - A joint block with TLAST on a Cb beat, one cut by a TUSER beat after
        a Cb beat and one with a wrong TID on its first beat, each followed
@@ -718,7 +748,8 @@ invariant checkers.
        phases (section Measurements)
 
 The descriptor generator also mixes joint jobs into ``random_backpressure``,
-``soak_random`` and the other random tests.
+``soak_random`` and the other random tests, where every joint job passes the
+same checks, the D check against the two components' error included.
 
 Scalar Variants
 ---------------
@@ -933,15 +964,16 @@ that reaches it. Each cover point is also a cover property or covergroup of
      - Every joint mode with each CSign
      - ``joint_modes``
    * - C48
-     - The saturation flag set in the metric beat of a joint job in each
-       mode
+     - The saturation flag set in the metric beat of a joint job in mode 1
+       and in mode 3 (mode 2 never sets it)
      - ``joint_saturation``
    * - C49
      - Each framing outcome of a joint block that the joint tests aim at: a
-       whole block of 2N beats, TLAST on a Cb beat, a TUSER beat after a Cb
-       beat, a wrong TID on the first beat, and the block of a dropping
-       joint job
-     - ``joint_framing``, ``joint_cancel``, ``joint_validation``
+       whole block of 2N beats, a short block that ends on a Cr beat, TLAST
+       on a Cb beat, a TUSER beat after a Cb beat, a wrong TID on the first
+       beat, and the block of a dropping joint job
+     - ``joint_framing``, ``joint_short_cr``, ``joint_cancel``,
+       ``joint_validation``
 
 Measurements
 ============
@@ -1171,6 +1203,21 @@ time-out of ``QUALITY_TIMEOUT``, 4 hours) or the script reports fewer than
 99% of blocks within target. ``make quality`` runs it with 10,000 blocks
 outside CI, and ``make test`` runs it with 500 blocks.
 
+Joint Share
+-----------
+
+``make -f dv/model/model.mk joint-share`` runs the model alone on at least
+1,000 seeded joint blocks of all three modes, both signs and every method.
+The quality script compares the J of the model's levels with the J of the
+double-precision trellis, which is given the exact joint values t / k and
+the joint weight. The orthogonal total is equal on both sides and is left
+out of both J. The share of joint blocks within 0.1% is reported apart from
+the ordinary blocks, and every miss is printed. With the remainder, the
+model decides on the same values as the trellis, so saturation in modes 1
+and 3 and the fixed-point fraction of x are what can show as misses. The
+run needs no design, and the design's joint levels are held to the model's
+by the top-level tests.
+
 Limitations
 ===========
 
@@ -1239,18 +1286,15 @@ The points below are not covered or are covered in part.
   hand-off, 24 to the first level beat and 141 of level beats, with the
   metric beat in the cycle of the last level beat. Traceback reads two row
   pairs per transform-skip CG, as for a transform-coded CG.
-* The quality run draws no joint jobs. The J of a joint job is therefore
-  compared with the model and the J invariant, but not with a
-  double-precision trellis, and nothing checks how far the rounding and
-  clipping of joint coefficients move its decisions.
-* The joint tests aim at three framing faults of a joint block (TLAST on a
-  Cb beat, a TUSER beat after a Cb beat and a wrong TID on the first beat).
-  A long joint block, a short one that ends on a Cr beat and a TUSER beat
-  after a Cr beat follow the same block rules with 2N beats, and no joint
-  test aims at them.
-* D of a joint block with ``sat`` set is checked against the formula of the
-  specification, not against the two components' own error, which no check
-  computes.
+* The quality run through the design draws no joint jobs. The joint
+  share is measured on the model's levels alone (section Joint Share), and
+  the design's joint levels are compared with the model bit for bit by the
+  top-level tests.
+* The joint tests aim at four framing faults of a joint block (a short
+  block that ends on a Cr beat, TLAST on a Cb beat, a TUSER beat after a Cb
+  beat and a wrong TID on the first beat). A long joint block and a TUSER
+  beat after a Cr beat follow the same block rules with 2N beats, and no
+  joint test aims at them.
 * Coverage of the RTL's lines and branches, the formal proofs and the
   mutants have their own sections and targets.
 
@@ -1871,19 +1915,21 @@ below.
      - ``cg_c47_joint_modes``
      - Done of a joint job, crossed over mode (3) and CSign (2), 6 bins
    * - C48
-     - ``c48_sat_mode1``, ``c48_sat_mode2``, ``c48_sat_mode3``
-     - Done of a joint job of mode 1, 2 and 3 with ``sat`` set in its
+     - ``c48_sat_mode1``, ``c48_sat_mode3``
+     - Done of a joint job of mode 1 and of mode 3 with ``sat`` set in its
        metric beat
    * - C49
-     - ``c49_joint_whole``, ``c49_joint_tlast_cb``,
+     - ``c49_joint_whole``, ``c49_joint_short``, ``c49_joint_tlast_cb``,
        ``c49_joint_tuser_after_cb``, ``c49_joint_tid_mismatch``,
        ``c49_joint_dropped``
      - Done of a joint job after a block of 2N beats with TLAST on the last;
-       a LEN_ERROR metric of a joint job whose block had TLAST on an odd
-       (Cb) beat; a LEN_ERROR metric of a joint job whose block was cut by
-       a TUSER beat that followed a Cb beat; a joint block's first beat
-       whose TID differs from the waiting job's tag; a joint job's block
-       consumed to TLAST while the job is cancelled or an error job
+       a LEN_ERROR metric of a joint job whose block had TLAST on an even
+       (Cr) beat before beat 2N; a LEN_ERROR metric of a joint job whose
+       block had TLAST on an odd (Cb) beat; a LEN_ERROR metric of a joint
+       job whose block was cut by a TUSER beat that followed a Cb beat; a
+       joint block's first beat whose TID differs from the waiting job's
+       tag; a joint job's block consumed to TLAST while the job is
+       cancelled or an error job
 
 Three cover points have no property and are waived in the exclusions file.
 C7 (a fix-up raising a zero) depends on the move the design chose, which is
