@@ -50,8 +50,9 @@ A joint Cb-Cr job quantizes the one residual that codes both chroma
 components of a block. Its coefficient block carries the Cb and the Cr
 coefficients, the coefficient writer combines them into one joint block,
 and the job then runs as a chroma job of the component that codes the
-residual, with its own QPs and a weight on its distortion (section Joint
-Cb-Cr Blocks).
+residual, with its own QPs and a weight on its distortion. The rounding
+remainder of every joint coefficient travels beside it, so the decisions and
+the reported D take the exact joint value (section Joint Cb-Cr Blocks).
 
 Each lane holds two jobs at once and alternates between them every cycle.
 Its add-compare-select loop is two register stages deep, so each job
