@@ -6,7 +6,6 @@
 
 module dtq_traceback_out
   import dtq_pkg::*;
-  import dtq_group_pkg::x_negative;
 #(
     parameter  int unsigned OutDepth = 4,
     localparam int unsigned OutPtrW  = $clog2(OutDepth)
@@ -49,6 +48,12 @@ module dtq_traceback_out
 );
 
   localparam int unsigned HdrDepth = 2;
+
+  // Sign of the exact joint value x = c + rho / k, the remainder's where c is 0
+  function automatic logic x_negative(logic signed [CoefW-1:0] coef,
+                                      logic signed [JointRhoW-1:0] rho);
+    return coef[CoefW-1] || ((coef == '0) && rho[JointRhoW-1]);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Item stage
