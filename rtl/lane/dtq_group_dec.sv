@@ -409,7 +409,14 @@ module dtq_group_dec
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  logic [          1:0] prev_state_q;
+  logic [1:0] prev_state_q;
+
+  // DQ state of the last position of the previous beat, for the chain check
+  always_ff @(posedge clk_i) begin
+    if (beat_accept) begin
+      prev_state_q <= beat_i.item[BeatItems-1].state;
+    end
+  end
 
   // Zero coefficients of the CG being decided, for the cover of a raise by rho
   logic [TileCoefs-1:0] apply_coef_zero;
@@ -417,13 +424,6 @@ module dtq_group_dec
   always_comb begin
     for (int unsigned r = 0; r < TileCoefs; r++) begin
       apply_coef_zero[r] = (store_q[apply_entry_q].coef[r] == '0);
-    end
-  end
-
-  // DQ state of the last position of the previous beat, for the chain check
-  always_ff @(posedge clk_i) begin
-    if (beat_accept) begin
-      prev_state_q <= beat_i.item[BeatItems-1].state;
     end
   end
 
