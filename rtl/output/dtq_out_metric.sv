@@ -20,6 +20,11 @@ module dtq_out_metric
     input logic                       retire_valid_i,
     input logic         [ JobIdW-1:0] retire_job_i,
 
+    // Joint block totals with the block report
+    input logic                        blk_joint_valid_i,
+    input logic           [JobIdW-1:0] blk_joint_job_i,
+    input dtq_blk_joint_t              blk_joint_i,
+
     // Results from the accountants
     input  logic             [NumLanes-1:0] acct_valid_i,
     output logic             [NumLanes-1:0] acct_ready_o,
@@ -44,9 +49,13 @@ module dtq_out_metric
   localparam int unsigned PartW = LambdaHW + RateHW;
   localparam int unsigned HalfJW = JW / 2;
   localparam int unsigned CostStages = 5;
-  localparam int unsigned OrthProdW = 96;
-  localparam int unsigned OrthFracW = 48;
-  localparam int unsigned OrthHalfW = OrthW - 1;
+  localparam int unsigned JointStages = 4;
+  localparam int unsigned EnergyW = 42;
+  localparam int unsigned NumW = 49;
+  localparam int unsigned QuotW = NumW - 3;
+  localparam int unsigned MulW = QuotW + 14;
+  localparam int unsigned ProdW = QuotW + 46;
+  localparam int unsigned ProdFracW = 48;
 
   typedef struct packed {
     logic [LambdaW-1:0]    lambda;
@@ -73,14 +82,32 @@ module dtq_out_metric
   } queue_side_t;
 
   typedef struct packed {
-    logic [OrthProdW-1:0] sums;
-    logic [OrthProdW-1:0] carries;
-  } carry_save_t;
+    logic [EnergyW-1:0]      energy;
+    logic signed [QSumW-1:0] qsum;
+    logic signed [PSumW-1:0] psum;
+    logic [OrthW-1:0]        orth;
+  } joint_terms_t;
 
-  function automatic carry_save_t carry_save(
-      input logic [OrthProdW-1:0] a, input logic [OrthProdW-1:0] b, input logic [OrthProdW-1:0] c);
-    carry_save.sums    = a ^ b ^ c;
-    carry_save.carries = ((a & b) | (a & c) | (b & c)) << 1;
+  typedef struct packed {
+    logic [NumW-1:0] sums;
+    logic [NumW-1:0] carries;
+  } num_save_t;
+
+  typedef struct packed {
+    logic [ProdW-1:0] sums;
+    logic [ProdW-1:0] carries;
+  } prod_save_t;
+
+  function automatic num_save_t num_carry_save(input logic [NumW-1:0] a, input logic [NumW-1:0] b,
+                                               input logic [NumW-1:0] c);
+    num_carry_save.sums    = a ^ b ^ c;
+    num_carry_save.carries = ((a & b) | (a & c) | (b & c)) << 1;
+  endfunction
+
+  function automatic prod_save_t prod_carry_save(
+      input logic [ProdW-1:0] a, input logic [ProdW-1:0] b, input logic [ProdW-1:0] c);
+    prod_carry_save.sums    = a ^ b ^ c;
+    prod_carry_save.carries = ((a & b) | (a & c) | (b & c)) << 1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -92,10 +119,9 @@ module dtq_out_metric
   logic             [   LaneW-1:0] grant_lane;
   logic                            grant_any;
   dtq_acct_result_t                grant_result;
+  dtq_joint_e                      grant_mode;
+  logic                            grant_joint;
   table_entry_t                    write_entry;
-  logic             [ NumJobs-1:0] result_ready_q;
-  logic             [ NumJobs-1:0] result_set;
-  logic             [ NumJobs-1:0] result_clr;
 
   // Round robin from the lane after the last winner
   always_comb begin
@@ -118,6 +144,8 @@ module dtq_out_metric
 
   assign acct_ready_o = grant;
   assign grant_result = acct_i[grant_lane];
+  assign grant_mode   = job_info_i[grant_result.job].joint;
+  assign grant_joint  = grant_any && (grant_mode != JointNone);
 
   always_comb begin
     write_entry.lambda      = grant_result.lambda;
@@ -141,14 +169,191 @@ module dtq_out_metric
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Joint totals table
+  // ---------------------------------------------------------------------------
+  // The D of a joint job is written over its orth, which nothing reads after
+  // the D is formed, so the table holds no field of its own for it.
+  dtq_blk_joint_t               joint_q         [NumJobs];
+  logic           [NumJobs-1:0] joint_written_q;
+  logic           [NumJobs-1:0] report_set;
+  logic           [NumJobs-1:0] retire_clr;
+  logic                         joint_write;
+  logic           [ JobIdW-1:0] joint_write_job;
+  logic           [  OrthW-1:0] joint_dist;
+
   always_comb begin
-    result_set = '0;
-    result_clr = '0;
-    if (grant_any) begin
-      result_set[grant_result.job] = 1'b1;
+    report_set = '0;
+    retire_clr = '0;
+    if (blk_joint_valid_i) begin
+      report_set[blk_joint_job_i] = 1'b1;
     end
     if (retire_valid_i) begin
-      result_clr[retire_job_i] = 1'b1;
+      retire_clr[retire_job_i] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      joint_written_q <= '0;
+    end else begin
+      joint_written_q <= (joint_written_q & ~retire_clr) | report_set;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (blk_joint_valid_i) begin
+      joint_q[blk_joint_job_i] <= blk_joint_i;
+    end
+    if (joint_write) begin
+      joint_q[joint_write_job].orth <= joint_dist;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Distortion of a joint job
+  // ---------------------------------------------------------------------------
+  // Mode 2: D = floor(N / 2) with N = 4E + P - 4Q + orth. Modes 1 and 3:
+  // D = floor(N / 20) with N = 25E + P - 10Q + 4 orth, which is floor(x / 5)
+  // of x = floor(N / 4). floor(x / 5) is x * M >> 48 with M = (2^48 + 4) / 5
+  // = 0x3333 * (1 + 2^16 + 2^32) + 1, exact for x below 2^46. N is never
+  // negative and stays below 2^48 for every E, P, Q and orth in range.
+  logic         [JointStages-1:0] joint_valid_q;
+  logic         [JointStages-1:0] joint_kill;
+  logic         [     JobIdW-1:0] joint_job_q      [JointStages];
+  dtq_joint_e                     joint_mode_q     [JointStages];
+  joint_terms_t                   terms_q;
+  logic         [       NumW-1:0] energy_ext;
+  logic         [       NumW-1:0] psum_ext;
+  logic         [       NumW-1:0] orth_ext;
+  logic         [       NumW-1:0] qsum_not;
+  logic                           num_fifth;
+  logic         [       NumW-1:0] num_rows         [          8];
+  num_save_t                      num_tree         [          6];
+  logic         [       NumW-1:0] num_d;
+  logic         [       NumW-2:0] num_q            [        2:3];
+  logic         [      ProdW-1:0] mul_rows         [          8];
+  prod_save_t                     mul_tree         [          6];
+  logic         [       MulW-1:0] mul_q;
+  prod_save_t                     spread           [          2];
+  logic         [    ProdFracW:0] spread_low;
+  logic         [      OrthW-1:0] quot_sum_q;
+  logic         [      OrthW-1:0] quot_carry_q;
+  logic                           quot_low_carry_q;
+  logic         [      OrthW-1:0] half_q;
+
+  // Stage 1: the job's terms, from the accountant's result and the table
+  always_ff @(posedge clk_i) begin
+    if (grant_joint) begin
+      terms_q.energy <= grant_result.distortion[EnergyW-1:0];
+      terms_q.qsum   <= grant_result.qsum;
+      terms_q.psum   <= joint_q[grant_result.job].psum;
+      terms_q.orth   <= joint_q[grant_result.job].orth;
+    end
+    joint_job_q[0]  <= grant_result.job;
+    joint_mode_q[0] <= grant_mode;
+    for (int unsigned i = 1; i < JointStages; i++) begin
+      joint_job_q[i]  <= joint_job_q[i-1];
+      joint_mode_q[i] <= joint_mode_q[i-1];
+    end
+  end
+
+  // A job retired meanwhile (cancelled, with its zero beat already sent)
+  // leaves the pipeline, so its entry is never written after reuse
+  always_comb begin
+    for (int unsigned i = 0; i < JointStages; i++) begin
+      joint_kill[i] = retire_valid_i && (retire_job_i == joint_job_q[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      joint_valid_q <= '0;
+    end else begin
+      joint_valid_q <= {
+        joint_valid_q[JointStages-2:0] & ~joint_kill[JointStages-2:0],
+        grant_joint && !(retire_valid_i && (retire_job_i == grant_result.job))
+      };
+    end
+  end
+
+  // Stage 2: the numerator, with -Q as ~Q + 1
+  always_comb begin
+    num_fifth   = (joint_mode_q[0] != JointMode2);
+    energy_ext  = NumW'(terms_q.energy);
+    psum_ext    = {{(NumW - PSumW) {terms_q.psum[PSumW-1]}}, terms_q.psum};
+    orth_ext    = NumW'(terms_q.orth);
+    qsum_not    = ~{{(NumW - QSumW) {terms_q.qsum[QSumW-1]}}, terms_q.qsum};
+    num_rows[0] = num_fifth ? energy_ext << 4 : energy_ext << 2;
+    num_rows[1] = num_fifth ? energy_ext << 3 : '0;
+    num_rows[2] = num_fifth ? energy_ext : '0;
+    num_rows[3] = num_fifth ? orth_ext << 2 : orth_ext;
+    num_rows[4] = psum_ext;
+    num_rows[5] = num_fifth ? qsum_not << 3 : qsum_not << 2;
+    num_rows[6] = num_fifth ? qsum_not << 1 : '0;
+    num_rows[7] = num_fifth ? NumW'(10) : NumW'(4);
+    num_tree[0] = num_carry_save(num_rows[0], num_rows[1], num_rows[2]);
+    num_tree[1] = num_carry_save(num_rows[3], num_rows[4], num_rows[5]);
+    num_tree[2] = num_carry_save(num_tree[0].sums, num_tree[0].carries, num_tree[1].sums);
+    num_tree[3] = num_carry_save(num_tree[1].carries, num_rows[6], num_rows[7]);
+    num_tree[4] = num_carry_save(num_tree[2].sums, num_tree[2].carries, num_tree[3].sums);
+    num_tree[5] = num_carry_save(num_tree[4].sums, num_tree[4].carries, num_tree[3].carries);
+    num_d       = num_tree[5].sums + num_tree[5].carries;
+  end
+
+  // Stage 3: x * 0x3333 from eight shifted rows
+  always_comb begin
+    for (int unsigned i = 0; i < 4; i++) begin
+      mul_rows[2*i]   = ProdW'(num_q[2][NumW-2:2]) << (4 * i);
+      mul_rows[2*i+1] = ProdW'(num_q[2][NumW-2:2]) << (4 * i + 1);
+    end
+    mul_tree[0] = prod_carry_save(mul_rows[0], mul_rows[1], mul_rows[2]);
+    mul_tree[1] = prod_carry_save(mul_rows[3], mul_rows[4], mul_rows[5]);
+    mul_tree[2] = prod_carry_save(mul_tree[0].sums, mul_tree[0].carries, mul_tree[1].sums);
+    mul_tree[3] = prod_carry_save(mul_tree[1].carries, mul_rows[6], mul_rows[7]);
+    mul_tree[4] = prod_carry_save(mul_tree[2].sums, mul_tree[2].carries, mul_tree[3].sums);
+    mul_tree[5] = prod_carry_save(mul_tree[4].sums, mul_tree[4].carries, mul_tree[3].carries);
+  end
+
+  // Stage 4: times 1 + 2^16 + 2^32, plus x, and the carry out of the fraction
+  always_comb begin
+    spread[0] = prod_carry_save(ProdW'(mul_q), ProdW'(mul_q) << 16, ProdW'(mul_q) << 32);
+    spread[1] = prod_carry_save(spread[0].sums, spread[0].carries, ProdW'(num_q[3][NumW-2:2]));
+    spread_low = (ProdFracW + 1)'(spread[1].sums[ProdFracW-1:0]) +
+        (ProdFracW + 1)'(spread[1].carries[ProdFracW-1:0]);
+  end
+
+  always_ff @(posedge clk_i) begin
+    num_q[2]         <= num_d[NumW-2:0];
+    num_q[3]         <= num_q[2];
+    mul_q            <= MulW'(mul_tree[5].sums + mul_tree[5].carries);
+    quot_sum_q       <= spread[1].sums[ProdFracW+:OrthW];
+    quot_carry_q     <= spread[1].carries[ProdFracW+:OrthW];
+    quot_low_carry_q <= spread_low[ProdFracW];
+    half_q           <= num_q[3][OrthW:1];
+  end
+
+  // Stage 5: the quotient, written to the table with the result bit
+  assign joint_write_job = joint_job_q[JointStages-1];
+  assign joint_write = joint_valid_q[JointStages-1] && !joint_kill[JointStages-1];
+  assign joint_dist = (joint_mode_q[JointStages-1] == JointMode2) ? half_q :
+      quot_sum_q + quot_carry_q + OrthW'(quot_low_carry_q);
+
+  // ---------------------------------------------------------------------------
+  // Results ready
+  // ---------------------------------------------------------------------------
+  // An ordinary job's result is ready as it is written, a joint job's when its
+  // D is written to the table
+  logic [NumJobs-1:0] result_ready_q;
+  logic [NumJobs-1:0] result_set;
+
+  always_comb begin
+    result_set = '0;
+    if (grant_any && !grant_joint) begin
+      result_set[grant_result.job] = 1'b1;
+    end
+    if (joint_write) begin
+      result_set[joint_write_job] = 1'b1;
     end
   end
 
@@ -156,7 +361,7 @@ module dtq_out_metric
     if (!rst_ni) begin
       result_ready_q <= '0;
     end else begin
-      result_ready_q <= (result_ready_q & ~result_clr) | result_set;
+      result_ready_q <= (result_ready_q & ~retire_clr) | result_set;
     end
   end
 
@@ -168,36 +373,35 @@ module dtq_out_metric
   logic                       seek_valid;
   logic         [        3:0] seek_status;
   logic         [   TagW-1:0] seek_tag;
+  dtq_joint_e                 seek_mode;
   logic                       abandon_hit;
   logic                       seek_live;
   logic                       seek_zero;
   logic                       issue;
   logic                       table_read;
   beat_side_t                 issue_side;
-  logic         [  OrthW-1:0] issue_orth;
+  logic         [  OrthW-1:0] issue_dist_q;
   table_entry_t               read_entry;
   logic                       pop;
 
   assign seek_valid  = job_info_i[job_q].valid;
   assign seek_status = job_info_i[job_q].status;
   assign seek_tag    = job_info_i[job_q].tag;
+  assign seek_mode   = job_info_i[job_q].joint;
   assign abandon_hit = abandoned_i[job_q] || (abandon_valid_i && (abandon_job_i == job_q));
   assign seek_live   = seek_valid && !done_o[job_q] && (credit_q != CreditW'(Depth));
   assign seek_zero   = (seek_status != StatusOk) || abandon_hit;
   assign issue       = seek_live && (seek_zero || result_ready_q[job_q]);
   assign table_read  = issue && !seek_zero;
 
-  // The joint fields of a job that reports zeros are zeroed, and an ordinary
-  // job's block summary is not read
+  // The joint fields of a job that reports zeros are zeroed
   always_comb begin
-    issue_side.job = job_q;
-    issue_side.tag = seek_tag;
+    issue_side.job    = job_q;
+    issue_side.tag    = seek_tag;
     issue_side.status = (abandon_hit && (seek_status == StatusOk)) ? StatusCancelled : seek_status;
     issue_side.cancel = 1'b0;
-    issue_side.joint = seek_zero ? JointNone : job_info_i[job_q].joint;
-    issue_side.sat    = !seek_zero && (job_info_i[job_q].joint != JointNone) &&
-        job_info_i[job_q].joint_info.sat;
-    issue_orth = seek_zero ? '0 : job_info_i[job_q].joint_info.orth;
+    issue_side.joint  = seek_zero ? JointNone : seek_mode;
+    issue_side.sat    = !seek_zero && (seek_mode != JointNone) && joint_q[job_q].sat;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -209,6 +413,12 @@ module dtq_out_metric
         job_q <= job_q + 1'b1;
       end
       credit_q <= credit_q + CreditW'(issue) - CreditW'(pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      issue_dist_q <= joint_q[job_q].orth;
     end
   end
 
@@ -255,18 +465,25 @@ module dtq_out_metric
   logic         [        HalfJW-1:0] cost_carry_high_q;
   logic         [            JW-1:0] cost;
   table_entry_t                      entry;
-  logic         [         DistW-1:0] dist_q;
-  logic         [         DistW-1:0] push_dist_q;
 
   function automatic logic cancel_hit(input logic cancel, input logic [JobIdW-1:0] side_job,
                                       input logic valid, input logic [JobIdW-1:0] job);
     return cancel || (valid && (side_job == job));
   endfunction
 
-  // Stage 1 reads the table, stage 2 forms the partial products
-  assign entry = stage_zero_q ? '0 : read_entry;
+  // Stage 1 reads the table and puts the D of a joint job in place of E,
+  // stage 2 forms the partial products
+  always_comb begin
+    entry = read_entry;
+    if (stage_side_q[0].joint != JointNone) begin
+      entry.distortion = DistW'(issue_dist_q);
+    end
+    if (stage_zero_q) begin
+      entry = '0;
+    end
+  end
 
-  assign csa_a = JW'({dist_q, {JFracW{1'b0}}});
+  assign csa_a = JW'({stage_fields_q[3].distortion, {JFracW{1'b0}}});
   assign csa_b = high_sum_q;
   assign csa_c = JW'(low_sum_q);
   assign csa_sum = csa_a ^ csa_b ^ csa_c;
@@ -329,108 +546,6 @@ module dtq_out_metric
   };
 
   // ---------------------------------------------------------------------------
-  // Distortion of a joint job
-  // ---------------------------------------------------------------------------
-  // Mode 2: D = 2E + floor(orth / 2). Modes 1 and 3: D = floor((25E + 4orth)
-  // / 20), which is E + floor(E / 4) + floor(orth / 5) + c with c = 1 when
-  // 5(E mod 4) + 4(orth mod 5) >= 20. floor(orth / 5) is orth * M >> 48
-  // with M = (2^48 + 4) / 5 = 0x3333 * (1 + 2^16 + 2^32) + 1, exact for orth
-  // below 2^46. The top three fraction bits of that product give orth mod 5.
-  logic        [    OrthW-1:0] orth_q           [2];
-  logic        [OrthProdW-1:0] orth_rows        [8];
-  carry_save_t                 orth_tree        [6];
-  logic        [OrthProdW-1:0] orth_by_3333_q;
-  carry_save_t                 quot_spread      [2];
-  logic        [  OrthFracW:0] quot_low;
-  logic        [    DistW-1:0] quot_sum_q;
-  logic        [    DistW-1:0] quot_carry_q;
-  logic                        quot_low_carry_q;
-  logic        [          2:0] quot_frac_q;
-  logic        [OrthHalfW-1:0] orth_half_q;
-  logic        [          2:0] orth_mod5;
-  logic                        dist_round;
-  logic        [    DistW-1:0] dist_rows        [4];
-  logic        [    DistW-1:0] dist_tree_sum    [2];
-  logic        [    DistW-1:0] dist_tree_carry  [2];
-  logic        [    DistW-1:0] dist_d;
-  logic                        mode_2;
-  logic                        mode_1_3;
-
-  // Stage 1: orth * 0x3333 from eight shifted rows
-  always_comb begin
-    for (int unsigned i = 0; i < 4; i++) begin
-      orth_rows[2*i]   = OrthProdW'(orth_q[0]) << (4 * i);
-      orth_rows[2*i+1] = OrthProdW'(orth_q[0]) << (4 * i + 1);
-    end
-    orth_tree[0] = carry_save(orth_rows[0], orth_rows[1], orth_rows[2]);
-    orth_tree[1] = carry_save(orth_rows[3], orth_rows[4], orth_rows[5]);
-    orth_tree[2] = carry_save(orth_tree[0].sums, orth_tree[0].carries, orth_tree[1].sums);
-    orth_tree[3] = carry_save(orth_tree[1].carries, orth_rows[6], orth_rows[7]);
-    orth_tree[4] = carry_save(orth_tree[2].sums, orth_tree[2].carries, orth_tree[3].sums);
-    orth_tree[5] = carry_save(orth_tree[4].sums, orth_tree[4].carries, orth_tree[3].carries);
-  end
-
-  // Stage 2: times 1 + 2^16 + 2^32, plus orth, and the carry out of the fraction
-  always_comb begin
-    quot_spread[0] = carry_save(orth_by_3333_q, orth_by_3333_q << 16, orth_by_3333_q << 32);
-    quot_spread[1] = carry_save(quot_spread[0].sums, quot_spread[0].carries, OrthProdW'(orth_q[1]));
-    quot_low = (OrthFracW + 1)'(quot_spread[1].sums[OrthFracW-1:0]) +
-        (OrthFracW + 1)'(quot_spread[1].carries[OrthFracW-1:0]);
-  end
-
-  always_ff @(posedge clk_i) begin
-    orth_q[0]        <= issue_orth;
-    orth_q[1]        <= orth_q[0];
-    orth_by_3333_q   <= orth_tree[5].sums + orth_tree[5].carries;
-    quot_sum_q       <= quot_spread[1].sums[OrthFracW+:DistW];
-    quot_carry_q     <= quot_spread[1].carries[OrthFracW+:DistW];
-    quot_low_carry_q <= quot_low[OrthFracW];
-    quot_frac_q      <= quot_low[OrthFracW-1-:3];
-    orth_half_q      <= orth_q[1][OrthW-1:1];
-    dist_q           <= dist_d;
-    push_dist_q      <= dist_q;
-  end
-
-  // orth mod 5: the fraction of orth / 5 lies within 1/20 above (orth mod 5) / 5
-  always_comb begin
-    unique case (quot_frac_q)
-      3'd0:       orth_mod5 = 3'd0;
-      3'd1:       orth_mod5 = 3'd1;
-      3'd3:       orth_mod5 = 3'd2;
-      3'd4, 3'd5: orth_mod5 = 3'd3;
-      default:    orth_mod5 = 3'd4;
-    endcase
-  end
-
-  assign mode_2 = (stage_side_q[2].joint == JointMode2);
-  assign mode_1_3 = (stage_side_q[2].joint == JointMode1) || (stage_side_q[2].joint == JointMode3);
-  assign dist_round = (5'(stage_fields_q[2].distortion[1:0]) * 5'd5 + 5'(orth_mod5) * 5'd4) >=
-      5'd20;
-
-  // Stage 3: the rows of D, summed in two carry-save steps and one add
-  always_comb begin
-    dist_rows[0] = mode_2 ? (stage_fields_q[2].distortion << 1) : stage_fields_q[2].distortion;
-    dist_rows[1] = '0;
-    dist_rows[2] = '0;
-    dist_rows[3] = '0;
-    if (mode_2) begin
-      dist_rows[1] = DistW'(orth_half_q);
-    end else if (mode_1_3) begin
-      dist_rows[1] = stage_fields_q[2].distortion >> 2;
-      dist_rows[2] = quot_sum_q;
-      dist_rows[3] = quot_carry_q;
-    end
-    dist_tree_sum[0] = dist_rows[0] ^ dist_rows[1] ^ dist_rows[2];
-    dist_tree_carry[0] = (((dist_rows[0] & dist_rows[1]) | (dist_rows[0] & dist_rows[2]) |
-                           (dist_rows[1] & dist_rows[2])) << 1) | DistW'(mode_1_3 && quot_low_carry_q);
-    dist_tree_sum[1] = dist_tree_sum[0] ^ dist_tree_carry[0] ^ dist_rows[3];
-    dist_tree_carry[1] = (((dist_tree_sum[0] & dist_tree_carry[0]) |
-                           (dist_tree_sum[0] & dist_rows[3]) |
-                           (dist_tree_carry[0] & dist_rows[3])) << 1) | DistW'(mode_1_3 && dist_round);
-    dist_d = dist_tree_sum[1] + dist_tree_carry[1];
-  end
-
-  // ---------------------------------------------------------------------------
   // Output queue
   // ---------------------------------------------------------------------------
   dtq_metric_t             push_beat;
@@ -463,7 +578,7 @@ module dtq_out_metric
     push_beat.last_x = stage_fields_q[CostStages-1].last_x;
     push_beat.last_y = stage_fields_q[CostStages-1].last_y;
     push_beat.any_nonzero = stage_fields_q[CostStages-1].any_nonzero;
-    push_beat.distortion = push_dist_q;
+    push_beat.distortion = stage_fields_q[CostStages-1].distortion;
     push_beat.rate = stage_fields_q[CostStages-1].rate;
     push_beat.cost = cost;
     push_beat.joint = stage_side_q[CostStages-1].joint;
@@ -559,12 +674,29 @@ module dtq_out_metric
   `DTQ_ASSERT(ResultOnce, (result_set & result_ready_q) == '0)
   `DTQ_ASSERT(ResultOfLiveJob, grant_any |-> job_info_i[grant_result.job].valid)
   `DTQ_ASSERT(OfferedNotCancelled, (tvalid_o && !tready_i) |=> $stable(head_rewrite))
+  `DTQ_ASSERT(JointReportOnce, blk_joint_valid_i |-> !joint_written_q[blk_joint_job_i])
+  `DTQ_ASSERT(JointReportNotAtRetire,
+              (blk_joint_valid_i && retire_valid_i) |-> (blk_joint_job_i != retire_job_i))
+  `DTQ_ASSERT(
+      JointReportBeforeResult,
+      (grant_joint && (job_info_i[grant_result.job].status == StatusOk)) |-> joint_written_q[grant_result.job])
+  `DTQ_ASSERT(JointReportBeforeIssue,
+              (issue && !seek_zero && (seek_mode != JointNone)) |-> joint_written_q[job_q])
+  `DTQ_ASSERT(JointWriteApart,
+              (joint_write && blk_joint_valid_i) |-> (joint_write_job != blk_joint_job_i))
+  `DTQ_ASSERT(JointEnergyInRange,
+              grant_joint |-> (grant_result.distortion < (DistW'(1) << EnergyW)))
+  `DTQ_ASSERT(JointNumeratorNonNegative, joint_valid_q[0] |-> !num_d[NumW-1])
   `DTQ_ASSERT(
       JointDistInRange,
-      stage_valid_q[2] && (stage_side_q[2].joint != JointNone) |-> (stage_fields_q[2].distortion < (DistW'(1) << 42)))
-  `DTQ_COVER(JointRoundUp, stage_valid_q[2] && mode_1_3 && dist_round)
-  `DTQ_COVER(JointOddOrth,
-             stage_valid_q[1] && (stage_side_q[1].joint == JointMode2) && orth_q[1][0])
+      (joint_valid_q[0] && (joint_mode_q[0] == JointMode2)) |-> (num_d < (NumW'(1) << (OrthW + 1))))
+  `DTQ_COVER(JointBackToBack, joint_valid_q[0] && joint_valid_q[1])
+  `DTQ_COVER(JointWriteWithReport, joint_write && blk_joint_valid_i)
+  `DTQ_COVER(JointRetiredInPipeline, (joint_valid_q & joint_kill) != '0)
+  `DTQ_COVER(
+      JointNegativeTerms,
+      joint_valid_q[0] && terms_q.psum[PSumW-1] && !terms_q.qsum[QSumW-1] && (terms_q.qsum != '0))
+  `DTQ_COVER(JointOddNumerator, joint_valid_q[1] && (joint_mode_q[1] == JointMode2) && num_q[2][0])
   `DTQ_COVER(LateCancel, pop && head_rewrite)
   `DTQ_COVER(AbandonAfterErrorBeat, pop && head_cancel && !head_rewrite)
   `DTQ_COVER(ErrorBeat, pop && (head_beat.status != StatusOk) && !head_rewrite)

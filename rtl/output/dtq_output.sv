@@ -273,24 +273,27 @@ module dtq_output
   );
 
   dtq_out_metric u_metric (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .job_info_i     (job_info_i),
-      .abandoned_i    (abandoned_q),
-      .abandon_valid_i(abandon_valid_i),
-      .abandon_job_i  (abandon_job_i),
-      .retire_valid_i (retire_valid_i),
-      .retire_job_i   (retire_job_i),
-      .acct_valid_i   (acct_valid),
-      .acct_ready_o   (acct_ready),
-      .acct_i         (acct_result),
-      .tvalid_o       (met_tvalid_o),
-      .tready_i       (met_tready_i),
-      .tdata_o        (met_tdata_o),
-      .tid_o          (met_tid_o),
-      .tlast_o        (met_tlast_o),
-      .present_job_o  (met_job),
-      .done_o         (stream_done_o[StreamMetric])
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .job_info_i       (job_info_i),
+      .abandoned_i      (abandoned_q),
+      .abandon_valid_i  (abandon_valid_i),
+      .abandon_job_i    (abandon_job_i),
+      .retire_valid_i   (retire_valid_i),
+      .retire_job_i     (retire_job_i),
+      .blk_joint_valid_i(blk_joint_valid_i),
+      .blk_joint_job_i  (blk_joint_job_i),
+      .blk_joint_i      (blk_joint_i),
+      .acct_valid_i     (acct_valid),
+      .acct_ready_o     (acct_ready),
+      .acct_i           (acct_result),
+      .tvalid_o         (met_tvalid_o),
+      .tready_i         (met_tready_i),
+      .tdata_o          (met_tdata_o),
+      .tid_o            (met_tid_o),
+      .tlast_o          (met_tlast_o),
+      .present_job_o    (met_job),
+      .done_o           (stream_done_o[StreamMetric])
   );
 
   // ===========================================================================
