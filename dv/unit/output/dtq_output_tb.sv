@@ -21,6 +21,7 @@ module dtq_output_tb;
   localparam int Timeout = 400000;
   localparam int TsPatterns = 9;
   localparam int SwapSet = 2;
+  localparam int OrdinaryLatency = 7;
 
   // ===========================================================================
   // Design under test
@@ -35,6 +36,9 @@ module dtq_output_tb;
   dtq_blk_done_t                     done               [     NumLanes];
   logic                              rate_wr_valid;
   dtq_rate_wr_t                      rate_wr;
+  logic                              blk_joint_valid;
+  logic             [    JobIdW-1:0] blk_joint_job;
+  dtq_blk_joint_t                    blk_joint;
   logic                              disp_valid;
   logic             [    JobIdW-1:0] disp_job;
   dtq_job_hdr_t                      disp_hdr;
@@ -81,6 +85,9 @@ module dtq_output_tb;
       .disp_valid_i        (disp_valid),
       .disp_job_i          (disp_job),
       .disp_hdr_i          (disp_hdr),
+      .blk_joint_valid_i   (blk_joint_valid),
+      .blk_joint_job_i     (blk_joint_job),
+      .blk_joint_i         (blk_joint),
       .rate_wr_valid_i     (rate_wr_valid),
       .rate_wr_i           (rate_wr),
       .ring_free_o         (ring_free),
@@ -156,7 +163,11 @@ module dtq_output_tb;
     logic [47:0] distortion;
     int          joint;
     bit          sat;
-    logic [43:0] orth;
+    longint      orth;
+    longint      psum;
+    longint      qsum;
+    bit          from_block;
+    longint      error4;
     logic [47:0] reported;
     int unsigned rate;
     logic [63:0] cost;
@@ -241,33 +252,201 @@ module dtq_output_tb;
     finish_job(seq);
   endtask
 
-  // A quarter of the jobs joint, of a chroma component and size, with E
-  // below 2^42 and an orthogonal total below 2^44
+  // A quarter of the jobs joint, of a chroma component and size. Half of
+  // them take their totals from Cb, Cr and reconstruction values at every
+  // position, half from totals drawn at random.
   function automatic void random_joint(input int seq);
-    jobs[seq].joint = 0;
-    jobs[seq].sat   = 1'b0;
-    jobs[seq].orth  = '0;
+    clear_joint(seq);
     if ($urandom_range(3) != 0) return;
-    jobs[seq].joint      = $urandom_range(3, 1);
-    jobs[seq].comp       = (jobs[seq].joint == 3) ? 2 : 1;
-    jobs[seq].log2w      = (jobs[seq].log2w > 5) ? 5 : jobs[seq].log2w;
-    jobs[seq].log2h      = (jobs[seq].log2h > 5) ? 5 : jobs[seq].log2h;
-    jobs[seq].width      = 1 << jobs[seq].log2w;
-    jobs[seq].height     = 1 << jobs[seq].log2h;
-    jobs[seq].distortion = {$urandom, $urandom} >> $urandom_range(40, 22);
-    jobs[seq].orth       = 44'({$urandom, $urandom} >> $urandom_range(60, 20));
-    jobs[seq].sat        = ($urandom_range(7) == 0);
+    joint_shape(seq, $urandom_range(3, 1));
+    if ($urandom_range(1)) begin
+      joint_block(seq, $urandom_range(1), $urandom_range(3));
+    end else begin
+      joint_totals(seq, $urandom_range(2), $urandom_range(39) - 19, $urandom_range(3));
+    end
   endfunction
 
-  // D from E and the orthogonal total: 2E + floor(orth / 2) for mode 2,
-  // floor((25E + 4 orth) / 20) for modes 1 and 3
-  function automatic logic [47:0] joint_distortion(input int joint, input logic [47:0] e,
-                                                   input logic [43:0] orth);
-    longint unsigned wide_e = longint'(e);
-    longint unsigned wide_orth = longint'(orth);
-    if (joint == 2) return 48'(2 * wide_e + wide_orth / 2);
-    if (joint == 1 || joint == 3) return 48'((25 * wide_e + 4 * wide_orth) / 20);
-    return e;
+  function automatic void clear_joint(input int seq);
+    jobs[seq].joint      = 0;
+    jobs[seq].sat        = 1'b0;
+    jobs[seq].orth       = 0;
+    jobs[seq].psum       = 0;
+    jobs[seq].qsum       = 0;
+    jobs[seq].from_block = 1'b0;
+    jobs[seq].error4     = 0;
+  endfunction
+
+  // Mode, component and a size of at most 32x32
+  function automatic void joint_shape(input int seq, input int joint);
+    jobs[seq].joint  = joint;
+    jobs[seq].comp   = (joint == 3) ? 2 : 1;
+    jobs[seq].log2w  = (jobs[seq].log2w > 5) ? 5 : jobs[seq].log2w;
+    jobs[seq].log2h  = (jobs[seq].log2h > 5) ? 5 : jobs[seq].log2h;
+    jobs[seq].width  = 1 << jobs[seq].log2w;
+    jobs[seq].height = 1 << jobs[seq].log2h;
+  endfunction
+
+  // One position of a joint block: Cb a, Cr b, sign s of CSign, joint
+  // reconstruction r. Adds the position's terms to E, P, Q and orth, and
+  // four times the two components' squared error to error4.
+  function automatic void joint_position(input int seq, input int csign, input longint a,
+                                         input longint b, input longint r);
+    longint s = csign ? -1 : 1;
+    longint k = (jobs[seq].joint == 2) ? 2 : 5;
+    longint t;
+    longint u;
+    longint c;
+    longint stored;
+    longint rho;
+    unique case (jobs[seq].joint)
+      1: begin
+        t = 4 * a + 2 * s * b;
+        u = a - 2 * s * b;
+      end
+      2: begin
+        t = a + s * b;
+        u = a - s * b;
+      end
+      default: begin
+        t = 4 * b + 2 * s * a;
+        u = b - 2 * s * a;
+      end
+    endcase
+    c      = (t < 0) ? -((-t + k / 2) / k) : (t + k / 2) / k;
+    stored = (c > 32767) ? 32767 : ((c < -32768) ? -32768 : c);
+    if (k == 5 && stored != c) begin
+      rho           = 0;
+      jobs[seq].sat = 1'b1;
+    end else begin
+      rho = t - k * stored;
+    end
+    jobs[seq].distortion = jobs[seq].distortion + 48'((stored - r) * (stored - r));
+    jobs[seq].psum       = jobs[seq].psum + 2 * k * rho * stored + rho * rho;
+    jobs[seq].qsum       = jobs[seq].qsum + rho * r;
+    jobs[seq].orth       = jobs[seq].orth + u * u;
+    unique case (jobs[seq].joint)
+      1:       jobs[seq].error4 += 4 * (a - r) * (a - r) + (2 * b - s * r) * (2 * b - s * r);
+      2:       jobs[seq].error4 += 4 * ((a - r) * (a - r) + (b - s * r) * (b - s * r));
+      default: jobs[seq].error4 += (2 * a - s * r) * (2 * a - s * r) + 4 * (b - r) * (b - r);
+    endcase
+  endfunction
+
+  function automatic longint random_component(input int scale);
+    unique case (scale)
+      0:       return longint'($urandom_range(6)) - 3;
+      1:       return longint'($urandom_range(400)) - 200;
+      default: return longint'($urandom_range(65535)) - 32768;
+    endcase
+  endfunction
+
+  // Totals of a block from its positions, with a reconstruction near the
+  // stored coefficient, zero, or anywhere in range. Scale 3 puts large Cb
+  // and Cr of the sign that makes t large at half the positions, so modes
+  // 1 and 3 saturate.
+  function automatic void joint_block(input int seq, input int csign, input int scale);
+    longint s = csign ? -1 : 1;
+    jobs[seq].distortion = '0;
+    jobs[seq].from_block = 1'b1;
+    for (int i = 0; i < jobs[seq].width * jobs[seq].height; i++) begin
+      longint a = random_component((scale == 3) ? 2 : scale);
+      longint b = random_component((scale == 3) ? 2 : scale);
+      longint r;
+      longint t;
+      if (scale == 3 && $urandom_range(1)) begin
+        a = longint'($urandom_range(32767, 28000));
+        b = s * longint'($urandom_range(32767, 28000));
+        if ($urandom_range(1)) begin
+          a = -a;
+          b = -b;
+        end
+      end
+      unique case (jobs[seq].joint)
+        1:       t = (4 * a + 2 * s * b) / 5;
+        2:       t = (a + s * b) / 2;
+        default: t = (4 * b + 2 * s * a) / 5;
+      endcase
+      unique case ($urandom_range(
+          9
+      ))
+        0, 1, 2: r = 0;
+        3:       r = longint'($urandom_range(65535)) - 32768;
+        default: r = t + longint'($urandom_range(2)) - 1;
+      endcase
+      r = (r > 32767) ? 32767 : ((r < -32768) ? -32768 : r);
+      joint_position(seq, csign, a, b, r);
+    end
+  endfunction
+
+  // Totals drawn at random: E at its top (size 0), middling (1) or small
+  // (2), signs of P and Q from bits 0 and 1 of signs, and P moved so that
+  // the numerator lies offset from a multiple of 20 (of 2 in mode 2)
+  function automatic void joint_totals(input int seq, input int size, input int offset,
+                                       input int signs);
+    longint e;
+    longint orth;
+    longint p;
+    longint q;
+    longint n;
+    longint modulus = (jobs[seq].joint == 2) ? 2 : 20;
+    longint step;
+    unique case (size)
+      0: begin
+        e    = (longint'(1) << 42) - 1 - longint'($urandom_range(15));
+        orth = longint'({$urandom, $urandom} >> $urandom_range(40, 21));
+        p    = (longint'(1) << 31) - 1 - longint'($urandom_range(63));
+        q    = (longint'(1) << 27) - 1 - longint'($urandom_range(63));
+      end
+      1: begin
+        e    = longint'({$urandom, $urandom} >> $urandom_range(50, 24));
+        orth = longint'({$urandom, $urandom} >> $urandom_range(50, 22));
+        p    = longint'($urandom_range(1 << 24));
+        q    = longint'($urandom_range(1 << 20));
+      end
+      default: begin
+        e    = longint'($urandom_range(255));
+        orth = longint'($urandom_range(255));
+        p    = longint'($urandom_range(255));
+        q    = longint'($urandom_range(31));
+      end
+    endcase
+    if (signs[0]) p = -p;
+    if (signs[1]) q = -q;
+    n    = numerator(jobs[seq].joint, e, p, q, orth);
+    step = ((offset - n) % modulus + modulus) % modulus;
+    p    = (p > 0) ? p - (modulus - step) % modulus : p + step;
+    n    = numerator(jobs[seq].joint, e, p, q, orth);
+    // A negative numerator is lifted by orth in steps that keep its offset
+    if (n < 0) begin
+      orth = orth + ((-n + modulus - 1) / modulus) * ((jobs[seq].joint == 2) ? 2 : 5);
+    end
+    jobs[seq].distortion = 48'(e);
+    jobs[seq].orth       = orth;
+    jobs[seq].psum       = p;
+    jobs[seq].qsum       = q;
+    jobs[seq].sat        = (jobs[seq].joint != 2) && ($urandom_range(3) == 0);
+  endfunction
+
+  // The numerator of D (functional specification, section Distortion)
+  function automatic longint numerator(input int joint, input longint e, input longint p,
+                                       input longint q, input longint orth);
+    if (joint == 2) return 4 * e + p - 4 * q + orth;
+    return 25 * e + p - 10 * q + 4 * orth;
+  endfunction
+
+  // D = floor((4E + P - 4Q + orth) / 2) in mode 2, floor((25E + P - 10Q +
+  // 4 orth) / 20) in modes 1 and 3, E for an ordinary job
+  function automatic logic [47:0] joint_reference(input int seq);
+    longint n;
+    if (jobs[seq].joint == 0) return jobs[seq].distortion;
+    n = numerator(
+        jobs[seq].joint,
+        longint'(jobs[seq].distortion),
+        jobs[seq].psum,
+        jobs[seq].qsum,
+        jobs[seq].orth
+    );
+    check(n >= 0, $sformatf("job %0d: numerator %0d of the reference is not negative", seq, n));
+    return 48'(n / ((jobs[seq].joint == 2) ? 2 : 20));
   endfunction
 
   // Last position, nonzero count and expected R and J of a job's levels
@@ -340,9 +519,22 @@ module dtq_output_tb;
       $display("FAIL model refused job %0d with status %0d", seq, status);
       failed++;
     end
-    jobs[seq].reported = joint_distortion(jobs[seq].joint, jobs[seq].distortion, jobs[seq].orth);
-    product            = 128'(jobs[seq].lambda) * 128'(jobs[seq].rate);
-    jobs[seq].cost     = 64'(({16'd0, jobs[seq].reported} << 8) + 64'(product >> 16));
+    jobs[seq].reported = joint_reference(seq);
+    // A block without sat reports the floor of the two components' error,
+    // a block with sat no more than it
+    if (jobs[seq].from_block) begin
+      check(
+          jobs[seq].sat ? (longint'(jobs[seq].reported) <= jobs[seq].error4 / 4) :
+                (longint'(jobs[seq].reported) == jobs[seq].error4 / 4),
+          $sformatf(
+          "job %0d: reference D %0d against the two components' error %0d/4",
+          seq,
+          jobs[seq].reported,
+          jobs[seq].error4
+          ));
+    end
+    product        = 128'(jobs[seq].lambda) * 128'(jobs[seq].rate);
+    jobs[seq].cost = 64'(({16'd0, jobs[seq].reported} << 8) + 64'(product >> 16));
     make_states(seq);
   endtask
 
@@ -428,10 +620,8 @@ module dtq_output_tb;
     jobs[seq].len_abandon = 1'b0;
     jobs[seq].lambda      = {$urandom, $urandom} >> $urandom_range(40, 16);
     jobs[seq].distortion  = {$urandom, $urandom} >> $urandom_range(40, 16);
-    jobs[seq].joint       = 0;
-    jobs[seq].sat         = 1'b0;
-    jobs[seq].orth        = '0;
-    jobs[seq].status      = 0;
+    clear_joint(seq);
+    jobs[seq].status = 0;
     for (int i = 0; i < MaxCoefs; i++) begin
       levels[seq][i] = 16'sd0;
       recons[seq][i] = shortint'($urandom);
@@ -534,6 +724,16 @@ module dtq_output_tb;
   int joint_checked      [          4];
   int joint_zeroed;
   int sat_checked;
+  int report_queue       [          $];
+  bit report_sent        [MaxTestJobs];
+  int result_cycle       [MaxTestJobs];
+  bit offered            [MaxTestJobs];
+  int latency_min        [          2];
+  int latency_max        [          2];
+  int psum_signs         [          4] [           2];
+  int qsum_signs         [          4] [           2];
+  int energy_top         [          4];
+  int offsets            [          4] [           5];
 
   // Lane models
   int lane_queue         [   NumLanes] [           $];
@@ -566,6 +766,10 @@ module dtq_output_tb;
     end
     res_valid    = '0;
     cancel_apply = -1;
+    report_queue.delete();
+    blk_joint_valid = 1'b0;
+    blk_joint_job   = '0;
+    blk_joint       = '0;
     for (int j = 0; j < NumJobs; j++) len_wait[j] = 0;
     disp_valid         = 1'b0;
     disp_job           = '0;
@@ -615,6 +819,24 @@ module dtq_output_tb;
           if (traffic_cycle - done_cycle[seq] > metric_latency_max) begin
             metric_latency_max = traffic_cycle - done_cycle[seq];
           end
+        end
+      end
+
+      // Accountant results taken, and the first offer of each metric beat
+      for (int l = 0; l < NumLanes; l++) begin
+        if (u_dut.acct_valid[l] && u_dut.acct_ready[l] && entry_seq[u_dut.acct_result[l].job] >= 0) begin
+          result_cycle[entry_seq[u_dut.acct_result[l].job]] = traffic_cycle;
+        end
+      end
+      if (met_tvalid && !offered[met_ptr]) begin
+        offered[met_ptr] = 1'b1;
+        if (jobs[met_ptr].status == 0 && !jobs[met_ptr].cancelled) begin
+          int kind;
+          int wait_cycles;
+          kind        = (jobs[met_ptr].joint != 0);
+          wait_cycles = traffic_cycle - result_cycle[met_ptr];
+          if (wait_cycles < latency_min[kind]) latency_min[kind] = wait_cycles;
+          if (wait_cycles > latency_max[kind]) latency_max[kind] = wait_cycles;
         end
       end
 
@@ -680,18 +902,21 @@ module dtq_output_tb;
               "metric status job %0d: %0d expected %0d", met_ptr, beat.status, status));
         if (status == 0) begin
           check(beat.distortion == jobs[met_ptr].reported, $sformatf(
-                "metric D job %0d: %0h expected %0h (mode %0d, E %0h, orth %0h)",
+                "metric D job %0d: %0h expected %0h (mode %0d, E %0h, P %0d, Q %0d, orth %0h)",
                 met_ptr,
                 beat.distortion,
                 jobs[met_ptr].reported,
                 jobs[met_ptr].joint,
                 jobs[met_ptr].distortion,
+                jobs[met_ptr].psum,
+                jobs[met_ptr].qsum,
                 jobs[met_ptr].orth
                 ));
           check(32'(beat.joint) == jobs[met_ptr].joint && beat.sat == jobs[met_ptr].sat, $sformatf(
                 "metric joint and sat job %0d", met_ptr));
           joint_checked[jobs[met_ptr].joint]++;
           if (jobs[met_ptr].sat) sat_checked++;
+          tally_joint(met_ptr);
           if (beat.rate != '0) nonzero_rate_count++;
           rate_checks++;
           rate_seen[met_ptr] = 1'b1;
@@ -739,7 +964,8 @@ module dtq_output_tb;
       end else if (count > 0) begin
         entry = int'(head);
         if (stream_done[StreamLevel][entry] && stream_done[StreamRecon][entry] &&
-            stream_done[StreamMetric][entry] && !jobs_held[entry] && !entry_pending[entry]) begin
+            stream_done[StreamMetric][entry] && !jobs_held[entry] && !entry_pending[entry] &&
+            (report_sent[entry_seq[entry]] || jobs[entry_seq[entry]].len_abandon)) begin
           retire_valid = 1'b1;
           retire_job   = head;
         end
@@ -797,6 +1023,29 @@ module dtq_output_tb;
         end
       end
 
+      // Block reports in admission order, at most one per cycle. A block
+      // dropped for its status, and sometimes a cancelled job's, reports zeros.
+      blk_joint_valid = 1'b0;
+      if (report_queue.size() > 0 && $urandom_range(99) < 70) begin
+        int seq;
+        int job;
+        seq = report_queue.pop_front();
+        job = 0;
+        for (int j = 0; j < NumJobs; j++) if (entry_seq[j] == seq) job = j;
+        blk_joint_valid = 1'b1;
+        blk_joint_job   = JobIdW'(job);
+        blk_joint       = '0;
+        if (jobs[seq].joint != 0 && jobs[seq].status == 0 &&
+            !(jobs[seq].cancelled && $urandom_range(
+                1
+            ))) begin
+          blk_joint.sat  = jobs[seq].sat;
+          blk_joint.orth = OrthW'(jobs[seq].orth);
+          blk_joint.psum = PSumW'(jobs[seq].psum);
+        end
+        report_sent[seq] = 1'b1;
+      end
+
       // Admission
       // A freed entry is not reused in the cycle after its retirement
       if (!freed_now && count < NumJobs && next_seq < test_base + test_jobs &&
@@ -813,8 +1062,10 @@ module dtq_output_tb;
         job_info[entry].cgs_h  = 4'(jobs[next_seq].height / 4);
         job_info[entry].joint  = dtq_joint_e'(jobs[next_seq].joint);
         if (jobs[next_seq].status != 0) job_info[entry].joint = dtq_joint_e'($urandom_range(3, 1));
-        job_info[entry].joint_info = {1'b1, 44'({$urandom, $urandom})};
-        tail                       = tail + 1'b1;
+        if (!jobs[next_seq].len_abandon) report_queue.push_back(next_seq);
+        report_sent[next_seq] = 1'b0;
+        offered[next_seq]     = 1'b0;
+        tail                  = tail + 1'b1;
         count++;
         disp_left++;
         next_seq++;
@@ -881,14 +1132,7 @@ module dtq_output_tb;
         if (lane_seq[l] < 0 && lane_queue[l].size() > 0) begin
           int n;
           lane_seq[l] = lane_queue[l].pop_front();
-          // Block summary of the job: an ordinary job's is left at other values
-          for (int j = 0; j < NumJobs; j++) begin
-            if (entry_seq[j] == lane_seq[l] && jobs[lane_seq[l]].joint != 0) begin
-              job_info[j].joint_info.sat  = jobs[lane_seq[l]].sat;
-              job_info[j].joint_info.orth = jobs[lane_seq[l]].orth;
-            end
-          end
-          n = tiles_of(lane_seq[l]);
+          n           = tiles_of(lane_seq[l]);
           for (int t = 0; t < n; t++) begin
             int cx;
             int cy;
@@ -928,7 +1172,7 @@ module dtq_output_tb;
                 if ($urandom_range(0, 7) == 0) lane_gap[l] = 40;
               end
             end
-          end else if (lane_tiles_done[l] && lane_gap[l] == 0) begin
+          end else if (lane_tiles_done[l] && lane_gap[l] == 0 && report_sent[seq]) begin
             done_valid[l]          = 1'b1;
             done[l]                = '0;
             done[l].job            = JobIdW'(job);
@@ -944,6 +1188,7 @@ module dtq_output_tb;
             done[l].hdr.bank       = jobs[seq].bank;
             done[l].lambda         = jobs[seq].lambda;
             done[l].distortion     = jobs[seq].distortion;
+            done[l].qsum           = QSumW'(jobs[seq].qsum);
             done[l].nonzero        = CountW'(jobs[seq].nonzero);
             done[l].any_nonzero    = jobs[seq].any;
             done[l].last_x         = PosW'(jobs[seq].last_x);
@@ -1155,8 +1400,9 @@ module dtq_output_tb;
     run_traffic("swap", test_jobs);
   endtask
 
-  // Joint jobs at the ends of E and of the orthogonal total, every pair of
-  // E mod 4 and orth mod 5, odd totals in mode 2, with errors and cancels
+  // Joint jobs of every mode with totals at the top of E, middling and
+  // small, P and Q of both signs, and numerators from 2 below to 2 above a
+  // multiple of 20 (of 2 in mode 2), then blocks built from their positions
   task automatic run_joint(input string name);
     int jobs_count = 0;
     test_base        = next_seq;
@@ -1170,67 +1416,94 @@ module dtq_output_tb;
     rec_tile         = 0;
     retired          = 0;
     for (int joint = 1; joint <= 3; joint++) begin
-      for (int e_mod = 0; e_mod < 4; e_mod++) begin
-        for (int orth_mod = 0; orth_mod < 5; orth_mod++) begin
-          for (int size = 0; size < 3; size++) begin
-            int                     seq = next_seq + jobs_count;
-            logic            [47:0] e;
-            logic            [43:0] orth;
-            longint unsigned        top;
+      for (int size = 0; size < 3; size++) begin
+        for (int offset = -2; offset <= 2; offset++) begin
+          for (int signs = 0; signs < 4; signs++) begin
+            int seq = next_seq + jobs_count;
             make_job(seq, error_pct);
-            // Near the top of both ranges, in the middle, and small
-            unique case (size)
-              0: begin
-                e    = 48'(64'h3ff_ffff_fff0) + 48'($urandom_range(15));
-                orth = 44'(64'hfff_ffff_ffe0) + 44'($urandom_range(31));
-              end
-              1: begin
-                e    = 48'({$urandom, $urandom} >> 22);
-                orth = 44'({$urandom, $urandom} >> 20);
-              end
-              default: begin
-                e    = 48'($urandom_range(255));
-                orth = 44'($urandom_range(255));
-              end
-            endcase
-            e[1:0] = 2'(e_mod);
-            top    = longint'(orth) - longint'(orth) % 5 + longint'(orth_mod);
-            if (top >= 64'h1000_0000_0000) top = top - 5;
-            orth                 = 44'(top);
-            jobs[seq].joint      = joint;
-            jobs[seq].comp       = (joint == 3) ? 2 : 1;
-            jobs[seq].log2w      = (jobs[seq].log2w > 5) ? 5 : jobs[seq].log2w;
-            jobs[seq].log2h      = (jobs[seq].log2h > 5) ? 5 : jobs[seq].log2h;
-            jobs[seq].width      = 1 << jobs[seq].log2w;
-            jobs[seq].height     = 1 << jobs[seq].log2h;
-            jobs[seq].distortion = e;
-            jobs[seq].orth       = orth;
-            jobs[seq].sat        = (orth_mod == 4) || (size == 0);
+            clear_joint(seq);
+            joint_shape(seq, joint);
+            joint_totals(seq, size, offset, signs);
             finish_job(seq);
             jobs_count++;
           end
         end
       end
-    end
-    // E and orth at their largest
-    for (int joint = 1; joint <= 3; joint++) begin
-      int seq = next_seq + jobs_count;
-      make_job(seq, 0);
-      jobs[seq].joint      = joint;
-      jobs[seq].comp       = (joint == 3) ? 2 : 1;
-      jobs[seq].log2w      = 2;
-      jobs[seq].log2h      = 2;
-      jobs[seq].width      = 4;
-      jobs[seq].height     = 4;
-      jobs[seq].distortion = 48'(64'h3ff_ffff_ffff);
-      jobs[seq].orth       = 44'hfff_ffff_ffff;
-      jobs[seq].sat        = 1'b1;
-      finish_job(seq);
-      jobs_count++;
+      for (int scale = 0; scale < 4; scale++) begin
+        for (int csign = 0; csign < 2; csign++) begin
+          int seq = next_seq + jobs_count;
+          make_job(seq, error_pct);
+          clear_joint(seq);
+          joint_shape(seq, joint);
+          joint_block(seq, csign, scale);
+          finish_job(seq);
+          jobs_count++;
+        end
+      end
     end
     test_jobs = jobs_count;
     run_traffic(name, jobs_count);
   endtask
+
+  // The worked blocks of the specification (section Distortion), each 4x4
+  // with the same Cb, Cr and reconstruction at every position, and the
+  // mode-2 block that clips without saturating
+  task automatic run_worked(input string name);
+    const int     Mode    [5] = '{2, 2, 1, 3, 2};
+    const int     Csign   [5] = '{0, 1, 0, 1, 1};
+    const int     Cb      [5] = '{1, 1, 1, 1, 32767};
+    const int     Cr      [5] = '{0, 0, 0, 2, -32768};
+    const int     Recon   [5] = '{0, 0, 0, 2, 0};
+    const longint Expected[5] = '{16, 16, 16, 64, 64'd34_358_689_808};
+    test_base        = next_seq;
+    test_jobs        = 5;
+    error_pct        = 0;
+    cancel_per_mille = 0;
+    ready_pct        = '{100, 100, 100};
+    lvl_ptr          = next_seq;
+    rec_ptr          = next_seq;
+    met_ptr          = next_seq;
+    lvl_tile         = 0;
+    rec_tile         = 0;
+    retired          = 0;
+    for (int w = 0; w < 5; w++) begin
+      int seq = next_seq + w;
+      make_job(seq, 0);
+      jobs[seq].log2w       = 2;
+      jobs[seq].log2h       = 2;
+      jobs[seq].len_abandon = 1'b0;
+      clear_joint(seq);
+      joint_shape(seq, Mode[w]);
+      jobs[seq].distortion = '0;
+      jobs[seq].from_block = 1'b1;
+      for (int i = 0; i < 16; i++) joint_position(seq, Csign[w], Cb[w], Cr[w], Recon[w]);
+      finish_job(seq);
+      check(longint'(jobs[seq].reported) == Expected[w] && !jobs[seq].sat, $sformatf(
+            "worked block %0d: reference D %0d, the specification gives %0d",
+            w,
+            jobs[seq].reported,
+            Expected[w]
+            ));
+    end
+    run_traffic(name, test_jobs);
+  endtask
+
+  // Tallies of the joint jobs whose D was checked
+  function automatic void tally_joint(input int seq);
+    int     joint = jobs[seq].joint;
+    longint n;
+    longint modulus;
+    if (joint == 0) return;
+    n = numerator(joint, longint'(jobs[seq].distortion), jobs[seq].psum, jobs[seq].qsum,
+                  jobs[seq].orth);
+    modulus = (joint == 2) ? 2 : 20;
+    if (jobs[seq].psum != 0) psum_signs[joint][jobs[seq].psum<0]++;
+    if (jobs[seq].qsum != 0) qsum_signs[joint][jobs[seq].qsum<0]++;
+    if (jobs[seq].distortion >= 48'h3ff_ffff_fff0) energy_top[joint]++;
+    // Offsets -2 to 2 from a multiple of the divisor
+    if (n % modulus <= 2) offsets[joint][2+n%modulus]++;
+    if (n % modulus >= modulus - 2) offsets[joint][2+n%modulus-modulus]++;
+  endfunction
 
   // Level sink stalled while the other two run on
   task automatic run_stall();
@@ -1322,6 +1595,12 @@ module dtq_output_tb;
     hold_admission     = -1;
     joint_checked      = '{0, 0, 0, 0};
     joint_zeroed       = 0;
+    latency_min        = '{1000000, 1000000};
+    latency_max        = '{0, 0};
+    psum_signs         = '{default: 0};
+    qsum_signs         = '{default: 0};
+    energy_top         = '{0, 0, 0, 0};
+    offsets            = '{default: 0};
     sat_checked        = 0;
     model_reset();
     repeat (3) @(negedge clk);
@@ -1346,6 +1625,7 @@ module dtq_output_tb;
     run_swap();
     run_ts("ts_patterns");
     run_joint("joint_edges");
+    run_worked("joint_worked");
 
     $display("cancels %0d (%0d while the block was written), length-error abandons %0d",
              cancel_count, trail_cancels, len_abandons);
@@ -1361,6 +1641,26 @@ module dtq_output_tb;
     check(joint_checked[1] >= 40 && joint_checked[2] >= 40 && joint_checked[3] >= 40,
           "joint jobs of every mode");
     check(sat_checked >= 20 && joint_zeroed >= 10, "saturated joint blocks and joint jobs zeroed");
+    for (int joint = 1; joint <= 3; joint++) begin
+      $display(
+          "mode %0d: P < 0, > 0 in %0d, %0d jobs, Q < 0, > 0 in %0d, %0d, E at its top in %0d, numerator offsets -2 to 2 from a multiple in %0d %0d %0d %0d %0d",
+          joint, psum_signs[joint][1], psum_signs[joint][0], qsum_signs[joint][1],
+          qsum_signs[joint][0], energy_top[joint], offsets[joint][0], offsets[joint][1],
+          offsets[joint][2], offsets[joint][3], offsets[joint][4]);
+      check(
+          psum_signs[joint][0] >= 5 && psum_signs[joint][1] >= 5 && qsum_signs[joint][0] >= 5
+              && qsum_signs[joint][1] >= 5 && energy_top[joint] >= 2,
+          $sformatf("mode %0d: P and Q of both signs and E at its top", joint));
+      check(
+          offsets[joint][1] >= 3 && offsets[joint][2] >= 3 && offsets[joint][3] >= 3 &&
+              (joint == 2 || (offsets[joint][0] >= 3 && offsets[joint][4] >= 3)),
+          $sformatf("mode %0d: numerators on both sides of a multiple", joint));
+    end
+    $display(
+        "wait from the accountant's result to the metric beat: ordinary %0d to %0d, joint %0d to %0d cycles",
+        latency_min[0], latency_max[0], latency_min[1], latency_max[1]);
+    check(latency_min[0] == OrdinaryLatency, $sformatf(
+          "shortest wait of an ordinary job %0d", latency_min[0]));
     check(len_abandons >= 10, "length-error abandons of dispatched jobs");
     $display("transform-skip rates checked: %0d all zero, %0d with CG N-1 inferred, %0d coded",
              ts_checked[TsNoFlag], ts_checked[TsLastInferred], ts_checked[TsLastCoded]);
