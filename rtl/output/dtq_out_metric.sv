@@ -52,9 +52,9 @@ module dtq_out_metric
   localparam int unsigned JointStages = 4;
   localparam int unsigned EnergyW = 42;
   localparam int unsigned NumW = 49;
-  localparam int unsigned QuotW = NumW - 3;
-  localparam int unsigned MulW = QuotW + 14;
-  localparam int unsigned ProdW = QuotW + 46;
+  localparam int unsigned QuarterW = NumW - 3;
+  localparam int unsigned MulW = QuarterW + 14;
+  localparam int unsigned ProdW = QuarterW + 46;
   localparam int unsigned ProdFracW = 48;
 
   typedef struct packed {
@@ -219,7 +219,6 @@ module dtq_out_metric
   // = 0x3333 * (1 + 2^16 + 2^32) + 1, exact for x below 2^46. N is never
   // negative and stays below 2^48 for every E, P, Q and orth in range.
   logic         [JointStages-1:0] joint_valid_q;
-  logic         [JointStages-1:0] joint_kill;
   logic         [     JobIdW-1:0] joint_job_q      [JointStages];
   dtq_joint_e                     joint_mode_q     [JointStages];
   joint_terms_t                   terms_q;
@@ -227,7 +226,7 @@ module dtq_out_metric
   logic         [       NumW-1:0] psum_ext;
   logic         [       NumW-1:0] orth_ext;
   logic         [       NumW-1:0] qsum_not;
-  logic                           num_fifth;
+  logic                           mode_1_3;
   logic         [       NumW-1:0] num_rows         [          8];
   num_save_t                      num_tree         [          6];
   logic         [       NumW-1:0] num_d;
@@ -258,40 +257,32 @@ module dtq_out_metric
     end
   end
 
-  // A job retired meanwhile (cancelled, with its zero beat already sent)
-  // leaves the pipeline, so its entry is never written after reuse
-  always_comb begin
-    for (int unsigned i = 0; i < JointStages; i++) begin
-      joint_kill[i] = retire_valid_i && (retire_job_i == joint_job_q[i]);
-    end
-  end
-
+  // The accountant passes results of live jobs only, and a job cancelled
+  // after its result retires no sooner than eight cycles later, behind its
+  // zero beat, so no job retires while its D is formed
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       joint_valid_q <= '0;
     end else begin
-      joint_valid_q <= {
-        joint_valid_q[JointStages-2:0] & ~joint_kill[JointStages-2:0],
-        grant_joint && !(retire_valid_i && (retire_job_i == grant_result.job))
-      };
+      joint_valid_q <= {joint_valid_q[JointStages-2:0], grant_joint};
     end
   end
 
   // Stage 2: the numerator, with -Q as ~Q + 1
   always_comb begin
-    num_fifth   = (joint_mode_q[0] != JointMode2);
+    mode_1_3    = (joint_mode_q[0] != JointMode2);
     energy_ext  = NumW'(terms_q.energy);
     psum_ext    = {{(NumW - PSumW) {terms_q.psum[PSumW-1]}}, terms_q.psum};
     orth_ext    = NumW'(terms_q.orth);
     qsum_not    = ~{{(NumW - QSumW) {terms_q.qsum[QSumW-1]}}, terms_q.qsum};
-    num_rows[0] = num_fifth ? energy_ext << 4 : energy_ext << 2;
-    num_rows[1] = num_fifth ? energy_ext << 3 : '0;
-    num_rows[2] = num_fifth ? energy_ext : '0;
-    num_rows[3] = num_fifth ? orth_ext << 2 : orth_ext;
+    num_rows[0] = mode_1_3 ? energy_ext << 4 : energy_ext << 2;
+    num_rows[1] = mode_1_3 ? energy_ext << 3 : '0;
+    num_rows[2] = mode_1_3 ? energy_ext : '0;
+    num_rows[3] = mode_1_3 ? orth_ext << 2 : orth_ext;
     num_rows[4] = psum_ext;
-    num_rows[5] = num_fifth ? qsum_not << 3 : qsum_not << 2;
-    num_rows[6] = num_fifth ? qsum_not << 1 : '0;
-    num_rows[7] = num_fifth ? NumW'(10) : NumW'(4);
+    num_rows[5] = mode_1_3 ? qsum_not << 3 : qsum_not << 2;
+    num_rows[6] = mode_1_3 ? qsum_not << 1 : '0;
+    num_rows[7] = mode_1_3 ? NumW'(10) : NumW'(4);
     num_tree[0] = num_carry_save(num_rows[0], num_rows[1], num_rows[2]);
     num_tree[1] = num_carry_save(num_rows[3], num_rows[4], num_rows[5]);
     num_tree[2] = num_carry_save(num_tree[0].sums, num_tree[0].carries, num_tree[1].sums);
@@ -335,7 +326,7 @@ module dtq_out_metric
 
   // Stage 5: the quotient, written to the table with the result bit
   assign joint_write_job = joint_job_q[JointStages-1];
-  assign joint_write = joint_valid_q[JointStages-1] && !joint_kill[JointStages-1];
+  assign joint_write = joint_valid_q[JointStages-1];
   assign joint_dist = (joint_mode_q[JointStages-1] == JointMode2) ? half_q :
       quot_sum_q + quot_carry_q + OrthW'(quot_low_carry_q);
 
@@ -690,9 +681,12 @@ module dtq_out_metric
   `DTQ_ASSERT(
       JointDistInRange,
       (joint_valid_q[0] && (joint_mode_q[0] == JointMode2)) |-> (num_d < (NumW'(1) << (OrthW + 1))))
+  for (genvar i = 0; i < JointStages; i++) begin : g_joint_stage
+    `DTQ_ASSERT(NotRetired,
+                (joint_valid_q[i] && retire_valid_i) |-> (joint_job_q[i] != retire_job_i))
+  end
   `DTQ_COVER(JointBackToBack, joint_valid_q[0] && joint_valid_q[1])
   `DTQ_COVER(JointWriteWithReport, joint_write && blk_joint_valid_i)
-  `DTQ_COVER(JointRetiredInPipeline, (joint_valid_q & joint_kill) != '0)
   `DTQ_COVER(
       JointNegativeTerms,
       joint_valid_q[0] && terms_q.psum[PSumW-1] && !terms_q.qsum[QSumW-1] && (terms_q.qsum != '0))
