@@ -104,7 +104,8 @@ function automatic void joint_pair(int mode, bit csign, int a, int b, output int
   u2 = longint'(u) * longint'(u);
 endfunction
 
-// Joint block of a job: stored coefficients, saturation flag, orthogonal total
+// Joint block of a job: stored coefficients, saturation flag, orthogonal total.
+// Mode 2 keeps the remainder of its one clipped value and never saturates.
 function automatic void joint_form(dtq_tb_job job, ref dtq_tb_block_t joint, output bit sat,
                                    output longint orth);
   /*verilator no_inline_task*/
@@ -116,7 +117,7 @@ function automatic void joint_form(dtq_tb_job job, ref dtq_tb_block_t joint, out
     longint u2;
     joint_pair(int'(job.desc.joint), job.desc.csign, job.coef[i], job.coef_cr[i], c, u2);
     joint[i] = shortint'(joint_clip3(-32768, 32767, c));
-    if (int'(joint[i]) != c) sat = 1;
+    if (int'(joint[i]) != c && job.desc.joint != JointMode2) sat = 1;
     orth += u2;
   end
 endfunction
@@ -339,7 +340,6 @@ function automatic void joint_check(dtq_tb_job job, int want, int want_sat);
   dtq_tb_block_t           recon;
   bit                      sat;
   longint                  orth;
-  longint                  energy = 0;
   longint                  distortion;
   int unsigned             rate;
   longint unsigned         lambda;
@@ -391,24 +391,13 @@ function automatic void joint_check(dtq_tb_job job, int want, int want_sat);
                       "test block sat %0d, built for %0d, %s", sat, want_sat, joint_name(job)));
   if (got.sat) joint_sat_seen++;
 
-  // D: weighted error of the joint coefficients plus the orthogonal total
-  for (int i = 0; i < job.count; i++) begin
-    longint diff = longint'(joint[i]) - longint'(job.got_recon[i]);
-    energy += diff * diff;
+  // D: the scoreboard holds it to the two components' error and keeps the
+  // specification's value for J
+  if (!job.joint_d_checked) begin
+    dtq_tb_log::error($sformatf("D not checked by the scoreboard, %s", joint_name(job)));
+    return;
   end
-  if (job.desc.joint == JointMode2) distortion = 2 * energy + orth / 2;
-  else distortion = (25 * energy + 4 * orth) / 20;
-  if (got.distortion != DistW'(distortion))
-    dtq_tb_log::error($sformatf(
-                      "D %0d, E %0d and orthogonal total %0d give %0d, %s",
-                      got.distortion,
-                      energy,
-                      orth,
-                      distortion,
-                      joint_name(
-                          job
-                      )
-                      ));
+  distortion = job.joint_d_expected;
 
   // Reconstruction at the step QP
   if (job.tables == null || !job.tables.flat_lists) begin
@@ -994,11 +983,12 @@ task automatic test_joint_saturation();
       joint_push(saturation_job(2, 2, mode, 0, qp, method, 27307, 27307, 1), StatusOk, 1);
     end
 
-  // Mode 2 saturates only at a - b = 65535 with CSign -1
+  // Mode 2 never saturates: its one clipped value, at a - b = 65535 with
+  // CSign -1, keeps its remainder
   for (int method = 0; method < 4; method++) begin
     int qp = (method % 2 == 0) ? -12 : 30;
-    joint_push(saturation_job(2, 2, JointMode2, 1, qp, method, 32767, -32768, 0), StatusOk, 1);
-    joint_push(saturation_job(3, 3, JointMode2, 1, qp, method, 32767, -32768, 1), StatusOk, 1);
+    joint_push(saturation_job(2, 2, JointMode2, 1, qp, method, 32767, -32768, 0), StatusOk, 0);
+    joint_push(saturation_job(3, 3, JointMode2, 1, qp, method, 32767, -32768, 1), StatusOk, 0);
     joint_push(saturation_job(2, 2, JointMode2, 0, qp, method, 32767, 32767, 0), StatusOk, 0);
     joint_push(saturation_job(2, 2, JointMode2, 1, qp, method, -32768, 32767, 0), StatusOk, 0);
     joint_push(saturation_job(2, 2, JointMode2, 0, qp, method, -32768, -32768, 0), StatusOk, 0);

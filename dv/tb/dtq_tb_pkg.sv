@@ -214,6 +214,11 @@ package dtq_tb_pkg;
     longint                    joint_orth;
     bit                        joint_formed;
 
+    // D of a joint job by the specification's formula, once the scoreboard
+    // has checked the metric beat against the two components' error
+    bit                        joint_d_checked;
+    longint                    joint_d_expected;
+
     // Expectation
     int                        exp_status;
     dtq_tb_block_t             exp_level;
@@ -287,6 +292,8 @@ package dtq_tb_pkg;
       joint_sat         = 0;
       joint_orth        = 0;
       joint_formed      = 0;
+      joint_d_checked   = 0;
+      joint_d_expected  = -1;
       coef_tid          = d.tag;
       coef_beats        = (d.joint != 0) ? 2 * tiles : tiles;
       coef_open         = 0;
@@ -1046,15 +1053,15 @@ package dtq_tb_pkg;
   // Joint Cb-Cr coefficient, written from the definition
   // ===========================================================================
   class dtq_tb_joint;
-    // One position: the saturated joint coefficient, whether it saturated,
-    // and the orthogonal numerator
-    static function void position(int mode, bit csign, int cb, int cr, output int coef,
-                                  output bit sat, output longint unsigned orth);
-      int     s = csign ? -1 : 1;
-      int     t;
-      int     k;
-      int     c;
-      longint u;
+    // One position by the remainder rule: the numerator t, the divisor k,
+    // the stored coefficient, its remainder, whether it saturated and the
+    // orthogonal term u. Mode 2 keeps its one clipped case (t = 65535) exact
+    // and never saturates, and a saturated position keeps no remainder.
+    static function void remainder(int mode, bit csign, int cb, int cr, output int t, output int k,
+                                   output int coef, output int rho, output bit sat,
+                                   output longint u);
+      int s = csign ? -1 : 1;
+      int c;
       case (mode)
         JointMode2: begin
           t = cb + s * cr;
@@ -1074,8 +1081,86 @@ package dtq_tb_pkg;
       endcase
       c    = (t < 0) ? -((-t + k / 2) / k) : (t + k / 2) / k;
       coef = (c > 32767) ? 32767 : (c < -32768) ? -32768 : c;
-      sat  = coef != c;
+      sat  = coef != c && mode != JointMode2;
+      rho  = sat ? 0 : t - k * coef;
+    endfunction
+
+    // One position: the saturated joint coefficient, whether it saturated,
+    // and the orthogonal numerator
+    static function void position(int mode, bit csign, int cb, int cr, output int coef,
+                                  output bit sat, output longint unsigned orth);
+      int     t;
+      int     k;
+      int     rho;
+      longint u;
+      remainder(mode, csign, cb, cr, t, k, coef, rho, sat, u);
       orth = longint'(u * u);
+    endfunction
+
+    // Four times the two components' squared error of one position: Cb and
+    // Cr against the mode's reconstruction of both from the joint
+    // reconstruction r (rCb, rCr = r, s r or s r / 2, doubled to stay integer)
+    static function longint error4(int mode, bit csign, int cb, int cr, int r);
+      longint s = csign ? -1 : 1;
+      longint cb_error;
+      longint cr_error;
+      case (mode)
+        JointMode2: begin
+          cb_error = 2 * (longint'(cb) - longint'(r));
+          cr_error = 2 * (longint'(cr) - s * longint'(r));
+        end
+        JointMode3: begin
+          cb_error = 2 * longint'(cb) - s * longint'(r);
+          cr_error = 2 * (longint'(cr) - longint'(r));
+        end
+        default: begin
+          cb_error = 2 * (longint'(cb) - longint'(r));
+          cr_error = 2 * longint'(cr) - s * longint'(r);
+        end
+      endcase
+      return cb_error * cb_error + cr_error * cr_error;
+    endfunction
+
+    // D of a joint job from its Cb and Cr input and its emitted joint
+    // reconstruction: the floor of the two components' error over the coded
+    // region, and the specification's D from E, P, Q and orth, which equals
+    // it on a block without saturation and is below it on a block with it
+    static function void distortion(dtq_tb_job j, ref dtq_tb_block_t recon, output longint error,
+                                    output longint formula, output bit sat, output longint e,
+                                    output longint p, output longint q, output longint orth);
+      int     mode = int'(j.desc.joint);
+      longint four_error = 0;
+      longint numerator;
+      e    = 0;
+      p    = 0;
+      q    = 0;
+      orth = 0;
+      sat  = 0;
+      for (int i = 0; i < j.count; i++) begin
+        int     t;
+        int     k;
+        int     coef;
+        int     rho;
+        bit     clipped;
+        longint u;
+        longint r = longint'(recon[i]);
+        remainder(mode, j.desc.csign, int'(j.coef[i]), int'(j.coef_cr[i]), t, k, coef, rho, clipped,
+                  u);
+        sat |= clipped;
+        e += (longint'(coef) - r) * (longint'(coef) - r);
+        p += 2 * longint'(k) * longint'(rho) * longint'(coef) + longint'(rho) * longint'(rho);
+        q += longint'(rho) * r;
+        orth += u * u;
+        four_error += error4(mode, j.desc.csign, int'(j.coef[i]), int'(j.coef_cr[i]), int'(r));
+      end
+      error = four_error / 4;
+      if (mode == JointMode2) begin
+        numerator = 4 * e + p - 4 * q + orth;
+        formula   = (numerator >= 0) ? numerator / 2 : -((1 - numerator) / 2);
+      end else begin
+        numerator = 25 * e + p - 10 * q + 4 * orth;
+        formula   = (numerator >= 0) ? numerator / 20 : -((19 - numerator) / 20);
+      end
     endfunction
 
     // Whole block against the model's joint block; returns the mismatch count
@@ -1207,6 +1292,9 @@ package dtq_tb_pkg;
     int           joint_jobs                      = 0;
     int           joint_mismatches                = 0;
     int           joint_saturated                 = 0;
+    int           joint_d_checked                 = 0;
+    int           joint_d_sat                     = 0;
+    int           joint_d_wrong                   = 0;
     int           parity_checked                  = 0;
     int           cancels_honoured                = 0;
     int           cancels_lost                    = 0;
@@ -1702,10 +1790,68 @@ package dtq_tb_pkg;
       end
     endfunction
 
+    // D of a joint job with status OK against the two components' error of
+    // its emitted reconstruction, worked from its Cb and Cr input: equal on a
+    // block whose metric has sat clear, at most that on a block with sat set.
+    // Returns the specification's D, which J is built on.
+    function longint check_joint_distortion(dtq_tb_job job, dtq_metric_t got);
+      longint error;
+      longint formula;
+      longint e;
+      longint p;
+      longint q;
+      longint orth;
+      bit     sat;
+      string  terms;
+      dtq_tb_joint::distortion(job, job.got_recon, error, formula, sat, e, p, q, orth);
+      terms = $sformatf("E %0d P %0d Q %0d orth %0d", e, p, q, orth);
+      joint_d_checked++;
+      job.joint_d_checked  = 1;
+      job.joint_d_expected = formula;
+      if (!sat && formula != error)
+        dtq_tb_log::error($sformatf(
+                          "testbench: %s give D %0d and the two components' error is %0d on a block without saturation, %s",
+                          terms,
+                          formula,
+                          error,
+                          job.name()
+                          ));
+      if (got.sat != sat)
+        dtq_tb_log::error(
+            $sformatf("metric sat %0d, the block's own saturation %0d, %s", got.sat, sat, job.name()
+            ));
+      if (got.sat && job.desc.joint == JointMode2)
+        dtq_tb_log::error($sformatf("metric sat set on a mode 2 job, %s", job.name()));
+      if (got.sat) begin
+        joint_d_sat++;
+        if (got.distortion > DistW'(error) || got.distortion != DistW'(formula)) begin
+          joint_d_wrong++;
+          dtq_tb_log::error($sformatf(
+                            "joint D %0d with sat, expected %0d from %s, at most the two components' error %0d, %s",
+                            got.distortion,
+                            formula,
+                            terms,
+                            error,
+                            job.name()
+                            ));
+        end
+      end else if (got.distortion != DistW'(error)) begin
+        joint_d_wrong++;
+        dtq_tb_log::error($sformatf(
+                          "joint D %0d, expected the two components' error %0d (%s give %0d), %s",
+                          got.distortion,
+                          error,
+                          terms,
+                          formula,
+                          job.name()
+                          ));
+      end
+      return formula;
+    endfunction
+
     // Invariant: J = D + lambda * R from the emitted levels (R and lambda from
-    // the model). A joint job weighs the error E of its joint block and adds
-    // the orthogonal total: D = 2E + orth / 2 in mode 2, (25E + 4 orth) / 20 in
-    // modes 1 and 3, each floored once.
+    // the model). D of an ordinary job is the error of its coefficients, and
+    // D of a joint job is checked against the two components' error.
     function void check_cost(dtq_tb_job job, dtq_metric_t got);
       logic            [127:0] distortion = 0;
       logic            [127:0] product;
@@ -1716,17 +1862,17 @@ package dtq_tb_pkg;
       int                      last = -1;
       int                      order          [$];
       for (int i = 0; i < job.count; i++) begin
-        longint input_value = longint'(job.is_joint() ? job.joint_coef[i] : job.coef[i]);
-        longint diff = input_value - longint'(job.got_recon[i]);
-        distortion += 128'(diff * diff);
+        longint diff = longint'(job.coef[i]) - longint'(job.got_recon[i]);
+        if (!job.is_joint()) distortion += 128'(diff * diff);
         if (job.got_level[i] != 0) nonzero++;
       end
-      if (job.desc.joint == JointMode2) distortion = 2 * distortion + 128'(job.joint_orth) / 2;
-      else if (job.is_joint()) distortion = (25 * distortion + 4 * 128'(job.joint_orth)) / 20;
-      if (got.distortion != distortion[DistW-1:0])
+      if (job.is_joint()) begin
+        if (got.status == StatusOk) distortion = 128'(check_joint_distortion(job, got));
+      end else if (got.distortion != distortion[DistW-1:0]) begin
         dtq_tb_log::error(
             $sformatf(
             "cost check: D %0d, recomputed %0d, %s", got.distortion, distortion, job.name()));
+      end
       if (got.nonzero != nonzero)
         dtq_tb_log::error(
             $sformatf("cost check: nonzero %0d, counted %0d, %s", got.nonzero, nonzero, job.name()
@@ -1825,10 +1971,13 @@ package dtq_tb_pkg;
           cost_checked, parity_checked, cancels_honoured, cancels_lost);
       if (joint_jobs > 0)
         $display(
-            "SCOREBOARD: %0d joint jobs bound OK, %0d saturated, %0d joint blocks differing from the definition",
+            "SCOREBOARD: %0d joint jobs bound OK, %0d saturated, %0d joint blocks differing from the definition, joint D checked against the two components' error on %0d jobs (%0d with sat), %0d of them wrong",
             joint_jobs,
             joint_saturated,
-            joint_mismatches
+            joint_mismatches,
+            joint_d_checked,
+            joint_d_sat,
+            joint_d_wrong
         );
     endfunction
   endclass
