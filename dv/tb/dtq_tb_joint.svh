@@ -352,7 +352,9 @@ function automatic void joint_check(dtq_tb_job job, int want, int want_sat);
   got = dtq_tb_scoreboard::unpack_metric(job.got_metric);
   if (want >= 0 && int'(got.status) != want)
     dtq_tb_log::error($sformatf("status %0d, expected %0d, %s", got.status, want, joint_name(job)));
-  if (want >= 0 && job.exp_status != want)
+  // A cancel is not part of admission, so the model's status of a
+  // cancelled job is the one it was admitted with
+  if (want >= 0 && job.exp_status != ((want == StatusCancelled) ? StatusOk : want))
     dtq_tb_log::error(
         $sformatf("model gives status %0d, expected %0d, %s", job.exp_status, want, joint_name(job)
         ));
@@ -629,7 +631,9 @@ task automatic test_joint_validation();
     joint_push(job, StatusFieldError);
   end
 
-  // Check order: table and size errors come first, the field error before the QP error
+  // Check order: table and size errors come first, the field error before
+  // the QP error. A 64x64 luma job has a legal size, so a joint mode on it is
+  // a field error.
   job = joint_test_job(ProfileDense, 3, 3, JointMode3, 0, 30, MethodDz, 0, 1, 0, 9, CompCb);
   joint_push(job, StatusTableError);
   job = joint_test_job(ProfileDense, 3, 6, JointMode3, 0, 30, MethodDz, 0, 1, 0, 3, CompCb);
@@ -638,7 +642,7 @@ task automatic test_joint_validation();
   job.desc.log2w = 3'd1;
   joint_push(job, StatusSizeError);
   job = joint_test_job(ProfileDense, 6, 6, JointMode1, 0, 30, MethodDz, 0, 1, 0, 3, CompY);
-  joint_push(job, StatusSizeError);
+  joint_push(job, StatusFieldError);
   job = joint_test_job(ProfileDense, 3, 3, JointMode3, 0, -13, MethodDz, 0, 1, 0, 3, CompCb);
   joint_push(job, StatusFieldError);
   void'(joint_test_issue(
@@ -664,7 +668,7 @@ task automatic test_joint_validation();
   env.src.hold = 0;
   void'(joint_test_issue(ProfileDense, 4, 3, JointMode3, 1, 30, MethodSdh));
   env.wait_idle(100000);
-  joint_end("joint_validation", 7);
+  joint_end("joint_validation", 6);
 endtask
 
 // QP -12 and 63 at 10 bits with offsets -2 and +6, 0 and 63 at 8 bits with +3
