@@ -1356,6 +1356,613 @@ task automatic test_joint_residence_32x32();
   joint_end("joint_residence_32x32", 3);
 endtask
 
+// -----------------------------------------------------------------------------
+// Remainder of the joint coefficient
+// -----------------------------------------------------------------------------
+// Joint block with the same Cb and Cr at every position
+function automatic dtq_tb_job joint_flat_job(int log2w, int log2h, int mode, bit csign, int qp,
+                                             int method, int a, int b, bit ts = 0);
+  /*verilator no_inline_task*/
+  dtq_tb_job job = joint_test_job(ProfileZero, log2w, log2h, mode, csign, qp, method, ts);
+  for (int i = 0; i < job.count; i++) begin
+    job.coef[i]    = shortint'(a);
+    job.coef_cr[i] = shortint'(b);
+  end
+  return job;
+endfunction
+
+// Luma QP of a joint job whose step QP is the given Qp', or -99 when none is
+function automatic int joint_qp_for_step(dtq_tb_tables t, dtq_desc_t d, int qp_prime);
+  /*verilator no_inline_task*/
+  for (int qp = -6 * (t.bit_depth - 8); qp <= 63; qp++) begin
+    dtq_desc_t probe = d;
+    probe.qp = 7'(qp);
+    if (joint_step_qp(t, probe) == qp_prime) return qp;
+  end
+  dtq_tb_log::error($sformatf("no luma QP gives a step QP of %0d", qp_prime));
+  return -99;
+endfunction
+
+// Every emitted level and reconstruction of a job against one value each
+function automatic void joint_expect_flat(string name, dtq_tb_job job, int level, int recon);
+  /*verilator no_inline_task*/
+  for (int i = 0; i < job.count; i++)
+  if (job.got_level[i] != level || job.got_recon[i] != recon) begin
+    dtq_tb_log::error($sformatf(
+                      "%s: level %0d recon %0d at %0d, the hand case needs %0d and %0d, %s",
+                      name,
+                      job.got_level[i],
+                      job.got_recon[i],
+                      i,
+                      level,
+                      recon,
+                      joint_name(
+                          job
+                      )
+                      ));
+    return;
+  end
+endfunction
+
+// The four worked blocks of the specification. Per position, with r the
+// joint reconstruction:
+//   mode 2, s = +1, a = 1, b = 0: t = 1, c' = 1, rho = -1, u = 1, r = 0:
+//     E 1, P 2 x 2 x (-1) x 1 + 1 = -3, Q 0, orth 1; 16 positions give
+//     D = (4 x 16 - 48 - 0 + 16) / 2 = 16, the error 16 x (1 + 0)
+//   mode 2, s = -1, a = 1, b = 0: t = 1, the same, D = 16
+//   mode 1, s = +1, a = 1, b = 0: t = 4, c' = 1, rho = -1, u = 1, r = 0:
+//     E 1, P 2 x 5 x (-1) x 1 + 1 = -9, Q 0, orth 1;
+//     D = (25 x 16 - 144 - 0 + 4 x 16) / 20 = 16, the error 16 x (1 + 0)
+//   mode 3, s = -1, a = 1, b = 2: t = 8 - 2 = 6, c' = 1, rho = 1, u = 4, r = 2:
+//     E 1, P 2 x 5 x 1 x 1 + 1 = 11, Q 2, orth 16; rCr = 2, rCb = -1,
+//     error (1 + 1)^2 + 0 = 4; D = (25 x 16 + 176 - 320 + 4 x 256) / 20 = 64
+// Levels are 0 in the first three at QP 30 under every method (x is below a
+// hundredth of a step). The fourth is a transform-skip 4x4 at Qp'Cr 10, where
+// the step is 16 x 64 x 2 / 2^10 = 2, x = 1.2 is 0.6 steps, and DZ with an
+// intra dead-zone offset of 256/512 takes floor(0.6 + 0.5) = 1, so r = 2.
+localparam int WorkedCases = 4;
+localparam int WorkedMode[WorkedCases] = '{2, 2, 1, 3};
+localparam bit WorkedSign[WorkedCases] = '{0, 1, 0, 1};
+localparam int WorkedCb[WorkedCases] = '{1, 1, 1, 1};
+localparam int WorkedCr[WorkedCases] = '{0, 0, 0, 2};
+localparam int WorkedE[WorkedCases] = '{1, 1, 1, 1};
+localparam int WorkedP[WorkedCases] = '{-3, -3, -9, 11};
+localparam int WorkedQ[WorkedCases] = '{0, 0, 0, 2};
+localparam int WorkedOrth[WorkedCases] = '{1, 1, 1, 16};
+localparam int WorkedLevel[WorkedCases] = '{0, 0, 0, 1};
+localparam int WorkedRecon[WorkedCases] = '{0, 0, 0, 2};
+localparam int WorkedD[WorkedCases] = '{16, 16, 16, 64};
+localparam int WorkedStepQp = 10;
+
+task automatic test_joint_d_worked();
+  dtq_tb_job jobs [$];
+  int        cases[$];
+  joint_begin();
+  bring_up_joint(3);
+  env.apb.write(RegDzOffset, {7'd0, 9'd85, 7'd0, 9'd256});
+  dtq_tb_model::set_dz(256, 85);
+  void'(joint_test_issue(ProfileDense, 2, 2, JointMode2, 0, 30, MethodDz, 0, 1, 1));
+  for (int c = 0; c < WorkedCases; c++) begin
+    if (WorkedMode[c] == JointMode3) begin
+      dtq_tb_job job = joint_flat_job(
+          2, 2, WorkedMode[c], WorkedSign[c], 30, MethodDz, WorkedCb[c], WorkedCr[c], 1
+      );
+      job.desc.qp = 7'(joint_qp_for_step(env.sb.sets[3], job.desc, WorkedStepQp));
+      joint_push(job, StatusOk, 0);
+      jobs.push_back(job);
+      cases.push_back(c);
+    end else begin
+      for (int method = 0; method < 4; method++) begin
+        dtq_tb_job job = joint_flat_job(
+            2, 2, WorkedMode[c], WorkedSign[c], 30, method, WorkedCb[c], WorkedCr[c]
+        );
+        joint_push(job, StatusOk, 0);
+        jobs.push_back(job);
+        cases.push_back(c);
+      end
+    end
+  end
+  env.wait_idle(100000);
+
+  foreach (jobs[i]) begin
+    dtq_tb_job   job = jobs[i];
+    int          c = cases[i];
+    dtq_metric_t got;
+    longint      error;
+    longint      formula;
+    longint      e;
+    longint      p;
+    longint      q;
+    longint      orth;
+    bit          sat;
+    if (!job.met_done) continue;
+    got = dtq_tb_scoreboard::unpack_metric(job.got_metric);
+    joint_expect_flat("joint_d_worked", job, WorkedLevel[c], WorkedRecon[c]);
+    dtq_tb_joint::distortion(job, job.got_recon, error, formula, sat, e, p, q, orth);
+    if (e != 16 * WorkedE[c] || p != 16 * WorkedP[c] || q != 16 * WorkedQ[c] ||
+          orth != 16 * WorkedOrth[c] || error != WorkedD[c] || formula != WorkedD[c])
+      dtq_tb_log::error($sformatf(
+                        "joint_d_worked case %0d: testbench gives E %0d P %0d Q %0d orth %0d, D %0d, error %0d, the hand working %0d %0d %0d %0d and %0d, %s",
+                        c,
+                        e,
+                        p,
+                        q,
+                        orth,
+                        formula,
+                        error,
+                        16 * WorkedE[c],
+                        16 * WorkedP[c],
+                        16 * WorkedQ[c],
+                        16 * WorkedOrth[c],
+                        WorkedD[c],
+                        joint_name(
+                            job
+                        )
+                        ));
+    if (got.status == StatusOk && got.distortion != DistW'(WorkedD[c]))
+      dtq_tb_log::error($sformatf(
+                        "joint_d_worked case %0d: D %0d, worked by hand %0d, %s",
+                        c,
+                        got.distortion,
+                        WorkedD[c],
+                        joint_name(
+                            job
+                        )
+                        ));
+    else if (got.status == StatusOk)
+      $display(
+          "NOTE: joint_d_worked case %0d: D %0d as worked by hand, %s",
+          c,
+          got.distortion,
+          joint_name(
+              job
+          )
+      );
+  end
+  joint_end("joint_d_worked", 1 + 3 * 4 + 1);
+endtask
+
+// -----------------------------------------------------------------------------
+// Joint chains over freed coefficient-buffer pages
+// -----------------------------------------------------------------------------
+// A 32x32 takes a slot. Once it has issued LongLead positions, eleven 32x32
+// jobs take the other slots, a first joint job takes the second entry of the
+// first slot, and eleven luma jobs take the second entries of the others.
+// Their blocks are in before the first 32x32 ends. They hold every page and
+// 24 of the 32 ring entries, so the joint chain behind them runs in the
+// first slot and each of its jobs is admitted on pages that an earlier job
+// has just returned. Its block then overwrites those pages while the job
+// that returned them is still in its lane.
+localparam int LongLead = 450;
+localparam int ChainPagesWaves = 4;
+localparam int ChainPagesJobs = 12;
+localparam int ChainPagesLeast = 2;
+
+// Cycles between a job's return of its pages and its loop positions: a
+// one-tile job is read just before its first position, and the last tile of
+// a larger one no earlier than a few tiles before its last position
+localparam int ReleaseOneTile = 16;
+localparam int ReleaseLastTile = 112;
+
+function automatic int job_pages(dtq_tb_job job);
+  /*verilator no_inline_task*/
+  return (job.tiles + 15) / 16;
+endfunction
+
+// Earliest cycle at which a job can have returned its pages
+function automatic longint release_low(dtq_tb_job job);
+  /*verilator no_inline_task*/
+  if (job.tiles == 1) return job.first_pos_cycle - ReleaseOneTile;
+  return job.last_pos_cycle - ReleaseLastTile;
+endfunction
+
+// Chain jobs written over pages that another chain job had just returned,
+// before that job's traceback hand-off. The jobs are in issue order, sent
+// back to back, so a descriptor is admitted in the cycle the next one is
+// taken. If at that cycle the pages held for certain by earlier jobs leave
+// only the new job's, its pages are the ones returned last, by the job that
+// returned its pages last.
+function automatic void chain_page_reuse(ref dtq_tb_job all[$], ref dtq_tb_job chain[$],
+                                         ref int reused[2]);
+  /*verilator no_inline_task*/
+  for (int n = 0; n + 1 < all.size(); n++) begin
+    dtq_tb_job job = all[n];
+    dtq_tb_job owner = null;
+    longint    admitted = all[n+1].accept_cycle;
+    int        held = 0;
+    bit        in_chain = 0;
+    bit        owner_in_chain = 0;
+    foreach (chain[k]) if (chain[k] == job) in_chain = 1;
+    if (!in_chain || admitted < 0 || job.first_coef_cycle < 0) continue;
+    foreach (all[k]) begin
+      dtq_tb_job other = all[k];
+      if (other == job || other.accept_cycle < 0 || other.accept_cycle >= admitted) continue;
+      if (other.last_pos_cycle < 0 || release_low(other) > admitted) begin
+        held += job_pages(other);
+      end else if (owner == null || release_low(other) > release_low(owner)) begin
+        owner = other;
+      end
+    end
+    if (held + job_pages(job) != NumPages || owner == null) continue;
+    foreach (chain[k]) if (chain[k] == owner) owner_in_chain = 1;
+    if (!owner_in_chain || owner.tb_push_cycle < 0 || owner.tb_push_cycle <= job.first_coef_cycle)
+      continue;
+    reused[owner.tiles>1]++;
+    $display(
+        "NOTE: joint_chain_pages: %s admitted at cycle %0d on the pages of %s (returned from cycle %0d on), block written at cycles %0d to %0d, before that job's traceback hand-off at %0d",
+        job.name(), admitted, owner.name(), release_low(owner), job.first_coef_cycle,
+        job.last_coef_cycle, owner.tb_push_cycle);
+  end
+endfunction
+
+task automatic test_joint_chain_pages();
+  int reused      [2] = '{0, 0};
+  int in_slot = 0;
+  int total = 0;
+  joint_begin();
+  bring_up_joint(3);
+  env.set_ready(ReadyNinety);
+  void'(joint_test_issue(ProfileDense, 2, 2, JointMode2, 0, 30, MethodDq, 0, 1, 1));
+  env.wait_idle(20000);
+  for (int wave = 0; wave < ChainPagesWaves; wave++) begin
+    dtq_tb_job first;
+    dtq_tb_job all   [$];
+    dtq_tb_job chain [$];
+    first = issue(ProfileDense, 5, 5, 0, 30, MethodCycle[wave%4], 0, 1, 31, 0, 3);
+    all.push_back(first);
+    wait_started(first, 6000);
+    if (first.lane < 0) return;
+    wait_positions(first, LongLead, 4 * LongLead);
+    issue_long(11, all, 3);
+
+    // The chain: 4x4 and 16x16 joint jobs of every method, mode and sign
+    for (int i = 0; i < ChainPagesJobs; i++) begin
+      int n = ChainPagesJobs * wave + i;
+      int size = (i % 3 == 1) ? 4 : 2;
+      chain.push_back(
+          joint_test_job(
+          ProfileDense, size, size, 1 + n % 3, 1'(n / 3 % 2), 26 + n % 12, MethodCycle[n%4]));
+    end
+    joint_push(chain[0], StatusOk);
+    all.push_back(chain[0]);
+
+    // Second entries of the other slots: four 32x16 and seven 16x16
+    for (int i = 0; i < 11; i++)
+    all.push_back(
+        issue(
+        ProfileDense, i < 4 ? 5 : 4, 4, 0, 28 + i % 10, MethodCycle[(i+1)%4], 0, 1'(i % 2), 31, 0, 3
+        ));
+    for (int i = 1; i < ChainPagesJobs; i++) begin
+      joint_push(chain[i], StatusOk);
+      all.push_back(chain[i]);
+    end
+    env.wait_idle(400000);
+
+    foreach (all[i])
+    $display(
+        "NOTE: joint_chain_pages wave %0d: %s%s in %s, descriptor %0d, block %0d to %0d, loop %0d to %0d, traceback hand-off %0d",
+        wave,
+        all[i].name(),
+        all[i].is_joint() ? " (chain)" : "",
+        slot_name(
+            all[i].lane, all[i].slot
+        ),
+        all[i].accept_cycle,
+        all[i].first_coef_cycle,
+        all[i].last_coef_cycle,
+        all[i].first_pos_cycle,
+        all[i].last_pos_cycle,
+        all[i].tb_push_cycle
+    );
+    foreach (chain[i]) begin
+      total++;
+      if (chain[i].lane == first.lane && chain[i].slot == first.slot) in_slot++;
+    end
+    chain_page_reuse(all, chain, reused);
+  end
+  $display(
+      "NOTE: joint_chain_pages: %0d of %0d chain jobs ran in the slot of the first 32x32; a chain block was written over the pages of a 4x4 before its traceback hand-off %0d times, of a 16x16 %0d times",
+      in_slot, total, reused[0], reused[1]);
+  if (reused[0] < ChainPagesLeast || reused[1] < ChainPagesLeast)
+    dtq_tb_log::error($sformatf(
+                      "joint_chain_pages: pages of a 4x4 overwritten %0d times and of a 16x16 %0d times before the traceback hand-off, expected %0d each, so the case was not reached",
+                      reused[0],
+                      reused[1],
+                      ChainPagesLeast
+                      ));
+  joint_end("joint_chain_pages", 1 + ChainPagesWaves * ChainPagesJobs);
+endtask
+
+// -----------------------------------------------------------------------------
+// Cost binary point of joint jobs
+// -----------------------------------------------------------------------------
+// fb of a joint job by the specification, from the bit length of its
+// largest stored magnitude plus one and the model's inverse-lambda exponent,
+// before the clip to 0..24
+function automatic int joint_cost_point(dtq_tb_job job, int qp);
+  /*verilator no_inline_task*/
+  int fields      [16];
+  int largest = 0;
+  int length = 0;
+  int lr;
+  for (int i = 0; i < job.count; i++) begin
+    int     t;
+    int     k;
+    int     coef;
+    int     rho;
+    bit     sat;
+    longint u;
+    dtq_tb_joint::remainder(int'(job.desc.joint), job.desc.csign, int'(job.coef[i]),
+                            int'(job.coef_cr[i]), t, k, coef, rho, sat, u);
+    if (coef < 0) coef = -coef;
+    if (coef > 32767) coef = 32767;
+    if (coef > largest) largest = coef;
+  end
+  while ((largest + 1) >> length != 0) length++;
+  lr = ((job.desc.log2w > 5) ? 5 : int'(job.desc.log2w)) +
+      ((job.desc.log2h > 5) ? 5 : int'(job.desc.log2h));
+`ifdef DTQ_TB_MODEL
+  void'(dtq_model_joint_qparams(
+      int'(job.desc.table_set),
+      int'(job.desc.log2w),
+      int'(job.desc.log2h),
+      int'(job.desc.comp),
+      qp,
+      int'(job.desc.intra),
+      int'(job.desc.ts),
+      int'(job.desc.scaling_id),
+      int'(job.desc.method),
+      int'(job.desc.joint),
+      int'(job.desc.csign),
+      fields
+  ));
+`else
+  dtq_tb_log::error("no reference model linked, inverse lambda unavailable");
+  fields[11] = 0;
+`endif
+  return 29 - lr - 2 * length - fields[11];
+endfunction
+
+// 32x32 mode-1 block of a = b = 1 (c' = 1, x = 1.2 everywhere), or of small
+// random Cb and Cr with one position at t = 34 (c' = 7, x = 6.8), where the
+// joint bound 8 takes one more bit than the largest stored magnitude
+function automatic dtq_tb_job point_job(bit scattered, int mode, bit csign, int qp, int method);
+  /*verilator no_inline_task*/
+  dtq_tb_job job = joint_flat_job(
+      5, 5, mode, csign, qp, method, scattered ? 0 : 1, scattered ? 0 : 1
+  );
+  if (scattered) begin
+    int s = csign ? -1 : 1;
+    for (int i = 0; i < job.count; i++) begin
+      job.coef[i]    = shortint'(int'($urandom_range(8)) - 4);
+      job.coef_cr[i] = shortint'(int'($urandom_range(8)) - 4);
+    end
+    if (mode == JointMode3) begin
+      job.coef_cr[37] = 16'sd8;
+      job.coef[37]    = shortint'(s);
+    end else begin
+      job.coef[37]    = 16'sd8;
+      job.coef_cr[37] = shortint'(s);
+    end
+  end
+  return job;
+endfunction
+
+task automatic test_joint_binary_point();
+  dtq_tb_job probe;
+  int        finest = -99;
+  int        qps          [2];
+  joint_begin();
+  bring_up_joint(3);
+  void'(joint_test_issue(ProfileDense, 2, 2, JointMode1, 0, 30, MethodDq, 0, 1, 1));
+  env.wait_idle(20000);
+
+  // The lowest QP at which the small block's binary point reaches 24
+  probe = point_job(1, JointMode1, 0, -12, MethodRdoq);
+  for (int qp = -12; qp <= 63 && finest == -99; qp++)
+    if (joint_cost_point(probe, qp) >= 24) finest = qp;
+  if (finest == -99) begin
+    dtq_tb_log::error("joint_binary_point: no QP gives the small block a binary point of 24");
+    return;
+  end
+  qps = '{-12, finest};
+  foreach (qps[k]) begin
+    dtq_tb_job ones = point_job(0, JointMode1, 0, qps[k], MethodRdoq);
+    $display(
+        "NOTE: joint_binary_point: QP %0d, fb before the clip %0d for a = b = 1 and %0d for the small block",
+        qps[k], joint_cost_point(ones, qps[k]), joint_cost_point(probe, qps[k]));
+    for (int method = 0; method < 4; method++) begin
+      joint_push(point_job(0, JointMode1, 0, qps[k], method), StatusOk, 0);
+      joint_push(point_job(1, JointMode1, 0, qps[k], method), StatusOk, 0);
+      joint_push(point_job(1, JointMode3, 1'(method % 2), qps[k], method), StatusOk, 0);
+    end
+  end
+  env.wait_idle(400000);
+  joint_end("joint_binary_point", 1 + 2 * 4 * 3);
+endtask
+
+// -----------------------------------------------------------------------------
+// Sign of a raised zero in the sign-hiding fix-up
+// -----------------------------------------------------------------------------
+// One CG of a 32x32 at a step of exactly 1 (Qp' 4: 16 x 64 / 2^10), coded
+// at scan positions 0 to 5 with x = 2, 2, -0.4, 2, 2 and 2.8 and zero
+// elsewhere. The path takes levels 2, 2, 0, 2, 2, 3, whose sum 11 is odd
+// while the first level is positive, so the fix-up must move one level.
+// Moving a level on its step costs a whole squared step, and moving the 3
+// (x = 2.8) down 0.64 - 0.04 = 0.6 of one, while raising the zero at
+// x = -0.4 (0.4 steps) to -1 costs 0.6^2 - 0.4^2 = 0.2 of one. With
+// wj / lambda at about 17 bits per squared step the raise is cheaper by more
+// than six bits, which no rate difference of these moves reaches. The raised
+// zero takes the sign of x: -1 where t < 0.
+localparam int RaiseCases = 4;
+localparam int RaiseMode[RaiseCases] = '{1, 1, 3, 1};
+localparam bit RaiseSign[RaiseCases] = '{0, 1, 0, 0};
+
+// Cb and Cr of one position for t = 4 major + 2 m, with major the coded
+// component (Cb in mode 1, Cr in mode 3) and s x m the other one
+function automatic void raise_pair(int mode, bit csign, int t, output int a, output int b);
+  /*verilator no_inline_task*/
+  int s = csign ? -1 : 1;
+  int m = (t < 0) ? -1 : 1;
+  int major = (t - 2 * m) / 4;
+  if (mode == JointMode3) begin
+    b = major;
+    a = s * m;
+  end else begin
+    a = major;
+    b = s * m;
+  end
+endfunction
+
+task automatic test_joint_sdh_raise();
+  int        ts   [6] = '{10, 10, -2, 10, 10, 14};
+  int        want [6] = '{2, 2, -1, 2, 2, 3};
+  dtq_tb_job jobs [$];
+  int        cases[$];
+  joint_begin();
+  bring_up_joint(3);
+  void'(joint_test_issue(ProfileDense, 2, 2, JointMode1, 0, 30, MethodSdh, 0, 1, 1));
+  env.wait_idle(20000);
+  for (int c = 0; c < RaiseCases; c++) begin
+    int order[$];
+    dtq_tb_job job = joint_test_job(ProfileZero, 5, 5, RaiseMode[c], RaiseSign[c], 30, MethodSdh);
+    job.desc.qp = 7'(joint_qp_for_step(env.sb.sets[3], job.desc, 4));
+    scan_order(job.width, job.height, order);
+    foreach (ts[p]) begin
+      int a;
+      int b;
+      int t = ts[p];
+      // The last case raises a zero at x = +0.4
+      if (c == RaiseCases - 1 && p == 2) t = 2;
+      raise_pair(RaiseMode[c], RaiseSign[c], t, a, b);
+      job.coef[order[p]]    = shortint'(a);
+      job.coef_cr[order[p]] = shortint'(b);
+    end
+    joint_push(job, StatusOk, 0);
+    jobs.push_back(job);
+    cases.push_back(c);
+  end
+  env.wait_idle(100000);
+
+  foreach (jobs[i]) begin
+    dtq_tb_job job = jobs[i];
+    int        order         [$];
+    int        bad = 0;
+    if (!job.met_done) continue;
+    scan_order(job.width, job.height, order);
+    for (int k = 0; k < job.count; k++) begin
+      int expect_level = (k < 6) ? want[k] : 0;
+      if (cases[i] == RaiseCases - 1 && k == 2) expect_level = 1;
+      if (job.got_level[order[k]] != expect_level) begin
+        if (bad == 0)
+          dtq_tb_log::error($sformatf(
+                            "joint_sdh_raise: level %0d at scan position %0d, the fix-up must give %0d, %s",
+                            job.got_level[order[k]],
+                            k,
+                            expect_level,
+                            joint_name(
+                                job
+                            )
+                            ));
+        bad++;
+      end
+    end
+    if (bad == 0)
+      $display(
+          "NOTE: joint_sdh_raise: the zero at scan position 2 was raised to %0d, %s",
+          job.got_level[order[2]],
+          joint_name(
+              job
+          )
+      );
+  end
+  joint_end("joint_sdh_raise", 1 + RaiseCases);
+endtask
+
+// -----------------------------------------------------------------------------
+// The clipped value of mode 2
+// -----------------------------------------------------------------------------
+// s = -1, a = 32767, b = -32768: t = 65535, c = 32768 is stored as 32767
+// with rho = 1, so x = 32767.5 is exact, no sat, and D is the error
+task automatic test_joint_mode2_clip();
+  int qps[3] = '{-12, 30, 63};
+  joint_begin();
+  bring_up_joint(3);
+  void'(joint_test_issue(ProfileDense, 2, 2, JointMode2, 0, 30, MethodDq, 0, 1, 1));
+  begin
+    int     t;
+    int     k;
+    int     coef;
+    int     rho;
+    bit     sat;
+    longint u;
+    dtq_tb_joint::remainder(JointMode2, 1, 32767, -32768, t, k, coef, rho, sat, u);
+    if (t != 65535 || coef != 32767 || rho != 1 || sat)
+      dtq_tb_log::error(
+          $sformatf(
+          "joint_mode2_clip: remainder rule gives t %0d c' %0d rho %0d sat %0d", t, coef, rho, sat
+          ));
+  end
+  foreach (qps[q])
+    for (int method = 0; method < 4; method++) begin
+      joint_push(saturation_job(2, 2, JointMode2, 1, qps[q], method, 32767, -32768, 0), StatusOk,
+                 0);
+      joint_push(saturation_job(3, 3, JointMode2, 1, qps[q], method, 32767, -32768, 1), StatusOk,
+                 0);
+      joint_push(saturation_job(3, 2, JointMode2, 1, qps[q], method, -32768, 32767, 0), StatusOk,
+                 0);
+    end
+  env.wait_idle(300000);
+  joint_end("joint_mode2_clip", 1 + 3 * 4 * 3);
+endtask
+
+// -----------------------------------------------------------------------------
+// Short joint blocks that end on a Cr beat
+// -----------------------------------------------------------------------------
+// Each is a length error followed by a good joint block. The last two store
+// a single joint tile before their TLAST.
+localparam int ShortCases = 5;
+localparam int ShortLog2W[ShortCases] = '{3, 4, 4, 2, 4};
+localparam int ShortLog2H[ShortCases] = '{3, 4, 4, 3, 4};
+localparam int ShortBeats[ShortCases] = '{4, 4, 30, 2, 2};
+
+task automatic test_joint_short_cr();
+  logic [31:0] count;
+  joint_begin();
+  bring_up_joint(3);
+  void'(joint_test_issue(ProfileDense, 2, 2, JointMode2, 0, 30, MethodDz, 0, 1, 1));
+  env.wait_idle(20000);
+  env.apb.write(RegCntLenError, 0);
+  for (int i = 0; i < ShortCases; i++) begin
+    int mode = 1 + i % 3;
+    dtq_tb_job job = joint_test_job(
+        ProfileDense, ShortLog2W[i], ShortLog2H[i], mode, 1'(i % 2), 30, MethodCycle[i%4]
+    );
+    job.coef_beats   = ShortBeats[i];
+    job.force_status = StatusLenError;
+    joint_push(job, StatusLenError);
+    void'(joint_test_issue(
+        ProfileDense,
+        ShortLog2W[i],
+        ShortLog2H[i],
+        mode,
+        1'(i % 2),
+        30,
+        MethodCycle[i%4],
+        0,
+        1,
+        0,
+        3,
+        StatusOk
+    ));
+    env.wait_idle(50000);
+  end
+  env.apb.read(RegCntLenError, count);
+  if (count != ShortCases)
+    dtq_tb_log::error($sformatf("CNT_LEN_ERROR %0d, expected %0d", count, ShortCases));
+  joint_end("joint_short_cr", 1 + ShortCases);
+endtask
+
 // =============================================================================
 // Test selection
 // =============================================================================
@@ -1377,6 +1984,12 @@ task automatic run_joint_test(input string name, output bit found);
     "joint_cancel":          test_joint_cancel();
     "joint_table_swap":      test_joint_table_swap();
     "joint_residence_32x32": test_joint_residence_32x32();
+    "joint_d_worked":        test_joint_d_worked();
+    "joint_chain_pages":     test_joint_chain_pages();
+    "joint_binary_point":    test_joint_binary_point();
+    "joint_sdh_raise":       test_joint_sdh_raise();
+    "joint_mode2_clip":      test_joint_mode2_clip();
+    "joint_short_cr":        test_joint_short_cr();
     default:                 found = 0;
   endcase
 endtask
