@@ -2119,7 +2119,14 @@ module dtq_tb_top;
     end
     env.wait_idle(200000);
 
-    foreach (chain[i]) if (chain[i].lane == lane && chain[i].slot == slot) in_slot++;
+    foreach (chain[i]) begin
+      if (chain[i].lane == lane && chain[i].slot == slot) in_slot++;
+      $display(
+          "NOTE: finish_queue: chain %s in %s: descriptor %0d, block %0d, dispatch %0d, set-up %0d, loop %0d to %0d, traceback hand-off %0d",
+          chain[i].name(), slot_name(chain[i].lane, chain[i].slot), chain[i].accept_cycle,
+          chain[i].first_coef_cycle, chain[i].dispatch_cycle, chain[i].first_setup_cycle,
+          chain[i].first_pos_cycle, chain[i].last_pos_cycle, chain[i].tb_push_cycle);
+    end
     $display(
         "NOTE: finish_queue: %s in %s, loop positions at cycles %0d to %0d, traceback hand-off at %0d; %0d of %0d 4x4 jobs ran in %s",
         big.name(), slot_name(big.lane, big.slot), big.first_pos_cycle, big.last_pos_cycle,
