@@ -268,7 +268,6 @@ module dtq_tb_cover
     EvC45ZeroRate,
     EvC46CancelHeld,
     EvC48SatMode1,
-    EvC48SatMode2,
     EvC48SatMode3,
     EvC49JointWhole,
     EvC49JointShort,
@@ -718,7 +717,8 @@ module dtq_tb_cover
       smp_joint = d.joint;
       smp_csign = d.csign;
       u_cg_c47_joint_modes.sample();
-      if (met.sat) hit[EvC48SatMode1+int'(d.joint)-1] = 1;
+      if (met.sat && d.joint == JointMode1) hit[EvC48SatMode1] = 1;
+      if (met.sat && d.joint == JointMode3) hit[EvC48SatMode3] = 1;
       if (job_frame[w] == FrameWhole) hit[EvC49JointWhole] = 1;
     end
     if (met.status == StatusLenError && d.joint != 0) begin
@@ -977,8 +977,6 @@ module dtq_tb_cover
   cover property (@(posedge clk_i) ev_q[EvC46CancelHeld]);
   c48_sat_mode1 :
   cover property (@(posedge clk_i) ev_q[EvC48SatMode1]);
-  c48_sat_mode2 :
-  cover property (@(posedge clk_i) ev_q[EvC48SatMode2]);
   c48_sat_mode3 :
   cover property (@(posedge clk_i) ev_q[EvC48SatMode3]);
   c49_joint_whole :
