@@ -1500,9 +1500,9 @@ module dtq_output_tb;
     if (jobs[seq].psum != 0) psum_signs[joint][jobs[seq].psum<0]++;
     if (jobs[seq].qsum != 0) qsum_signs[joint][jobs[seq].qsum<0]++;
     if (jobs[seq].distortion >= 48'h3ff_ffff_fff0) energy_top[joint]++;
-    // Offsets -2 to 2 from a multiple of the divisor
+    // Offsets -2 to 2 from a multiple of 20, even (0) and odd (1) in mode 2
     if (n % modulus <= 2) offsets[joint][2+n%modulus]++;
-    if (n % modulus >= modulus - 2) offsets[joint][2+n%modulus-modulus]++;
+    if (modulus > 2 && n % modulus >= modulus - 2) offsets[joint][2+n%modulus-modulus]++;
   endfunction
 
   // Level sink stalled while the other two run on
@@ -1652,8 +1652,8 @@ module dtq_output_tb;
               && qsum_signs[joint][1] >= 5 && energy_top[joint] >= 2,
           $sformatf("mode %0d: P and Q of both signs and E at its top", joint));
       check(
-          offsets[joint][1] >= 3 && offsets[joint][2] >= 3 && offsets[joint][3] >= 3 &&
-              (joint == 2 || (offsets[joint][0] >= 3 && offsets[joint][4] >= 3)),
+          offsets[joint][2] >= 3 && offsets[joint][3] >= 3 && (joint == 2 ||
+              (offsets[joint][0] >= 3 && offsets[joint][1] >= 3 && offsets[joint][4] >= 3)),
           $sformatf("mode %0d: numerators on both sides of a multiple", joint));
     end
     $display(
