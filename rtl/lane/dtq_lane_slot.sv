@@ -127,6 +127,7 @@ module dtq_lane_slot
   logic                                                 tile_first_q;
   logic                                                 tile_last_q;
   logic              [TileCoefs-1:0][        CoefW-1:0] tile_coef_q;
+  logic              [TileCoefs-1:0][    JointRhoW-1:0] tile_rho_q;
 
   // Report of the block offered to the slot, taken while the offer waits
   logic                                                 offer_rep_q;
@@ -259,6 +260,7 @@ module dtq_lane_slot
       rec_o.cg_last   = (n == tile_end);
       rec_o.blk_last  = (n == tile_end) && tile_last_q;
       rec_o.coef      = tile_coef_q[raster];
+      rec_o.rho       = tile_rho_q[raster];
     end else begin
       rec_o.parity = set_par;
       rec_o.job    = disp_q[set_par].job;
@@ -495,6 +497,7 @@ module dtq_lane_slot
       tile_first_q <= tile_i.first;
       tile_last_q  <= tile_i.last;
       tile_coef_q  <= tile_i.coef;
+      tile_rho_q   <= tile_i.rho;
     end
     if (tile_take && tile_i.first) begin
       skipped_q[tile_own_q] <= tile_i.skipped_sumsq;
