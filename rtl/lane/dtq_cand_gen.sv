@@ -33,9 +33,8 @@ module dtq_cand_gen
   // ---------------------------------------------------------------------------
   localparam int unsigned CandLatency = 10;
   localparam int unsigned RwW = 20;
-  localparam int unsigned MagInW = CoefW;
   localparam int unsigned RecipW = 24;
-  localparam int unsigned VFixW = MagInW + RecipW;
+  localparam int unsigned VFixW = XMagW + RecipW;
   localparam int unsigned VFracW = 12;
   localparam int unsigned VW = 29;
   localparam int unsigned DiffW = VW + 2;
@@ -43,10 +42,12 @@ module dtq_cand_gen
   localparam int unsigned D2W = 16;
   localparam int unsigned SpW = 16;
   localparam int unsigned ProdW = D2W + SpW;
-  localparam int unsigned SqMagW = 2 * MagInW;
-  localparam int unsigned D0W = SqMagW - 1 + 16;
+  localparam int unsigned SqW = 2 * XMagW - 1;
+  localparam int unsigned SqSplit = 22;
+  localparam int unsigned IlMantW = 16;
+  localparam int unsigned D0W = SqW + IlMantW;
   localparam int unsigned WaW = WeightW + ScaleW;
-  localparam int unsigned CShiftW = MagInW + 24;
+  localparam int unsigned CShiftW = XMagW - XFracW + 24;
   localparam int unsigned CorrW = WaW + 10;
   localparam int unsigned CmpW = CShiftW + 2;
   localparam int unsigned IdxProdW = MagW + 1 + WaW;
@@ -81,7 +82,22 @@ module dtq_cand_gen
     if (shift <= -10'sd64) begin
       return '0;
     end
-    return CostW'(value >> (-shift));
+    wide = 128'(value >> (-shift));
+    return (wide[127:CostW] != '0) ? '1 : wide[CostW-1:0];
+  endfunction
+
+  // Fraction of a joint value in 64ths, jr = round(64 rho / k), as a magnitude
+  function automatic logic [XFracW-1:0] joint_fraction(dtq_joint_e joint,
+                                                       logic signed [JointRhoW-1:0] rho);
+    logic [JointRhoW-1:0] rho_mag;
+    rho_mag = rho[JointRhoW-1] ? JointRhoW'(-rho) : JointRhoW'(rho);
+    unique case (joint)
+      JointMode2: return (rho_mag != '0) ? XFracW'(32) : '0;
+      JointMode1, JointMode3: begin
+        return rho_mag[1] ? XFracW'(26) : (rho_mag[0] ? XFracW'(13) : '0);
+      end
+      default:    return '0;
+    endcase
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -177,63 +193,79 @@ module dtq_cand_gen
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: reciprocal of the weight, square of the coefficient, exact step
+  // Stage 2: exact value, reciprocal of the weight
   // ---------------------------------------------------------------------------
-  logic [ MagInW-1:0] s1_mag;
+  logic [  XMagW-1:0] s1_xmag;
   logic [WeightW-1:0] s1_given;
   logic [WeightW-1:0] s1_weight;
   logic [        2:0] s1_log2w;
-  logic [ MagInW-1:0] s2_mag_q;
+  logic [  XMagW-1:0] s2_xmag_q;
   logic [        2:0] s2_log2w_q;
   logic [WeightW-1:0] s2_wnorm_q;
   logic [    RwW-1:0] s2_rw_q;
-  logic [ SqMagW-2:0] s2_sq_q;
   logic [    WaW-1:0] s2_wa_q;
-  logic [CShiftW-1:0] s2_cshift_q;
+
+  // |xq| is 64 |c'| plus the fraction when rho has the sign of x, else minus it,
+  // borrowing one from |c'|. x takes the sign of c', or of rho where c' is 0, so
+  // no borrow happens at c' = 0.
+  always_comb begin
+    logic signed [    CoefW-1:0] coef;
+    logic signed [JointRhoW-1:0] rho;
+    logic        [   XFracW-1:0] fraction;
+    logic                        x_neg;
+    logic                        borrow;
+    logic        [    CoefW-1:0] base;
+    logic        [    CoefW-1:0] step;
+    coef     = meta_q[0].coef;
+    rho      = meta_q[0].rho;
+    fraction = joint_fraction(pcfg_q[0].joint, rho);
+    x_neg    = coef[CoefW-1] || ((coef == '0) && rho[JointRhoW-1]);
+    borrow   = (fraction != '0) && (rho[JointRhoW-1] != x_neg);
+    base     = coef[CoefW-1] ? ~coef : coef;
+    step     = coef[CoefW-1] ? CoefW'(!borrow) : {CoefW{borrow}};
+    s1_xmag  = {base + step, borrow ? -fraction : fraction};
+  end
 
   // Transform skip takes the flat weight whatever the list holds
-  assign s1_mag    = meta_q[0].coef[CoefW-1] ? MagInW'(-meta_q[0].coef) : MagInW'(meta_q[0].coef);
   assign s1_given  = (weight_q[0] == '0) ? WeightW'(1) : weight_q[0];
   assign s1_weight = pcfg_q[0].flat ? WeightW'(16) : s1_given;
   assign s1_log2w  = log2_floor8(s1_weight);
 
   always_ff @(posedge clk_i) begin
     if (calc_q[0]) begin
-      s2_mag_q    <= s1_mag;
-      s2_log2w_q  <= s1_log2w;
-      s2_wnorm_q  <= s1_weight << (3'd7 - s1_log2w);
-      s2_rw_q     <= RwTable[s1_weight*RwW+:RwW];
-      s2_sq_q     <= (SqMagW - 1)'(s1_mag * s1_mag);
-      s2_wa_q     <= WaW'(s1_weight * pcfg_q[0].scale_a);
-      s2_cshift_q <= CShiftW'(s1_mag) << pcfg_q[0].exact_shift;
+      s2_xmag_q  <= s1_xmag;
+      s2_log2w_q <= s1_log2w;
+      s2_wnorm_q <= s1_weight << (3'd7 - s1_log2w);
+      s2_rw_q    <= RwTable[s1_weight*RwW+:RwW];
+      s2_wa_q    <= WaW'(s1_weight * pcfg_q[0].scale_a);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: step reciprocal, weight square, zero distortion partials
+  // Stage 3: step reciprocal, weight square, square of the exact value, exact step
   // ---------------------------------------------------------------------------
   localparam int unsigned MFullW = RwW + RaW;
 
   logic [ MFullW-1:0] s3_recip_q;
-  logic [ MagInW-1:0] s3_mag_q;
+  logic [  XMagW-1:0] s3_xmag_q;
   logic [        2:0] s3_log2w_q;
   logic [       15:0] s3_wsq_q;
-  logic [       31:0] s3_zero_lo_q;
-  logic [       30:0] s3_zero_hi_q;
+  logic [    SqW-1:0] s3_sq_q;
   logic [    WaW-1:0] s3_wa_q;
   logic [CShiftW-1:0] s3_cshift_q;
   logic [  CorrW-1:0] s3_corr_q;
 
+  // X = |xq| * 2^(E + 10) / 64 only meets integer thresholds, so its floor
+  // gives the same compares
   always_ff @(posedge clk_i) begin
     if (calc_q[1]) begin
-      s3_mag_q     <= s2_mag_q;
-      s3_log2w_q   <= s2_log2w_q;
-      s3_recip_q   <= s2_rw_q * pcfg_q[1].recip_a;
-      s3_wsq_q     <= s2_wnorm_q * s2_wnorm_q;
-      s3_zero_lo_q <= s2_sq_q[15:0] * pcfg_q[1].il_mant;
-      s3_zero_hi_q <= s2_sq_q[SqMagW-2:16] * pcfg_q[1].il_mant;
-      s3_wa_q      <= s2_wa_q;
-      s3_cshift_q  <= s2_cshift_q;
+      s3_xmag_q   <= s2_xmag_q;
+      s3_log2w_q  <= s2_log2w_q;
+      s3_recip_q  <= s2_rw_q * pcfg_q[1].recip_a;
+      s3_wsq_q    <= s2_wnorm_q * s2_wnorm_q;
+      s3_sq_q     <= SqW'(s2_xmag_q * s2_xmag_q);
+      s3_wa_q     <= s2_wa_q;
+      s3_cshift_q <= CShiftW'(((CShiftW + XFracW)'(s2_xmag_q) << pcfg_q[1].exact_shift) >> XFracW);
       unique case (pcfg_q[1].mode)
         ModeDz:     s3_corr_q <= CorrW'(s2_wa_q * pcfg_q[1].dz_offset) << 1;
         ModeScalar: s3_corr_q <= CorrW'(s2_wa_q) << 9;
@@ -243,24 +275,26 @@ module dtq_cand_gen
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: scaled magnitude, position scale, zero distortion sum, thresholds
+  // Stage 4: scaled magnitude, position scale, zero distortion partials, thresholds
   // ---------------------------------------------------------------------------
-  logic [       2:0]           s4_log2w_q;
-  logic [ VFixW-1:0]           s4_vfix_q;
-  logic [      31:0]           s4_sp_full_q;
-  logic [   D0W-1:0]           s4_zero_q;
-  logic [   WaW-1:0]           s4_wa_q;
-  logic [       1:0][CmpW-1:0] s4_cplus_q;
-  logic [RecipW-1:0]           s3_recip;
+  logic [                2:0]           s4_log2w_q;
+  logic [          VFixW-1:0]           s4_vfix_q;
+  logic [               31:0]           s4_sp_full_q;
+  logic [SqSplit+IlMantW-1:0]           s4_zero_lo_q;
+  logic [    D0W-SqSplit-1:0]           s4_zero_hi_q;
+  logic [            WaW-1:0]           s4_wa_q;
+  logic [                1:0][CmpW-1:0] s4_cplus_q;
+  logic [         RecipW-1:0]           s3_recip;
 
   assign s3_recip = RecipW'(s3_recip_q >> 14);
 
   always_ff @(posedge clk_i) begin
     if (calc_q[2]) begin
       s4_log2w_q    <= s3_log2w_q;
-      s4_vfix_q     <= s3_mag_q * s3_recip;
+      s4_vfix_q     <= s3_xmag_q * s3_recip;
       s4_sp_full_q  <= s3_wsq_q * pcfg_q[2].ds_mant;
-      s4_zero_q     <= D0W'(s3_zero_lo_q) + (D0W'(s3_zero_hi_q) << 16);
+      s4_zero_lo_q  <= s3_sq_q[SqSplit-1:0] * pcfg_q[2].il_mant;
+      s4_zero_hi_q  <= s3_sq_q[SqW-1:SqSplit] * pcfg_q[2].il_mant;
       s4_wa_q       <= s3_wa_q;
       s4_cplus_q[0] <= CmpW'(s3_cshift_q) + CmpW'(s3_corr_q);
       s4_cplus_q[1] <= CmpW'(s3_cshift_q) + (CmpW'(s3_wa_q) << 10);
@@ -268,12 +302,12 @@ module dtq_cand_gen
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 5: v, position scale, zero distortion
+  // Stage 5: v, position scale, zero distortion sum
   // ---------------------------------------------------------------------------
   logic        [      2:0]           s5_log2w_q;
   logic        [   VW-1:0]           s5_v_q;
   logic        [  SpW-1:0]           s5_sp_q;
-  logic        [CostW-1:0]           s5_dist_zero_q;
+  logic        [  D0W-1:0]           s5_zero_q;
   logic        [  WaW-1:0]           s5_wa_q;
   logic        [      1:0][CmpW-1:0] s5_cplus_q;
   logic signed [      7:0]           s4_v_shift;
@@ -289,12 +323,12 @@ module dtq_cand_gen
 
   always_ff @(posedge clk_i) begin
     if (calc_q[3]) begin
-      s5_log2w_q     <= s4_log2w_q;
-      s5_v_q         <= s4_v;
-      s5_sp_q        <= SpW'(s4_sp_full_q >> 16);
-      s5_dist_zero_q <= shl48(64'(s4_zero_q), pcfg_q[3].zero_shift);
-      s5_wa_q        <= s4_wa_q;
-      s5_cplus_q     <= s4_cplus_q;
+      s5_log2w_q <= s4_log2w_q;
+      s5_v_q     <= s4_v;
+      s5_sp_q    <= SpW'(s4_sp_full_q >> 16);
+      s5_zero_q  <= D0W'(s4_zero_lo_q) + (D0W'(s4_zero_hi_q) << SqSplit);
+      s5_wa_q    <= s4_wa_q;
+      s5_cplus_q <= s4_cplus_q;
     end
   end
 
@@ -359,7 +393,7 @@ module dtq_cand_gen
       s6_v_hi_q      <= s5_v_q[VW-1:VFracW];
       s6_v_lo_q      <= s5_v_q[VFracW-1:0];
       s6_sp_q        <= s5_sp_q;
-      s6_dist_zero_q <= s5_dist_zero_q;
+      s6_dist_zero_q <= shl48(64'(s5_zero_q), pcfg_q[4].zero_shift);
       s6_qerr_zero_q <= (s5_v_q > VW'(32767)) ? 16'sd32767 : QErrW'(s5_v_q);
       s6_wa_q        <= s5_wa_q;
       s6_cplus_q     <= s5_cplus_q;
@@ -580,11 +614,13 @@ module dtq_cand_gen
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  logic [NumEntries-1:0] in_flight;
-  logic                  list_read;
-  logic                  setup_go;
+  logic        [NumEntries-1:0] in_flight;
+  logic                         list_read;
+  logic                         setup_go;
+  logic signed [ JointRhoW-1:0] s1_rho;
 
   assign setup_go  = accept && in_i.setup;
+  assign s1_rho    = meta_q[0].rho;
   assign list_read = accept && !in_i.setup && !in_list.flat;
 
   always_comb begin
@@ -600,7 +636,15 @@ module dtq_cand_gen
   `DTQ_ASSERT_KNOWN(InValidKnown, in_valid_i)
   `DTQ_ASSERT(SetupAfterEntryDrained, setup_go |-> !in_flight[in_entry])
   `DTQ_ASSERT(SetupNotFirst, accept && in_i.setup |-> !in_i.blk_first)
-  `DTQ_ASSERT(VShiftInRange, calc_q[3] |-> (s4_v_shift >= 8'sd4) && (s4_v_shift <= 8'sd31))
+  `DTQ_ASSERT(OrdinaryRhoZero, calc_q[0] && (pcfg_q[0].joint == JointNone) |-> (s1_rho == '0))
+  `DTQ_ASSERT(JointRhoInRange, calc_q[0] |-> (s1_rho >= -3'sd2) && (s1_rho <= 3'sd2))
+  `DTQ_ASSERT(
+      HalfRhoInRange,
+      calc_q[0] && (pcfg_q[0].joint == JointMode2) |-> (s1_rho >= -3'sd1) && (s1_rho <= 3'sd1))
+  `DTQ_COVER(ZeroCoefJointValue, calc_q[0] && (meta_q[0].coef == '0) && (s1_rho != '0))
+  `DTQ_COVER(JointBorrow, calc_q[0] && (s1_xmag[XFracW-1:0] > 6'd32))
+  `DTQ_COVER(LargestJointValue, calc_q[0] && (s1_xmag == XMagW'(64 * 32768 + 26)))
+  `DTQ_ASSERT(VShiftInRange, calc_q[3] |-> (s4_v_shift >= 8'sd10) && (s4_v_shift <= 8'sd37))
   `DTQ_COVER(VSaturated, calc_q[3] && (s4_v_wide >= (VFixW'(1) << VW)))
   `DTQ_COVER(CostSaturated, calc_q[9] && (s10_cost_q[0][0] == '1))
   `DTQ_COVER(ExactStepUp, calc_q[7] && s8_up_q[0])

@@ -17,17 +17,18 @@ package dtq_cand_pkg;
 
   // Block constants, held per slot and parity and carried with each coefficient
   typedef struct packed {
-    cand_mode_e        mode;
-    logic              flat;
-    logic [RaW-1:0]    recip_a;
-    logic [ScaleW-1:0] scale_a;
-    logic [4:0]        exact_shift;
-    logic signed [6:0] v_shift;
-    logic [8:0]        dz_offset;
-    logic [15:0]       il_mant;
-    logic signed [9:0] zero_shift;
-    logic [15:0]       ds_mant;
-    logic signed [9:0] dist_shift;
+    cand_mode_e          mode;
+    logic                flat;
+    dtq_pkg::dtq_joint_e joint;
+    logic [RaW-1:0]      recip_a;
+    logic [ScaleW-1:0]   scale_a;
+    logic [4:0]          exact_shift;
+    logic signed [6:0]   v_shift;
+    logic [8:0]          dz_offset;
+    logic [15:0]         il_mant;
+    logic signed [9:0]   zero_shift;
+    logic [15:0]         ds_mant;
+    logic signed [9:0]   dist_shift;
   } cand_cfg_t;
 
   // Resampling of a block's scaling list

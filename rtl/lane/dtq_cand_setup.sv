@@ -49,6 +49,11 @@ module dtq_cand_setup
   localparam int unsigned NumEntries = 2 * NumSlots;
   localparam int unsigned EntryW = $clog2(NumEntries);
 
+  // v and the zero distortion are formed from |xq| and xq^2, which hold
+  // XFracW and 2 XFracW fraction bits
+  localparam int unsigned VShiftBase = 17 + XFracW;
+  localparam int unsigned ZeroFracShift = 2 * XFracW;
+
   typedef logic [EntryW-1:0] entry_t;
 
   function automatic int unsigned level_scale(logic [3:0] idx);
@@ -63,6 +68,14 @@ module dtq_cand_setup
   endfunction
 
   localparam logic [NumScales*RaW-1:0] RaTable = ra_table();
+
+  // Bit length of the magnitude bound, max |c| + 1 for a joint job, whose
+  // exact value can exceed its coefficient by up to 0.4
+  function automatic logic [4:0] bound_bits(logic [MagW-1:0] max_mag, logic joint);
+    logic [MagW:0] bound;
+    bound = {1'b0, max_mag} + (MagW + 1)'(joint);
+    return bound[MagW] ? 5'(MagW + 1) : bit_length(bound[MagW-1:0]);
+  endfunction
 
   function automatic logic [3:0] scale_index(logic gamma, logic [2:0] rem_m);
     return (gamma ? 4'd6 : 4'd0) + 4'(rem_m);
@@ -95,6 +108,7 @@ module dtq_cand_setup
   dtq_lane_cfg_t                   setup_lane_q;
   cand_mode_e                      setup_mode_q;
   logic                            setup_flat_q;
+  dtq_joint_e                      setup_joint_q;
   logic           [       RaW-1:0] setup_recip_q;
   logic           [    ScaleW-1:0] setup_scale_q;
   logic signed    [           6:0] setup_exact_shift_q;
@@ -145,6 +159,7 @@ module dtq_cand_setup
       setup_mode_q     <= (setup_i.params.hdr.method == MethodDz) ? ModeDz :
                           (setup_i.params.q.dq ? ModeDq : ModeScalar);
       setup_flat_q <= setup_i.params.hdr.ts;
+      setup_joint_q <= setup_i.params.hdr.joint;
       setup_recip_q <= RaTable[32'(scale_index(
           setup_i.params.q.gamma, setup_i.params.q.rem_m
       ))*RaW+:RaW];
@@ -153,14 +168,14 @@ module dtq_cand_setup
       ));
       setup_exact_shift_q <= 7'sd10 + 7'(signed'({3'b0, setup_i.params.q.bd_shift})) -
                              7'(signed'({3'b0, setup_i.params.q.shift_p}));
-      setup_v_shift_q  <= 7'sd17 + 7'(signed'({3'b0, setup_i.params.q.shift_p})) -
+      setup_v_shift_q  <= 7'(VShiftBase) + 7'(signed'({3'b0, setup_i.params.q.shift_p})) -
                           7'(signed'({3'b0, setup_i.params.q.bd_shift}));
       setup_dz_q <= setup_i.params.q.dz_offset;
       setup_il_mant_q <= setup_i.params.q.inv_lambda_mant;
       setup_il_exp_q <= 10'(setup_i.params.q.inv_lambda_exp);
       setup_ds_mant_q <= setup_i.params.q.dist_scale_mant;
       setup_ds_exp_q <= 10'(setup_i.params.q.dist_scale_exp);
-      setup_mag_bits_q <= bit_length(setup_i.info.max_mag);
+      setup_mag_bits_q <= bound_bits(setup_i.info.max_mag, setup_i.params.hdr.joint != JointNone);
       setup_region_q <= cost_region(setup_i.params.hdr.log2w, setup_i.params.hdr.log2h);
     end
   end
@@ -175,6 +190,7 @@ module dtq_cand_setup
       lane_cfg_q[setup_entry_q]        <= setup_lane_q;
       cfg_q[setup_entry_q].mode        <= setup_mode_q;
       cfg_q[setup_entry_q].flat        <= setup_flat_q;
+      cfg_q[setup_entry_q].joint       <= setup_joint_q;
       cfg_q[setup_entry_q].recip_a     <= setup_recip_q;
       cfg_q[setup_entry_q].scale_a     <= setup_scale_q;
       cfg_q[setup_entry_q].exact_shift <= 5'(setup_exact_shift_q);
@@ -187,8 +203,9 @@ module dtq_cand_setup
     // Fields of the cost point
     if (setup_valid_q) begin
       lane_cfg_q[setup_entry_q].rate_shift <= cost_rate_shift(setup_fb);
-      cfg_q[setup_entry_q].zero_shift      <= setup_il_exp_q + 10'(signed'({5'b0, setup_fb}));
-      cfg_q[setup_entry_q].dist_shift      <= cost_dist_shift(setup_ds_exp_q, setup_fb);
+      cfg_q[setup_entry_q].zero_shift      <= setup_il_exp_q + 10'(signed'({5'b0, setup_fb})) -
+                                              10'(ZeroFracShift);
+      cfg_q[setup_entry_q].dist_shift <= cost_dist_shift(setup_ds_exp_q, setup_fb);
     end
   end
 

@@ -55,12 +55,30 @@ module tb_cand_gen;
       return x << s;
     end
     if (-s >= 64) return 0;
+    if ((x >> (-s)) > limit) return limit;
     return x >> (-s);
+  endfunction
+
+  // Joint value in 64ths, xq = 64 c' + jr (jr = 32 rho in mode 2, round(64 rho / 5) in
+  // modes 1 and 3, 0 for an ordinary job)
+  function automatic longint xq_ref(dtq_dispatch_t d, dtq_cand_in_t c);
+    int rho, rho_mag, jr;
+    rho     = int'(c.rho);
+    rho_mag = (rho < 0) ? -rho : rho;
+    case (d.params.hdr.joint)
+      JointMode2:             jr = 32 * rho_mag;
+      JointMode1, JointMode3: jr = (128 * rho_mag + 5) / 10;
+      default:                jr = 0;
+    endcase
+    if (rho < 0) jr = -jr;
+    return 64 * longint'(c.coef) + longint'(jr);
   endfunction
 
   function automatic int cost_point_ref(dtq_dispatch_t d);
     int lm, lr, fb;
-    lm = (d.info.max_mag == 0) ? 0 : floor_log2(longint'(d.info.max_mag)) + 1;
+    longint unsigned bound;
+    bound = longint'(d.info.max_mag) + ((d.params.hdr.joint != JointNone) ? 1 : 0);
+    lm = (bound == 0) ? 0 : floor_log2(bound) + 1;
     lr = ((d.params.hdr.log2w > 5) ? 5 : int'(d.params.hdr.log2w)) +
          ((d.params.hdr.log2h > 5) ? 5 : int'(d.params.hdr.log2h));
     fb = 29 - lr - 2 * lm - int'(d.params.q.inv_lambda_exp);
@@ -97,13 +115,15 @@ module tb_cand_gen;
     return d.params.q.dq ? 2 : 1;
   endfunction
 
+  // Candidates of x = |xq| / 64 (on_x), or of |c| by the rule that ordinary jobs had
+  // before joint values, which must give the same record for them
   function automatic dtq_cand_rec_t reference(dtq_dispatch_t d, dtq_scaling_list_t l,
-                                              dtq_cand_in_t c);
+                                              dtq_cand_in_t c, bit on_x = 1'b1);
     dtq_cand_rec_t r;
     longint unsigned mag, w, sw, m_recip, v, wn, sp, d2, dc, levels[2][2], recon[2][2];
     longint unsigned num, den;
-    longint diff;
-    int sv, fb, mode, g, mq, shd, ka;
+    longint diff, xq;
+    int sv, fb, mode, g, mq, shd, ka, frac;
     bit valid[2][2];
     r            = '0;
     r.slot       = c.slot;
@@ -118,21 +138,24 @@ module tb_cand_gen;
     r.cg_last    = c.cg_last;
     r.blk_last   = c.blk_last;
     r.coef       = c.coef;
+    r.rho        = c.rho;
     r.weight     = 8'(list_weight_ref(d, l, c));
     fb           = cost_point_ref(d);
     g            = d.params.q.gamma;
     mq           = d.params.q.rem_m;
-    mag          = (c.coef < 0) ? longint'(-int'(c.coef)) : longint'(c.coef);
+    xq           = on_x ? xq_ref(d, c) : longint'(c.coef);
+    frac         = on_x ? 6 : 0;
+    mag          = (xq < 0) ? longint'(-xq) : longint'(xq);
     w            = weight_ref(d, l, c);
     sw           = floor_log2(w);
     m_recip      = (((64'd1 << (19 + sw)) / w) * ((64'd1 << 24) / level_scale[g][mq])) >> 14;
     sv           = 17 + int'(sw) + int'(d.params.q.shift_p) - int'(d.params.q.bd_shift);
-    v            = (mag * m_recip) >> sv;
+    v            = (mag * m_recip) >> (sv + frac);
     if (v > (64'd1 << 29) - 1) v = (64'd1 << 29) - 1;
     mode = mode_ref(d);
     // Exact x = num / den in steps, scaled by 2^10
     num  = mag << (10 + int'(d.params.q.bd_shift) - int'(d.params.q.shift_p));
-    den  = w * longint'(level_scale[g][mq]);
+    den  = (longint'(1) << frac) * w * longint'(level_scale[g][mq]);
     for (int q = 0; q < 2; q++) begin
       for (int p = 0; p < 2; p++) begin
         valid[q][p]  = 1'b0;
@@ -143,7 +166,8 @@ module tb_cand_gen;
     r.zero_ok = 1'b1;
     if (mode == 0) begin
       ka = int'((num + 2 * longint'(d.params.q.dz_offset) * den) / (1024 * den));
-      if (ka != int'((v + 8 * longint'(d.params.q.dz_offset)) >> 12) && ka <= 32767) exact_ups++;
+      if (on_x && ka != int'((v + 8 * longint'(d.params.q.dz_offset)) >> 12) && ka <= 32767)
+        exact_ups++;
       if (ka > 32767) ka = 32767;
       if (ka >= 1) begin
         valid[0][ka%2]  = 1'b1;
@@ -153,7 +177,7 @@ module tb_cand_gen;
       end
     end else if (mode == 1) begin
       ka = int'((num + 512 * den) / (1024 * den));
-      if (ka != int'((v + 2048) >> 12) && ka <= 32767) exact_ups++;
+      if (on_x && ka != int'((v + 2048) >> 12) && ka <= 32767) exact_ups++;
       if (ka < 32767 && (ka - int'((v + 2048) >> 12)) inside {[-32768 : -1], [2 : 32768]}) begin
         $display("FAIL index from v more than one below the exact index");
         failed++;
@@ -169,7 +193,8 @@ module tb_cand_gen;
     end else begin
       for (int q = 0; q < 2; q++) begin
         ka = int'((q == 0) ? (num / (2048 * den)) : ((num + 1024 * den) / (2048 * den)));
-        if (ka != int'((q == 0) ? (v >> 13) : ((v + 4096) >> 13)) && ka <= 32766) exact_ups++;
+        if (on_x && ka != int'((q == 0) ? (v >> 13) : ((v + 4096) >> 13)) && ka <= 32766)
+          exact_ups++;
         if (ka > 32766) ka = 32766;
         for (int k = ka; k <= ka + 1; k++) begin
           if (k >= 1) begin
@@ -197,8 +222,10 @@ module tb_cand_gen;
         end
       end
     end
-    r.dist_zero = 48'(shl48(mag * mag * longint'(d.params.q.inv_lambda_mant),
-                            int'(d.params.q.inv_lambda_exp) + fb));
+    r.dist_zero = 48'(shl48(
+        mag * mag * longint'(d.params.q.inv_lambda_mant),
+        int'(d.params.q.inv_lambda_exp) + fb - 2 * frac
+    ));
     r.qerr_zero = 16'((v > 32767) ? 32767 : v);
     return r;
   endfunction
@@ -220,6 +247,7 @@ module tb_cand_gen;
     r.cg_last        = c.cg_last;
     r.blk_last       = c.blk_last;
     r.coef           = c.coef;
+    r.rho            = c.rho;
     r.cfg.job        = d.job;
     r.cfg.bank       = d.params.hdr.bank;
     r.cfg.chroma     = (d.params.hdr.comp != CompY);
@@ -234,21 +262,23 @@ module tb_cand_gen;
     return r;
   endfunction
 
-  // Coarse check of v against |c| / Delta in real numbers
+  // Coarse check of v against |xq| / (64 Delta) in real numbers
   function automatic bit v_close(dtq_dispatch_t d, dtq_scaling_list_t l, dtq_cand_in_t c);
     real step, ideal;
     longint unsigned v, mag, w, sw, m_recip;
-    int sv;
-    mag = (c.coef < 0) ? longint'(-int'(c.coef)) : longint'(c.coef);
+    longint xq;
+    int     sv;
+    xq = xq_ref(d, c);
+    mag = (xq < 0) ? longint'(-xq) : longint'(xq);
     w = weight_ref(d, l, c);
     step = real'(w) * real'(level_scale[d.params.q.gamma][d.params.q.rem_m]) *
         $pow(2.0, real'(int'(d.params.q.shift_p) - int'(d.params.q.bd_shift)));
-    ideal = real'(mag) / step;
+    ideal = real'(mag) / 64.0 / step;
     sw = floor_log2(w);
     m_recip = (((64'd1 << (19 + sw)) / w) *
                ((64'd1 << 24) / level_scale[d.params.q.gamma][d.params.q.rem_m])) >> 14;
     sv = 17 + int'(sw) + int'(d.params.q.shift_p) - int'(d.params.q.bd_shift);
-    v = (mag * m_recip) >> sv;
+    v = (mag * m_recip) >> (sv + 6);
     if (ideal >= 131000.0) return 1'b1;
     return ((real'(v) / 4096.0 - ideal) < ideal * 1e-4 + 1.0 / 2048.0) &&
            ((ideal - real'(v) / 4096.0) < ideal * 1e-4 + 1.0 / 2048.0);
@@ -264,10 +294,10 @@ module tb_cand_gen;
     int level[2][2];
   } hand_t;
 
-  dtq_cand_rec_t expected        [$];
-  int            issue_cycle     [$];
-  hand_t         hand            [$];
-  bit            turnover_q      [$];
+  dtq_cand_rec_t expected         [$];
+  int            issue_cycle      [$];
+  hand_t         hand             [$];
+  bit            turnover_q       [$];
   int            turnover_passed;
   int            setup_passed;
   int            ts_records;
@@ -278,6 +308,13 @@ module tb_cand_gen;
   int            blocks_added;
   int            blocks_checked;
   int            blocks_lost;
+  int            ordinary_records;
+  int            joint_records    [4];
+  int            joint_zero_coef;
+  int            joint_rho_neg;
+  int            joint_rho_pos;
+  int            joint_top;
+  int            joint_hand;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -399,7 +436,11 @@ module tb_cand_gen;
     d.params.q.inv_lambda_exp = 8'(-int'($urandom % 60) - 20);
     d.params.q.dist_scale_mant = 16'(32768 + $urandom % 32768);
     d.params.q.dist_scale_exp = 8'(-int'($urandom % 40) - 15);
-    d.info.max_mag = 15'($urandom % 32768);
+    case ($urandom % 8)
+      0:       d.info.max_mag = 15'(32767);
+      1:       d.info.max_mag = 15'((1 << ($urandom % 15)) - 1);
+      default: d.info.max_mag = 15'($urandom % 32768);
+    endcase
     job_counter = (job_counter + 1) % NumJobs;
     return d;
   endfunction
@@ -423,6 +464,12 @@ module tb_cand_gen;
     if (ts && method != MethodDz && ($urandom % 2)) begin
       d.params.hdr.method = MethodRdoq;
     end
+    // One job in three is joint, its mode's component coded
+    if (($urandom % 3) == 0) begin
+      d.params.hdr.joint = dtq_joint_e'(1 + $urandom % 3);
+      d.params.hdr.comp  = (d.params.hdr.joint == JointMode3) ? CompCr : CompCb;
+      d.params.hdr.csign = 1'($urandom);
+    end
     if (extreme != 0) begin
       d.params.q.inv_lambda_exp = 8'(($urandom % 2) ? -90 : 10);
       d.params.q.dist_scale_exp = 8'(($urandom % 2) ? -63 : 0);
@@ -440,15 +487,41 @@ module tb_cand_gen;
     return l;
   endfunction
 
+  // Stored coefficient and remainder of a joint numerator t: c = sign(t) floor((|t| + 1) / 2)
+  // in mode 2, sign(t) floor((|t| + 2) / 5) in modes 1 and 3, c' = Clip3(-32768, 32767, c) and
+  // rho = t - k c', except that a clipped position of mode 1 or 3 keeps rho 0
+  function automatic void joint_pair(dtq_joint_e mode, longint t, output int coef, output int rho);
+    longint k, c, mag, top;
+    k   = (mode == JointMode2) ? 2 : 5;
+    top = (mode == JointMode2) ? 65535 : 196605;
+    if (t > top) t = top;
+    if (t < -(top + 1)) t = -(top + 1);
+    mag  = (t < 0) ? -t : t;
+    c    = (mode == JointMode2) ? (mag + 1) / 2 : (mag + 2) / 5;
+    c    = (t < 0) ? -c : c;
+    coef = (c > 32767) ? 32767 : ((c < -32768) ? -32768 : int'(c));
+    rho  = (mode != JointMode2 && longint'(coef) != c) ? 0 : int'(t - k * longint'(coef));
+  endfunction
+
+  // Numerators at the ends of a mode's range: the largest |xq| (c' = -32768 with rho = -2),
+  // c' = 32767 with rho of +2 or +1, and clipped positions
+  function automatic longint joint_extreme(dtq_joint_e mode);
+    longint half [5] = '{65535, 65534, 65533, -65536, -65535};
+    longint fifth[6] = '{163837, 163838, -163842, -163838, 196605, -196608};
+    return (mode == JointMode2) ? half[$urandom%5] : fifth[$urandom%6];
+  endfunction
+
   // Positions inside the coded region of the block, (0, 0) one time in eight
   function automatic dtq_cand_in_t random_coef(dtq_dispatch_t d, dtq_scaling_list_t l, int kind);
     dtq_cand_in_t c;
     int           value;
+    longint       half_t;
     int           width;
     int           height;
     width      = 1 << ((d.params.hdr.log2w > 5) ? 5 : d.params.hdr.log2w);
     height     = 1 << ((d.params.hdr.log2h > 5) ? 5 : d.params.hdr.log2h);
     c          = '0;
+    half_t     = 0;
     c.job      = d.job;
     c.scan_pos = 10'($urandom);
     c.pos_x    = 5'($urandom % width);
@@ -465,19 +538,40 @@ module tb_cand_gen;
       2: value = int'($urandom % 65536) - 32768;
       3: value = ($urandom % 2) ? 32767 : -32768;
       default: begin
-        // Near or on a half step: |c| = n * w * a / 2^(E + 1)
+        // Near or on a half step: |c| = n * w * a / 2^(E + 1), and for a joint
+        // position the numerator nearest to k times that
         longint unsigned step2;
         int              e1;
         e1 = int'(d.params.q.bd_shift) - int'(d.params.q.shift_p) + 1;
         step2 = longint'(weight_ref(d, l, c)) *
             longint'(level_scale[d.params.q.gamma][d.params.q.rem_m]);
         step2 = longint'($urandom % 64 + 1) * step2;
+        half_t = longint'(step2) * ((d.params.hdr.joint == JointMode2) ? 2 : 5);
+        half_t = (e1 >= 0) ? ((half_t + (longint'(1) << e1) / 2) >> e1) : (half_t << (-e1));
         step2 = (e1 >= 0) ? (step2 >> e1) : (step2 << (-e1));
         value = (step2 > 32767) ? int'($urandom % 32768) : int'(step2);
-        if ($urandom % 2) value = -value;
+        if ($urandom % 2) begin
+          value  = -value;
+          half_t = -half_t;
+        end
       end
     endcase
     c.coef = 16'(value);
+    // A joint position takes the numerator k x value plus a remainder, small values
+    // often, so that c' = 0 with rho != 0 is frequent in modes 1 and 3
+    if (d.params.hdr.joint != JointNone) begin
+      longint t;
+      int     coef;
+      int     rho;
+      if (kind == 0 && ($urandom % 3) == 0) value = int'($urandom % 3) - 1;
+      t = longint'(value) * ((d.params.hdr.joint == JointMode2) ? 2 : 5) +
+          longint'($urandom % 5) - 2;
+      if (kind == 3) t = joint_extreme(d.params.hdr.joint);
+      if (kind >= 4 && half_t <= 196605 && half_t >= -196608) t = half_t;
+      joint_pair(d.params.hdr.joint, t, coef, rho);
+      c.coef = 16'(coef);
+      c.rho  = 3'(rho);
+    end
     return c;
   endfunction
 
@@ -550,6 +644,20 @@ module tb_cand_gen;
     setup    = (it.c.setup && it.c.setup_step == 2'd0) ? it.d : noise();
     in_list  = it.c.setup ? random_list() : it.l;
     expected.push_back(it.c.setup ? setup_reference(it.d, it.c) : reference(it.d, it.l, it.c));
+    if (!it.c.setup && it.d.params.hdr.joint == JointNone) begin
+      if (reference(it.d, it.l, it.c, 1'b0) != expected[$]) begin
+        $display("FAIL ordinary record off the rule on c, coef %0d", $signed(it.c.coef));
+        failed++;
+      end
+      ordinary_records++;
+    end
+    if (!it.c.setup && it.d.params.hdr.joint != JointNone) begin
+      joint_records[it.d.params.hdr.joint]++;
+      if (it.c.coef == 0 && it.c.rho != 0) joint_zero_coef++;
+      if (it.c.rho < 0) joint_rho_neg++;
+      if (it.c.rho > 0) joint_rho_pos++;
+      if (xq_ref(it.d, it.c) <= -2097178 || xq_ref(it.d, it.c) >= 2097114) joint_top++;
+    end
     issue_cycle.push_back(cycle);
     hand.push_back(it.h);
     turnover_q.push_back(it.turnover);
@@ -655,6 +763,121 @@ module tb_cand_gen;
     end
   endtask
 
+  // Joint values at a step of one coefficient unit, levels worked by hand on x = c' + rho / k:
+  // transform skip at qP 4 (p = 0, m = 4, bd = 10, so the step is 16 * 64 * 2^-10 = 1), SDH
+  // at qP 4 and DQ at qP 9 on a flat 32x32 block at 10 bits (bd = 10, and for DQ pq = 1, mq = 4,
+  // bdq = 11, half step 1). Columns:
+  // method, transform skip, dz_offset, mode, c', rho, levels [0][0] [0][1] [1][0] [1][1], zero_ok.
+  task automatic directed_joint();
+    int cases[13][11] = '{
+        // DZ at x + 171/512: x = 1.5 gives 1, where c' = 2 alone would give 2
+        '{
+            0,
+            1,
+            171,
+            2,
+            2,
+            -1,
+            0,
+            1,
+            0,
+            0,
+            0
+        },
+        '{0, 1, 171, 1, 0, 2, 0, 0, 0, 0, 1},
+        // DZ at x + 511/512: |x| = 0.4, 0.2 and 0.5 give 1 where c' = 0 gives 0
+        '{
+            0,
+            1,
+            511,
+            1,
+            0,
+            2,
+            0,
+            1,
+            0,
+            0,
+            0
+        },
+        '{0, 1, 511, 3, 0, -1, 0, 1, 0, 0, 0},
+        '{0, 1, 511, 2, -1, 1, 0, 1, 0, 0, 0},
+        // RDOQ: x = 2.5 rounds up to 3, |x| = 0.4 has no level, |x| = 1.6 gives 2 and 1
+        '{
+            1,
+            1,
+            85,
+            2,
+            3,
+            -1,
+            2,
+            3,
+            0,
+            0,
+            1
+        },
+        '{1, 1, 85, 1, 0, -2, 0, 0, 0, 0, 1},
+        '{1, 1, 85, 3, -2, 2, 2, 1, 0, 0, 1},
+        // DQ: x = 3.5 gives K0 = 1 and K1 = 2, |x| = 1.6 gives K0 = 0 and K1 = 1, |x| = 0.4 gives
+        // K0 = K1 = 0, and |x| = 2.5 gives K0 = K1 = 1
+        '{
+            3,
+            0,
+            0,
+            2,
+            4,
+            -1,
+            2,
+            1,
+            2,
+            3,
+            1
+        },
+        '{3, 0, 0, 3, 2, -2, 0, 1, 2, 1, 1},
+        '{3, 0, 0, 1, 0, -2, 0, 1, 0, 1, 1},
+        '{3, 0, 0, 2, -3, 1, 2, 1, 2, 1, 1},
+        // SDH runs as RDOQ: |x| = 1.4 rounds to 1
+        '{
+            2,
+            0,
+            0,
+            3,
+            -1,
+            -2,
+            0,
+            1,
+            0,
+            0,
+            1
+        }
+    };
+    dtq_method_e methods[4] = '{MethodDz, MethodRdoq, MethodSdh, MethodDq};
+    for (int n = 0; n < 13; n++) begin
+      dtq_dispatch_t d;
+      item_t         it;
+      int            slot;
+      slot = n % 2;
+      if (cases[n][1] != 0) begin
+        d = make_job(methods[cases[n][0]], 1'b1, 4, 10, 2, 2);
+      end else begin
+        d = make_job(methods[cases[n][0]], 1'b0, (cases[n][0] == 3) ? 9 : 4, 10, 5, 5);
+      end
+      d.params.hdr.scaling_id = ScalingFlat;
+      d.params.q.dz_offset    = 9'(cases[n][2]);
+      d.params.hdr.joint      = dtq_joint_e'(cases[n][3]);
+      // Random positions before the hand-worked one keep the entry's last block out of the pipe
+      add_block(slot, d, 6);
+      it             = queue[slot][$];
+      it.c.coef      = 16'(cases[n][4]);
+      it.c.rho       = 3'(cases[n][5]);
+      it.h.active    = 1'b1;
+      it.h.level     = '{'{cases[n][6], cases[n][7]}, '{cases[n][8], cases[n][9]}};
+      it.h.zero_ok   = 1'(cases[n][10]);
+      queue[slot][$] = it;
+      joint_hand++;
+    end
+    run();
+  endtask
+
   // Back-to-back blocks of different jobs in the two parities of slot 0: a DQ
   // block at QP 22, then a transform-skip RDOQ block at QP 37, then a DZ block
   // at QP 45 in the first parity again. Slot 1 runs its own blocks meanwhile.
@@ -680,25 +903,32 @@ module tb_cand_gen;
   endtask
 
   initial begin
-    passed          = 0;
-    failed          = 0;
-    exact_ups       = 0;
-    ts_records      = 0;
-    turnover_passed = 0;
-    setup_passed    = 0;
-    blocks_added    = 0;
-    blocks_checked  = 0;
-    blocks_lost     = 0;
-    job_counter     = 0;
-    turn            = 1'b0;
-    reset_at        = -1;
-    resets          = 0;
-    next_parity     = '{default: 1'b0};
-    setup           = '0;
-    in_valid        = 1'b0;
-    in_coef         = '0;
-    in_list         = '0;
-    rst_n           = 1'b0;
+    passed           = 0;
+    failed           = 0;
+    exact_ups        = 0;
+    ts_records       = 0;
+    turnover_passed  = 0;
+    setup_passed     = 0;
+    blocks_added     = 0;
+    blocks_checked   = 0;
+    blocks_lost      = 0;
+    ordinary_records = 0;
+    joint_records    = '{default: 0};
+    joint_zero_coef  = 0;
+    joint_rho_neg    = 0;
+    joint_rho_pos    = 0;
+    joint_top        = 0;
+    joint_hand       = 0;
+    job_counter      = 0;
+    turn             = 1'b0;
+    reset_at         = -1;
+    resets           = 0;
+    next_parity      = '{default: 1'b0};
+    setup            = '0;
+    in_valid         = 1'b0;
+    in_coef          = '0;
+    in_list          = '0;
+    rst_n            = 1'b0;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -709,6 +939,7 @@ module tb_cand_gen;
     end
 
     directed_ts();
+    directed_joint();
     directed_turnover();
     if (turnover_passed != 2 * 4 * (3 * (SetupSteps + 16))) begin
       $display("FAIL back-to-back blocks: %0d records passed", turnover_passed);
@@ -750,6 +981,19 @@ module tb_cand_gen;
       $display("FAIL too few levels set by the exact compare: %0d", exact_ups);
       failed++;
     end
+    if (joint_hand != 13 || ordinary_records < 20000 || joint_zero_coef < 100 ||
+        joint_rho_neg < 1000 || joint_rho_pos < 1000 || joint_top < 50) begin
+      $display(
+          "FAIL joint stimulus short: %0d hand, %0d ordinary, %0d zero c', %0d/%0d rho < 0/> 0",
+          joint_hand, ordinary_records, joint_zero_coef, joint_rho_neg, joint_rho_pos);
+      failed++;
+    end
+    for (int m = 1; m < 4; m++) begin
+      if (joint_records[m] < 2000) begin
+        $display("FAIL %0d records of joint mode %0d", joint_records[m], m);
+        failed++;
+      end
+    end
     if (ts_records < 1000) begin
       $display("FAIL too few transform-skip records: %0d", ts_records);
       failed++;
@@ -763,6 +1007,10 @@ module tb_cand_gen;
              blocks_lost);
     $display("levels set by the exact compare %0d", exact_ups);
     $display("transform-skip records %0d", ts_records);
+    $display("ordinary records %0d, joint records %0d %0d %0d by mode", ordinary_records,
+             joint_records[1], joint_records[2], joint_records[3]);
+    $display("joint records with c' = 0 and rho != 0 %0d, rho < 0 %0d, rho > 0 %0d, top |xq| %0d",
+             joint_zero_coef, joint_rho_neg, joint_rho_pos, joint_top);
     $display("set-up records %0d, back-to-back block records %0d", setup_passed, turnover_passed);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
