@@ -259,6 +259,7 @@ module dtq_rate_est
   typedef struct packed {
     dtq_pos_hdr_t                            hdr;
     logic                                    ts;
+    logic                                    x_neg;
     logic [1:0][1:0]                         lvl_valid;
     logic [1:0][1:0][MagW-1:0]               lvl;
     logic [1:0][QErrW-1:0]                   qerr;
@@ -301,6 +302,7 @@ module dtq_rate_est
     a_d.hdr.weight    = cand_i.weight;
     a_d.hdr.zero_ok   = cand_i.zero_ok;
     a_d.ts            = ts_a;
+    a_d.x_neg         = x_negative(cand_i.coef, cand_i.rho);
     a_d.lvl_valid     = lvl_valid_a;
     a_d.lvl           = lvl_a;
     a_d.qerr          = qerr_a;
@@ -572,7 +574,7 @@ module dtq_rate_est
     for (int i = 0; i < NumTsClasses; i++) begin
       for (int g = 0; g < NumSigClasses; g++) begin
         ts_sig_c[i][g][0] = RateSumW'(b_q.sig_conv[TsSigEntry+2*i]) + ts_one_c[g];
-        ts_sig_c[i][g][1] = RateSumW'(b_q.sig_conv[TsSignEntry+2*i+int'(b_q.a.hdr.coef[CoefW-1])])
+        ts_sig_c[i][g][1] = RateSumW'(b_q.sig_conv[TsSignEntry+2*i+int'(b_q.a.x_neg)])
             + ts_one_c[g];
       end
     end

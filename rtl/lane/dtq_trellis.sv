@@ -248,6 +248,7 @@ module dtq_trellis
     s1_d.first         = s1_first;
     s1_d.dq            = s1_dq;
     s1_d.ts            = s1_ts;
+    s1_d.x_neg         = x_negative(pos_i.hdr.coef, pos_i.hdr.rho);
     s1_d.pos.hdr       = pos_i.hdr;
     s1_d.pos.cfg       = s1_cfg;
     s1_d.pos.lvl_valid = pos_i.lvl_valid;
@@ -375,7 +376,7 @@ module dtq_trellis
       .wr_cg_x_i    (s1_q.pos.hdr.cg_x),
       .wr_cg_y_i    (s1_q.pos.hdr.cg_y),
       .wr_cg_last_i (s1_q.pos.hdr.cg_last),
-      .wr_neg_i     (s1_q.pos.hdr.coef[CoefW-1]),
+      .wr_neg_i     (s1_q.x_neg),
       .wr_lvl_i     (s1_q.pos.lvl[0]),
       .wr_kind_i    (win_kind),
       .wr_cand_i    (win_cand),

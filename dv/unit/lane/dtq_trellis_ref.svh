@@ -46,6 +46,7 @@ class blk_c;
   int     cg_y          [    64];
   // Inputs by global scan position
   int     coef          [MaxPos];
+  int     rho           [MaxPos];
   int     weight        [MaxPos];
   bit     zero_ok       [MaxPos];
   bit     cv            [MaxPos] [2];
@@ -71,6 +72,12 @@ class blk_c;
   int     exp_rec_qerr  [MaxPos];
   longint exp_cost      [MaxPos];
 endclass
+
+// A level takes the sign of the exact value x = c' + rho / k: negative when c' < 0, or when
+// c' = 0 and rho < 0
+function automatic bit x_neg(blk_c b, int gp);
+  return (b.coef[gp] < 0) || (b.coef[gp] == 0 && b.rho[gp] < 0);
+endfunction
 
 // One path of the reference trellis
 typedef struct {
@@ -425,7 +432,7 @@ task automatic run_model(blk_c b);
           end
         end else begin
           ns.mag[x][y] = lvl[best];
-          ns.level[gp] = (b.coef[gp] < 0) ? -lvl[best] : lvl[best];
+          ns.level[gp] = x_neg(b, gp) ? -lvl[best] : lvl[best];
           ns.qerr[gp]  = (best == 1) ? b.qzero[gp] : qe[best];
           ns.up[gp]    = b.sdh ? up[best] : 0;
           ns.down[gp]  = b.sdh ? down[best] : 0;
@@ -668,7 +675,7 @@ task automatic run_model_dq(blk_c b);
           ns[t].cost  = bcost;
           if (bkind != 1) begin
             ns[t].mag[x][y] = blvl;
-            ns[t].level[gp] = (b.coef[gp] < 0) ? -blvl : blvl;
+            ns[t].level[gp] = x_neg(b, gp) ? -blvl : blvl;
             ns[t].st[gp]    = bsrc;
           end
           if (n == 0) begin
@@ -795,7 +802,7 @@ task automatic run_model_ts(blk_c b);
       sgn   = ((left > 0) ? 1 : 0) - ((left < 0) ? 1 : 0) + ((above > 0) ? 1 : 0)
           - ((above < 0) ? 1 : 0);
       sc = (sgn == 0) ? 0 : (sgn > 0) ? 1 : 2;
-      neg = (b.coef[gp] < 0);
+      neg = x_neg(b, gp);
       g1 = (n == 15 && !inferred) ? conv(row[22+2*nc+1], b.rshift) : 0;
 
       // Candidates by magnitude: zero, then the nonzero ones smallest first

@@ -219,15 +219,19 @@ module dtq_trellis_tb;
 
   // Random block
   task automatic make_block(input int job, input int mode, output blk_c b);
-    int sizes[4] = '{1, 2, 4, 8};
+    int sizes [4] = '{1, 2, 4, 8};
     int d;
     int idx;
+    bit joint;
     b        = new();
     b.job    = job;
     b.serial = serial_next++;
     b.cgs_w  = sizes[$urandom_range(0, 3)];
     b.cgs_h  = sizes[$urandom_range(0, 3)];
     b.ts     = ($urandom_range(0, 3) == 0);
+    // Joint-like blocks carry remainders, and a quarter of their positions hold c' = 0 with
+    // rho != 0, so that a nonzero level there takes the sign of rho
+    joint    = ($urandom_range(0, 2) == 0);
     // A row of CGs is the only region where the finished CG is left of the next
     if (b.ts && $urandom_range(0, 2) == 0) b.cgs_h = 1;
     b.log2w      = (b.cgs_w == 8 && !b.ts) ? $urandom_range(5, 6) : $clog2(b.cgs_w) + 2;
@@ -273,15 +277,23 @@ module dtq_trellis_tb;
       sc = (mode == 1) ? 256 : longint'($urandom_range(16, 4096));
       b.coef[i] = (l == 0 && $urandom_range(0, 1)) ?
           0 : ($urandom_range(0, 1) ? -1 : 1) * (10 * l + $urandom_range(1, 9));
+      b.rho[i] = 0;
+      if (joint) begin
+        b.rho[i] = int'($urandom_range(0, 4)) - 2;
+        if ($urandom_range(0, 3) == 0) begin
+          b.coef[i] = 0;
+          b.rho[i]  = int'($urandom_range(1, 2)) * ($urandom_range(0, 1) ? -1 : 1);
+        end
+      end
       b.weight[i] = $urandom_range(1, 255);
-      b.cv[i] = '{0, 0};
-      b.cl[i] = '{0, 0};
-      b.cd[i] = '{0, 0};
-      b.cq[i] = '{0, 0};
-      b.cv1[i] = '{0, 0};
-      b.cl1[i] = '{0, 0};
-      b.cd1[i] = '{0, 0};
-      b.qzero[i] = $urandom_range(0, 65535) - 32768;
+      b.cv[i]     = '{0, 0};
+      b.cl[i]     = '{0, 0};
+      b.cd[i]     = '{0, 0};
+      b.cq[i]     = '{0, 0};
+      b.cv1[i]    = '{0, 0};
+      b.cl1[i]    = '{0, 0};
+      b.cd1[i]    = '{0, 0};
+      b.qzero[i]  = $urandom_range(0, 65535) - 32768;
       if (b.dq) begin
         // Two adjacent indices per quantizer, the lower one absent when 0
         b.zero_ok[i] = 1'b1;
@@ -400,6 +412,9 @@ module dtq_trellis_tb;
   int     checked_count;
   int     ts_count;
   int     ts_rec_count;
+  int     rho_rec_count;
+  int     x_neg_levels;
+  int     x_neg_ts_levels;
 
   // Turnover cover: set-up steps in a turn the running block left free, first
   // positions in the slot's next turn after the previous block's last, and
@@ -435,6 +450,7 @@ module dtq_trellis_tb;
     cand.cg_last   = b.ts ? (n == 15) : (n == 0);
     cand.blk_last  = b.ts ? (gp == 16 * b.num_cg - 1) : (gp == 0);
     cand.coef      = CoefW'(b.coef[gp]);
+    cand.rho       = JointRhoW'(b.rho[gp]);
     cand.weight    = WeightW'(b.weight[gp]);
     cand.dist_zero = CostW'(b.dzero[gp]);
     cand.qerr_zero = QErrW'(b.qzero[gp]);
@@ -638,6 +654,18 @@ module dtq_trellis_tb;
                 ) == b.coef[k] && surv_rec.weight == WeightW'(b.weight[k]), $sformatf(
                 "job %0d ts record %0d coefficient or rates", b.job, k));
         end
+        // Remainder beside the coefficient, in processing order
+        begin
+          int           gp;
+          dtq_surv_dq_t dq_rec;
+          gp     = b.ts ? k : 16 * (b.last_cg - k / 16) + 15 - k % 16;
+          dq_rec = dtq_surv_dq_t'(surv_rec);
+          check(
+              b.dq ? (int'(dq_rec.rho) == b.rho[gp] && int'(dq_rec.coef) == b.coef[gp]) :
+                (int'(surv_rec.rho) == b.rho[gp] && int'(surv_rec.coef) == b.coef[gp]),
+              $sformatf("job %0d record %0d remainder or coefficient", b.job, k));
+          if (b.rho[gp] != 0) rho_rec_count++;
+        end
         check(surv_last == (k == 16 * (b.last_cg + 1) - 1), $sformatf(
               "job %0d record %0d last flag", b.job, k));
         rec_idx[s][p]++;
@@ -729,6 +757,12 @@ module dtq_trellis_tb;
             check($signed(beat.item[i].coef
                   ) == b.coef[p] && beat.item[i].weight == WeightW'(b.weight[p]), $sformatf(
                   "job %0d pos %0d coefficient", b.job, p));
+            check(int'(beat.item[i].rho) == b.rho[p], $sformatf(
+                  "job %0d pos %0d remainder", b.job, p));
+            if (b.coef[p] == 0 && b.rho[p] < 0 && b.exp_level[p] != 0) begin
+              x_neg_levels++;
+              if (b.ts) x_neg_ts_levels++;
+            end
           end
         end
         beat_idx++;
@@ -1126,6 +1160,12 @@ module dtq_trellis_tb;
     check(cover_back_to_back > 0 && cover_setup_beside > 0 && cover_setup_after_last > 0,
           "every turnover case covered");
     check(cover_push_after_final > 0, "hand-off in the cycle after a final node covered");
+    check(rho_rec_count > 1000 && x_neg_levels > 50 && x_neg_ts_levels > 10, $sformatf(
+          "remainders in %0d records, %0d levels at c' = 0 and rho < 0 (%0d transform skip)",
+          rho_rec_count,
+          x_neg_levels,
+          x_neg_ts_levels
+          ));
     repeat (4) @(negedge clk);
     $display(
         "scalar edge wins: skip %0d zero %0d low %0d high %0d first-low %0d first-high %0d, ties at the minimum %0d",
@@ -1158,6 +1198,9 @@ module dtq_trellis_tb;
         "transform-skip cover: skips %0d, inferred flags %0d, coded left CG %0d, coded above CG %0d, remap above %0d equal %0d below %0d",
         ts_cover_skip, ts_cover_inferred, ts_cover_adj_left, ts_cover_adj_above, ts_cover_remap[0],
         ts_cover_remap[1], ts_cover_remap[2]);
+    $display(
+        "remainders: %0d survivor records, %0d levels at c' = 0 and rho < 0 (%0d transform skip)",
+        rho_rec_count, x_neg_levels, x_neg_ts_levels);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
