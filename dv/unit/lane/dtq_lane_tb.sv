@@ -248,7 +248,7 @@ module dtq_lane_tb;
         gp       = 16 * c + n;
         x        = 4 * cx + ScanX[n];
         y        = 4 * cy + ScanY[n];
-        sign     = exact_negative(b, gp) ? -1 : 1;
+        sign     = x_neg(b, gp) ? -1 : 1;
         zero_sum = sat_cost(zero_sum + b.dzero[gp]);
         zero_all &= b.zero_ok[gp];
 

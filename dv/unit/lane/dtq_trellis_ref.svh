@@ -44,7 +44,7 @@ class blk_c;
   bit     ts;
   int     cg_x          [    64];
   int     cg_y          [    64];
-  // Inputs by global scan position, rho 0 outside joint blocks
+  // Inputs by global scan position
   int     coef          [MaxPos];
   int     rho           [MaxPos];
   int     weight        [MaxPos];
@@ -73,8 +73,9 @@ class blk_c;
   longint exp_cost      [MaxPos];
 endclass
 
-// Sign of the exact joint value x = c + rho / k, which a level takes
-function automatic bit exact_negative(blk_c b, int gp);
+// A level takes the sign of the exact value x = c' + rho / k: negative when c' < 0, or when
+// c' = 0 and rho < 0
+function automatic bit x_neg(blk_c b, int gp);
   return (b.coef[gp] < 0) || (b.coef[gp] == 0 && b.rho[gp] < 0);
 endfunction
 
@@ -431,7 +432,7 @@ task automatic run_model(blk_c b);
           end
         end else begin
           ns.mag[x][y] = lvl[best];
-          ns.level[gp] = exact_negative(b, gp) ? -lvl[best] : lvl[best];
+          ns.level[gp] = x_neg(b, gp) ? -lvl[best] : lvl[best];
           ns.qerr[gp]  = (best == 1) ? b.qzero[gp] : qe[best];
           ns.up[gp]    = b.sdh ? up[best] : 0;
           ns.down[gp]  = b.sdh ? down[best] : 0;
@@ -674,7 +675,7 @@ task automatic run_model_dq(blk_c b);
           ns[t].cost  = bcost;
           if (bkind != 1) begin
             ns[t].mag[x][y] = blvl;
-            ns[t].level[gp] = exact_negative(b, gp) ? -blvl : blvl;
+            ns[t].level[gp] = x_neg(b, gp) ? -blvl : blvl;
             ns[t].st[gp]    = bsrc;
           end
           if (n == 0) begin
@@ -801,7 +802,7 @@ task automatic run_model_ts(blk_c b);
       sgn   = ((left > 0) ? 1 : 0) - ((left < 0) ? 1 : 0) + ((above > 0) ? 1 : 0)
           - ((above < 0) ? 1 : 0);
       sc = (sgn == 0) ? 0 : (sgn > 0) ? 1 : 2;
-      neg = exact_negative(b, gp);
+      neg = x_neg(b, gp);
       g1 = (n == 15 && !inferred) ? conv(row[22+2*nc+1], b.rshift) : 0;
 
       // Candidates by magnitude: zero, then the nonzero ones smallest first
