@@ -899,6 +899,13 @@ package dtq_pkg;
     return flags;
   endfunction
 
+  // Sign of the exact joint value x = c + rho / k. It follows c, and the
+  // remainder where c is 0, so an ordinary job keeps the sign of c.
+  function automatic logic dtq_x_negative(input logic signed [CoefW-1:0] coef,
+                                          input logic signed [JointRhoW-1:0] rho);
+    return coef[CoefW-1] || ((coef == '0) && rho[JointRhoW-1]);
+  endfunction
+
   // Golomb-Rice remainder length in bits, prefix cutoff 5 then Exp-Golomb
   function automatic logic [5:0] dtq_rem_len(input logic [MagW-1:0] rem, input logic [1:0] k);
     logic [MagW-1:0] quot;

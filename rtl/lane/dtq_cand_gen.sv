@@ -219,7 +219,7 @@ module dtq_cand_gen
     coef     = meta_q[0].coef;
     rho      = meta_q[0].rho;
     fraction = joint_fraction(pcfg_q[0].joint, rho);
-    x_neg    = coef[CoefW-1] || ((coef == '0) && rho[JointRhoW-1]);
+    x_neg    = dtq_x_negative(coef, rho);
     borrow   = (fraction != '0) && (rho[JointRhoW-1] != x_neg);
     base     = coef[CoefW-1] ? ~coef : coef;
     step     = coef[CoefW-1] ? CoefW'(!borrow) : {CoefW{borrow}};

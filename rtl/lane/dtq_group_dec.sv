@@ -171,7 +171,7 @@ module dtq_group_dec
     for (int unsigned i = 0; i < BeatItems; i++) begin
       beat_level[i]          = beat_i.item[i].level;
       beat_weight[i]         = beat_i.item[i].weight;
-      beat_x_neg[i]          = x_negative(beat_i.item[i].coef, beat_i.item[i].rho);
+      beat_x_neg[i]          = dtq_x_negative(beat_i.item[i].coef, beat_i.item[i].rho);
       beat_item[i].qerr      = beat_i.item[i].qerr;
       beat_item[i].rate_up   = beat_i.item[i].rate_up;
       beat_item[i].rate_down = beat_i.item[i].rate_down;

@@ -137,13 +137,6 @@ package dtq_group_pkg;
     end
   endfunction
 
-  // Sign of the exact joint value x = c + rho / k. It follows c, and the
-  // remainder where c is 0, so rho = 0 leaves the sign of c.
-  function automatic logic x_negative(logic signed [CoefW-1:0] coef,
-                                      logic signed [JointRhoW-1:0] rho);
-    return coef[CoefW-1] || ((coef == '0) && rho[JointRhoW-1]);
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Cost-domain arithmetic
   // ---------------------------------------------------------------------------

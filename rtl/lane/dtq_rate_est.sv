@@ -302,7 +302,7 @@ module dtq_rate_est
     a_d.hdr.weight    = cand_i.weight;
     a_d.hdr.zero_ok   = cand_i.zero_ok;
     a_d.ts            = ts_a;
-    a_d.x_neg         = x_negative(cand_i.coef, cand_i.rho);
+    a_d.x_neg         = dtq_x_negative(cand_i.coef, cand_i.rho);
     a_d.lvl_valid     = lvl_valid_a;
     a_d.lvl           = lvl_a;
     a_d.qerr          = qerr_a;

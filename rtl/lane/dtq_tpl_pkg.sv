@@ -128,13 +128,6 @@ package dtq_tpl_pkg;
     logic [MagW-1:0] mag;
   } ts_level_t;
 
-  // Sign of the exact value x = c' + rho / k, which is nonzero where c' is 0
-  // and rho is not
-  function automatic logic x_negative(input logic signed [CoefW-1:0] coef,
-                                      input logic signed [JointRhoW-1:0] rho);
-    return coef[CoefW-1] || ((coef == '0) && rho[JointRhoW-1]);
-  endfunction
-
   typedef struct packed {
     logic [1:0]      nl;
     logic [MagW-1:0] pred;

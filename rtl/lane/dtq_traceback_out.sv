@@ -49,12 +49,6 @@ module dtq_traceback_out
 
   localparam int unsigned HdrDepth = 2;
 
-  // Sign of the exact joint value x = c + rho / k, the remainder's where c is 0
-  function automatic logic x_negative(logic signed [CoefW-1:0] coef,
-                                      logic signed [JointRhoW-1:0] rho);
-    return coef[CoefW-1] || ((coef == '0) && rho[JointRhoW-1]);
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Item stage
   // ---------------------------------------------------------------------------
@@ -120,8 +114,8 @@ module dtq_traceback_out
       choice                 = dq_rec.choice[item_enter_q[i]];
       base                   = dq_rec.base[src_state[1]];
       step                   = base[0] != (item_enter_q[i][1] ^ src_state[0]);
-      dq_neg                 = x_negative(dq_rec.coef, dq_rec.rho);
-      scalar_neg             = x_negative(rec.coef, rec.rho);
+      dq_neg                 = dtq_x_negative(dq_rec.coef, dq_rec.rho);
+      scalar_neg             = dtq_x_negative(rec.coef, rec.rho);
       sign                   = item_dq_q ? dq_neg : scalar_neg;
       dq_level               = CoefW'(base) + CoefW'(step);
       dq_level_neg           = ~CoefW'(base) + CoefW'(!step);

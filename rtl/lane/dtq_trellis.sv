@@ -248,7 +248,7 @@ module dtq_trellis
     s1_d.first         = s1_first;
     s1_d.dq            = s1_dq;
     s1_d.ts            = s1_ts;
-    s1_d.x_neg         = x_negative(pos_i.hdr.coef, pos_i.hdr.rho);
+    s1_d.x_neg         = dtq_x_negative(pos_i.hdr.coef, pos_i.hdr.rho);
     s1_d.pos.hdr       = pos_i.hdr;
     s1_d.pos.cfg       = s1_cfg;
     s1_d.pos.lvl_valid = pos_i.lvl_valid;
