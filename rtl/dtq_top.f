@@ -3,6 +3,7 @@ rtl/dtq_pkg.sv
 rtl/lane/dtq_group_pkg.sv
 rtl/lane/dtq_tpl_pkg.sv
 rtl/lane/dtq_cand_pkg.sv
+rtl/qp/dtq_qp_pkg.sv
 rtl/common/dtq_fifo.sv
 rtl/common/dtq_pipe_reg.sv
 rtl/common/dtq_copy_reg.sv
@@ -12,6 +13,8 @@ rtl/common/dtq_rst_sync.sv
 rtl/tables/dtq_regs.sv
 rtl/tables/dtq_table_loader.sv
 rtl/tables/dtq_table_store.sv
+rtl/qp/dtq_qp_step.sv
+rtl/qp/dtq_qp_lambda.sv
 rtl/qp/dtq_qp_scale.sv
 rtl/jobq/dtq_cancel_match.sv
 rtl/jobq/dtq_desc_check.sv

@@ -1,4 +1,2 @@
-+incdir+rtl/common
-rtl/dtq_pkg.sv
-rtl/qp/dtq_qp_scale.sv
+-f rtl/qp/dtq_qp_scale.f
 dv/unit/qp/tb_qp_scale.sv
