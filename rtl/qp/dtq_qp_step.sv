@@ -127,12 +127,18 @@ module dtq_qp_step
   // ---------------------------------------------------------------------------
   // Stage 1: request, chroma table index
   // ---------------------------------------------------------------------------
-  request_t                s1_d;
-  request_t                s1_q;
-  dtq_slice_params_t       s1_slice;
-  logic signed       [7:0] s1_bd_offset;
-  logic signed       [7:0] s1_qp_clip;
-  logic                    s1_chroma;
+  // The index is formed from the request and registered, because the read
+  // decodes it over every entry of the table store. The bank's slice
+  // parameters cannot change under a job in flight.
+  request_t                    s1_d;
+  request_t                    s1_q;
+  dtq_slice_params_t           s0_slice;
+  logic signed       [    7:0] s0_bd_offset;
+  logic signed       [    7:0] s0_qp_clip;
+  logic              [QpW-1:0] s1_cqp_idx_q;
+  dtq_slice_params_t           s1_slice;
+  logic signed       [    7:0] s1_bd_offset;
+  logic                        s1_chroma;
 
   always_comb begin
     s1_d.job  = req_job_i;
@@ -141,30 +147,34 @@ module dtq_qp_step
     s1_d.dz   = req_desc_i.intra ? dz_intra_i : dz_inter_i;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (req_valid_i) begin
-      s1_q <= s1_d;
-    end
-  end
-
-  assign s1_slice     = slice_params_i[s1_q.bank];
-  assign s1_bd_offset = 8'(signed'({1'b0, s1_slice.bit_depth}) - 5'sd8) * 8'sd6;
-  assign s1_chroma    = (s1_q.desc.comp == CompCb) || (s1_q.desc.comp == CompCr);
+  assign s0_slice     = slice_params_i[req_bank_i];
+  assign s0_bd_offset = 8'(signed'({1'b0, s0_slice.bit_depth}) - 5'sd8) * 8'sd6;
 
   always_comb begin
-    s1_qp_clip = 8'(s1_q.desc.qp);
-    if (s1_qp_clip < -s1_bd_offset) begin
-      s1_qp_clip = -s1_bd_offset;
+    s0_qp_clip = 8'(req_desc_i.qp);
+    if (s0_qp_clip < -s0_bd_offset) begin
+      s0_qp_clip = -s0_bd_offset;
     end
-    if (s1_qp_clip > 8'sd63) begin
-      s1_qp_clip = 8'sd63;
+    if (s0_qp_clip > 8'sd63) begin
+      s0_qp_clip = 8'sd63;
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (req_valid_i) begin
+      s1_q         <= s1_d;
+      s1_cqp_idx_q <= QpW'(s0_qp_clip + s0_bd_offset);
+    end
+  end
+
+  assign s1_slice      = slice_params_i[s1_q.bank];
+  assign s1_bd_offset  = 8'(signed'({1'b0, s1_slice.bit_depth}) - 5'sd8) * 8'sd6;
+  assign s1_chroma     = (s1_q.desc.comp == CompCb) || (s1_q.desc.comp == CompCr);
 
   assign cqp_rd_en_o   = valid_q[1] && s1_chroma;
   assign cqp_rd_bank_o = s1_q.bank;
   assign cqp_rd_comp_o = (s1_q.desc.comp == CompCr);
-  assign cqp_rd_idx_o  = QpW'(s1_qp_clip + s1_bd_offset);
+  assign cqp_rd_idx_o  = s1_cqp_idx_q;
 
   // ---------------------------------------------------------------------------
   // Stage 2: step and lambda QPs
