@@ -295,6 +295,13 @@ package dtq_pkg;
     dtq_qparam_t  q;
   } dtq_job_t;
 
+  // Fields of the parameters that a block announcement takes, answered early
+  typedef struct packed {
+    logic [CoefW-1:0] zero_thr;
+    dtq_joint_e       joint;
+    logic             csign;
+  } dtq_qp_early_t;
+
   // ---------------------------------------------------------------------------
   // Block summary from the coefficient writer
   // ---------------------------------------------------------------------------

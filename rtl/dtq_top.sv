@@ -116,6 +116,9 @@ module dtq_top
   logic              [      JobIdW-1:0] qp_req_job;
   dtq_desc_t                            qp_req_desc;
   logic                                 qp_req_bank;
+  logic                                 qp_early_valid;
+  logic              [      JobIdW-1:0] qp_early_job;
+  dtq_qp_early_t                        qp_early;
   logic                                 qp_resp_valid;
   logic              [      JobIdW-1:0] qp_resp_job;
   dtq_job_t                             qp_resp;
@@ -247,6 +250,9 @@ module dtq_top
       .qp_req_job_o        (qp_req_job),
       .qp_req_desc_o       (qp_req_desc),
       .qp_req_bank_o       (qp_req_bank),
+      .qp_early_valid_i    (qp_early_valid),
+      .qp_early_job_i      (qp_early_job),
+      .qp_early_i          (qp_early),
       .qp_resp_valid_i     (qp_resp_valid),
       .qp_resp_job_i       (qp_resp_job),
       .qp_resp_i           (qp_resp),
@@ -313,6 +319,9 @@ module dtq_top
       .req_job_i          (qp_req_job),
       .req_desc_i         (qp_req_desc),
       .req_bank_i         (qp_req_bank),
+      .early_valid_o      (qp_early_valid),
+      .early_job_o        (qp_early_job),
+      .early_o            (qp_early),
       .resp_valid_o       (qp_resp_valid),
       .resp_job_o         (qp_resp_job),
       .resp_o             (qp_resp),

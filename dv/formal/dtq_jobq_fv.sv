@@ -19,10 +19,12 @@ module dtq_jobq_fv
     input logic                                 desc_table_set_i,
     input logic                                 cancel_valid_i,
     input logic [             1:0]              cancel_tag_i,
+    input logic                                 qp_early_valid_i,
+    input logic [      JobIdW-1:0]              qp_early_job_i,
+    input logic [             1:0]              qp_early_joint_i,
+    input logic                                 qp_early_csign_i,
     input logic                                 qp_resp_valid_i,
     input logic [      JobIdW-1:0]              qp_resp_job_i,
-    input logic [             1:0]              qp_resp_joint_i,
-    input logic                                 qp_resp_csign_i,
     input logic                                 blk_start_valid_i,
     input logic [      JobIdW-1:0]              blk_start_job_i,
     input logic                                 blk_done_valid_i,
@@ -90,6 +92,7 @@ module dtq_jobq_fv
   // Status errors still come from sizes, component, method and table set.
   dtq_desc_t                            desc;
   logic              [        TagW-1:0] cancel_tag;
+  dtq_qp_early_t                        qp_early;
   dtq_job_t                             qp_resp;
   dtq_blk_joint_t                       blk_done_joint;
 
@@ -107,9 +110,10 @@ module dtq_jobq_fv
     desc.qp             = 7'sd30;
     cancel_tag          = TagW'(cancel_tag_i);
     // Joint mode, sign and report are free and steer nothing else
+    qp_early            = '0;
+    qp_early.joint      = dtq_joint_e'(qp_early_joint_i);
+    qp_early.csign      = qp_early_csign_i;
     qp_resp             = '0;
-    qp_resp.hdr.joint   = dtq_joint_e'(qp_resp_joint_i);
-    qp_resp.hdr.csign   = qp_resp_csign_i;
     blk_done_joint      = '0;
     blk_done_joint.sat  = blk_done_sat_i;
     blk_done_joint.orth = OrthW'(blk_done_orth_i);
@@ -145,6 +149,9 @@ module dtq_jobq_fv
       .qp_req_job_o        (qp_req_job),
       .qp_req_desc_o       (qp_req_desc),
       .qp_req_bank_o       (qp_req_bank),
+      .qp_early_valid_i    (qp_early_valid_i),
+      .qp_early_job_i      (qp_early_job_i),
+      .qp_early_i          (qp_early),
       .qp_resp_valid_i     (qp_resp_valid_i),
       .qp_resp_job_i       (qp_resp_job_i),
       .qp_resp_i           (qp_resp),
@@ -208,6 +215,12 @@ module dtq_jobq_fv
       .cancel_ready_o      (cancel_ready),
       .cancel_done_o       (cancel_done),
       .cancel_drop_o       (cancel_drop),
+      .qp_req_valid_o      (qp_req_valid),
+      .qp_req_job_o        (qp_req_job),
+      .qp_early_valid_i    (qp_early_valid_i),
+      .qp_early_job_i      (qp_early_job_i),
+      .qp_resp_valid_i     (qp_resp_valid_i),
+      .qp_resp_job_i       (qp_resp_job_i),
       .blk_job_valid_o     (blk_job_valid),
       .blk_job_o           (blk_job),
       .blk_start_valid_i   (blk_start_valid_i),
@@ -250,10 +263,12 @@ module dtq_jobq_fv
   // ===========================================================================
   // Neighbour model
   // ===========================================================================
-  // Requests without a response, announced blocks not yet reported (the
+  // Requests without an early answer, early answers without a full answer,
+  // announced blocks not yet reported (the
   // first st_count_q of them matched), page credits owed by the coefficient
   // buffer, and lane slots holding ready
   logic [     NumJobs-1:0] req_open_q;
+  logic [     NumJobs-1:0] full_open_q;
   logic [      JobIdW-1:0] ann_fifo_q    [NumJobs];
   logic [     NumJobs-1:0] ann_keep_q;
   logic [        JobIdW:0] ann_count_q;
@@ -271,6 +286,7 @@ module dtq_jobq_fv
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_open_q    <= '0;
+      full_open_q   <= '0;
       ann_keep_q    <= '0;
       ann_count_q   <= '0;
       st_count_q    <= '0;
@@ -285,8 +301,12 @@ module dtq_jobq_fv
       for (int unsigned j = 0; j < NumJobs; j++) begin
         if (qp_req_valid && (qp_req_job == JobIdW'(j))) begin
           req_open_q[j] <= 1'b1;
-        end else if (qp_resp_valid_i && (qp_resp_job_i == JobIdW'(j))) begin
-          req_open_q[j] <= 1'b0;
+        end else if (qp_early_valid_i && (qp_early_job_i == JobIdW'(j))) begin
+          req_open_q[j]  <= 1'b0;
+          full_open_q[j] <= 1'b1;
+        end
+        if (qp_resp_valid_i && (qp_resp_job_i == JobIdW'(j))) begin
+          full_open_q[j] <= 1'b0;
         end
       end
 
@@ -325,10 +345,14 @@ module dtq_jobq_fv
   // ===========================================================================
   // Input assumptions
   // ===========================================================================
-  // QP unit: one response per request, in any order
-  QpRespRequested :
+  // QP unit: one early answer per request and one full answer per early
+  // answer, in a later cycle, each in any order and after any delay
+  QpEarlyRequested :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
-      !qp_resp_valid_i || req_open_q[qp_resp_job_i]);
+      !qp_early_valid_i || req_open_q[qp_early_job_i]);
+  QpFullAfterEarly :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      !qp_resp_valid_i || full_open_q[qp_resp_job_i]);
 
   // Coefficient writer (doc/if_jobs.rst, Block Announcement and Parameters;
   // doc/if_coef.rst, Block Matching and Block Outcomes): blocks matched in
@@ -412,6 +436,9 @@ module dtq_jobq_fv
   CoverJointRetired :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       retire_valid && (job_info[retire_job].joint != JointNone) && job_info[retire_job].joint_info.sat);
+  CoverStartBeforeFull :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      blk_start_valid_i && full_open_q[blk_start_job_i]);
   CoverRingFull :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       job_info[0].valid && job_info[NumJobs-1].valid && (head != '0) && (head != JobIdW'(NumJobs - 1)));

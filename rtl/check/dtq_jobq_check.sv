@@ -28,6 +28,13 @@ module dtq_jobq_check
     input logic cancel_done_o,
     input logic cancel_drop_o,
 
+    input logic              qp_req_valid_o,
+    input logic [JobIdW-1:0] qp_req_job_o,
+    input logic              qp_early_valid_i,
+    input logic [JobIdW-1:0] qp_early_job_i,
+    input logic              qp_resp_valid_i,
+    input logic [JobIdW-1:0] qp_resp_job_i,
+
     input logic                      blk_job_valid_o,
     input dtq_blk_job_t              blk_job_o,
     input logic                      blk_start_valid_i,
@@ -168,6 +175,9 @@ module dtq_jobq_check
   logic [NumJobs-1:0] abandoned_q;
   logic [NumJobs-1:0] done_q       [3];
   logic [NumJobs-1:0] held_q;
+  logic [NumJobs-1:0] requested_q;
+  logic [NumJobs-1:0] early_q;
+  logic [NumJobs-1:0] full_q;
   logic [NumJobs-1:0] ok_prev_q;
   logic               busy_q;
   logic               fire_q;
@@ -184,6 +194,9 @@ module dtq_jobq_check
       dispatched_q <= '0;
       abandoned_q  <= '0;
       held_q       <= '0;
+      requested_q  <= '0;
+      early_q      <= '0;
+      full_q       <= '0;
       ok_prev_q    <= '0;
       busy_q       <= 1'b0;
       fire_q       <= 1'b0;
@@ -205,10 +218,19 @@ module dtq_jobq_check
           consumed_q[j]   <= 1'b0;
           dispatched_q[j] <= 1'b0;
           abandoned_q[j]  <= 1'b0;
+          requested_q[j]  <= 1'b0;
+          early_q[j]      <= 1'b0;
+          full_q[j]       <= 1'b0;
           for (int unsigned k = 0; k < 3; k++) begin
             done_q[k][j] <= 1'b0;
           end
         end else begin
+          requested_q[j] <= (requested_q[j] && !alloc_mask[j])
+                         || (qp_req_valid_o && (qp_req_job_o == JobIdW'(j)));
+          early_q[j] <= (early_q[j] && !alloc_mask[j])
+                     || (qp_early_valid_i && (qp_early_job_i == JobIdW'(j)));
+          full_q[j] <= (full_q[j] && !alloc_mask[j])
+                    || (qp_resp_valid_i && (qp_resp_job_i == JobIdW'(j)));
           if (blk_job_valid_o && (blk_job_o.job == JobIdW'(j))) begin
             announced_q[j] <= 1'b1;
             ann_drop_q[j]  <= blk_job_o.drop;
@@ -231,6 +253,26 @@ module dtq_jobq_check
       end
     end
   end
+
+  // ===========================================================================
+  // QP answers
+  // ===========================================================================
+  // A job requests its parameters in the cycle it is shown, unless it is an
+  // error job. Its announcement waits for the early answer, its dispatch and
+  // retirement for the full one.
+  logic [NumJobs-1:0] requested;
+  logic [NumJobs-1:0] req_mask;
+  logic [NumJobs-1:0] announceable;
+  logic [NumJobs-1:0] answered;
+
+  always_comb begin
+    req_mask               = '0;
+    req_mask[qp_req_job_o] = qp_req_valid_o;
+  end
+
+  assign requested    = requested_q | req_mask;
+  assign announceable = ~requested | early_q;
+  assign answered     = ~requested | full_q;
 
   // ===========================================================================
   // Cancel outcome
@@ -321,7 +363,7 @@ module dtq_jobq_check
 
   assign abandon_due = cancelled[head_q] || (len_error[head_q] && dispatched_q[head_q]);
   assign retire_ok = live[head_q] && done_q[0][head_q] && done_q[1][head_q] && done_q[2][head_q]
-                  && consumed_q[head_q] && !held_q[head_q];
+                  && consumed_q[head_q] && !held_q[head_q] && answered[head_q];
 
   // ===========================================================================
   // Progress
@@ -355,9 +397,10 @@ module dtq_jobq_check
     end
   end
 
-  // A job is dispatchable once its block has been matched
-  assign disp_wait   = cand_found && started_q[cand_job] && (|disp_ready_i) && rings_empty
-                    && !disp_fire;
+  // A job is dispatchable once its block has been matched and its full
+  // answer is in
+  assign disp_wait   = cand_found && started_q[cand_job] && answered[cand_job] && (|disp_ready_i)
+                    && rings_empty && !disp_fire;
   assign retire_wait = retire_ok && (abandoned_q[head_q] || !abandon_due)
                     && !((|disp_valid_o) && (disp_job == head_q)) && !retire_valid_o;
 
@@ -396,9 +439,20 @@ module dtq_jobq_check
       !blk_job_valid_o || (live[blk_job_o.job] && !announced_q[blk_job_o.job]));
   JobqAnnounceOrder :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !blk_job_valid_o || ann_order_ok);
+  JobqAnnounceAnswered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !blk_job_valid_o || announceable[blk_job_o.job]);
   JobqAnnounceDropPlain :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !blk_job_valid_o || !blk_job_o.drop || ((blk_job_o.joint == JointNone) && !blk_job_o.csign));
+
+  // QP requests and answers: one request per job admitted as OK, in the cycle
+  // it is shown, one early answer per request, then one full answer in a
+  // later cycle
+  JobqRequestOfOk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (qp_req_valid_o == (alloc && status_ok[alloc_job]))
+      && (!qp_req_valid_o || (qp_req_job_o == alloc_job)));
 
   // Job view: free entries show zeros, and a joint report only after the block
   for (genvar j = 0; j < NumJobs; j++) begin : g_view
@@ -418,6 +472,8 @@ module dtq_jobq_check
       !disp_fire || (live[disp_job] && !dispatched_q[disp_job]));
   JobqDispOrder :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !disp_fire || disp_order_ok);
+  JobqDispAnswered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !offer_new || full_q[disp_job]);
   JobqDispAnnounced :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !disp_fire || (announced_q[disp_job] && !ann_drop_q[disp_job]));

@@ -21,13 +21,16 @@ module dtq_job_queue
     input  logic [TagW-1:0] cancel_tag_i,
 
     // QP and scaling unit
-    output logic                   qp_req_valid_o,
-    output logic      [JobIdW-1:0] qp_req_job_o,
-    output dtq_desc_t              qp_req_desc_o,
-    output logic                   qp_req_bank_o,
-    input  logic                   qp_resp_valid_i,
-    input  logic      [JobIdW-1:0] qp_resp_job_i,
-    input  dtq_job_t               qp_resp_i,
+    output logic                       qp_req_valid_o,
+    output logic          [JobIdW-1:0] qp_req_job_o,
+    output dtq_desc_t                  qp_req_desc_o,
+    output logic                       qp_req_bank_o,
+    input  logic                       qp_early_valid_i,
+    input  logic          [JobIdW-1:0] qp_early_job_i,
+    input  dtq_qp_early_t              qp_early_i,
+    input  logic                       qp_resp_valid_i,
+    input  logic          [JobIdW-1:0] qp_resp_job_i,
+    input  dtq_job_t                   qp_resp_i,
 
     // Coefficient writer
     output logic                        blk_job_valid_o,
@@ -124,6 +127,7 @@ module dtq_job_queue
   logic           [   NumJobs-1:0] valid_q;
   logic           [   NumJobs-1:0] bound_q;
   logic           [   NumJobs-1:0] bank_q;
+  logic           [   NumJobs-1:0] early_q;
   logic           [   NumJobs-1:0] params_q;
   logic           [   NumJobs-1:0] started_q;
   logic           [   NumJobs-1:0] blk_done_q;
@@ -257,9 +261,9 @@ module dtq_job_queue
   logic blk_drop;
   logic blk_fire;
 
-  // One announcement per job in issue order, once its parameters are back
+  // One announcement per job in issue order, once its early answer is back
   assign blk_drop        = (status_q[ann_ptr_q] != StatusOk);
-  assign blk_job_valid_o = valid_q[ann_ptr_q] && !announced_q[ann_ptr_q] && params_q[ann_ptr_q];
+  assign blk_job_valid_o = valid_q[ann_ptr_q] && !announced_q[ann_ptr_q] && early_q[ann_ptr_q];
   assign blk_fire        = blk_done_valid_i;
 
   always_comb begin
@@ -298,10 +302,11 @@ module dtq_job_queue
   assign disp_pass = valid_q[disp_ptr_q] && !issued_q[disp_ptr_q]
                   && (status_q[disp_ptr_q] != StatusOk);
 
-  // Oldest unissued job, once the writer has matched its block. A block
-  // reported in the cycle of the choice goes into the offer directly.
+  // Oldest unissued job, once the writer has matched its block and the full
+  // answer is in the parameter store. A block reported in the cycle of the
+  // choice goes into the offer directly.
   assign disp_cand = valid_q[disp_ptr_q] && !issued_q[disp_ptr_q] && (status_q[disp_ptr_q] == StatusOk)
-                  && started_q[disp_ptr_q];
+                  && started_q[disp_ptr_q] && params_q[disp_ptr_q];
   assign cand_tiles = tiles_q[disp_ptr_q];
   assign rep_fresh = blk_fire && (blk_ptr_q == disp_ptr_q);
   assign cand_reported = rep_fresh ? !blk_done_len_err_i : blk_done_q[disp_ptr_q];
@@ -425,8 +430,10 @@ module dtq_job_queue
   // ===========================================================================
   logic retire;
 
+  // A job announced from its early answer can be dropped and consumed before
+  // its full answer, which must still find the entry
   assign retire = valid_q[head_q] && done_q[0][head_q] && done_q[1][head_q] && done_q[2][head_q]
-               && blk_done_q[head_q] && !jobs_held_q[head_q] && !abandon_q[head_q]
+               && blk_done_q[head_q] && params_q[head_q] && !jobs_held_q[head_q] && !abandon_q[head_q]
                && !(disp_busy && (disp_job == head_q))
                && !(abandon_valid_q && (abandon_job_q == head_q));
 
@@ -494,6 +501,7 @@ module dtq_job_queue
       valid_q      <= '0;
       bound_q      <= '0;
       bank_q       <= '0;
+      early_q      <= '0;
       params_q     <= '0;
       started_q    <= '0;
       blk_done_q   <= '0;
@@ -529,6 +537,7 @@ module dtq_job_queue
           valid_q[j]      <= 1'b1;
           bound_q[j]      <= (chk_status == StatusOk);
           bank_q[j]       <= chk_bank;
+          early_q[j]      <= (chk_status != StatusOk);
           params_q[j]     <= (chk_status != StatusOk);
           started_q[j]    <= 1'b0;
           blk_done_q[j]   <= 1'b0;
@@ -557,6 +566,7 @@ module dtq_job_queue
           // Retirement
           valid_q[j]      <= 1'b0;
           bound_q[j]      <= 1'b0;
+          early_q[j]      <= 1'b0;
           params_q[j]     <= 1'b0;
           started_q[j]    <= 1'b0;
           blk_done_q[j]   <= 1'b0;
@@ -569,12 +579,15 @@ module dtq_job_queue
           end
           status_q[j] <= StatusOk;
         end else if (valid_q[j]) begin
-          // Parameters returned
+          // Announcement fields early, the full answer in the parameter store
+          if (qp_early_valid_i && (qp_early_job_i == JobIdW'(j))) begin
+            early_q[j]    <= 1'b1;
+            zero_thr_q[j] <= qp_early_i.zero_thr;
+            joint_q[j]    <= qp_early_i.joint;
+            csign_q[j]    <= qp_early_i.csign;
+          end
           if (qp_resp_valid_i && (qp_resp_job_i == JobIdW'(j))) begin
-            params_q[j]   <= 1'b1;
-            zero_thr_q[j] <= qp_resp_i.q.zero_thr;
-            joint_q[j]    <= qp_resp_i.hdr.joint;
-            csign_q[j]    <= qp_resp_i.hdr.csign;
+            params_q[j] <= 1'b1;
           end
 
           // Block announced, matched and consumed
@@ -757,10 +770,21 @@ module dtq_job_queue
       BlkDoneInOrder,
       blk_done_valid_i |-> valid_q[blk_ptr_q] && announced_q[blk_ptr_q] && !blk_done_q[blk_ptr_q] && (blk_done_job_i == blk_ptr_q))
   `DTQ_ASSERT(AnnounceOnce, blk_job_valid_o |-> !announced_q[ann_ptr_q])
-  `DTQ_ASSERT(ParamsBeforeBlock, blk_done_valid_i |-> params_q[blk_ptr_q])
+  `DTQ_ASSERT(EarlyBeforeBlock, blk_done_valid_i |-> early_q[blk_ptr_q])
+
+  // QP answers: one early answer per request, then one full answer in a later
+  // cycle, and no dispatch choice or retirement before the full answer
+  `DTQ_ASSERT(
+      QpEarlyExpected,
+      qp_early_valid_i |-> valid_q[qp_early_job_i] && bound_q[qp_early_job_i] && !early_q[qp_early_job_i])
   `DTQ_ASSERT(
       QpRespExpected,
-      qp_resp_valid_i |-> valid_q[qp_resp_job_i] && bound_q[qp_resp_job_i] && !params_q[qp_resp_job_i])
+      qp_resp_valid_i |-> valid_q[qp_resp_job_i] && bound_q[qp_resp_job_i] && early_q[qp_resp_job_i] && !params_q[qp_resp_job_i])
+  `DTQ_ASSERT(ChoiceWithParams, disp_choose |-> params_q[disp_ptr_q])
+  `DTQ_ASSERT(RetireWithParams, retire |-> params_q[head_q])
+  for (genvar j = 0; j < NumJobs; j++) begin : g_answer_assert
+    `DTQ_ASSERT(ParamsAfterEarly, params_q[j] |-> early_q[j])
+  end
 
   // Joint fields: none on a dropped block or an error job, no report before the
   // block or for a block that was not joint
@@ -772,7 +796,7 @@ module dtq_job_queue
   for (genvar j = 0; j < NumJobs; j++) begin : g_joint_assert
     `DTQ_ASSERT(ErrorJobNotJoint,
                 valid_q[j] && !bound_q[j] |-> (joint_q[j] == JointNone) && !csign_q[j])
-    `DTQ_ASSERT(JointModeWithParams, valid_q[j] && !params_q[j] |-> (joint_q[j] == JointNone))
+    `DTQ_ASSERT(JointModeWithEarly, valid_q[j] && !early_q[j] |-> (joint_q[j] == JointNone))
     `DTQ_ASSERT(JointReportAfterBlock, valid_q[j] && !blk_done_q[j] |-> (joint_info_q[j] == '0))
   end
 
@@ -821,5 +845,8 @@ module dtq_job_queue
   `DTQ_COVER(CoverJointAnnounced, blk_job_valid_o && (blk_job_o.joint != JointNone))
   `DTQ_COVER(CoverJointDropped, blk_job_valid_o && blk_drop && (joint_q[ann_ptr_q] != JointNone))
   `DTQ_COVER(CoverJointSaturated, blk_fire && blk_done_joint_i.sat)
+  `DTQ_COVER(
+      CoverStartBeforeParams,
+      blk_start_valid_i && !params_q[blk_start_job_i] && (status_q[blk_start_job_i] == StatusOk))
 
 endmodule

@@ -12,13 +12,16 @@ module dtq_qp_scale
     input logic rst_ni,
 
     // Job requests, fixed latency
-    input  logic                   req_valid_i,
-    input  logic      [JobIdW-1:0] req_job_i,
-    input  dtq_desc_t              req_desc_i,
-    input  logic                   req_bank_i,
-    output logic                   resp_valid_o,
-    output logic      [JobIdW-1:0] resp_job_o,
-    output dtq_job_t               resp_o,
+    input  logic                       req_valid_i,
+    input  logic          [JobIdW-1:0] req_job_i,
+    input  dtq_desc_t                  req_desc_i,
+    input  logic                       req_bank_i,
+    output logic                       early_valid_o,
+    output logic          [JobIdW-1:0] early_job_o,
+    output dtq_qp_early_t              early_o,
+    output logic                       resp_valid_o,
+    output logic          [JobIdW-1:0] resp_job_o,
+    output dtq_job_t                   resp_o,
 
     // Dead-zone offsets and slice parameters
     input logic              [8:0] dz_intra_i,
@@ -103,6 +106,15 @@ module dtq_qp_scale
   );
 
   // ---------------------------------------------------------------------------
+  // Early answer
+  // ---------------------------------------------------------------------------
+  assign early_valid_o    = part_valid;
+  assign early_job_o      = part_job;
+  assign early_o.zero_thr = part.q.zero_thr;
+  assign early_o.joint    = part.hdr.joint;
+  assign early_o.csign    = part.hdr.csign;
+
+  // ---------------------------------------------------------------------------
   // Header and quantizer values held for the cost scales
   // ---------------------------------------------------------------------------
   logic    hold_valid[HoldStages+1];
@@ -144,6 +156,53 @@ module dtq_qp_scale
   // Assertions
   // ---------------------------------------------------------------------------
   `DTQ_ASSERT_KNOWN(RespValidKnown, resp_valid_o)
+  `DTQ_ASSERT_KNOWN(EarlyValidKnown, early_valid_o)
   `DTQ_ASSERT(PartsAligned, cost_valid == resp_valid_o)
+
+  // One early answer per request, and the full answer of the same job a fixed
+  // number of cycles after it, with the same announcement fields. The request
+  // and early-answer histories are cleared by reset like the pipeline.
+`ifndef SYNTHESIS
+  logic          [EarlyLatency-1:0] req_seen_q;
+  logic          [      JobIdW-1:0] req_job_q     [EarlyLatency];
+  logic          [  HoldStages-1:0] early_seen_q;
+  logic          [      JobIdW-1:0] early_job_q   [  HoldStages];
+  dtq_qp_early_t                    early_fields_q[  HoldStages];
+  dtq_qp_early_t                    resp_early;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_seen_q   <= '0;
+      early_seen_q <= '0;
+    end else begin
+      req_seen_q   <= {req_seen_q[EarlyLatency-2:0], req_valid_i};
+      early_seen_q <= {early_seen_q[HoldStages-2:0], early_valid_o};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    req_job_q[0]      <= req_job_i;
+    early_job_q[0]    <= early_job_o;
+    early_fields_q[0] <= early_o;
+    for (int unsigned k = 1; k < EarlyLatency; k++) begin
+      req_job_q[k] <= req_job_q[k-1];
+    end
+    for (int unsigned k = 1; k < HoldStages; k++) begin
+      early_job_q[k]    <= early_job_q[k-1];
+      early_fields_q[k] <= early_fields_q[k-1];
+    end
+  end
+
+  assign resp_early.zero_thr = resp_o.q.zero_thr;
+  assign resp_early.joint    = resp_o.hdr.joint;
+  assign resp_early.csign    = resp_o.hdr.csign;
+`endif
+
+  `DTQ_ASSERT(EarlyOfRequest, early_valid_o == req_seen_q[EarlyLatency-1])
+  `DTQ_ASSERT(EarlyJobOfRequest, early_valid_o |-> (early_job_o == req_job_q[EarlyLatency-1]))
+  `DTQ_ASSERT(FullAfterEarly, resp_valid_o == early_seen_q[HoldStages-1])
+  `DTQ_ASSERT(
+      FullOfEarlyJob,
+      resp_valid_o |-> (resp_job_o == early_job_q[HoldStages-1]) && (resp_early == early_fields_q[HoldStages-1]))
 
 endmodule

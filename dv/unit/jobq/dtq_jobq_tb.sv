@@ -8,7 +8,8 @@ module dtq_jobq_tb;
   import dtq_pkg::*;
 
   localparam int HalfPeriod = 5;
-  localparam int QpLatency = 3;
+  localparam int QpEarlyLatency = 3;
+  localparam int QpFullGap = 4;
   localparam int RetireTimeout = 20000;
 
   // One transfer on the dispatch port
@@ -36,6 +37,9 @@ module dtq_jobq_tb;
   logic              [      JobIdW-1:0] qp_req_job;
   dtq_desc_t                            qp_req_desc;
   logic                                 qp_req_bank;
+  logic                                 qp_early_valid;
+  logic              [      JobIdW-1:0] qp_early_job;
+  dtq_qp_early_t                        qp_early;
   logic                                 qp_resp_valid;
   logic              [      JobIdW-1:0] qp_resp_job;
   dtq_job_t                             qp_resp;
@@ -101,6 +105,9 @@ module dtq_jobq_tb;
       .qp_req_job_o        (qp_req_job),
       .qp_req_desc_o       (qp_req_desc),
       .qp_req_bank_o       (qp_req_bank),
+      .qp_early_valid_i    (qp_early_valid),
+      .qp_early_job_i      (qp_early_job),
+      .qp_early_i          (qp_early),
       .qp_resp_valid_i     (qp_resp_valid),
       .qp_resp_job_i       (qp_resp_job),
       .qp_resp_i           (qp_resp),
@@ -198,6 +205,9 @@ module dtq_jobq_tb;
   bit                              m_done            [     NumJobs];
   int                              m_done_at         [     NumJobs] [3];
   dtq_job_t                        m_params          [     NumJobs];
+  dtq_qp_early_t                   m_early           [     NumJobs];
+  bit                              m_early_seen      [     NumJobs];
+  bit                              m_full            [     NumJobs];
   dtq_blk_info_t                   m_info            [     NumJobs];
   dtq_blk_joint_t                  m_joint_info      [     NumJobs];
   bit                [        1:0] m_ann_joint       [     NumJobs];
@@ -286,10 +296,15 @@ module dtq_jobq_tb;
   bit                              desc_enable;
   bit                              desc_taken;
 
-  // QP unit with a fixed latency
+  // QP unit: early answers in request order at a fixed latency, each full
+  // answer qp_gap_max cycles or less after its early answer, in any order
   int                              qp_due            [           $];
   int                              qp_job_q          [           $];
   dtq_job_t                        qp_data_q         [           $];
+  int                              full_due          [           $];
+  int                              full_job_q        [           $];
+  dtq_job_t                        full_data_q       [           $];
+  int                              qp_gap_max;
 
   // Coefficient buffer, one block at a time in announcement order
   int                              ann_q             [           $];
@@ -350,6 +365,9 @@ module dtq_jobq_tb;
   int                              blocks_done;
   int                              len_abandons;
   int                              early_disp;
+  int                              start_before_full;
+  int                              choice_held_full;
+  int                              full_out_of_order;
   int                              blocks_lost;
 
   // Table loader
@@ -515,6 +533,8 @@ module dtq_jobq_tb;
       m_handed[j]      = 0;
       m_blkdone[j]     = 0;
       m_started[j]     = 0;
+      m_early_seen[j]  = 0;
+      m_full[j]        = 0;
       m_disp[j]        = 0;
       m_lane[j]        = 0;
       m_committed[j]   = 0;
@@ -562,6 +582,9 @@ module dtq_jobq_tb;
     qp_due.delete();
     qp_job_q.delete();
     qp_data_q.delete();
+    full_due.delete();
+    full_job_q.delete();
+    full_data_q.delete();
     ann_q.delete();
     if (blk_active >= 0) blocks_lost++;
     blk_active = -1;
@@ -632,13 +655,35 @@ module dtq_jobq_tb;
       cancel_tag   = TagW'(blk_cancel_tag);
     end
 
-    // QP responses
+    // QP answers. A full answer is queued at its early answer, so it leaves in
+    // a later cycle.
     qp_resp_valid = 1'b0;
+    for (int k = 0; k < full_due.size(); k++) begin
+      if (full_due[k] <= cycle) begin
+        if (k != 0) full_out_of_order++;
+        qp_resp_valid = 1'b1;
+        qp_resp_job   = JobIdW'(full_job_q[k]);
+        qp_resp       = full_data_q[k];
+        full_due.delete(k);
+        full_job_q.delete(k);
+        full_data_q.delete(k);
+        break;
+      end
+    end
+    qp_early_valid = 1'b0;
     if (qp_due.size() > 0 && qp_due[0] <= cycle) begin
+      dtq_job_t full;
       void'(qp_due.pop_front());
-      qp_resp_valid = 1'b1;
-      qp_resp_job   = JobIdW'(qp_job_q.pop_front());
-      qp_resp       = qp_data_q.pop_front();
+      full              = qp_data_q.pop_front();
+      qp_early_valid    = 1'b1;
+      qp_early_job      = JobIdW'(qp_job_q.pop_front());
+      qp_early.zero_thr = full.q.zero_thr;
+      qp_early.joint    = full.hdr.joint;
+      qp_early.csign    = full.hdr.csign;
+      full_due.push_back(cycle + ((qp_gap_max > QpFullGap) ? $urandom_range(qp_gap_max, 1
+                         ) : QpFullGap));
+      full_job_q.push_back(int'(qp_early_job));
+      full_data_q.push_back(full);
     end
 
     // Page returns gathered in the cycle before
@@ -676,7 +721,7 @@ module dtq_jobq_tb;
 
     // Cancel timed against one job's choice (mode 1), first offer cycle with
     // the slot not ready (mode 2) or transfer after a held offer (mode 3), on
-    // slot 0 alone
+    // slot 0 alone, from the cycle in which the job can be chosen
     if (dc_mode != 0) begin
       case (dc_phase)
         0: begin
@@ -684,7 +729,7 @@ module dtq_jobq_tb;
           for (int k = 0; k < NumJobs; k++) begin
             if (m_valid[k] && int'(m_tag[k]) == dc_tag && m_status[k] == StatusOk) dc_job = k;
           end
-          if (dc_job >= 0 && m_started[dc_job]) begin
+          if (dc_job >= 0 && m_started[dc_job] && m_full[dc_job]) begin
             slot_enable[0] = 1;
             if (dc_mode == 1) begin
               cancel_valid = 1'b1;
@@ -870,6 +915,8 @@ module dtq_jobq_tb;
       m_handed[j]      = 0;
       m_blkdone[j]     = 0;
       m_started[j]     = 0;
+      m_early_seen[j]  = 0;
+      m_full[j]        = 0;
       m_disp[j]        = 0;
       m_committed[j]   = 0;
       m_abandon_exp[j] = 0;
@@ -890,7 +937,7 @@ module dtq_jobq_tb;
       if (st == StatusOk) begin
         check(qp_req_job == JobIdW'(j) && qp_req_desc == d && qp_req_bank == bank[0],
               "QP request carries job, descriptor and bank");
-        qp_due.push_back(cycle + QpLatency);
+        qp_due.push_back(cycle + QpEarlyLatency);
         qp_job_q.push_back(j);
         qp_data_q.push_back(make_params(j, d, bank[0]));
       end
@@ -1036,6 +1083,8 @@ module dtq_jobq_tb;
         if (m_status[j] != StatusOk) begin
           m_issued[j] = 1;
           m_dptr      = (m_dptr + 1) % NumJobs;
+        end else if (m_started[j] && !m_full[j] && (m_offer_slot < 0 || fires)) begin
+          choice_held_full++;
         end else if (m_started[j] && (m_offer_slot < 0 || fires)) begin
           best_free = 0;
           for (int s = 0; s < NumLaneSlots; s++) begin
@@ -1093,7 +1142,8 @@ module dtq_jobq_tb;
       check(blk_job.drop == (m_status[j] != StatusOk), "announcement drop flag");
       check(int'(blk_job.cgs_w) * int'(blk_job.cgs_h) == m_tiles[j], "announcement region");
       if (m_bound[j]) begin
-        check(blk_job.zero_thr == m_params[j].q.zero_thr, "announcement zero threshold");
+        check(m_early_seen[j], $sformatf("announcement of job %0d after its early answer", j));
+        check(blk_job.zero_thr == m_early[j].zero_thr, "announcement zero threshold");
       end
       check(
           blk_job.joint == (blk_job.drop ? 2'd0 : m_desc[j].joint)
@@ -1111,13 +1161,25 @@ module dtq_jobq_tb;
       ann_q.push_back(j);
     end
 
-    // ---- 5b. Parameter response and block match -----------------------------
+    // ---- 5b. QP answers and block match -------------------------------------
     if (qp_resp_valid) begin
-      m_params[qp_resp_job] = qp_resp;
+      j = int'(qp_resp_job);
+      check(m_valid[j] && m_bound[j] && m_early_seen[j] && !m_full[j], $sformatf(
+            "full answer of job %0d after its early answer", j));
+      m_params[j] = qp_resp;
+      m_full[j]   = 1;
+    end
+    if (qp_early_valid) begin
+      j = int'(qp_early_job);
+      check(m_valid[j] && m_bound[j] && !m_early_seen[j], $sformatf(
+            "early answer of job %0d once per request", j));
+      m_early[j]      = qp_early;
+      m_early_seen[j] = 1;
     end
     if (blk_start_valid) begin
       j = int'(blk_start_job);
       check(m_valid[j] && m_ann[j] && !m_started[j], $sformatf("match of announced job %0d", j));
+      if (!m_full[j] && m_status[j] == StatusOk) start_before_full++;
       m_started[j] = 1;
     end
 
@@ -1207,6 +1269,7 @@ module dtq_jobq_tb;
       end
       check(!found, $sformatf("dispatch of job %0d in issue order", j));
       check(m_started[j] && m_bound[j], "dispatch of a valid job whose block is matched");
+      check(m_full[j], $sformatf("dispatch of job %0d after its full answer", j));
       check(disp.params == m_params[j], "dispatch parameters from the store");
       check(disp_list == list_expected(j), $sformatf(
             "dispatch scaling list of job %0d, id %0d", j, m_desc[j].scaling_id));
@@ -1288,6 +1351,7 @@ module dtq_jobq_tb;
             && m_committed[j] && m_blkdone[j],
           "retirement after all streams and the block");
       check(!p_jobs_held[j], "retirement only when no record was held the cycle before");
+      check(!m_bound[j] || m_full[j], $sformatf("retirement of job %0d after its full answer", j));
       check(!m_abandon_exp[j] || (m_abandon_got[j] && cycle > m_abandon_at[j]), $sformatf(
             "retirement of job %0d in a cycle after its abandon", j));
       if (dc_mode != 0 && j == dc_job) dc_retire_at = cycle;
@@ -1468,6 +1532,7 @@ module dtq_jobq_tb;
     rst_n             = 1'b0;
     desc_valid        = 1'b0;
     cancel_valid      = 1'b0;
+    qp_early_valid    = 1'b0;
     qp_resp_valid     = 1'b0;
     blk_done_valid    = 1'b0;
     blk_start_valid   = 1'b0;
@@ -1528,6 +1593,9 @@ module dtq_jobq_tb;
     blocks_done       = 0;
     len_abandons      = 0;
     early_disp        = 0;
+    start_before_full = 0;
+    choice_held_full  = 0;
+    full_out_of_order = 0;
     blocks_lost       = 0;
     blk_active        = -1;
     late_cancel_at    = -1;
@@ -1544,9 +1612,13 @@ module dtq_jobq_tb;
     desc              = '0;
     cancel_valid      = 1'b0;
     cancel_tag        = '0;
+    qp_early_valid    = 1'b0;
+    qp_early_job      = '0;
+    qp_early          = '0;
     qp_resp_valid     = 1'b0;
     qp_resp_job       = '0;
     qp_resp           = '0;
+    qp_gap_max        = QpFullGap;
     blk_done_valid    = 1'b0;
     blk_done_job      = '0;
     blk_start_valid   = 1'b0;
@@ -2194,8 +2266,10 @@ module dtq_jobq_tb;
     check(active_bank == 1'b1, "set 7 active in bank 1");
 
     // ---- Random traffic with back-pressure ------------------------------------
+    // Full answers up to 24 cycles after their early answers, in any order
     out_gap_max = 4;
     blk_extra   = 4;
+    qp_gap_max  = 24;
     for (int n = 0; n < 600; n++) begin
       int lw;
       int lh;
@@ -2291,6 +2365,12 @@ module dtq_jobq_tb;
           blocks_lost
           ));
     check(early_disp >= 20, $sformatf("jobs offered before their block report (%0d)", early_disp));
+    check(start_before_full >= 20 && choice_held_full >= 20 && full_out_of_order >= 20, $sformatf(
+          "blocks matched before the full answer (%0d), choices held for it (%0d), full answers out of order (%0d)",
+          start_before_full,
+          choice_held_full,
+          full_out_of_order
+          ));
     check(len_abandons >= 1, $sformatf("length errors of chosen jobs abandoned (%0d)", len_abandons
           ));
     check(errors_seen >= 30, $sformatf("error jobs completed (%0d)", errors_seen));
@@ -2298,6 +2378,9 @@ module dtq_jobq_tb;
           "joint jobs admitted (%0d) and announced (%0d)", joint_ok_seen, joint_ann_seen));
     check(joint_rep_seen >= 40, $sformatf("joint reports stored (%0d)", joint_rep_seen));
     check_credits_full("random part");
+    $display(
+        "blocks matched before the full answer %0d, choices held for it %0d, full answers out of order %0d",
+        start_before_full, choice_held_full, full_out_of_order);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

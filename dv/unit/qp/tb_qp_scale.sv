@@ -7,6 +7,7 @@
 module tb_qp_scale;
   import dtq_pkg::*;
 
+  localparam int EarlyLatency = 7;
   localparam int RespLatency = 11;
   localparam int NumQpIdx = 76;
   localparam int WatchdogCycles = 100_000;
@@ -21,6 +22,9 @@ module tb_qp_scale;
   logic              [ JobIdW-1:0] req_job;
   dtq_desc_t                       req_desc;
   logic                            req_bank;
+  logic                            early_valid;
+  logic              [ JobIdW-1:0] early_job;
+  dtq_qp_early_t                   early;
   logic                            resp_valid;
   logic              [ JobIdW-1:0] resp_job;
   dtq_job_t                        resp;
@@ -46,6 +50,9 @@ module tb_qp_scale;
       .req_job_i          (req_job),
       .req_desc_i         (req_desc),
       .req_bank_i         (req_bank),
+      .early_valid_o      (early_valid),
+      .early_job_o        (early_job),
+      .early_o            (early),
       .resp_valid_o       (resp_valid),
       .resp_job_o         (resp_job),
       .resp_o             (resp),
@@ -149,6 +156,7 @@ module tb_qp_scale;
   int       ts_checked = 0;
   int       literal_issued = 0;
   int       literal_checked = 0;
+  int       early_checked = 0;
 
   function automatic dtq_job_t reference(dtq_desc_t d, int bank);
     dtq_job_t r;
@@ -380,8 +388,10 @@ module tb_qp_scale;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  int cycle = 0;
-  int issue_cycle[$];
+  int      cycle = 0;
+  int      issue_cycle  [$];
+  int      early_cycle  [$];
+  expect_t early_pending[$];
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -389,6 +399,32 @@ module tb_qp_scale;
       $display("FAIL watchdog, still running after %0d cycles", WatchdogCycles);
       $display("%0d passed, %0d failed", passed, failed + 1);
       $finish;
+    end
+  end
+
+  // Early answer: the announcement fields of the full answer, at its own latency
+  always @(posedge clk) begin
+    if (rst_n && early_valid) begin
+      expect_t e;
+      int      ic;
+      if (early_pending.size() == 0) begin
+        $display("FAIL unexpected early answer job %0d", early_job);
+        failed++;
+      end else begin
+        e  = early_pending.pop_front();
+        ic = early_cycle.pop_front();
+        if (early_job != 5'(e.job) || early.zero_thr !== e.exp.q.zero_thr ||
+            early.joint !== e.exp.hdr.joint || early.csign !== e.exp.hdr.csign ||
+            (cycle - ic) != EarlyLatency) begin
+          $display(
+              "FAIL early answer of job %0d: job %0d T %0d/%0d joint %0d/%0d csign %0d/%0d latency %0d",
+              e.job, early_job, early.zero_thr, e.exp.q.zero_thr, early.joint, e.exp.hdr.joint,
+              early.csign, e.exp.hdr.csign, cycle - ic);
+          failed++;
+        end else begin
+          early_checked++;
+        end
+      end
     end
   end
 
@@ -456,6 +492,8 @@ module tb_qp_scale;
     if (literal.valid) literal_issued++;
     pending.push_back(e);
     issue_cycle.push_back(cycle);
+    early_pending.push_back(e);
+    early_cycle.push_back(cycle);
   endtask
 
   task automatic drain();
@@ -861,10 +899,12 @@ module tb_qp_scale;
     rst_n     = 1'b0;
     pending.delete();
     issue_cycle.delete();
+    early_pending.delete();
+    early_cycle.delete();
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
     #0.1;
-    if (resp_valid !== 1'b0) begin
+    if (resp_valid !== 1'b0 || early_valid !== 1'b0) begin
       $display("FAIL valid in the first cycle after reset");
       failed++;
     end
@@ -877,12 +917,18 @@ module tb_qp_scale;
     repeat (RespLatency + 2) @(posedge clk);
 
     repeat (10) @(posedge clk);
-    if (pending.size() != 0) begin
-      $display("FAIL %0d job responses missing", pending.size());
+    if (pending.size() != 0 || early_pending.size() != 0) begin
+      $display("FAIL %0d job responses and %0d early answers missing", pending.size(),
+               early_pending.size());
       failed++;
     end
-    $display("transform-skip responses %0d, worked-value checks %0d, joint twins %0d", ts_checked,
-             literal_checked, joint_pair_checks);
+    $display(
+        "transform-skip responses %0d, worked-value checks %0d, joint twins %0d, early answers %0d",
+        ts_checked, literal_checked, joint_pair_checks, early_checked);
+    if (early_checked != passed) begin
+      $display("FAIL %0d early answers checked against %0d full answers", early_checked, passed);
+      failed++;
+    end
     if (joint_pair_checks < 300) begin
       $display("FAIL only %0d joint twin checks", joint_pair_checks);
       failed++;
