@@ -132,7 +132,7 @@ module dtq_qp_step
   // parameters cannot change under a job in flight.
   request_t                    s1_d;
   request_t                    s1_q;
-  dtq_slice_params_t           s0_slice;
+  logic              [    3:0] s0_bit_depth;
   logic signed       [    7:0] s0_bd_offset;
   logic signed       [    7:0] s0_qp_clip;
   logic              [QpW-1:0] s1_cqp_idx_q;
@@ -147,8 +147,8 @@ module dtq_qp_step
     s1_d.dz   = req_desc_i.intra ? dz_intra_i : dz_inter_i;
   end
 
-  assign s0_slice     = slice_params_i[req_bank_i];
-  assign s0_bd_offset = 8'(signed'({1'b0, s0_slice.bit_depth}) - 5'sd8) * 8'sd6;
+  assign s0_bit_depth = slice_params_i[req_bank_i].bit_depth;
+  assign s0_bd_offset = 8'(signed'({1'b0, s0_bit_depth}) - 5'sd8) * 8'sd6;
 
   always_comb begin
     s0_qp_clip = 8'(req_desc_i.qp);
