@@ -392,7 +392,6 @@ package dtq_pkg;
     logic [CgPosW:0]      cgs_w;
     logic [CgPosW:0]      cgs_h;
     dtq_joint_e           joint;
-    dtq_blk_joint_t       joint_info;
   } dtq_job_out_t;
 
   // ---------------------------------------------------------------------------

@@ -264,7 +264,6 @@ module dtq_top
       .blk_done_job_i      (blk_done_job),
       .blk_done_len_err_i  (blk_done_len_err),
       .blk_done_info_i     (blk_done_info),
-      .blk_done_joint_i    (blk_done_joint),
       .pages_freed_valid_i (pages_freed_valid),
       .pages_freed_count_i (pages_freed_count),
       .cancel_free_valid_o (cancel_free_valid),

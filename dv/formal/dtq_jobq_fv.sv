@@ -30,8 +30,6 @@ module dtq_jobq_fv
     input logic                                 blk_done_valid_i,
     input logic [      JobIdW-1:0]              blk_done_job_i,
     input logic                                 blk_done_len_err_i,
-    input logic                                 blk_done_sat_i,
-    input logic                                 blk_done_orth_i,
     input logic                                 pages_freed_valid_i,
     input logic [  PageCountW-1:0]              pages_freed_count_i,
     input logic [NumLaneSlots-1:0]              disp_ready_i,
@@ -94,29 +92,25 @@ module dtq_jobq_fv
   logic              [        TagW-1:0] cancel_tag;
   dtq_qp_early_t                        qp_early;
   dtq_job_t                             qp_resp;
-  dtq_blk_joint_t                       blk_done_joint;
 
   always_comb begin
-    desc                = '0;
-    desc.tag            = TagW'(desc_tag_i);
-    desc.log2w          = desc_log2w_i;
-    desc.log2h          = desc_log2h_i;
-    desc.comp           = desc_comp_i;
-    desc.method         = desc_method_i;
-    desc.ts             = desc_ts_i;
-    desc.slice_start    = desc_slice_start_i;
-    desc.table_set      = SetIdW'(desc_table_set_i);
-    desc.scaling_id     = 5'd31;
-    desc.qp             = 7'sd30;
-    cancel_tag          = TagW'(cancel_tag_i);
-    // Joint mode, sign and report are free and steer nothing else
-    qp_early            = '0;
-    qp_early.joint      = dtq_joint_e'(qp_early_joint_i);
-    qp_early.csign      = qp_early_csign_i;
-    qp_resp             = '0;
-    blk_done_joint      = '0;
-    blk_done_joint.sat  = blk_done_sat_i;
-    blk_done_joint.orth = OrthW'(blk_done_orth_i);
+    desc             = '0;
+    desc.tag         = TagW'(desc_tag_i);
+    desc.log2w       = desc_log2w_i;
+    desc.log2h       = desc_log2h_i;
+    desc.comp        = desc_comp_i;
+    desc.method      = desc_method_i;
+    desc.ts          = desc_ts_i;
+    desc.slice_start = desc_slice_start_i;
+    desc.table_set   = SetIdW'(desc_table_set_i);
+    desc.scaling_id  = 5'd31;
+    desc.qp          = 7'sd30;
+    cancel_tag       = TagW'(cancel_tag_i);
+    // Joint mode and sign are free and steer nothing else
+    qp_early         = '0;
+    qp_early.joint   = dtq_joint_e'(qp_early_joint_i);
+    qp_early.csign   = qp_early_csign_i;
+    qp_resp          = '0;
     for (int unsigned s = 0; s < NumLaneSlots; s++) begin
       slot_left[s] = '0;
     end
@@ -163,7 +157,6 @@ module dtq_jobq_fv
       .blk_done_job_i      (blk_done_job_i),
       .blk_done_len_err_i  (blk_done_len_err_i),
       .blk_done_info_i     ('0),
-      .blk_done_joint_i    (blk_done_joint),
       .pages_freed_valid_i (pages_freed_valid_i),
       .pages_freed_count_i (pages_freed_count_i),
       .cancel_free_valid_o (cancel_free_valid),
@@ -435,7 +428,7 @@ module dtq_jobq_fv
       retire_valid && (job_info[retire_job].status == 4'(StatusLenError)));
   CoverJointRetired :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      retire_valid && (job_info[retire_job].joint != JointNone) && job_info[retire_job].joint_info.sat);
+      retire_valid && (job_info[retire_job].joint != JointNone));
   CoverStartBeforeFull :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       blk_start_valid_i && full_open_q[blk_start_job_i]);

@@ -64,7 +64,6 @@ module dtq_gate_jobq_reset_tb;
       .blk_done_job_i      ('0),
       .blk_done_len_err_i  (1'b0),
       .blk_done_info_i     ('0),
-      .blk_done_joint_i    ('0),
       .pages_freed_valid_i (1'b0),
       .pages_freed_count_i ('0),
       .cancel_free_valid_o (cancel_free_valid),

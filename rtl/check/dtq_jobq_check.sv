@@ -454,13 +454,10 @@ module dtq_jobq_check
       (qp_req_valid_o == (alloc && status_ok[alloc_job]))
       && (!qp_req_valid_o || (qp_req_job_o == alloc_job)));
 
-  // Job view: free entries show zeros, and a joint report only after the block
+  // Job view: free entries show zeros
   for (genvar j = 0; j < NumJobs; j++) begin : g_view
     JobqFreeEntryZero :
     assert property (@(posedge clk_i) disable iff (!rst_ni) shown[j] || (job_info_o[j] == '0));
-    JobqJointReportAfterBlock :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !live[j] || consumed_q[j] || (job_info_o[j].joint_info == '0));
   end
 
   // Dispatch

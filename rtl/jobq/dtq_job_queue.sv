@@ -33,15 +33,14 @@ module dtq_job_queue
     input  dtq_job_t                   qp_resp_i,
 
     // Coefficient writer
-    output logic                        blk_job_valid_o,
-    output dtq_blk_job_t                blk_job_o,
-    input  logic                        blk_start_valid_i,
-    input  logic           [JobIdW-1:0] blk_start_job_i,
-    input  logic                        blk_done_valid_i,
-    input  logic           [JobIdW-1:0] blk_done_job_i,
-    input  logic                        blk_done_len_err_i,
-    input  dtq_blk_info_t               blk_done_info_i,
-    input  dtq_blk_joint_t              blk_done_joint_i,
+    output logic                       blk_job_valid_o,
+    output dtq_blk_job_t               blk_job_o,
+    input  logic                       blk_start_valid_i,
+    input  logic          [JobIdW-1:0] blk_start_job_i,
+    input  logic                       blk_done_valid_i,
+    input  logic          [JobIdW-1:0] blk_done_job_i,
+    input  logic                       blk_done_len_err_i,
+    input  dtq_blk_info_t              blk_done_info_i,
 
     // Page credits
     input  logic                  pages_freed_valid_i,
@@ -110,78 +109,77 @@ module dtq_job_queue
   // ===========================================================================
   // State
   // ===========================================================================
-  logic                            init_q;
+  logic                           init_q;
 
   // Ring pointers and shared counters
-  logic           [    JobIdW-1:0] head_q;
-  logic           [    JobIdW-1:0] tail_q;
-  logic           [    JobIdW-1:0] ann_ptr_q;
-  logic           [    JobIdW-1:0] blk_ptr_q;
-  logic           [    JobIdW-1:0] disp_ptr_q;
-  logic           [  RingCntW-1:0] count_q;
-  logic           [PageCountW-1:0] credits_q;
-  logic                            active_bank_q;
-  logic           [  RingCntW-1:0] bank_count_q        [  NumBanks];
+  logic          [    JobIdW-1:0] head_q;
+  logic          [    JobIdW-1:0] tail_q;
+  logic          [    JobIdW-1:0] ann_ptr_q;
+  logic          [    JobIdW-1:0] blk_ptr_q;
+  logic          [    JobIdW-1:0] disp_ptr_q;
+  logic          [  RingCntW-1:0] count_q;
+  logic          [PageCountW-1:0] credits_q;
+  logic                           active_bank_q;
+  logic          [  RingCntW-1:0] bank_count_q        [  NumBanks];
 
   // Ring entries
-  logic           [   NumJobs-1:0] valid_q;
-  logic           [   NumJobs-1:0] bound_q;
-  logic           [   NumJobs-1:0] bank_q;
-  logic           [   NumJobs-1:0] early_q;
-  logic           [   NumJobs-1:0] params_q;
-  logic           [   NumJobs-1:0] started_q;
-  logic           [   NumJobs-1:0] blk_done_q;
-  logic           [   NumJobs-1:0] announced_q;
-  logic           [   NumJobs-1:0] issued_q;
-  logic           [   NumJobs-1:0] dispatched_q;
-  logic           [   NumJobs-1:0] committed_q;
-  logic           [   NumJobs-1:0] abandon_q;
-  logic           [   NumJobs-1:0] done_q              [NumStreams];
-  dtq_status_e                     status_q            [   NumJobs];
-  logic           [      TagW-1:0] tag_q               [   NumJobs];
-  logic           [      CgPosW:0] cgs_w_q             [   NumJobs];
-  logic           [      CgPosW:0] cgs_h_q             [   NumJobs];
-  logic           [    TilesW-1:0] tiles_q             [   NumJobs];
-  logic           [PageCountW-1:0] pages_q             [   NumJobs];
-  logic           [     CoefW-1:0] zero_thr_q          [   NumJobs];
-  dtq_blk_info_t                   info_q              [   NumJobs];
-  dtq_joint_e                      joint_q             [   NumJobs];
-  logic           [   NumJobs-1:0] csign_q;
-  dtq_blk_joint_t                  joint_info_q        [   NumJobs];
-  logic           [     LaneW-1:0] lane_q              [   NumJobs];
-  logic           [ RingAddrW-1:0] ring_base_q         [   NumJobs];
-  logic           [   NumJobs-1:0] jobs_held_q;
+  logic          [   NumJobs-1:0] valid_q;
+  logic          [   NumJobs-1:0] bound_q;
+  logic          [   NumJobs-1:0] bank_q;
+  logic          [   NumJobs-1:0] early_q;
+  logic          [   NumJobs-1:0] params_q;
+  logic          [   NumJobs-1:0] started_q;
+  logic          [   NumJobs-1:0] blk_done_q;
+  logic          [   NumJobs-1:0] announced_q;
+  logic          [   NumJobs-1:0] issued_q;
+  logic          [   NumJobs-1:0] dispatched_q;
+  logic          [   NumJobs-1:0] committed_q;
+  logic          [   NumJobs-1:0] abandon_q;
+  logic          [   NumJobs-1:0] done_q              [NumStreams];
+  dtq_status_e                    status_q            [   NumJobs];
+  logic          [      TagW-1:0] tag_q               [   NumJobs];
+  logic          [      CgPosW:0] cgs_w_q             [   NumJobs];
+  logic          [      CgPosW:0] cgs_h_q             [   NumJobs];
+  logic          [    TilesW-1:0] tiles_q             [   NumJobs];
+  logic          [PageCountW-1:0] pages_q             [   NumJobs];
+  logic          [     CoefW-1:0] zero_thr_q          [   NumJobs];
+  dtq_blk_info_t                  info_q              [   NumJobs];
+  dtq_joint_e                     joint_q             [   NumJobs];
+  logic          [   NumJobs-1:0] csign_q;
+  logic          [     LaneW-1:0] lane_q              [   NumJobs];
+  logic          [ RingAddrW-1:0] ring_base_q         [   NumJobs];
+  logic          [   NumJobs-1:0] jobs_held_q;
 
   // Requests and events
-  logic                            qp_req_valid_q;
-  logic           [    JobIdW-1:0] qp_req_job_q;
-  dtq_desc_t                       qp_req_desc_q;
-  logic                            qp_req_bank_q;
-  logic                            cancel_free_valid_q;
-  logic           [    JobIdW-1:0] cancel_free_job_q;
-  logic                            self_return_valid_q;
-  logic           [PageCountW-1:0] self_return_pages_q;
-  logic                            cancel_done_q;
-  logic                            cancel_drop_q;
-  logic                            job_error_q;
+  logic                           qp_req_valid_q;
+  logic          [    JobIdW-1:0] qp_req_job_q;
+  dtq_desc_t                      qp_req_desc_q;
+  logic                           qp_req_bank_q;
+  logic                           cancel_free_valid_q;
+  logic          [    JobIdW-1:0] cancel_free_job_q;
+  logic                           self_return_valid_q;
+  logic          [PageCountW-1:0] self_return_pages_q;
+  logic                           cancel_done_q;
+  logic                           cancel_drop_q;
+  logic                           job_error_q;
 
   // ===========================================================================
   // Descriptor check and admission
   // ===========================================================================
-  logic                            desc_full;
-  dtq_desc_t                       desc_q;
-  logic                            chk_wait;
-  logic                            chk_bank;
-  logic                            chk_swap;
-  dtq_status_e                     chk_status;
-  logic           [      CgPosW:0] chk_cgs_w;
-  logic           [      CgPosW:0] chk_cgs_h;
-  logic           [    TilesW-1:0] chk_tiles;
-  logic           [PageCountW-1:0] chk_pages;
-  logic                            ring_full;
-  logic                            admit;
-  logic                            admit_ok;
-  logic                            desc_fire;
+  logic                           desc_full;
+  dtq_desc_t                      desc_q;
+  logic                           chk_wait;
+  logic                           chk_bank;
+  logic                           chk_swap;
+  dtq_status_e                    chk_status;
+  logic          [      CgPosW:0] chk_cgs_w;
+  logic          [      CgPosW:0] chk_cgs_h;
+  logic          [    TilesW-1:0] chk_tiles;
+  logic          [PageCountW-1:0] chk_pages;
+  logic                           ring_full;
+  logic                           admit;
+  logic                           admit_ok;
+  logic                           desc_fire;
 
   // The tag search runs in the cycle a descriptor is taken, the other checks in
   // the cycle it is admitted
@@ -516,18 +514,17 @@ module dtq_job_queue
         done_q[k] <= '0;
       end
       for (int unsigned j = 0; j < NumJobs; j++) begin
-        status_q[j]     <= StatusOk;
-        tag_q[j]        <= '0;
-        cgs_w_q[j]      <= '0;
-        cgs_h_q[j]      <= '0;
-        tiles_q[j]      <= '0;
-        pages_q[j]      <= '0;
-        zero_thr_q[j]   <= '0;
-        info_q[j]       <= '0;
-        joint_q[j]      <= JointNone;
-        joint_info_q[j] <= '0;
-        lane_q[j]       <= '0;
-        ring_base_q[j]  <= '0;
+        status_q[j]    <= StatusOk;
+        tag_q[j]       <= '0;
+        cgs_w_q[j]     <= '0;
+        cgs_h_q[j]     <= '0;
+        tiles_q[j]     <= '0;
+        pages_q[j]     <= '0;
+        zero_thr_q[j]  <= '0;
+        info_q[j]      <= '0;
+        joint_q[j]     <= JointNone;
+        lane_q[j]      <= '0;
+        ring_base_q[j] <= '0;
       end
     end else begin
       jobs_held_q <= jobs_held_i;
@@ -549,19 +546,18 @@ module dtq_job_queue
           for (int unsigned k = 0; k < NumStreams; k++) begin
             done_q[k][j] <= 1'b0;
           end
-          status_q[j]     <= chk_status;
-          tag_q[j]        <= desc_q.tag;
-          cgs_w_q[j]      <= chk_cgs_w;
-          cgs_h_q[j]      <= chk_cgs_h;
-          tiles_q[j]      <= chk_tiles;
-          pages_q[j]      <= chk_pages;
-          zero_thr_q[j]   <= '0;
-          info_q[j]       <= '0;
-          joint_q[j]      <= JointNone;
-          csign_q[j]      <= 1'b0;
-          joint_info_q[j] <= '0;
-          lane_q[j]       <= '0;
-          ring_base_q[j]  <= '0;
+          status_q[j]    <= chk_status;
+          tag_q[j]       <= desc_q.tag;
+          cgs_w_q[j]     <= chk_cgs_w;
+          cgs_h_q[j]     <= chk_cgs_h;
+          tiles_q[j]     <= chk_tiles;
+          pages_q[j]     <= chk_pages;
+          zero_thr_q[j]  <= '0;
+          info_q[j]      <= '0;
+          joint_q[j]     <= JointNone;
+          csign_q[j]     <= 1'b0;
+          lane_q[j]      <= '0;
+          ring_base_q[j] <= '0;
         end else if (retire && (head_q == JobIdW'(j))) begin
           // Retirement
           valid_q[j]      <= 1'b0;
@@ -598,9 +594,8 @@ module dtq_job_queue
             started_q[j] <= 1'b1;
           end
           if (blk_fire && (blk_ptr_q == JobIdW'(j))) begin
-            blk_done_q[j]   <= 1'b1;
-            info_q[j]       <= blk_done_info_i;
-            joint_info_q[j] <= blk_done_joint_i;
+            blk_done_q[j] <= 1'b1;
+            info_q[j]     <= blk_done_info_i;
           end
 
           // Status changes, a cancel taking precedence over a length error
@@ -654,7 +649,6 @@ module dtq_job_queue
         job_info_o[j].cgs_w      = cgs_w_q[j];
         job_info_o[j].cgs_h      = cgs_h_q[j];
         job_info_o[j].joint      = joint_q[j];
-        job_info_o[j].joint_info = joint_info_q[j];
       end
     end
   end
@@ -786,18 +780,14 @@ module dtq_job_queue
     `DTQ_ASSERT(ParamsAfterEarly, params_q[j] |-> early_q[j])
   end
 
-  // Joint fields: none on a dropped block or an error job, no report before the
-  // block or for a block that was not joint
+  // Joint fields: none on a dropped block or an error job
   `DTQ_ASSERT(
       AnnounceDropNotJoint,
       blk_job_valid_o && blk_job_o.drop |-> (blk_job_o.joint == JointNone) && !blk_job_o.csign)
-  `DTQ_ASSERT(JointReportOfJointJob,
-              blk_done_valid_i && (joint_q[blk_ptr_q] == JointNone) |-> (blk_done_joint_i == '0))
   for (genvar j = 0; j < NumJobs; j++) begin : g_joint_assert
     `DTQ_ASSERT(ErrorJobNotJoint,
                 valid_q[j] && !bound_q[j] |-> (joint_q[j] == JointNone) && !csign_q[j])
     `DTQ_ASSERT(JointModeWithEarly, valid_q[j] && !early_q[j] |-> (joint_q[j] == JointNone))
-    `DTQ_ASSERT(JointReportAfterBlock, valid_q[j] && !blk_done_q[j] |-> (joint_info_q[j] == '0))
   end
 
   // Credits
@@ -844,7 +834,6 @@ module dtq_job_queue
   `DTQ_COVER(CoverDescBackToBack, desc_fire && admit)
   `DTQ_COVER(CoverJointAnnounced, blk_job_valid_o && (blk_job_o.joint != JointNone))
   `DTQ_COVER(CoverJointDropped, blk_job_valid_o && blk_drop && (joint_q[ann_ptr_q] != JointNone))
-  `DTQ_COVER(CoverJointSaturated, blk_fire && blk_done_joint_i.sat)
   `DTQ_COVER(
       CoverStartBeforeParams,
       blk_start_valid_i && !params_q[blk_start_job_i] && (status_q[blk_start_job_i] == StatusOk))

@@ -52,7 +52,6 @@ module dtq_jobq_tb;
   logic              [      JobIdW-1:0] blk_done_job;
   logic                                 blk_done_len_err;
   dtq_blk_info_t                        blk_done_info;
-  dtq_blk_joint_t                       blk_done_joint;
   logic                                 pages_freed_valid;
   logic              [  PageCountW-1:0] pages_freed_count;
   logic                                 cancel_free_valid;
@@ -119,7 +118,6 @@ module dtq_jobq_tb;
       .blk_done_job_i      (blk_done_job),
       .blk_done_len_err_i  (blk_done_len_err),
       .blk_done_info_i     (blk_done_info),
-      .blk_done_joint_i    (blk_done_joint),
       .pages_freed_valid_i (pages_freed_valid),
       .pages_freed_count_i (pages_freed_count),
       .cancel_free_valid_o (cancel_free_valid),
@@ -209,7 +207,6 @@ module dtq_jobq_tb;
   bit                              m_early_seen      [     NumJobs];
   bit                              m_full            [     NumJobs];
   dtq_blk_info_t                   m_info            [     NumJobs];
-  dtq_blk_joint_t                  m_joint_info      [     NumJobs];
   bit                [        1:0] m_ann_joint       [     NumJobs];
   dtq_desc_t                       m_desc            [     NumJobs];
   int                              m_head;
@@ -237,7 +234,6 @@ module dtq_jobq_tb;
   int                              joint_ok_seen;
   int                              joint_ann_seen;
   int                              joint_drop_seen;
-  int                              joint_rep_seen;
   int                              joint_reuse_seen;
 
   // Values of the cycle in progress (s_) and of the cycle before (p_)
@@ -464,18 +460,6 @@ module dtq_jobq_tb;
     return d;
   endfunction
 
-  // Joint report of a block: the writer's figures for a whole joint block and
-  // zero for every other block or outcome
-  function automatic dtq_blk_joint_t joint_report(input int j, input bit len_err);
-    dtq_blk_joint_t r;
-    r = '0;
-    if (m_ann_joint[j] != 0 && !ann_drop[j] && !killed[j] && !len_err) begin
-      r.sat  = m_tag[j][1];
-      r.orth = OrthW'(44'h8_0000_0000 + 44'(m_tag[j]) * 44'd977_1357 + 44'(j));
-    end
-    return r;
-  endfunction
-
   // ===========================================================================
   // Scaling list store stand-in, one read per cycle, one cycle of latency
   // ===========================================================================
@@ -552,7 +536,6 @@ module dtq_jobq_tb;
       s_valid[j]       = 0;
       s_tag[j]         = 0;
       m_issued[j]      = 0;
-      m_joint_info[j]  = '0;
       m_ann_joint[j]   = 0;
     end
     m_dptr       = 0;
@@ -713,7 +696,6 @@ module dtq_jobq_tb;
         blk_done_info.max_mag = MagW'(m_tag[blk_active] * 7 + 1);
         blk_done_info.any_sig = 1'b1;
         blk_done_info.last_cg = CgIdxW'(int'(m_tag[blk_active]) % m_tiles[blk_active]);
-        blk_done_joint = joint_report(blk_active, blk_done_len_err);
       end else begin
         blk_count--;
       end
@@ -890,9 +872,8 @@ module dtq_jobq_tb;
       end
       if (st != StatusOk) errors_seen++;
       if (st == StatusOk && d.joint != 0) joint_ok_seen++;
-      if (m_joint_info[j] != '0) joint_reuse_seen++;
-      m_joint_info[j] = '0;
-      m_ann_joint[j]  = 0;
+      if (m_ann_joint[j] != 0) joint_reuse_seen++;
+      m_ann_joint[j] = 0;
       check(m_count < NumJobs, "admission only into a free entry");
       if (st == StatusOk) begin
         check(m_credits >= pages_of(tiles_of(d)), $sformatf(
@@ -1010,16 +991,6 @@ module dtq_jobq_tb;
       if (!m_valid[k]) begin
         if (job_info[k] != '0) check(0, $sformatf("job_info[%0d] zero while not valid", k));
       end else begin
-        if (job_info[k].joint_info != m_joint_info[k]) begin
-          check(0, $sformatf(
-                "job_info[%0d] joint report sat %0d orth %0h, expected %0d %0h",
-                k,
-                job_info[k].joint_info.sat,
-                job_info[k].joint_info.orth,
-                m_joint_info[k].sat,
-                m_joint_info[k].orth
-                ));
-        end
         // The mode is valid from the block report and shows no other value before
         if ((m_blkdone[k] && job_info[k].joint != mode)
             || (job_info[k].joint != 2'd0 && job_info[k].joint != mode)) begin
@@ -1222,11 +1193,9 @@ module dtq_jobq_tb;
 
     // ---- 5d. Block consumed -------------------------------------------------
     if (blk_done_valid) begin
-      j               = blk_active;
-      m_blkdone[j]    = 1;
-      m_info[j]       = blk_done_info;
-      m_joint_info[j] = blk_done_joint;
-      if (blk_done_joint != '0) joint_rep_seen++;
+      j            = blk_active;
+      m_blkdone[j] = 1;
+      m_info[j]    = blk_done_info;
       if (blk_done_len_err && m_status[j] == StatusOk) begin
         m_status[j]    = StatusLenError;
         m_status_at[j] = cycle;
@@ -1585,7 +1554,6 @@ module dtq_jobq_tb;
     joint_ok_seen     = 0;
     joint_ann_seen    = 0;
     joint_drop_seen   = 0;
-    joint_rep_seen    = 0;
     joint_reuse_seen  = 0;
     load_joint        = 0;
     deferred_seen     = 0;
@@ -1625,7 +1593,6 @@ module dtq_jobq_tb;
     blk_start_job     = '0;
     blk_done_len_err  = 1'b0;
     blk_done_info     = '0;
-    blk_done_joint    = '0;
     pages_freed_valid = 1'b0;
     pages_freed_count = '0;
     disp_ready        = '0;
@@ -2235,7 +2202,7 @@ module dtq_jobq_tb;
       check(joint_drop_seen == base_drop + 1, "joint job cancelled before its announcement");
     end
 
-    // Every entry taken again after a joint report: 32 joint jobs, then 32
+    // Every entry taken again after a joint job: 32 joint jobs, then 32
     // ordinary jobs in the same entries
     begin
       int base_reuse;
@@ -2250,7 +2217,7 @@ module dtq_jobq_tb;
       end
       wait_idle(5000, "joint entries reused");
       check(joint_reuse_seen - base_reuse >= NumJobs, $sformatf(
-            "entries reused after a joint report (%0d)", joint_reuse_seen - base_reuse));
+            "entries reused after a joint job (%0d)", joint_reuse_seen - base_reuse));
     end
 
     // Both banks with the CbCr table for the random part: set 9 into bank 0,
@@ -2376,7 +2343,6 @@ module dtq_jobq_tb;
     check(errors_seen >= 30, $sformatf("error jobs completed (%0d)", errors_seen));
     check(joint_ok_seen >= 50 && joint_ann_seen >= 50, $sformatf(
           "joint jobs admitted (%0d) and announced (%0d)", joint_ok_seen, joint_ann_seen));
-    check(joint_rep_seen >= 40, $sformatf("joint reports stored (%0d)", joint_rep_seen));
     check_credits_full("random part");
     $display(
         "blocks matched before the full answer %0d, choices held for it %0d, full answers out of order %0d",
