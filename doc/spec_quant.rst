@@ -20,8 +20,9 @@ minus infinity for negative ``x``. ``round(x)`` of a non-negative rational is
 ``floor(x + 1/2)``. ``Clip3(lo, hi, x)`` is the usual clamp.
 
 Two shift operators are used on cost-domain values. For an unsigned ``x``
-and a signed shift ``s``, ``shl48(x, s)`` is ``min(x * 2^s, 2^48 - 1)`` when
-``s >= 0`` and ``floor(x / 2^-s)`` when ``s < 0``. For a signed ``x``,
+and a signed shift ``s``, ``shl48(x, s)`` is ``min(floor(x * 2^s), 2^48 - 1)``
+for either sign of ``s``. It saturates on a right shift as well, where ``x``
+can exceed ``2^48`` (section Cost-Domain Distortion). For a signed ``x``,
 ``shl49s(x, s)`` is ``Clip3(-(2^48 - 1), 2^48 - 1, x * 2^s)`` when ``s >= 0``
 and ``floor(x / 2^-s)`` when ``s < 0``.
 
@@ -130,8 +131,39 @@ compares the J of a joint job with the J of the same block coded as
 separate Cb and Cr jobs, and a bit must cost the same in both.
 
 ``qP``, ``qPs`` and ``qPl`` lie in 0..75, and ``qPl`` indexes the lambda
-table. The QP unit answers each
-request exactly 11 cycles after it, and it can take one request every cycle. The job is a DQ job
+table.
+
+The QP unit answers each request twice, and it can take one request every
+cycle. Its early answer (``dtq_qp_early_t``) carries ``zero_thr`` and the
+header's ``joint`` and ``csign`` exactly 7 cycles after the request. Its full
+answer, the whole ``dtq_job_t`` with the same three values, follows exactly
+11 cycles after the request. The unit is built from the parts listed below.
+
+.. list-table:: Parts of the QP unit
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Module
+     - Stages
+     - Content
+   * - ``dtq_qp_step``
+     - 1 to 7
+     - The QPs and Qp'CbCr, ``p``, ``m``, ``pq``, ``mq``, gamma and ``bd``,
+       the smallest weight times the level scale, ``R1``, the zero
+       threshold and the job header
+   * - ``dtq_qp_lambda``
+     - 3 to 11
+     - The lambda read, its products, lambda, the joint weight,
+       ``norm16`` and the distortion scale of mode 2
+   * - ``dtq_qp_scale``
+     - 1 to 11
+     - The two parts above, a hold of 4 stages, and the early and full
+       answers
+   * - ``dtq_qp_pkg``
+     -
+     - The constant tables and the two records passed between the parts
+
+The job is a DQ job
 (``dq = 1``) when its method is DQ and it is not transform skip. The
 effective method of a transform-skip job with method DQ or SDH is RDOQ, and
 the QP unit writes the effective method into the job header.
@@ -424,8 +456,9 @@ cost domain. For a candidate with reconstruction ``r``:
 
 The distortion of the zero level is computed from ``xq`` itself:
 ``dist_zero = shl48(xq^2 * inv_lambda_mant, inv_lambda_exp + fb - 12)``,
-where ``xq^2`` is below ``2^43``. Both saturate at ``2^48 - 1``, the zero distortion also
-where its shift is negative. An error of four steps or more is counted as
+where ``xq^2`` is below ``2^43``. Both saturate at ``2^48 - 1``. The product
+``xq^2 * inv_lambda_mant`` reaches ``2^59``, so the zero distortion can
+saturate where its shift is negative too. An error of four steps or more is counted as
 ``4 - 2^-12`` steps. This happens only when ``v`` or an index is clamped,
 and the candidate is then still the closest one available.
 
@@ -447,7 +480,11 @@ Candidate Record
 ----------------
 
 The candidate generator answers every record with one ``dtq_cand_rec_t``
-exactly 10 cycles after it takes it, and it never stalls. Its per-block
+exactly 10 cycles after it takes it, and it never stalls. It forms ``|xq|``
+in its first stage and squares it in the second. The third stage multiplies
+``|xq|`` by the step reciprocal and the square by the mantissa of the
+inverse lambda. The fourth sums the partial products of the zero
+distortion, and the fifth shifts the sum into the cost domain. Its per-block
 registers are held per slot and block parity. A block's set-up record writes
 them from the job's dispatch record, whose block summary the lane slot has
 taken from the block report by then, and the block's first coefficient may
