@@ -68,9 +68,15 @@ The numerators are signed sums, but never negative. Per position they equal
 (k c' + rho - k r)^2 + u^2 in mode 2 and (k c' + rho - k r)^2 + 4u^2 in
 modes 1 and 3, with r = 0 above the last possible CG. D of a joint job is
 therefore at least 0 and below 2^44, and the 48-bit field never saturates.
-The numerator of modes 1 and 3 is below 2^47. The output unit divides it by
-20 with a multiplication by a constant in its own pipeline stages, which
-delay D of a joint job by a few cycles before J.
+The numerator of modes 1 and 3 is below 2^47.
+
+The output unit forms D of a joint job when it takes the job's accountant
+result. It registers E, Q, P and orth and forms the numerator N in 49-bit
+two's complement. Mode 2 takes floor(N / 2) by a shift. Modes 1 and 3 take
+floor(N / 20) as floor(floor(N / 4) x M / 2^48), with the constant
+M = (2^48 + 4) / 5 = 0x3333_3333_3334, which is exact for every numerator
+below 2^48. D is written into the job's entry of the joint totals table in
+place of orth, four cycles after the result.
 
 For every block without ``sat``, D is the two components' squared error in
 the transform domain, floored:
@@ -170,13 +176,55 @@ In the last row rCb = s r / 2 = -1 and rCr = 2, so each position's error is
 
 The lane sends E and Q in its block summary (``distortion`` and ``qsum`` of
 ``dtq_blk_done_t``), and the accountant passes both on in its result
-(``dtq_acct_result_t``). ``sat``, ``orth`` and P reach the output unit with
-the coefficient buffer's block report (``blk_done_joint_o``) for every block
-reported without a length error. The output unit writes them into a table of
-``NumJobs`` entries indexed by job id, and reads the job's entry when it
-forms the job's metric. A block is reported before its job's tiles are
-requested, so the entry is written before the metric that reads it. The job
-queue does not carry the joint totals.
+(``dtq_acct_result_t``). ``qsum`` is a signed 28-bit field, valid with
+``distortion``, and 0 for an ordinary job. The dequantizer forms it over
+every tile it processes in three stages of its pipeline, listed below, so
+the summary keeps the latency of section Flow Control of the group decision.
+
+.. list-table:: Stages of Q in the dequantizer
+   :header-rows: 1
+   :widths: 12 58 30
+
+   * - Stage
+     - Operation
+     - Width
+   * - 4
+     - Term of each position, r or 2r, negated by the sign of rho
+     - 18 bits
+   * - 5
+     - Sum of the eight terms of a cycle in an adder tree
+     - 21 bits
+   * - 6
+     - Running total of the block
+     - 28 bits
+
+``sat``, ``orth`` and P reach the output unit with the coefficient buffer's
+block report for every block reported without a length error, on the three
+inputs listed below. The job queue does not carry the joint totals.
+
+.. list-table:: Joint totals inputs of the output unit (``dtq_output``)
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Port
+     - Type or width
+     - Meaning
+   * - ``blk_joint_valid_i``
+     - 1
+     - A block report without a length error
+   * - ``blk_joint_job_i``
+     - ``JobIdW``
+     - Job id of the reported block
+   * - ``blk_joint_i``
+     - ``dtq_blk_joint_t``
+     - ``sat``, ``orth`` and P of the block
+
+The output unit writes the totals into a table of ``NumJobs`` entries
+indexed by job id. The table holds 77 bits per entry, 2,464 bits in
+flip-flops. P and orth are read when the job's accountant result arrives,
+and ``sat`` and D when its metric beat is issued. A block is reported before
+its job's tiles are requested, so the entry is written before the result
+that reads it.
 
 Rate
 ----
@@ -360,7 +408,8 @@ its CGs enter the cost pipeline once the previous block's rate is final.
 Output Unit Interface Rules
 ---------------------------
 
-The output unit relies on the rules below from the job queue and the lanes.
+The output unit relies on the rules below from the job queue, the
+coefficient buffer and the lanes.
 Assertions in the output unit check the ones marked as checked.
 
 .. list-table:: Rules at the output unit's internal ports
@@ -393,6 +442,13 @@ Assertions in the output unit check the ones marked as checked.
      - no
    * - A job's dispatch, with its header, is broadcast before its first tile.
      - no
+   * - A block report on ``blk_joint_valid_i`` names a live job, once in the
+       job's life, never in its retirement cycle, and before the job's
+       accountant result.
+     - yes
+   * - E of a joint job is below 2^42, its numerator is never negative, and
+       D of a mode-2 job is below 2^44.
+     - yes
 
 The commit bit of a job is set combinationally in the first cycle in which
 any stream offers a beat of it, and stays set until the job retires. Stream
