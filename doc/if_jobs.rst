@@ -11,8 +11,8 @@ in issue order, so the ring always holds a contiguous run of jobs from the
 head (oldest) to the tail (next free entry).
 
 A valid job reserves coefficient-buffer pages at admission and sends one
-request to the QP and scaling unit. The response is kept in a job-parameter
-store. The queue then announces the job to the coefficient writer, which
+request to the QP and scaling unit, which answers it twice. The full answer
+is kept in a job-parameter store. The queue then announces the job to the coefficient writer, which
 pairs it with its block on the coefficient stream. Once the writer has
 matched the block, the job is dispatched, strictly in issue order, to a lane
 slot whose result ring has room for it, while the rest of the block streams
@@ -60,10 +60,16 @@ ready are single-cycle pulses unless stated otherwise.
      - out
      - 1, ``JobIdW``, ``dtq_desc_t``, 1
      - Parameter request to the QP and scaling unit, one per valid job
+   * - ``qp_early_valid_i``, ``qp_early_job_i``, ``qp_early_i``
+     - in
+     - 1, ``JobIdW``, ``dtq_qp_early_t``
+     - Early answer to a parameter request, one per request, ahead of its
+       full answer
    * - ``qp_resp_valid_i``, ``qp_resp_job_i``, ``qp_resp_i``
      - in
      - 1, ``JobIdW``, ``dtq_job_t``
-     - Parameter response, one per request, in any order
+     - Full parameter answer, one per request, in a later cycle than the
+       request's early answer, in any order
    * - ``blk_job_valid_o``, ``blk_job_o``
      - out
      - 1, ``dtq_blk_job_t``
@@ -340,7 +346,7 @@ reservation. It must return exactly that number of pages, once, through
 In the cycle after admission the queue issues ``qp_req_valid_o`` with the job
 id, the descriptor and the bound bank. Error jobs make no request. The
 descriptor carries ``joint`` and ``csign``, and the QP unit copies both into
-the header of its response.
+the header of its full answer and into its early answer.
 
 Block Announcement and Parameters
 ---------------------------------
@@ -349,22 +355,19 @@ Every job is announced once to the coefficient writer, in issue order, by a
 one-cycle pulse of ``blk_job_valid_o`` with ``blk_job_o``. The writer queues
 the announcements (up to 32) and pairs them with the blocks on the
 coefficient stream in the same order. A valid job is announced only once its
-parameter response has been received, and its ``zero_thr`` comes from that
-response. An error job is announced with ``drop`` set from the cycle after its
-admission, and ``zero_thr`` is then zero. A job that is cancelled before its
-announcement is announced with ``drop`` set, but only after its parameter
-response, so that no response can arrive for an entry that has been reused.
-A job announced with ``drop`` clear stays so, and a later cancel reaches the
-writer through ``cancel_free`` instead. ``blk_job_o.joint`` and
-``blk_job_o.csign`` come from the header of the job's parameter response and
-tell the writer to expect a joint block. An error job is announced with both
-zero. A dropping job's block is consumed to TLAST whatever the two fields
-hold.
+early answer has been received, and its ``zero_thr``, ``joint`` and
+``csign`` come from that answer. ``joint`` and ``csign`` tell the writer to
+expect a joint block. An error job is announced with ``drop`` set from the
+cycle after its admission, with all three fields zero. A job that is
+cancelled before its announcement is announced with ``drop`` set once its
+early answer is in. A job announced with ``drop`` clear stays so, and a later
+cancel reaches the writer through ``cancel_free`` instead. A dropping job's
+block is consumed to TLAST whatever ``joint`` and ``csign`` hold.
 
 ``blk_start_valid_i`` pulses with ``blk_start_job_i`` once for every block
 that the writer matches to a job, after it takes the block's first beat and
 before the block is reported. The queue marks the job's block started, which
-makes a ``StatusOk`` job ready for dispatch.
+makes a ``StatusOk`` job ready for dispatch (section Dispatch).
 
 ``blk_done_valid_i`` reports the blocks in announcement order, and
 ``blk_done_job_i`` must name the oldest announced job whose block has not
@@ -375,9 +378,29 @@ take it. With ``blk_done_len_err_i`` set, a job with ``StatusOk`` becomes
 ``StatusLenError``. It is not dispatched if it has not been chosen, and is
 abandoned if it has (section Dispatch).
 
-The parameter response (``qp_resp_i``, a ``dtq_job_t``) is written into the
-job-parameter store and read back at dispatch into ``disp_o.params``. The QP
-unit must send exactly one response per request.
+The full answer (``qp_resp_i``, a ``dtq_job_t``) is written into the
+job-parameter store and read back at dispatch into ``disp_o.params``. No
+job is chosen for dispatch or retires before its full answer has been
+received, so that no answer can arrive for an entry that has been reused. The
+QP unit must send exactly one early answer per request and then exactly one
+full answer, in a later cycle. The early answer is listed below.
+
+.. list-table:: Early answer (``dtq_qp_early_t``)
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Field
+     - Bits
+     - Content
+   * - ``zero_thr``
+     - 16
+     - Zero threshold of the job, as in its full answer
+   * - ``joint``
+     - 2
+     - Joint mode from the job's descriptor
+   * - ``csign``
+     - 1
+     - CSign from the job's descriptor
 
 The job's scaling list is read from the table store in the same cycle as its
 parameters, so it is on ``disp_list_o`` when the offer rises and stays there
@@ -410,8 +433,8 @@ The dispatcher takes jobs in issue order and makes at most one choice per
 cycle. It looks at the oldest job not yet dispatched or passed over. An
 error, length-error or cancelled job is passed over, which takes one cycle.
 A job with ``StatusOk`` is chosen once the coefficient writer has matched
-its block (the block's first beat is taken) and a lane slot is eligible for
-it, so dispatch and the ring reservation go ahead while the block streams
+its block (the block's first beat is taken), its full parameter answer is in
+and a lane slot is eligible for it, so dispatch and the ring reservation go ahead while the block streams
 in. The lane's survivor pages, set-up record and read request for the block
 wait for the block report, because they depend on its summary. A job whose
 block then ends with a length error becomes ``StatusLenError`` and, being
