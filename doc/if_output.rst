@@ -142,8 +142,12 @@ from the final levels. The accountant of a lane costs each CG while the
 block's tiles are written, so its result follows the block summary by the
 few CGs still waiting for their right and below neighbours and the
 last-position row reads (23 cycles at most in the output unit testbench),
-and it never reads the level ring. No order between the
-metric stream and the tile streams is guaranteed.
+and it never reads the level ring. The metric beat of an ordinary job
+follows its accountant result by at least 7 cycles. That of a joint job
+follows it by at least 11 cycles, because its D is formed first (section
+Distortion of the specification). Both figures are measured by the output
+unit testbench (``dtq_output_tb``, run by ``make test-unit``). No order
+between the metric stream and the tile streams is guaranteed.
 
 Commit and Cancel
 -----------------
