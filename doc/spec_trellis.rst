@@ -541,8 +541,8 @@ span it measured there.
        beat offered
      - 131
 
-Each item carries the coefficient, its remainder and its weight (all 0 in
-the CGs above the last possible CG), the signed level, the quantization
+Each item carries the coefficient, its remainder and its weight, the
+signed level, the quantization
 error of the chosen level and, for DQ, the state in which the coefficient
 was quantized (0 for the scalar methods and on the uncoded part). In a
 skipped CG of a DQ job the states follow the transition table through the 16
@@ -551,7 +551,11 @@ it carries 3 - t when t is 1 or 2 and n is even. For the scalar methods the
 quantization error is ``qerr`` of the chosen candidate, or ``qerr_zero``
 where a coded edge chose zero, and 0 on the uncoded part, in skipped CGs and
 above the last possible CG. DQ items carry a quantization error of 0,
-because sign hiding never applies to DQ jobs.
+because sign hiding never applies to DQ jobs. The coefficient, remainder
+and weight of an item are those of its stage's survivor record on every
+position that has a record, and 0 in the zero beats above the last possible
+CG. Every nonzero level takes the sign of x, by the rule of section
+`Candidates`_.
 
 Sign-Hiding Rates
 ~~~~~~~~~~~~~~~~~
@@ -601,17 +605,86 @@ Each stage leaves one survivor record of 96 bits. Both kinds of record hold
 the stage's coefficient, its weight and its remainder (``rho``, 3 bits). The
 lane slot issues each coefficient with the rho of its tile, and rho reaches
 the loop through the candidate record and the position header. A scalar
-record also holds the chosen edge of state 0, its level, its quantization
-error and the two sign-hiding rates, and leaves 4 bits spare. A DQ record
-holds, for each destination state, the kind of the chosen edge, which of the
-two source states that reach it was taken and whether the level is nonzero,
-together with the base level of each quantizer: the smaller of its two
-candidate levels, or one less than its only valid candidate, and leaves 23
-bits spare. The level of a DQ edge follows from its source state, whose
-quantizer gives the candidate pair, and from the parity that leads to the
-destination. rho fits the spare bits of both records, so a survivor row
-stays four records (384 bits) wide and the survivor memory keeps its macro
-count.
+record (``dtq_surv_rec_t``) also holds the chosen edge into state 0, its
+level, its quantization error and the two sign-hiding rates. Its fields are
+listed below, bit 0 first.
+
+.. list-table:: Scalar survivor record
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Bits
+     - Field
+     - Content
+   * - 15:0
+     - ``rate_down``
+     - Sign-hiding rate of lowering the level (section `Sign-Hiding Rates`_)
+   * - 31:16
+     - ``rate_up``
+     - Sign-hiding rate of raising the level
+   * - 47:32
+     - ``qerr``
+     - Quantization error of the chosen level
+   * - 62:48
+     - ``level``
+     - Magnitude of the chosen level
+   * - 64:63
+     - ``edge_kind``
+     - Edge chosen into state 0: 0 none, 1 s to t, 2 U to coded, 3 skip
+   * - 72:65
+     - ``weight``
+     - Scaling weight
+   * - 88:73
+     - ``coef``
+     - Coefficient
+   * - 91:89
+     - ``rho``
+     - Remainder
+   * - 95:92
+     - spare
+     - Zero
+
+A DQ record (``dtq_surv_dq_t``) holds, for each destination state, the
+kind of the chosen edge, which of the two source states that reach it was
+taken and whether the level is nonzero, together with the base level of
+each quantizer: the smaller of its two candidate levels, or one less than
+its only valid candidate. The level of a DQ edge follows from its source
+state, whose quantizer gives the candidate pair, and from the parity that
+leads to the destination. The fields of the record are listed below.
+
+.. list-table:: DQ survivor record
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Bits
+     - Field
+     - Content
+   * - 15:0
+     - ``choice[0..3]``
+     - Choice of destination state s in bits 4s + 3 to 4s: the edge kind
+       (2 bits, upper), the source taken (1 bit) and the nonzero flag
+       (1 bit, lowest)
+   * - 30:16
+     - ``base[0]``
+     - Base level of quantizer Q0
+   * - 45:31
+     - ``base[1]``
+     - Base level of quantizer Q1
+   * - 53:46
+     - ``weight``
+     - Scaling weight
+   * - 69:54
+     - ``coef``
+     - Coefficient
+   * - 72:70
+     - ``rho``
+     - Remainder
+   * - 95:73
+     - spare
+     - Zero
+
+rho fits the spare bits of both records, so a survivor row stays four
+records (384 bits) wide and the survivor memory keeps its macro count.
 
 Block Turnover
 --------------
