@@ -96,7 +96,7 @@ lane fills them from the path that traceback follows.
      - Scaling weight of the position
    * - ``level``
      - 16
-     - Signed level of the path
+     - Signed level of the path, with the sign of x
    * - ``state``
      - 2
      - DQ state of the position, 0 above the last significant coefficient
@@ -120,7 +120,9 @@ possible CG, and is taken in the same cycle as that beat.
 
 The tile handed to the dequantizer (``dtq_cg_tile_t``) holds, for each of
 its 16 positions in raster order, the coefficient, its remainder, the
-weight, the level after the fix-up and the DQ state. The dequantizer sums
+weight, the level after the fix-up and the DQ state. The remainder of
+position i takes bits 3i + 2 to 3i of the tile's ``rho`` field, as in the
+coefficient buffer. The dequantizer sums
 the block's E and, for a joint job, its Q (section Distortion) and sends
 both in the lane's block summary (``distortion`` and ``qsum`` of
 ``dtq_blk_done_t``).
@@ -201,6 +203,8 @@ Move Cost
 
 The cost of a move is its change in distortion plus its change in rate, in
 the job's cost domain with ``fb`` fraction bits (section Cost Binary Point).
+The unit forms ``fb`` from the job's header as the candidate generator does,
+from ``max_mag + 1`` for a joint job.
 The distortion change is formed in steps from the chosen level's error,
 because moving a level by one changes ``(v - r)^2`` by ``1 - 2 * (v - r)``
 upwards and ``1 + 2 * (v - r)`` downwards. ``qerr`` comes from ``v``, which
