@@ -21,8 +21,9 @@ the plan for joint Cb-Cr residual quantization, which found the joint
 coefficient, weight and orthogonal term exact for all three modes and both
 signs wherever the coefficient is neither rounded nor clipped. Rows 46 and
 47 come from a review of the joint design as built (the weight applied to D
-in the output unit, the joint totals carried through the job queue, the two
-QPs of a joint job and the longer QP pipeline), held on its written design.
+in the output unit, the joint totals then carried through the job queue,
+the two QPs of a joint job and the longer QP pipeline), held on its written
+design.
 Rows 48 to 52 come from a review of the joint remainder, held on its plan
 before design work. The plan keeps the rounding remainder beside every joint
 coefficient, takes every decision on the exact joint value and reports the
@@ -505,6 +506,9 @@ none, and the test or run that covers it. Test names refer to
      - Top-level tests ``joint_framing`` (TLAST on a Cb beat, a TUSER beat
        after a Cb beat, a wrong TID on the first beat, each followed by a
        good joint block) and ``joint_reset_mid_block``, against the model.
+       ``joint_short_cr`` (joint blocks that end on a Cr beat before 2N
+       beats) is a known issue (Dunbar-TQ Verification Plan, section
+       Limitations).
    * - 43
      - A clipped joint coefficient understated D. In mode 1 with s = +1 and
        a = b = 30,000, c = 36,000 is stored as 32,767, and the plan's D of
@@ -580,11 +584,22 @@ none, and the test or run that covers it. Test names refer to
        cycle at 4.0 by the review's estimate) and the 16x16 latency counted
        from a first beat offered with its descriptor by up to 4 cycles.
      - low
-     - Measured rather than changed: the fixed-mix figures stay above their
-       targets. Answering the writer's fields (zero threshold, joint mode
-       and sign) at the old latency would take the 4 cycles back.
-     - ``throughput``, ``throughput_lists`` and ``latency``, measured
-       before and after the change.
+     - The QP unit answers the fields of the block announcement
+       (``zero_thr``, ``joint`` and ``csign``) 7 cycles after the request
+       in an early answer, and the job queue announces the block from it,
+       as before the joint design, which takes the 4 cycles back. The rest
+       of the answer still comes 11 cycles after the request, and the job
+       queue chooses a job for dispatch and retires it only once that full
+       answer is in.
+     - Top-level test ``finish_queue`` (seed 38). ``throughput``,
+       ``throughput_lists`` and ``latency`` measured by ``make test`` before
+       and after the change (combined lines), which gave 4.148 and then
+       4.158, 4.216 and then 4.217, and 605 cycles both times. The
+       early-answer assertions of ``dtq_qp_scale`` and ``dtq_job_queue``,
+       the job queue unit testbench with late and reordered full answers,
+       and the proofs
+       ``dtq_jobq``, ``dtq_jobq_order``, ``dtq_jobq_ring4`` and
+       ``dtq_jobq_cover``.
    * - 48
      - The D formulas of the joint remainder plan were fed a weighted E and
        an orthogonal total already divided by k. In mode 2 with s = +1, a
@@ -630,8 +645,8 @@ none, and the test or run that covers it. Test names refer to
        ``max_mag`` + 1 (functional specification, section Cost Binary
        Point).
      - Top-level test ``joint_binary_point`` (32x32 mode-1 blocks of
-       a = b = 1 and of small coefficients, at QP -12 and at the QP where
-       the binary point is finest, against the model).
+       a = b = 1 and of small coefficients, at QP -12 and at QP -4, where
+       ``fb`` first reaches 24, against the model).
    * - 51
      - A raised zero took the sign of c' where x is nonzero. In mode 1 with
        s = +1, a = 0 and b = -1, c' = 0 and x = -0.4. Raising the zero to -1
@@ -641,8 +656,9 @@ none, and the test or run that covers it. Test names refer to
      - A raised zero takes the sign of x, which is the sign of t: negative
        when c' < 0, or when c' = 0 and rho < 0 (functional specification,
        section Moves).
-     - Top-level test ``joint_sdh_raise`` (an SDH block whose cheapest move
-       raises such a zero, against the model).
+     - Top-level test ``joint_sdh_raise`` (SDH blocks whose cheapest move
+       raises such a zero to -1 in three variants, and a control with
+       x = +0.4 that must give +1, against the model).
    * - 52
      - Mode 2 saturated without need. With s = -1, a = 32767 and
        b = -32768, t = 65535, and c = 32768 is clipped to 32767. The block
@@ -651,5 +667,6 @@ none, and the test or run that covers it. Test names refer to
      - In mode 2 the clipped position keeps rho = t - 2c' and sets no flag.
        Only modes 1 and 3 saturate (functional specification, section
        Remainder).
-     - Top-level test ``joint_mode2_clip`` (that block, with no flag and D
-       equal to the two components' error).
+     - Top-level test ``joint_mode2_clip`` (that block at three QPs with
+       every method, with no flag and D equal to the two components'
+       error).
