@@ -311,8 +311,8 @@ error. From the Cb and Cr input and the emitted reconstruction r, the
 testbench sums (a - rCb)^2 + (b - rCr)^2 over the coded region with the
 mode's rCb and rCr (section Distortion of the specification), exactly in
 integers, and takes its floor. D must equal it for a block without ``sat``
-and must not exceed it for a block with ``sat``. Nothing of this check comes
-from the model. It runs in every joint test and on the joint jobs of the
+and must not exceed it for a block with ``sat``, and ``sat`` must never be
+set in mode 2. Nothing of this check comes from the model. It runs in every joint test and on the joint jobs of the
 random tests.
 
 The test ``model_crosscheck`` runs the checkers on the model's own results for
@@ -684,9 +684,9 @@ invariant checkers.
      - Inter mode 2 jobs of every method with both signs, all legal
    * - ``joint_validation``
      - Illegal joint descriptors: modes 1 and 3 on inter jobs, joint on
-       luma, mode 1 or 2 on Cr, mode 3 on Cb, and a joint job on a bank
-       without the CbCr table. Each must complete as a field error, in the
-       check order against table, size and QP errors.
+       luma (a 64x64 among them), mode 1 or 2 on Cr, mode 3 on Cb, and a
+       joint job on a bank without the CbCr table. Each must complete as a
+       field error, in the check order against table, size and QP errors.
    * - ``joint_qp_extremes``
      - QP -12 and 63 at 10 bits and QP 0 and 63 at 8 bits, with joint
        offsets of both signs
@@ -707,27 +707,35 @@ invariant checkers.
        possible CG, so that their energy total enters D, checked by the J
        invariant
    * - ``joint_d_worked``
-     - The four worked blocks of section Distortion of the specification
-       (mode 2 with s = +1 and s = -1, mode 1, and mode 3 with s = -1,
-       a = 1, b = 2 and r = 2), each at a QP that gives the reconstruction of
-       that table. D is checked against 16, 16, 16 and 64, which the test
-       works out itself, and the levels against the model.
+     - The four worked blocks of section Distortion of the specification,
+       with the levels and reconstructions that table assumes. The blocks
+       of mode 2 with s = +1 and with s = -1 and of mode 1, all with a = 1
+       and b = 0, run at QP 30 with every method. The mode-3 block is a 4x4 transform-skip DZ job with s = -1, a = 1, b = 2,
+       Qp'Cr 10 (QP -3) and the intra offset 256, whose levels are 1 and
+       r = 2. D is checked against 16, 16, 16 and 64, worked by hand, and
+       the levels against the model.
    * - ``joint_chain_pages``
-     - Back-to-back chains of joint 4x4 and 16x16 blocks in one lane, with
-       the next block overwriting the pages that the previous one freed
-       while its remainders are still on their way to the dequantizer
+     - Chains of joint 4x4 and 16x16 blocks in one slot, in four waves with
+       every method, whose blocks overwrite the pages just freed by a job
+       that has not yet handed its block to the traceback. The pages are not
+       seen at the ports, so the count of reused pages is inferred from the
+       port timing.
    * - ``joint_binary_point``
-     - 32x32 mode-1 blocks of a = b = 1 and of small coefficients, at QP -12
-       and at the QP where the binary point is finest
+     - 32x32 mode-1 blocks of a = b = 1 and of small coefficients (largest
+       c' 7), at QP -12 and at QP -4, where ``fb`` first reaches 24
    * - ``joint_sdh_raise``
-     - An SDH joint block whose cheapest move raises a zero with c' = 0 and
-       a negative remainder, which must become -1, against the model
+     - 32x32 SDH joint blocks at Qp'Cb 4 (QP -8) whose cheapest move raises
+       a zero with x = -0.4 to -1, in three variants (mode 1 with s = +1,
+       mode 1 with s = -1, and mode 3), and a control with x = +0.4 that
+       must give +1, against the model
    * - ``joint_mode2_clip``
-     - The mode-2 block of s = -1, a = 32767 and b = -32768 (t = 65535), which
-       must report no ``sat`` flag and D equal to the two components' error
+     - Mode-2 blocks with t = 65535 (s = -1, a = 32767 and b = -32768) at
+       three QPs with every method, which must report no ``sat`` flag and D
+       equal to the two components' error
    * - ``joint_short_cr``
-     - A joint block with TLAST on a Cr beat before its last beat, a length
-       error, followed by a good joint block
+     - Joint blocks that end on a Cr beat before their 2N beats, each a
+       length error followed by a good block, with CNT_LEN_ERROR checked.
+       A known issue (section Limitations).
    * - ``joint_framing``
      - A joint block with TLAST on a Cb beat, one cut by a TUSER beat after
        a Cb beat and one with a wrong TID on its first beat, each followed
@@ -737,7 +745,8 @@ invariant checkers.
        source going on, then good joint blocks
    * - ``joint_cancel``
      - A cancel of a joint job while its Cr beats are still arriving, and
-       of a joint job waiting behind it
+       of a joint job waiting behind it. A cancelled job is expected with
+       the status it had at admission in the model.
    * - ``joint_table_swap``
      - A slice-start swap with joint jobs of the old bank in flight, where
        one bank has the CbCr table and the other has not. Joint jobs on the
@@ -1295,6 +1304,15 @@ The points below are not covered or are covered in part.
   beat and a wrong TID on the first beat). A long joint block and a TUSER
   beat after a Cr beat follow the same block rules with 2N beats, and no
   joint test aims at them.
+* ``joint_short_cr`` is a known issue. A short block that stores a single
+  tile before its TLAST trips the coefficient buffer's ``CoefSpareUnowned``
+  assertion, which stops the simulation. Ordinary blocks are affected too,
+  for example an 8x8 block with TLAST on its first beat followed by a good
+  8x8 block.
+* ``finish_queue`` reaches its case, two finished blocks of one slot waiting
+  behind the traceback, with an overlap of only 8 cycles between the two
+  blocks. A small change of timing ahead of the lanes can make it miss the
+  case, and the test then fails on its probes.
 * Coverage of the RTL's lines and branches, the formal proofs and the
   mutants have their own sections and targets.
 
@@ -1463,8 +1481,9 @@ specification. They are listed below.
 
    * - Assumption
      - Rule
-   * - ``QpRespRequested``
-     - one parameter response per request, in any order, after the request
+   * - ``QpEarlyRequested``, ``QpFullAfterEarly``
+     - one early answer per request and one full answer per early answer,
+       each in a later cycle, in any order and after any delay
    * - ``BlkDoneOldest``, ``BlkLenErrKept``
      - blocks are reported in announcement order, and a length error only
        for a job announced with ``drop`` clear and not cancel-freed
@@ -1988,7 +2007,7 @@ of holes are printed by the run. The holes are listed below by cause.
        such an arm, so they are counted as holes, not excluded.
    * - ``dtq_coef_walker``, ``dtq_out_tile_stream``, ``dtq_table_loader``
      - ``default`` arms of state machines. Not shown unreachable.
-   * - ``dtq_qp_scale`` (clip of the QP above 63)
+   * - ``dtq_qp_step`` (clip of the QP above 63)
      - No test drives a clipped QP above 63.
    * - ``dtq_lane_slot``, ``dtq_traceback``
      - Set-up parity with both set-up flags, and a traceback killed on its
