@@ -11,9 +11,10 @@ in issue order, so the ring always holds a contiguous run of jobs from the
 head (oldest) to the tail (next free entry).
 
 A valid job reserves coefficient-buffer pages at admission and sends one
-request to the QP and scaling unit, which answers it twice. The full answer
-is kept in a job-parameter store. The queue then announces the job to the coefficient writer, which
-pairs it with its block on the coefficient stream. Once the writer has
+request to the QP and scaling unit, which answers it twice. The queue
+announces the job to the coefficient writer from the early answer and keeps
+the full answer in a job-parameter store. The writer pairs the job with its
+block on the coefficient stream. Once the writer has
 matched the block, the job is dispatched, strictly in issue order, to a lane
 slot whose result ring has room for it, while the rest of the block streams
 in. The output unit walks the ring in issue order on
