@@ -133,8 +133,8 @@ separate Cb and Cr jobs, and a bit must cost the same in both.
 ``qP``, ``qPs`` and ``qPl`` lie in 0..75, and ``qPl`` indexes the lambda
 table.
 
-The QP unit answers each request twice, and it can take one request every
-cycle. Its early answer (``dtq_qp_early_t``) carries ``zero_thr`` and the
+The QP and scaling unit (the QP unit) answers each request twice, and it
+can take one request every cycle. Its early answer (``dtq_qp_early_t``) carries ``zero_thr`` and the
 header's ``joint`` and ``csign`` exactly 7 cycles after the request. Its full
 answer, the whole ``dtq_job_t`` with the same three values, follows exactly
 11 cycles after the request. The unit is built from the parts listed below.
@@ -163,9 +163,8 @@ answer, the whole ``dtq_job_t`` with the same three values, follows exactly
      -
      - The constant tables and the two records passed between the parts
 
-The job is a DQ job
-(``dq = 1``) when its method is DQ and it is not transform skip. The
-effective method of a transform-skip job with method DQ or SDH is RDOQ, and
+The job is a DQ job (``dq = 1``) when its method is DQ and it is not
+transform skip. The effective method of a transform-skip job with method DQ or SDH is RDOQ, and
 the QP unit writes the effective method into the job header.
 
 The quantizer values are derived from ``qP`` (``qPs`` for a joint job) as
