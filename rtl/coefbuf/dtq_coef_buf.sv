@@ -53,34 +53,37 @@ module dtq_coef_buf
   // ---------------------------------------------------------------------------
   // Writer and page list
   // ---------------------------------------------------------------------------
-  logic                                               spare_valid;
-  logic [      PageW-1:0]                             spare_page;
-  logic                                               take;
-  logic [     JobIdW-1:0]                             take_job;
-  logic [            1:0]                             take_index;
-  logic                                               end_valid;
-  logic [     JobIdW-1:0]                             end_job;
-  logic                                               end_hold;
-  logic [            2:0]                             end_credits;
-  logic [MaxJobPages-1:0]                             end_free;
-  logic [MaxJobPages-1:0][      PageW-1:0]            end_pages;
-  logic                                               wr_valid;
-  logic [  CoefBankW-1:0]                             wr_bank;
-  logic [   CoefRowW-1:0]                             wr_row;
-  logic [      TileW-1:0]                             wr_tile;
-  logic [     SumSqW-1:0]                             wr_sumsq;
-  logic [   NumLanes-1:0]                             free_valid;
-  logic [   NumLanes-1:0][     JobIdW-1:0]            free_job;
-  logic [   NumLanes-1:0]                             free_ready;
-  logic [    NumJobs-1:0][MaxJobPages-1:0][PageW-1:0] page_table;
-  logic                                               last_tile_valid;
-  logic [     JobIdW-1:0]                             last_tile_job;
-  logic [      TileW-1:0]                             last_tile;
-  logic                                               first_tile_valid;
-  logic [     JobIdW-1:0]                             first_tile_job;
-  logic [      TileW-1:0]                             first_tile;
-  logic                                               written_valid;
-  logic [     JobIdW-1:0]                             written_job;
+  logic                                                 spare_valid;
+  logic [        PageW-1:0]                             spare_page;
+  logic                                                 take;
+  logic [       JobIdW-1:0]                             take_job;
+  logic [              1:0]                             take_index;
+  logic                                                 end_valid;
+  logic [       JobIdW-1:0]                             end_job;
+  logic                                                 end_hold;
+  logic [              2:0]                             end_credits;
+  logic [  MaxJobPages-1:0]                             end_free;
+  logic [  MaxJobPages-1:0][      PageW-1:0]            end_pages;
+  logic                                                 wr_valid;
+  logic [    CoefBankW-1:0]                             wr_bank;
+  logic [     CoefRowW-1:0]                             wr_row;
+  logic [        TileW-1:0]                             wr_tile;
+  logic [       SumSqW-1:0]                             wr_sumsq;
+  logic [JointRhoTileW-1:0]                             wr_rho;
+  logic [     NumLanes-1:0]                             free_valid;
+  logic [     NumLanes-1:0][     JobIdW-1:0]            free_job;
+  logic [     NumLanes-1:0]                             free_ready;
+  logic [      NumJobs-1:0][MaxJobPages-1:0][PageW-1:0] page_table;
+  logic                                                 last_tile_valid;
+  logic [       JobIdW-1:0]                             last_tile_job;
+  logic [        TileW-1:0]                             last_tile;
+  logic [JointRhoTileW-1:0]                             last_tile_rho;
+  logic                                                 first_tile_valid;
+  logic [       JobIdW-1:0]                             first_tile_job;
+  logic [        TileW-1:0]                             first_tile;
+  logic [JointRhoTileW-1:0]                             first_tile_rho;
+  logic                                                 written_valid;
+  logic [       JobIdW-1:0]                             written_job;
 
   dtq_coef_writer u_writer (
       .clk_i              (clk_i),
@@ -111,14 +114,17 @@ module dtq_coef_buf
       .wr_row_o           (wr_row),
       .wr_tile_o          (wr_tile),
       .wr_sumsq_o         (wr_sumsq),
+      .wr_rho_o           (wr_rho),
       .blk_start_valid_o  (blk_start_valid_o),
       .blk_start_job_o    (blk_start_job_o),
       .last_tile_valid_o  (last_tile_valid),
       .last_tile_job_o    (last_tile_job),
       .last_tile_o        (last_tile),
+      .last_tile_rho_o    (last_tile_rho),
       .first_tile_valid_o (first_tile_valid),
       .first_tile_job_o   (first_tile_job),
       .first_tile_o       (first_tile),
+      .first_tile_rho_o   (first_tile_rho),
       .written_valid_o    (written_valid),
       .written_job_o      (written_job),
       .blk_done_valid_o   (blk_done_valid_o),
@@ -162,13 +168,15 @@ module dtq_coef_buf
   // tiles of the latest whole block are kept here, so the first tile of a
   // dense block, reverse or forward, can go to its lane without the SRAM
   // round trip.
-  logic [NumJobs-1:0] written_q;
-  logic               top_valid_q;
-  logic [ JobIdW-1:0] top_job_q;
-  logic [  TileW-1:0] top_tile_q;
-  logic               first_valid_q;
-  logic [ JobIdW-1:0] first_job_q;
-  logic [  TileW-1:0] first_tile_q;
+  logic [      NumJobs-1:0] written_q;
+  logic                     top_valid_q;
+  logic [       JobIdW-1:0] top_job_q;
+  logic [        TileW-1:0] top_tile_q;
+  logic [JointRhoTileW-1:0] top_rho_q;
+  logic                     first_valid_q;
+  logic [       JobIdW-1:0] first_job_q;
+  logic [        TileW-1:0] first_tile_q;
+  logic [JointRhoTileW-1:0] first_rho_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -198,9 +206,11 @@ module dtq_coef_buf
   always_ff @(posedge clk_i) begin
     if (last_tile_valid) begin
       top_tile_q <= last_tile;
+      top_rho_q  <= last_tile_rho;
     end
     if (first_tile_valid) begin
       first_tile_q <= first_tile;
+      first_rho_q  <= first_tile_rho;
     end
   end
 
@@ -209,17 +219,18 @@ module dtq_coef_buf
   // ---------------------------------------------------------------------------
   // The writer owns its bank in every cycle it stores a tile. The readers
   // share each bank's other cycles in round robin.
-  logic [ NumLanes-1:0]                rd_valid;
-  logic [ NumLanes-1:0][CoefBankW-1:0] rd_bank;
-  logic [ NumLanes-1:0][ CoefRowW-1:0] rd_row;
-  logic [ NumLanes-1:0]                rd_grant;
-  logic [CoefBanks-1:0]                bank_grant;
-  logic [CoefBanks-1:0][    LaneW-1:0] bank_sel;
-  logic [CoefBanks-1:0][    LaneW-1:0] bank_rr_q;
-  logic [CoefBanks-1:0]                resp_valid_q;
-  logic [CoefBanks-1:0][    LaneW-1:0] resp_lane_q;
-  logic [CoefBanks-1:0][    TileW-1:0] bank_tile;
-  logic [CoefBanks-1:0][   SumSqW-1:0] bank_sumsq;
+  logic [ NumLanes-1:0]                    rd_valid;
+  logic [ NumLanes-1:0][    CoefBankW-1:0] rd_bank;
+  logic [ NumLanes-1:0][     CoefRowW-1:0] rd_row;
+  logic [ NumLanes-1:0]                    rd_grant;
+  logic [CoefBanks-1:0]                    bank_grant;
+  logic [CoefBanks-1:0][        LaneW-1:0] bank_sel;
+  logic [CoefBanks-1:0][        LaneW-1:0] bank_rr_q;
+  logic [CoefBanks-1:0]                    resp_valid_q;
+  logic [CoefBanks-1:0][        LaneW-1:0] resp_lane_q;
+  logic [CoefBanks-1:0][        TileW-1:0] bank_tile;
+  logic [CoefBanks-1:0][       SumSqW-1:0] bank_sumsq;
+  logic [CoefBanks-1:0][JointRhoTileW-1:0] bank_rho;
 
   always_comb begin
     bank_grant = '0;
@@ -306,25 +317,42 @@ module dtq_coef_buf
         .wdata_i(wr_sumsq),
         .rdata_o(bank_sumsq[b])
     );
+
+    // Joint remainders of the tile, zero for an ordinary tile
+    dtq_ram_1rw #(
+        .Depth(CoefRows),
+        .Width(JointRhoTileW)
+    ) u_rho (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (req),
+        .we_i   (wr_here),
+        .addr_i (addr),
+        .wdata_i(wr_rho),
+        .rdata_o(bank_rho[b])
+    );
   end
 
   // ---------------------------------------------------------------------------
   // Readers
   // ---------------------------------------------------------------------------
   for (genvar l = 0; l < NumLanes; l++) begin : g_reader
-    logic              resp_valid;
-    logic [ TileW-1:0] resp_tile;
-    logic [SumSqW-1:0] resp_sumsq;
+    logic                     resp_valid;
+    logic [        TileW-1:0] resp_tile;
+    logic [       SumSqW-1:0] resp_sumsq;
+    logic [JointRhoTileW-1:0] resp_rho;
 
     always_comb begin
       resp_valid = 1'b0;
       resp_tile  = '0;
       resp_sumsq = '0;
+      resp_rho   = '0;
       for (int b = 0; b < CoefBanks; b++) begin
         if (resp_valid_q[b] && (32'(resp_lane_q[b]) == l)) begin
           resp_valid = 1'b1;
           resp_tile  = bank_tile[b];
           resp_sumsq = bank_sumsq[b];
+          resp_rho   = bank_rho[b];
         end
       end
     end
@@ -340,9 +368,11 @@ module dtq_coef_buf
         .top_valid_i      (top_valid_q),
         .top_job_i        (top_job_q),
         .top_tile_i       (top_tile_q),
+        .top_rho_i        (top_rho_q),
         .first_valid_i    (first_valid_q),
         .first_job_i      (first_job_q),
         .first_tile_i     (first_tile_q),
+        .first_rho_i      (first_rho_q),
         .bank_valid_o     (rd_valid[l]),
         .bank_o           (rd_bank[l]),
         .row_o            (rd_row[l]),
@@ -350,6 +380,7 @@ module dtq_coef_buf
         .bank_resp_valid_i(resp_valid),
         .bank_resp_tile_i (resp_tile),
         .bank_resp_sumsq_i(resp_sumsq),
+        .bank_resp_rho_i  (resp_rho),
         .tile_valid_o     (tile_valid_o[NumSlots*l+:NumSlots]),
         .tile_ready_i     (tile_ready_i[NumSlots*l+:NumSlots]),
         .tile_o           (tile_o[NumSlots*l+:NumSlots]),
@@ -399,6 +430,8 @@ module dtq_coef_buf
   `DTQ_ASSERT(FirstTileValid, first_tile_valid |=> first_valid_q)
   `DTQ_ASSERT(FirstTileJob, first_tile_valid |=> first_job_q == $past(first_tile_job))
   `DTQ_ASSERT(FirstTileData, first_tile_valid |=> first_tile_q == $past(first_tile))
+  `DTQ_ASSERT(FirstRhoData, first_tile_valid |=> first_rho_q == $past(first_tile_rho))
+  `DTQ_ASSERT(TopRhoData, last_tile_valid |=> top_rho_q == $past(last_tile_rho))
   `DTQ_ASSERT_KNOWN(TreadyKnown, coef_tready_o)
   `DTQ_ASSERT_KNOWN(RdReadyKnown, rd_req_ready_o)
   `DTQ_ASSERT_KNOWN(TileValidKnown, tile_valid_o)

@@ -20,22 +20,25 @@ module dtq_coef_walker
     output logic                                     idle_o,
 
     // Written blocks and the held tiles of the latest block
-    input logic [NumJobs-1:0] written_i,
-    input logic               top_valid_i,
-    input logic [ JobIdW-1:0] top_job_i,
-    input logic [  TileW-1:0] top_tile_i,
-    input logic               first_valid_i,
-    input logic [ JobIdW-1:0] first_job_i,
-    input logic [  TileW-1:0] first_tile_i,
+    input logic [      NumJobs-1:0] written_i,
+    input logic                     top_valid_i,
+    input logic [       JobIdW-1:0] top_job_i,
+    input logic [        TileW-1:0] top_tile_i,
+    input logic [JointRhoTileW-1:0] top_rho_i,
+    input logic                     first_valid_i,
+    input logic [       JobIdW-1:0] first_job_i,
+    input logic [        TileW-1:0] first_tile_i,
+    input logic [JointRhoTileW-1:0] first_rho_i,
 
     // SRAM read
-    output logic                 rd_valid_o,
-    output logic [CoefBankW-1:0] rd_bank_o,
-    output logic [ CoefRowW-1:0] rd_row_o,
-    input  logic                 rd_grant_i,
-    input  logic                 resp_valid_i,
-    input  logic [    TileW-1:0] resp_tile_i,
-    input  logic [   SumSqW-1:0] resp_sumsq_i,
+    output logic                     rd_valid_o,
+    output logic [    CoefBankW-1:0] rd_bank_o,
+    output logic [     CoefRowW-1:0] rd_row_o,
+    input  logic                     rd_grant_i,
+    input  logic                     resp_valid_i,
+    input  logic [        TileW-1:0] resp_tile_i,
+    input  logic [       SumSqW-1:0] resp_sumsq_i,
+    input  logic [JointRhoTileW-1:0] resp_rho_i,
 
     // Tiles
     output logic      tile_valid_o,
@@ -340,7 +343,7 @@ module dtq_coef_walker
     entry_in.first   = pend_first_q;
     entry_in.last    = pend_last_q;
     entry_in.coef    = resp_tile_i;
-    entry_in.rho     = '0;
+    entry_in.rho     = resp_rho_i;
     if (push_empty) begin
       entry_in       = '0;
       entry_in.first = 1'b1;
@@ -353,6 +356,7 @@ module dtq_coef_walker
       entry_in.first   = 1'b1;
       entry_in.last    = (start_top == '0);
       entry_in.coef    = top_tile_i;
+      entry_in.rho     = top_rho_i;
     end
     if (start_first_tile) begin
       entry_in.cg_scan = '0;
@@ -361,6 +365,7 @@ module dtq_coef_walker
       entry_in.first   = 1'b1;
       entry_in.last    = (start_top == '0);
       entry_in.coef    = first_tile_i;
+      entry_in.rho     = first_rho_i;
     end
   end
 
@@ -400,6 +405,7 @@ module dtq_coef_walker
     tile_o.last          = entry_head.last;
     tile_o.skipped_sumsq = entry_head.first ? skipped_q : '0;
     tile_o.coef          = entry_head.coef;
+    tile_o.rho           = entry_head.rho;
   end
 
   // ---------------------------------------------------------------------------

@@ -40,23 +40,26 @@ module dtq_coef_writer
     output logic [MaxJobPages-1:0][PageW-1:0] end_pages_o,
 
     // Tile write
-    output logic                 wr_valid_o,
-    output logic [CoefBankW-1:0] wr_bank_o,
-    output logic [ CoefRowW-1:0] wr_row_o,
-    output logic [    TileW-1:0] wr_tile_o,
-    output logic [   SumSqW-1:0] wr_sumsq_o,
+    output logic                     wr_valid_o,
+    output logic [    CoefBankW-1:0] wr_bank_o,
+    output logic [     CoefRowW-1:0] wr_row_o,
+    output logic [        TileW-1:0] wr_tile_o,
+    output logic [       SumSqW-1:0] wr_sumsq_o,
+    output logic [JointRhoTileW-1:0] wr_rho_o,
 
     // Block matched, last and first tiles, and last tile written
-    output logic              blk_start_valid_o,
-    output logic [JobIdW-1:0] blk_start_job_o,
-    output logic              last_tile_valid_o,
-    output logic [JobIdW-1:0] last_tile_job_o,
-    output logic [ TileW-1:0] last_tile_o,
-    output logic              first_tile_valid_o,
-    output logic [JobIdW-1:0] first_tile_job_o,
-    output logic [ TileW-1:0] first_tile_o,
-    output logic              written_valid_o,
-    output logic [JobIdW-1:0] written_job_o,
+    output logic                     blk_start_valid_o,
+    output logic [       JobIdW-1:0] blk_start_job_o,
+    output logic                     last_tile_valid_o,
+    output logic [       JobIdW-1:0] last_tile_job_o,
+    output logic [        TileW-1:0] last_tile_o,
+    output logic [JointRhoTileW-1:0] last_tile_rho_o,
+    output logic                     first_tile_valid_o,
+    output logic [       JobIdW-1:0] first_tile_job_o,
+    output logic [        TileW-1:0] first_tile_o,
+    output logic [JointRhoTileW-1:0] first_tile_rho_o,
+    output logic                     written_valid_o,
+    output logic [       JobIdW-1:0] written_job_o,
 
     // Block done
     output logic                        blk_done_valid_o,
@@ -113,19 +116,109 @@ module dtq_coef_writer
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Joint coefficient division
+  // Joint arithmetic
   // ---------------------------------------------------------------------------
-  // floor(x / 5) as x * ceil(2^18 / 5) >> 18. The multiplier exceeds 2^18 / 5
-  // by 1/5, so the result is exact for every x below 2^18, and a joint x
-  // never exceeds 196,610.
+  // A joint magnitude is x = |t| + floor(k / 2), at most 196,610. In modes 1
+  // and 3 it is 2 (|s| + 1) for the sum s formed in stage 1, so a divider
+  // takes m and e with x = 2 (m + e), which lets the absolute value of a
+  // signed s fold into the product: |s| + 1 = (s ^ g) + g + 1 for its sign g.
+  // floor(x / 5) is x * ceil(2^18 / 5) >> 18, exact for every x below 2^18
+  // because the multiplier exceeds 2^18 / 5 by 1/5.
   localparam int unsigned JointMagW = 18;
+  localparam int unsigned HalfMagW = JointMagW - 1;
+  localparam int unsigned SumW = JointMagW + 1;
   localparam int unsigned DivShift = 18;
-  localparam logic [CoefW-1:0] DivFiveMul = 16'd52429;
+  localparam int unsigned DivProductW = JointMagW + CoefW;
+  localparam logic [DivProductW-1:0] DivFiveMul2 = DivProductW'(2 * 52429);
+  localparam logic [DivProductW-1:0] DivFiveMul4 = DivProductW'(4 * 52429);
+  localparam int unsigned UsqW = 2 * HalfMagW;
 
-  function automatic logic [CoefW-1:0] div_five(input logic [JointMagW-1:0] x);
-    logic [JointMagW+CoefW-1:0] product;
-    product = x * DivFiveMul;
+  function automatic logic [CoefW-1:0] div_five(input logic [HalfMagW-1:0] m, input logic [1:0] e);
+    logic [DivProductW-1:0] product;
+    logic [DivProductW-1:0] offset;
+    offset  = (e == 2'd2) ? DivFiveMul4 : (e == 2'd1) ? DivFiveMul2 : '0;
+    product = DivProductW'(m) * DivFiveMul2 + offset;
     return CoefW'(product >> DivShift);
+  endfunction
+
+  // x^2 as the sum of the rows of its folded partial products, the squares
+  // x_i 2^(2i) and the doubled cross products x_i x_j 2^(i+j+1) for j > i,
+  // about half the bits of a multiplier's array
+  function automatic logic [UsqW-1:0] square(input logic [HalfMagW-1:0] x);
+    logic [UsqW-1:0] sum;
+    sum = '0;
+    for (int i = 0; i < HalfMagW; i++) begin
+      sum = sum + (x[i] ? ((UsqW'(x >> (i + 1)) << (2 * i + 2)) | (UsqW'(1) << (2 * i))) : '0);
+    end
+    return sum;
+  endfunction
+
+  // With s = CSign the joint sums are rewritten as
+  //   mode 1: t = 2s (b + 2sa), u = -s (2b - sa)
+  //   mode 2: t = s (b + sa),   u = -s (b - sa)
+  //   mode 3: t = 2 (2b + sa),  u = b - 2sa
+  // so the Cb beat is held as sa and the Cr beat needs one add for each.
+  function automatic logic signed [SumW-1:0] joint_sum(input dtq_joint_e joint,
+                                                       input logic signed [CoefW-1:0] coef,
+                                                       input logic signed [CoefW:0] held);
+    logic signed [SumW-1:0] from_cr;
+    logic signed [SumW-1:0] from_cb;
+    from_cr = (joint == JointMode3) ? SumW'(coef) <<< 1 : SumW'(coef);
+    from_cb = (joint == JointMode1) ? SumW'(held) <<< 1 : SumW'(held);
+    return from_cr + from_cb;
+  endfunction
+
+  function automatic logic signed [SumW-1:0] joint_diff(input dtq_joint_e joint,
+                                                        input logic signed [CoefW-1:0] coef,
+                                                        input logic signed [CoefW:0] held);
+    logic signed [SumW-1:0] from_cr;
+    logic signed [SumW-1:0] from_cb;
+    from_cr = (joint == JointMode1) ? SumW'(coef) <<< 1 : SumW'(coef);
+    from_cb = (joint == JointMode3) ? SumW'(held) <<< 1 : SumW'(held);
+    return from_cr - from_cb;
+  endfunction
+
+  // x mod 5 from the sum of its hexadecimal digits, since 16 mod 5 is 1.
+  // The sum is below 64 and folds once more below 19.
+  function automatic logic [2:0] mod_five(input logic [JointMagW-1:0] x);
+    logic [5:0] digits;
+    logic [4:0] folded;
+    digits = 6'(x[3:0]) + 6'(x[7:4]) + 6'(x[11:8]) + 6'(x[15:12]) + 6'(x[17:16]);
+    folded = 5'(digits[5:4]) + 5'(digits[3:0]);
+    if (folded >= 5'd15) begin
+      return 3'(folded - 5'd15);
+    end else if (folded >= 5'd10) begin
+      return 3'(folded - 5'd10);
+    end else if (folded >= 5'd5) begin
+      return 3'(folded - 5'd5);
+    end
+    return 3'(folded);
+  endfunction
+
+  // The term 2k rho c + rho^2 of a position is 2 r x - (2 h r + r^2) for
+  // x = |t| + h, h = floor(k / 2) and r = rho sign(t). A negative r takes
+  // ~(2|r| x) = -2|r| x - 1, and its offset carries the 1.
+  localparam int unsigned TermW = JointMagW + 3;
+
+  function automatic logic signed [TermW-1:0] psum_term(
+      input logic [JointMagW-1:0] mag, input logic signed [JointRhoW-1:0] r, input logic mode2);
+    logic signed [TermW-1:0] scaled;
+    logic signed [TermW-1:0] operand;
+    logic signed [TermW-1:0] offset;
+    scaled = ((r == 3'sd2) || (r == -3'sd2)) ? TermW'(mag) <<< 2 : TermW'(mag) <<< 1;
+    unique case (r)
+      -3'sd2:  offset = TermW'(5);
+      -3'sd1:  offset = mode2 ? TermW'(2) : TermW'(4);
+      3'sd1:   offset = mode2 ? -TermW'(3) : -TermW'(5);
+      3'sd2:   offset = -TermW'(12);
+      default: offset = '0;
+    endcase
+    if (r == '0) begin
+      operand = '0;
+    end else begin
+      operand = r[JointRhoW-1] ? ~scaled : scaled;
+    end
+    return operand + offset;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -309,13 +402,27 @@ module dtq_coef_writer
   // magnitude of each position, for a joint tile from the held Cb terms and
   // the Cr beat. Stage 2 divides, stage 3 closes the block summary and forms
   // the stored tile, stages 4 and 5 add its sum of squares.
+  //
+  // A joint tile needs two beats, which leaves room to share. Its dividers
+  // serve half a tile per cycle: the first half is summed as its Cr beat
+  // arrives and divided in stage 1, the second half in stage 2. Its
+  // orthogonal terms are squared in stage 2 by the squarers of stage 3,
+  // which hold its Cb beat or nothing then. Both reach stage 3 with the
+  // tile, so a joint block is reported as early as any other.
+  localparam int unsigned HalfCoefs = TileCoefs / 2;
   localparam int unsigned SqW = 31;
-  localparam int unsigned UsqW = 2 * (JointMagW - 1);
   localparam int unsigned ThrW = JointMagW + 1;
+  localparam int unsigned GroupW = TermW + 2;
   localparam logic [SqW-1:0] SatSquarePos = SqW'(LevelMax * LevelMax);
   localparam logic [SqW-1:0] SatSquareNeg = SqW'((LevelMax + 1) * (LevelMax + 1));
   localparam logic [CoefW-1:0] SatCoefPos = CoefW'(LevelMax);
   localparam logic [CoefW-1:0] SatCoefNeg = {1'b1, {(CoefW - 1) {1'b0}}};
+
+  // Joint magnitudes of the saturated positions of modes 1 and 3, and of the
+  // one clipped sum of mode 2 (t = 65535), which keeps rho = 1
+  localparam logic [JointMagW-1:0] SatMagPos = JointMagW'(5 * (LevelMax + 1));
+  localparam logic [JointMagW-1:0] SatMagNeg = JointMagW'(5 * (LevelMax + 2));
+  localparam logic [JointMagW-1:0] ClipMagMode2 = JointMagW'(2 * (LevelMax + 1));
 
   // Joint fields of a beat record
   typedef struct packed {
@@ -326,63 +433,78 @@ module dtq_coef_writer
     logic       csign;
   } joint_beat_t;
 
-  dtq_coef_beat_t                                beat0_q;
-  dtq_coef_beat_t                                beat1_q;
-  dtq_coef_beat_t                                beat2_q;
-  dtq_coef_beat_t                                beat3_q;
-  dtq_coef_beat_t                                beat4_q;
+  dtq_coef_beat_t                                    beat0_q;
+  dtq_coef_beat_t                                    beat1_q;
+  dtq_coef_beat_t                                    beat2_q;
+  dtq_coef_beat_t                                    beat3_q;
+  dtq_coef_beat_t                                    beat4_q;
   // Past the summary, a record carries only its write fields
   /* verilator lint_off UNUSEDSIGNAL */
-  dtq_coef_beat_t                                beat5_q;
+  dtq_coef_beat_t                                    beat5_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  dtq_coef_beat_t                                beat0_d;
-  joint_beat_t                                   joint0_q;
-  joint_beat_t                                   joint1_q;
+  dtq_coef_beat_t                                    beat0_d;
+  joint_beat_t                                       joint0_q;
+  joint_beat_t                                       joint1_q;
   // Past the division, a joint record carries only its tile flags
   /* verilator lint_off UNUSEDSIGNAL */
-  joint_beat_t                                   joint2_q;
+  joint_beat_t                                       joint2_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  joint_beat_t                                   joint0_d;
+  joint_beat_t                                       joint0_d;
 
-  logic           [    TileW-1:0]                data0_q;
-  logic           [    TileW-1:0]                data1_q;
-  logic           [    TileW-1:0]                data2_q;
-  logic           [    TileW-1:0]                tile3_q;
-  logic           [    TileW-1:0]                data4_q;
-  logic           [    TileW-1:0]                data5_q;
-  logic           [   CgIdxW-1:0]                raster0_q;
-  logic           [          1:0]                lw0_q;
-  logic           [          1:0]                lh0_q;
+  logic           [        TileW-1:0]                data0_q;
+  logic           [        TileW-1:0]                tile3_q;
+  logic           [        TileW-1:0]                data4_q;
+  logic           [        TileW-1:0]                data5_q;
+  logic           [       CgIdxW-1:0]                raster0_q;
+  logic           [              1:0]                lw0_q;
+  logic           [              1:0]                lh0_q;
 
-  logic           [TileCoefs-1:0][      CoefW:0] held_cb_q;
-  logic           [TileCoefs-1:0][      CoefW:0] held_cb_d;
-  logic           [TileCoefs-1:0][JointMagW-1:0] mag1_d;
-  logic           [TileCoefs-1:0][JointMagW-1:0] mag1_q;
-  logic           [TileCoefs-1:0]                neg1_d;
-  logic           [TileCoefs-1:0]                neg1_q;
-  logic           [TileCoefs-1:0][JointMagW-2:0] orth1_d;
-  logic           [TileCoefs-1:0][JointMagW-2:0] orth1_q;
-  logic           [     ThrW-1:0]                thr1_d;
-  logic           [     ThrW-1:0]                thr1_q;
-  logic                                          neg_only1_d;
-  logic                                          neg_only1_q;
+  logic           [    TileCoefs-1:0][      CoefW:0] held_cb_q;
+  logic           [    TileCoefs-1:0][      CoefW:0] held_cb_d;
+  logic           [    HalfCoefs-1:0][     SumW-1:0] early_sum_d;
+  logic           [    HalfCoefs-1:0][     SumW-1:0] early_sum_q;
 
-  logic           [TileCoefs-1:0][    CoefW-1:0] quot2_q;
-  logic           [TileCoefs-1:0]                neg2_q;
-  logic           [TileCoefs-1:0][     UsqW-1:0] orth_square;
-  logic           [TileCoefs-1:0][     UsqW-1:0] usq2_q;
-  logic           [          3:0]                peak2_q;
-  logic                                          hit2_q;
-  logic           [TileCoefs-1:0]                over;
-  logic           [          3:0]                tile_peak;
-  logic                                          tile_hit;
+  logic           [    TileCoefs-1:0][JointMagW-1:0] mag1_d;
+  logic           [    TileCoefs-1:0][JointMagW-1:0] mag1_q;
+  logic           [    TileCoefs-1:0]                neg1_d;
+  logic           [    TileCoefs-1:0]                neg1_q;
+  logic           [    TileCoefs-1:0][ HalfMagW-1:0] orth1_d;
+  logic           [    TileCoefs-1:0][ HalfMagW-1:0] orth1_q;
+  logic           [         ThrW-1:0]                thr1_d;
+  logic           [         ThrW-1:0]                thr1_q;
+  logic                                              neg_only1_d;
+  logic                                              neg_only1_q;
 
-  logic           [TileCoefs-1:0]                sat3;
-  logic           [TileCoefs-1:0][    CoefW-1:0] coef3;
-  logic           [TileCoefs-1:0][  2*CoefW-1:0] coef_square;
-  logic           [TileCoefs-1:0][      SqW-1:0] square3_q;
-  logic           [          3:0][      SqW+1:0] sum4_q;
-  logic           [   SumSqW-1:0]                sum5_q;
+  logic           [    HalfCoefs-1:0][ HalfMagW-1:0] half_m;
+  logic           [    HalfCoefs-1:0][          1:0] half_e;
+  logic           [    HalfCoefs-1:0][    CoefW-1:0] half_quot;
+  logic           [    HalfCoefs-1:0][    CoefW-1:0] first_quot_q;
+
+  logic           [    TileCoefs-1:0][    CoefW-1:0] quot2_q;
+  logic           [    TileCoefs-1:0]                neg2_q;
+  logic           [    TileCoefs-1:0][     UsqW-1:0] usq2_q;
+  logic           [              3:0]                peak2_q;
+  logic                                              hit2_q;
+  logic           [    TileCoefs-1:0]                over;
+  logic           [              3:0]                tile_peak;
+  logic                                              tile_hit;
+  logic           [    TileCoefs-1:0][JointRhoW-1:0] rho2_d;
+  logic           [    TileCoefs-1:0][JointRhoW-1:0] rho2_q;
+  logic           [    TileCoefs-1:0]                sat2_d;
+  logic           [    TileCoefs-1:0]                sat2_q;
+  logic           [              3:0][   GroupW-1:0] psum2_d;
+  logic           [              3:0][   GroupW-1:0] psum2_q;
+
+  logic           [    TileCoefs-1:0]                sat3;
+  logic           [    TileCoefs-1:0][    CoefW-1:0] coef3;
+  logic           [    TileCoefs-1:0][ HalfMagW-1:0] square_in;
+  logic           [    TileCoefs-1:0][     UsqW-1:0] square_out;
+  logic           [    TileCoefs-1:0][      SqW-1:0] square3_q;
+  logic           [JointRhoTileW-1:0]                rho3_q;
+  logic           [              3:0][      SqW+1:0] sum4_q;
+  logic           [JointRhoTileW-1:0]                rho4_q;
+  logic           [       SumSqW-1:0]                sum5_q;
+  logic           [JointRhoTileW-1:0]                rho5_q;
 
   // Beat records
   always_comb begin
@@ -433,38 +555,37 @@ module dtq_coef_writer
     end
   end
 
-  // Stage 1: magnitudes. With s = CSign the joint sums are rewritten as
-  //   mode 1: t = 2s (b + 2sa), u = -s (2b - sa)
-  //   mode 2: t = s (b + sa),   u = -s (b - sa)
-  //   mode 3: t = 2 (2b + sa),  u = b - 2sa
-  // so the Cb beat is held as sa and the Cr beat needs one add for each.
+  // Stage 0: the Cb beat is held as sa, and the first half of a joint tile
+  // is summed as its Cr beat arrives
+  always_comb begin
+    for (int i = 0; i < TileCoefs; i++) begin
+      logic signed [CoefW-1:0] coef;
+      coef         = $signed(coef_tdata_i[CoefW*i+:CoefW]);
+      held_cb_d[i] = head.csign ? -(CoefW + 1)'(coef) : (CoefW + 1)'(coef);
+    end
+    for (int i = 0; i < HalfCoefs; i++) begin
+      logic signed [CoefW-1:0] coef;
+      coef           = $signed(coef_tdata_i[CoefW*i+:CoefW]);
+      early_sum_d[i] = joint_sum(head.joint, coef, $signed(held_cb_q[i]));
+    end
+  end
+
+  // Stage 1: magnitudes, the first half of a joint tile from its sums
   always_comb begin
     for (int i = 0; i < TileCoefs; i++) begin
       logic signed [    CoefW-1:0] coef;
-      logic signed [      CoefW:0] held;
-      logic signed [  JointMagW:0] t_cr;
-      logic signed [  JointMagW:0] t_cb;
-      logic signed [  JointMagW:0] u_cr;
-      logic signed [  JointMagW:0] u_cb;
-      logic signed [  JointMagW:0] sum;
-      logic signed [  JointMagW:0] diff;
+      logic signed [     SumW-1:0] sum;
       logic        [JointMagW-1:0] sum_mag;
-      logic        [JointMagW-2:0] diff_mag;
       logic        [JointMagW-1:0] near;
 
       coef = $signed(data0_q[CoefW*i+:CoefW]);
-      held = $signed(held_cb_q[i]);
-      held_cb_d[i] = joint0_q.csign ? -(CoefW + 1)'(coef) : (CoefW + 1)'(coef);
-
-      t_cr = (joint0_q.joint == JointMode3) ? (JointMagW + 1)'(coef) <<< 1 : (JointMagW + 1)'(coef);
-      t_cb = (joint0_q.joint == JointMode1) ? (JointMagW + 1)'(held) <<< 1 : (JointMagW + 1)'(held);
-      u_cr = (joint0_q.joint == JointMode1) ? (JointMagW + 1)'(coef) <<< 1 : (JointMagW + 1)'(coef);
-      u_cb = (joint0_q.joint == JointMode3) ? (JointMagW + 1)'(held) <<< 1 : (JointMagW + 1)'(held);
-      sum = t_cr + t_cb;
-      diff = u_cr - u_cb;
-      sum_mag = JointMagW'(sum[JointMagW] ? -sum : sum);
-      diff_mag = (JointMagW - 1)'(diff[JointMagW] ? -diff : diff);
-      near = sum_mag + 1'b1;
+      if (i < HalfCoefs) begin
+        sum = $signed(early_sum_q[i]);
+      end else begin
+        sum = joint_sum(joint0_q.joint, coef, $signed(held_cb_q[i]));
+      end
+      sum_mag = JointMagW'(sum[SumW-1] ? -sum : sum);
+      near    = sum_mag + 1'b1;
 
       if (joint0_q.joint == JointNone) begin
         mag1_d[i] = JointMagW'(coef[CoefW-1] ? -(CoefW + 1)'(coef) : (CoefW + 1)'(coef));
@@ -473,8 +594,18 @@ module dtq_coef_writer
       end else begin
         mag1_d[i] = near << 1;
       end
-      neg1_d[i]  = sum[JointMagW] ^ (joint0_q.csign && (joint0_q.joint != JointMode3));
-      orth1_d[i] = diff_mag;
+      if (joint0_q.joint == JointNone) begin
+        neg1_d[i] = coef[CoefW-1];
+      end else begin
+        neg1_d[i] = sum[SumW-1] ^ (joint0_q.csign && (joint0_q.joint != JointMode3));
+      end
+    end
+    for (int i = 0; i < TileCoefs; i++) begin
+      logic signed [CoefW-1:0] coef;
+      logic signed [ SumW-1:0] diff;
+      coef       = $signed(data0_q[CoefW*i+:CoefW]);
+      diff       = joint_diff(joint0_q.joint, coef, $signed(held_cb_q[i]));
+      orth1_d[i] = HalfMagW'(diff[SumW-1] ? -diff : diff);
     end
   end
 
@@ -496,8 +627,43 @@ module dtq_coef_writer
     end
   end
 
-  // Stage 2: division, threshold and orthogonal squares. The peak is the
-  // position of the largest magnitude, whose quotient is the tile's largest.
+  // Shared dividers: the first half of a tile in stage 1, the second half
+  // in stage 2. Cr beats are at least two cycles apart, so the two never
+  // meet.
+  always_comb begin
+    for (int i = 0; i < HalfCoefs; i++) begin
+      logic signed [SumW-1:0] sum;
+      sum = $signed(early_sum_q[i]);
+      if (joint0_q.cr) begin
+        half_m[i] = HalfMagW'(sum ^ {SumW{sum[SumW-1]}});
+        half_e[i] = sum[SumW-1] ? 2'd2 : 2'd1;
+      end else begin
+        half_m[i] = mag1_q[HalfCoefs+i][JointMagW-1:1];
+        half_e[i] = 2'd0;
+      end
+      half_quot[i] = div_five(half_m[i], half_e[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (joint0_q.cr) begin
+      first_quot_q <= half_quot;
+    end
+  end
+
+  // Shared squarers: the orthogonal terms of a joint tile in its stage 2,
+  // when stage 3 holds its Cb beat or nothing, and the stored tile in
+  // stage 3 otherwise
+  always_comb begin
+    for (int i = 0; i < TileCoefs; i++) begin
+      square_in[i]  = joint1_q.cr ? orth1_q[i] : HalfMagW'(quot2_q[i]);
+      square_out[i] = square(square_in[i]);
+    end
+  end
+
+  // Stage 2: threshold, peak, remainders and the tile's P terms. The peak
+  // is the position of the largest magnitude, whose quotient is the tile's
+  // largest.
   always_comb begin
     logic [7:0][JointMagW-1:0] max_a;
     logic [3:0][JointMagW-1:0] max_b;
@@ -524,16 +690,45 @@ module dtq_coef_writer
     tile_hit  = |over;
   end
 
+  // rho = sign(t) r with r = (x mod k) - floor(k / 2). A saturated position
+  // of modes 1 and 3 keeps rho = 0, and the clipped mode 2 sum keeps 1.
+  always_comb begin
+    logic signed [TileCoefs-1:0][TermW-1:0] term;
+    for (int i = 0; i < TileCoefs; i++) begin
+      logic                        mode2;
+      logic        [          2:0] rem;
+      logic signed [JointRhoW-1:0] r;
+      logic                        clip;
+      mode2     = (joint1_q.joint == JointMode2);
+      rem       = mode2 ? {2'b00, mag1_q[i][0]} : mod_five(mag1_q[i]);
+      r         = mode2 ? (rem[0] ? 3'sd0 : -3'sd1) : JointRhoW'($signed({1'b0, rem}) - 4'sd2);
+      clip      = mode2 && !neg1_q[i] && (mag1_q[i] == ClipMagMode2);
+      sat2_d[i] = !mode2 && (mag1_q[i] >= (neg1_q[i] ? SatMagNeg : SatMagPos));
+      if (!joint1_q.cr || sat2_d[i]) begin
+        r = '0;
+      end else if (clip) begin
+        r = 3'sd1;
+      end
+      rho2_d[i] = neg1_q[i] ? -r : r;
+      term[i]   = psum_term(mag1_q[i], r, mode2);
+    end
+    for (int g = 0; g < 4; g++) begin
+      psum2_d[g] = GroupW'($signed(term[4*g])) + GroupW'($signed(term[4*g+1])) +
+          GroupW'($signed(term[4*g+2])) + GroupW'($signed(term[4*g+3]));
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     data0_q   <= coef_tdata_i;
     raster0_q <= tile[CgIdxW-1:0];
     lw0_q     <= head_lw;
     lh0_q     <= head_lh;
-    data1_q   <= data0_q;
-    data2_q   <= data1_q;
 
-    if (joint0_q.cb) begin
+    if (joint0_d.cb) begin
       held_cb_q <= held_cb_d;
+    end
+    if (joint0_d.cr) begin
+      early_sum_q <= early_sum_d;
     end
     mag1_q      <= mag1_d;
     neg1_q      <= neg1_d;
@@ -543,19 +738,23 @@ module dtq_coef_writer
 
     for (int i = 0; i < TileCoefs; i++) begin
       case (joint1_q.joint)
-        JointNone:  quot2_q[i] <= CoefW'(mag1_q[i]);
+        JointNone: quot2_q[i] <= CoefW'(mag1_q[i]);
         JointMode2: quot2_q[i] <= CoefW'(mag1_q[i] >> 1);
-        default:    quot2_q[i] <= div_five(mag1_q[i]);
+        default: quot2_q[i] <= (i < HalfCoefs) ? first_quot_q[i%HalfCoefs] : half_quot[i%HalfCoefs];
       endcase
-      usq2_q[i] <= joint1_q.cr ? orth_square[i] : '0;
+      usq2_q[i] <= joint1_q.cr ? square_out[i] : '0;
     end
     neg2_q  <= neg1_q;
     peak2_q <= tile_peak;
     hit2_q  <= tile_hit;
+    rho2_q  <= rho2_d;
+    sat2_q  <= sat2_d;
+    psum2_q <= psum2_d;
 
-    tile3_q <= joint2_q.cr ? coef3 : data2_q;
+    tile3_q <= coef3;
+    rho3_q  <= rho2_q;
     for (int i = 0; i < TileCoefs; i++) begin
-      square3_q[i] <= sat3[i] ? (neg2_q[i] ? SatSquareNeg : SatSquarePos) : coef_square[i][SqW-1:0];
+      square3_q[i] <= sat3[i] ? (neg2_q[i] ? SatSquareNeg : SatSquarePos) : square_out[i][SqW-1:0];
     end
     for (int i = 0; i < 4; i++) begin
       sum4_q[i] <= (SqW + 2)'(square3_q[4*i]) + (SqW + 2)'(square3_q[4*i+1]) +
@@ -564,17 +763,12 @@ module dtq_coef_writer
     sum5_q  <= SumSqW'(sum4_q[0]) + SumSqW'(sum4_q[1]) + SumSqW'(sum4_q[2]) + SumSqW'(sum4_q[3]);
     data4_q <= tile3_q;
     data5_q <= data4_q;
+    rho4_q  <= rho3_q;
+    rho5_q  <= rho4_q;
   end
 
-  // Squares
-  always_comb begin
-    for (int i = 0; i < TileCoefs; i++) begin
-      orth_square[i] = orth1_q[i] * orth1_q[i];
-      coef_square[i] = quot2_q[i] * quot2_q[i];
-    end
-  end
-
-  // Stage 3: joint coefficient, rounded and saturated
+  // Stage 3: the stored coefficient from its magnitude and sign, a joint one
+  // rounded and saturated
   always_comb begin
     for (int i = 0; i < TileCoefs; i++) begin
       sat3[i] = joint2_q.cr && quot2_q[i][CoefW-1] && (!neg2_q[i] || (quot2_q[i][CoefW-2:0] != '0));
@@ -594,24 +788,28 @@ module dtq_coef_writer
   assign wr_row_o   = beat5_q.row;
   assign wr_tile_o  = data5_q;
   assign wr_sumsq_o = sum5_q;
+  assign wr_rho_o   = rho5_q;
 
-  logic [ CoefW-1:0] max_q;
-  logic              any_q;
-  logic [CgIdxW-1:0] last_q;
-  logic              sat_q;
-  logic [ OrthW-1:0] orth_q;
-  logic [ CoefW-1:0] base_max;
-  logic              base_any;
-  logic [CgIdxW-1:0] base_last;
-  logic              base_sat;
-  logic [ OrthW-1:0] base_orth;
-  logic [ CoefW-1:0] tile_max;
-  logic              store_hit;
-  logic [ CoefW-1:0] new_max;
-  logic              new_any;
-  logic [CgIdxW-1:0] new_last;
-  logic              new_sat;
-  logic [ OrthW-1:0] new_orth;
+  logic        [ CoefW-1:0] max_q;
+  logic                     any_q;
+  logic        [CgIdxW-1:0] last_q;
+  logic                     sat_q;
+  logic        [ OrthW-1:0] orth_q;
+  logic signed [ PSumW-1:0] psum_q;
+  logic        [ CoefW-1:0] base_max;
+  logic                     base_any;
+  logic        [CgIdxW-1:0] base_last;
+  logic                     base_sat;
+  logic        [ OrthW-1:0] base_orth;
+  logic signed [ PSumW-1:0] base_psum;
+  logic        [ CoefW-1:0] tile_max;
+  logic                     store_hit;
+  logic        [ CoefW-1:0] new_max;
+  logic                     new_any;
+  logic        [CgIdxW-1:0] new_last;
+  logic                     new_sat;
+  logic        [ OrthW-1:0] new_orth;
+  logic signed [ PSumW-1:0] new_psum;
 
   // Every total restarts on the first beat of a block, which for a joint
   // block is a Cb beat and adds nothing
@@ -620,18 +818,25 @@ module dtq_coef_writer
   assign base_last = beat2_q.start ? '0 : last_q;
   assign base_sat = beat2_q.start ? 1'b0 : sat_q;
   assign base_orth = beat2_q.start ? '0 : orth_q;
+  assign base_psum = beat2_q.start ? '0 : psum_q;
   assign tile_max = quot2_q[peak2_q];
   assign store_hit = beat2_q.store && hit2_q;
   assign new_any = base_any || store_hit;
   assign new_last  = (store_hit && (!base_any || (beat2_q.cg_scan > base_last))) ?
       beat2_q.cg_scan : base_last;
   assign new_max = (beat2_q.store && (tile_max > base_max)) ? tile_max : base_max;
-  assign new_sat = base_sat || (|sat3);
+
+  // Only modes 1 and 3 saturate. The clipped mode 2 sum is exact with its rho.
+  assign new_sat = base_sat || ((joint2_q.joint != JointMode2) && (|sat3));
 
   always_comb begin
     new_orth = base_orth;
     for (int i = 0; i < TileCoefs; i++) begin
       new_orth = new_orth + OrthW'(usq2_q[i]);
+    end
+    new_psum = base_psum;
+    for (int g = 0; g < 4; g++) begin
+      new_psum = new_psum + PSumW'($signed(psum2_q[g]));
     end
   end
 
@@ -642,6 +847,7 @@ module dtq_coef_writer
       last_q             <= '0;
       sat_q              <= 1'b0;
       orth_q             <= '0;
+      psum_q             <= '0;
       blk_done_valid_o   <= 1'b0;
       blk_done_job_o     <= '0;
       blk_done_len_err_o <= 1'b0;
@@ -656,6 +862,7 @@ module dtq_coef_writer
         last_q <= new_last;
         sat_q  <= new_sat;
         orth_q <= new_orth;
+        psum_q <= new_psum;
       end
       blk_done_valid_o   <= beat2_q.valid && beat2_q.stop;
       blk_done_job_o     <= beat2_q.job;
@@ -668,6 +875,7 @@ module dtq_coef_writer
         blk_done_info_o.last_cg <= new_last;
         blk_done_joint_o.sat    <= new_sat;
         blk_done_joint_o.orth   <= new_orth;
+        blk_done_joint_o.psum   <= new_psum;
       end
       tid_mismatch_o <= accept && mismatch;
       len_error_o    <= end_valid && len_err;
@@ -693,20 +901,24 @@ module dtq_coef_writer
   assign last_tile_valid_o = beat3_q.valid && beat3_q.stop && beat3_q.hold && beat3_q.store;
   assign last_tile_job_o   = beat3_q.job;
   assign last_tile_o       = tile3_q;
+  assign last_tile_rho_o   = rho3_q;
 
   // The first stored tile is CG 0, where a forward walk begins. It is kept
   // here and offered with the top tile when its block ends whole.
-  logic [TileW-1:0] first_tile_q;
+  logic [        TileW-1:0] first_tile_q;
+  logic [JointRhoTileW-1:0] first_rho_q;
 
   always_ff @(posedge clk_i) begin
     if (joint2_q.first) begin
-      first_tile_q <= joint2_q.cr ? coef3 : data2_q;
+      first_tile_q <= coef3;
+      first_rho_q  <= rho2_q;
     end
   end
 
   assign first_tile_valid_o = last_tile_valid_o;
   assign first_tile_job_o   = beat3_q.job;
   assign first_tile_o       = first_tile_q;
+  assign first_tile_rho_o   = first_rho_q;
 
   assign written_valid_o    = beat5_q.valid && beat5_q.stop;
   assign written_job_o      = beat5_q.job;
@@ -726,6 +938,10 @@ module dtq_coef_writer
   `DTQ_ASSERT(CbBeatNotStored, joint0_q.cb |-> !beat0_q.store)
   `DTQ_ASSERT(JointBlockEven, end_valid && head_joint && !dropping && !len_err |-> index[0])
   `DTQ_ASSERT(JointTileHasMode, joint1_q.cr |-> joint1_q.joint != JointNone)
+  `DTQ_ASSERT(HalvesNeverMeet, !(joint0_q.cr && joint1_q.cr))
+  `DTQ_ASSERT(SquarersFree, joint1_q.cr |-> !beat2_q.store)
+  `DTQ_ASSERT(SatFromMagnitude, joint2_q.cr && (joint2_q.joint != JointMode2) |-> sat3 == sat2_q)
+  `DTQ_ASSERT(OrdinaryRhoZero, beat2_q.valid && !joint2_q.cr |-> rho2_q == '0)
 
 `ifndef SYNTHESIS
   // A Cr beat pairs with the Cb beat of its own tile. The Cb terms are
@@ -754,6 +970,7 @@ module dtq_coef_writer
   `DTQ_COVER(LongBlock, beat_end && !coef_tlast_i)
   `DTQ_COVER(CancelInBlock, in_block && cancel_head && !head.drop)
   `DTQ_COVER(JointEndOnCb, end_valid && head_joint && !dropping && cb_beat && accept)
-  `DTQ_COVER(JointSaturated, joint2_q.cr && (|sat3))
+  `DTQ_COVER(JointSaturated, joint2_q.cr && (|sat3) && (joint2_q.joint != JointMode2))
+  `DTQ_COVER(JointMode2Clipped, joint2_q.cr && (|sat3) && (joint2_q.joint == JointMode2))
 
 endmodule
