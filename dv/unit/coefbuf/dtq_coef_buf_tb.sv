@@ -96,10 +96,14 @@ module dtq_coef_buf_tb;
   // ---------------------------------------------------------------------------
   // Joint coefficient reference
   // ---------------------------------------------------------------------------
-  // One position of a joint block: the rounded joint coefficient, its value
-  // saturated to 16 bits, and the orthogonal numerator
+  // One position of a joint block: the rounded joint coefficient c, its
+  // value c' saturated to 16 bits, the remainder rho = t - k c' (0 at a
+  // saturated position of modes 1 and 3, where sat is set; mode 2 never
+  // saturates), the orthogonal numerator u^2 and the term 2k rho c' + rho^2
+  // of P
   function automatic void joint_ref(input int mode, input bit csign, input int a, input int b,
-                                    output int c, output int stored, output longint usq);
+                                    output int c, output int stored, output longint usq,
+                                    output int rho, output bit sat, output longint term);
     longint t;
     longint u;
     longint k;
@@ -127,6 +131,9 @@ module dtq_coef_buf_tb;
     c      = int'((t < 0) ? -mag : mag);
     stored = (c > 32767) ? 32767 : (c < -32768) ? -32768 : c;
     usq    = u * u;
+    sat    = (mode != 2) && (stored != c);
+    rho    = sat ? 0 : int'(t - k * stored);
+    term   = 2 * k * rho * stored + rho * rho;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -157,6 +164,8 @@ module dtq_coef_buf_tb;
     logic signed [15:0] cr            [64] [16];
     bit                 sat;
     longint             orth;
+    int                 rho           [64] [16];
+    longint             psum;
     int                 beats;
     int                 rounding_hits;
 
@@ -223,6 +232,7 @@ module dtq_coef_buf_tb;
       csign = 1'b0;
       sat   = 1'b0;
       orth  = 0;
+      psum  = 0;
       beats = n;
       summarize();
     endfunction
@@ -256,6 +266,9 @@ module dtq_coef_buf_tb;
     //   3: full-scale Cb and Cr, of equal signs when CSign is +1 and of
     //      opposite signs when it is -1
     //   4: Cb and Cr that give the largest orthogonal numerator
+    //   5: Cb and Cr that give the largest positive term of P, and in mode 2
+    //      with CSign +1 the most negative one
+    //   6: Cb and Cr that give a nearly largest negative term of P
     function void make_joint(input int mode, input bit sign, input int pattern);
       joint         = mode;
       csign         = sign;
@@ -289,6 +302,23 @@ module dtq_coef_buf_tb;
               b = a;
               if (sign) b = -b - ((a < 0) ? 1 : 0);
             end
+            5, 6: begin
+              int s;
+              s = sign ? -1 : 1;
+              if (mode == 2) begin
+                // t = 65535 (clipped, rho 1), t = -65535 (rho 1) or t = 65533 (rho -1)
+                a = (pattern == 5 && !sign) ? -32768 : 32767;
+                b = (pattern == 6) ? s * 32766 : (sign ? -32768 : -32767);
+              end else begin
+                // t = 5 x 32766 + 2 (rho 2) or 5 x 32766 - 2 (rho -2)
+                a = 32767;
+                b = s * ((pattern == 5) ? 16382 : 16380);
+                if (mode == 3) begin
+                  b = 32767;
+                  a = s * ((pattern == 5) ? 16382 : 16380);
+                end
+              end
+            end
             default: begin
               a = -32768;
               b = -32768;
@@ -305,19 +335,41 @@ module dtq_coef_buf_tb;
       derive();
     endfunction
 
-    // Stored tiles, flag and orthogonal total of the Cb and Cr tiles
+    // Every position of a block holds the same Cb and Cr
+    function void fill_joint(input int mode, input bit sign, input int a, input int b);
+      joint = mode;
+      csign = sign;
+      beats = 2 * n;
+      for (int r = 0; r < n; r++) begin
+        for (int i = 0; i < 16; i++) begin
+          cb[r][i] = 16'(a);
+          cr[r][i] = 16'(b);
+        end
+      end
+      derive();
+    endfunction
+
+    // Stored tiles, remainders, flag, orthogonal total and P of the Cb and
+    // Cr tiles
     function void derive();
       sat  = 1'b0;
       orth = 0;
+      psum = 0;
       for (int r = 0; r < n; r++) begin
         for (int i = 0; i < 16; i++) begin
           int     c;
           int     stored;
           longint usq;
-          joint_ref(joint, csign, int'(cb[r][i]), int'(cr[r][i]), c, stored, usq);
+          int     position_rho;
+          bit     position_sat;
+          longint term;
+          joint_ref(joint, csign, int'(cb[r][i]), int'(cr[r][i]), c, stored, usq, position_rho,
+                    position_sat, term);
           coef[r][i] = 16'(stored);
-          if (stored != c) sat = 1'b1;
+          rho[r][i]  = position_rho;
+          if (position_sat) sat = 1'b1;
           orth += usq;
+          psum += term;
         end
       end
       summarize();
@@ -362,6 +414,13 @@ module dtq_coef_buf_tb;
     function logic [255:0] beat(int r);
       logic [255:0] b;
       for (int i = 0; i < 16; i++) b[16*i+:16] = coef[r][i];
+      return b;
+    endfunction
+
+    // Remainders of stored tile r, in the layout of the coefficients
+    function logic [JointRhoTileW-1:0] rho_tile(int r);
+      logic [JointRhoTileW-1:0] b;
+      for (int i = 0; i < 16; i++) b[JointRhoW*i+:JointRhoW] = JointRhoW'(rho[r][i]);
       return b;
     endfunction
 
@@ -561,9 +620,12 @@ module dtq_coef_buf_tb;
           "%s: sat %0d expected %0d", name, done_joint[j.id].sat, j.sat));
     check(done_joint[j.id].orth == OrthW'(j.orth), $sformatf(
           "%s: orth %0d expected %0d", name, done_joint[j.id].orth, j.orth));
+    check(done_joint[j.id].psum == PSumW'(j.psum), $sformatf(
+          "%s: psum %0d expected %0d", name, done_joint[j.id].psum, j.psum));
   endtask
 
   bit     abort_reads = 1'b0;
+  int     rho_tiles = 0;
   int     reads_cut = 0;
   int     ready_pct = 70;
   longint read_accept_cycle;
@@ -630,11 +692,13 @@ module dtq_coef_buf_tb;
         read_last_cycle = cycle;
         ok = ok && (t.skipped_sumsq == ((count == 0) ? (SumSqW + CgIdxW)'(skipped) : '0));
         if (s < 0) begin
-          ok = ok && (t.cg_scan == '0) && (t.cg_x == '0) && (t.cg_y == '0) && (t.coef == '0);
+          ok = ok && (t.cg_scan == '0) && (t.cg_x == '0) && (t.cg_y == '0) && (t.coef == '0) &&
+              (t.rho == '0);
         end else begin
           r = j.raster_of[s];
           ok = ok && (t.cg_scan == 6'(s)) && (t.cg_x == 3'(r % (1 << j.lw))) &&
-              (t.cg_y == 3'(r / (1 << j.lw))) && (t.coef == j.beat(r));
+              (t.cg_y == 3'(r / (1 << j.lw))) && (t.coef == j.beat(r)) && (t.rho == j.rho_tile(r));
+          if (t.rho != 0) rho_tiles++;
         end
         check(ok, $sformatf(
               "%s: tile %0d (scan %0d) of job %0d on lane %0d slot %0d",
@@ -1412,21 +1476,62 @@ module dtq_coef_buf_tb;
     return j;
   endfunction
 
-  // The writer's division function, called for every value a joint
-  // magnitude can take
+  // The writer's division function, which takes x = 2 (m + e), called for
+  // every even magnitude x up to 196,610 in each form it is given
   task automatic test_div_five();
+    int wrong;
+    int first_wrong;
+    int count;
+    wrong       = 0;
+    first_wrong = -1;
+    count       = 0;
+    for (int e = 0; e <= 2; e++) begin
+      for (int m = 0; 2 * (m + e) <= 196610; m++) begin
+        if (u_dut.u_writer.div_five(17'(m), 2'(e)) != 16'((2 * (m + e)) / 5)) begin
+          if (wrong == 0) first_wrong = 2 * (m + e);
+          wrong++;
+        end
+        count++;
+      end
+    end
+    check(wrong == 0, $sformatf(
+          "division by 5 of %0d even magnitudes up to 196610: %0d wrong, first at %0d",
+          count,
+          wrong,
+          first_wrong
+          ));
+  endtask
+
+  // The writer's remainder function over every joint magnitude
+  task automatic test_mod_five();
     int wrong;
     int first_wrong;
     wrong       = 0;
     first_wrong = -1;
     for (int x = 0; x <= 196610; x++) begin
-      if (u_dut.u_writer.div_five(18'(x)) != 16'(x / 5)) begin
+      if (u_dut.u_writer.mod_five(18'(x)) != 3'(x % 5)) begin
         if (wrong == 0) first_wrong = x;
         wrong++;
       end
     end
     check(wrong == 0, $sformatf(
-          "division by 5 over 0..196610: %0d wrong, first at %0d", wrong, first_wrong));
+          "remainder modulo 5 over 0..196610: %0d wrong, first at %0d", wrong, first_wrong));
+  endtask
+
+  // The writer's squarer over every 17-bit value
+  task automatic test_square();
+    int wrong;
+    int first_wrong;
+    wrong       = 0;
+    first_wrong = -1;
+    for (longint x = 0; x < 131072; x++) begin
+      if (u_dut.u_writer.square(17'(x)) != 34'(x * x)) begin
+        if (wrong == 0) first_wrong = int'(x);
+        wrong++;
+      end
+    end
+    check(wrong == 0, $sformatf("square over 0..131071: %0d wrong, first at %0d", wrong, first_wrong
+          ));
   endtask
 
   // The reference against values worked by hand
@@ -1438,44 +1543,61 @@ module dtq_coef_buf_tb;
     int     stored;
     bit     sat;
     longint usq;
+    int     rho;
+    longint term;
   } joint_case_t;
 
   task automatic test_joint_reference();
     joint_case_t cases[$];
     cases = '{
-        '{2, 1'b0, 1, 0, 1, 1'b0, 1},
-        '{2, 1'b0, -1, 0, -1, 1'b0, 1},
-        '{2, 1'b1, 2, 5, -2, 1'b0, 49},
-        '{2, 1'b1, 32767, -32768, 32767, 1'b1, 1},
-        '{2, 1'b0, -32768, -32768, -32768, 1'b0, 0},
-        '{1, 1'b0, 0, 1, 0, 1'b0, 4},
-        '{1, 1'b0, 2, 0, 2, 1'b0, 4},
-        '{1, 1'b0, 3, 0, 2, 1'b0, 9},
-        '{1, 1'b1, -3, 0, -2, 1'b0, 9},
-        '{1, 1'b1, 1, 1, 0, 1'b0, 9},
-        '{1, 1'b0, 30000, 30000, 32767, 1'b1, 900000000},
-        '{1, 1'b0, 32767, 32767, 32767, 1'b1, 1073676289},
-        '{3, 1'b0, 0, 2, 2, 1'b0, 4},
-        '{3, 1'b1, 1, 1, 0, 1'b0, 9},
-        '{3, 1'b0, -32768, -32768, -32768, 1'b1, 1073741824},
-        '{3, 1'b1, 7, -3, -5, 1'b0, 121}
+        '{2, 1'b0, 1, 0, 1, 1'b0, 1, -1, -3},
+        '{2, 1'b1, 1, 0, 1, 1'b0, 1, -1, -3},
+        '{2, 1'b0, -1, 0, -1, 1'b0, 1, 1, -3},
+        '{2, 1'b0, 2, 0, 1, 1'b0, 4, 0, 0},
+        '{2, 1'b1, 2, 5, -2, 1'b0, 49, 1, -7},
+        '{2, 1'b1, 32767, -32768, 32767, 1'b0, 1, 1, 131069},
+        '{2, 1'b0, -32768, -32767, -32768, 1'b0, 1, 1, -131071},
+        '{2, 1'b0, -32768, -32768, -32768, 1'b0, 0, 0, 0},
+        '{1, 1'b0, 1, 0, 1, 1'b0, 1, -1, -9},
+        '{1, 1'b0, 0, 1, 0, 1'b0, 4, 2, 4},
+        '{1, 1'b0, 0, -1, 0, 1'b0, 4, -2, 4},
+        '{1, 1'b0, 2, 0, 2, 1'b0, 4, -2, -36},
+        '{1, 1'b0, 3, 0, 2, 1'b0, 9, 2, 44},
+        '{1, 1'b1, -3, 0, -2, 1'b0, 9, -2, 44},
+        '{1, 1'b1, 1, 1, 0, 1'b0, 9, 2, 4},
+        '{1, 1'b0, 32767, 16382, 32766, 1'b0, 9, 2, 655324},
+        '{1, 1'b0, 30000, 30000, 32767, 1'b1, 900000000, 0, 0},
+        '{1, 1'b0, 32767, 32767, 32767, 1'b1, 1073676289, 0, 0},
+        '{3, 1'b0, 0, 2, 2, 1'b0, 4, -2, -36},
+        '{3, 1'b1, 1, 1, 0, 1'b0, 9, 2, 4},
+        '{3, 1'b1, 1, 2, 1, 1'b0, 16, 1, 11},
+        '{3, 1'b0, -32768, -32768, -32768, 1'b1, 1073741824, 0, 0},
+        '{3, 1'b1, 7, -3, -5, 1'b0, 121, -1, 51}
     };
     foreach (cases[k]) begin
       int     c;
       int     stored;
       longint usq;
-      joint_ref(cases[k].mode, cases[k].sign, cases[k].a, cases[k].b, c, stored, usq);
-      check((stored == cases[k].stored) && ((stored != c) == cases[k].sat) && (usq == cases[k].usq),
-            $sformatf(
-            "joint reference mode %0d sign %0d a %0d b %0d: c' %0d sat %0d u^2 %0d",
-            cases[k].mode,
-            cases[k].sign,
-            cases[k].a,
-            cases[k].b,
-            stored,
-            stored != c,
-            usq
-            ));
+      int     rho;
+      bit     sat;
+      longint term;
+      joint_ref(cases[k].mode, cases[k].sign, cases[k].a, cases[k].b, c, stored, usq, rho, sat,
+                term);
+      check(
+          (stored == cases[k].stored) && (sat == cases[k].sat) && (usq == cases[k].usq) &&
+                (rho == cases[k].rho) && (term == cases[k].term),
+          $sformatf(
+          "joint reference mode %0d sign %0d a %0d b %0d: c' %0d sat %0d u^2 %0d rho %0d term %0d",
+          cases[k].mode,
+          cases[k].sign,
+          cases[k].a,
+          cases[k].b,
+          stored,
+          sat,
+          usq,
+          rho,
+          term
+          ));
     end
   endtask
 
@@ -1520,14 +1642,17 @@ module dtq_coef_buf_tb;
       end
     end
 
-    // One position of a sparse mode 2 block saturates
+    // One position of a sparse mode 2 block is clipped (t = 65535 with
+    // CSign -1), keeps rho 1 and sets no flag
     for (int sign = 0; sign < 2; sign++) begin
       job_c j;
       j          = new_joint(1, 0, 1'b0, 2, 1'(sign), 1);
       j.cb[1][7] = 16'sd32767;
       j.cr[1][7] = sign ? -16'sd32768 : 16'sd32767;
       j.derive();
-      check(j.sat == sign, $sformatf("mode 2 sign %0d: reference flag %0d", sign, j.sat));
+      check(!j.sat, $sformatf("mode 2 sign %0d: reference flag %0d", sign, j.sat));
+      check((j.coef[1][7] == 16'sd32767) && (j.rho[1][7] == (sign ? 1 : 0)), $sformatf(
+            "mode 2 sign %0d: reference c' %0d rho %0d", sign, j.coef[1][7], j.rho[1][7]));
       run_job(j, 4, sign, $sformatf("mode 2 sum at full scale, sign %0d", sign));
     end
 
@@ -1544,6 +1669,161 @@ module dtq_coef_buf_tb;
         run_job(j, 5, sign, $sformatf("orth at its largest, mode %0d sign %0d", mode, sign));
       end
     end
+  endtask
+
+  // One-CG blocks of one Cb and Cr value, with P, orth and the flag worked
+  // by hand from the specification
+  typedef struct {
+    int     mode;
+    bit     sign;
+    int     a;
+    int     b;
+    longint psum;
+    longint orth;
+    int     rho;
+  } joint_block_case_t;
+
+  task automatic test_joint_worked_blocks();
+    joint_block_case_t cases[$];
+    cases = '{
+        '{2, 1'b0, 1, 0, -48, 16, -1},
+        '{2, 1'b1, 1, 0, -48, 16, -1},
+        '{1, 1'b0, 1, 0, -144, 16, -1},
+        '{3, 1'b1, 1, 2, 176, 256, 1},
+        '{1, 1'b0, 0, -1, 64, 64, -2},
+        '{2, 1'b1, 32767, -32768, 2097104, 16, 1}
+    };
+    foreach (cases[k]) begin
+      job_c  j;
+      string name;
+      name = $sformatf(
+          "worked block mode %0d sign %0d a %0d b %0d",
+          cases[k].mode,
+          cases[k].sign,
+          cases[k].a,
+          cases[k].b
+      );
+      j = new_job(0, 0, 1'(k % 2), 0);
+      j.fill_joint(cases[k].mode, cases[k].sign, cases[k].a, cases[k].b);
+      check(
+          (j.psum == cases[k].psum) && (j.orth == cases[k].orth) && !j.sat &&
+                (j.rho[0][5] == cases[k].rho),
+          $sformatf(
+          "%s: reference P %0d orth %0d sat %0d rho %0d", name, j.psum, j.orth, j.sat, j.rho[0][5]
+          ));
+      run_job(j, k % NumLanes, k % 2, name);
+      check(done_joint[j.id].psum == PSumW'(cases[k].psum), $sformatf(
+            "%s: P %0d, worked %0d", name, done_joint[j.id].psum, cases[k].psum));
+    end
+  endtask
+
+  // The largest terms of P in every position of a 32x32 block
+  task automatic test_joint_psum_extremes();
+    for (int mode = 1; mode <= 3; mode++) begin
+      for (int sign = 0; sign < 2; sign++) begin
+        for (int pattern = 5; pattern <= 6; pattern++) begin
+          job_c   j;
+          longint term;
+          j = new_joint(3, 3, 1'b0, mode, 1'(sign), pattern);
+          if (mode == 2) begin
+            term = (pattern == 6) ? -131067 : (sign ? 131069 : -131071);
+          end else begin
+            term = (pattern == 5) ? 655324 : -655316;
+          end
+          check(!j.sat && (j.psum == 1024 * term), $sformatf(
+                "P extreme mode %0d sign %0d pattern %0d: reference P %0d sat %0d",
+                mode,
+                sign,
+                pattern,
+                j.psum,
+                j.sat
+                ));
+          run_job(j, (mode + pattern) % NumLanes, sign, $sformatf(
+                  "P extreme mode %0d sign %0d pattern %0d", mode, sign, pattern));
+        end
+      end
+    end
+  endtask
+
+  // Joint blocks streamed back to back at one beat per cycle into pages that
+  // the reads of the previous round free meanwhile, with ordinary blocks
+  // between them, so that joint tiles land on rows of earlier joint tiles
+  // and ordinary tiles on rows that held remainders
+  bit job_joint            [ NumJobs];
+  bit page_joint           [NumPages];
+  int joint_over_joint = 0;
+  int plain_over_joint = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && u_dut.take) begin
+      if (page_joint[u_dut.spare_page]) begin
+        if (job_joint[u_dut.take_job]) joint_over_joint++;
+        else plain_over_joint++;
+      end
+      page_joint[u_dut.spare_page] = job_joint[u_dut.take_job];
+    end
+  end
+
+  task automatic test_joint_page_reuse();
+    job_c previous[$];
+    job_c current [$];
+    gap_pct          = 0;
+    joint_over_joint = 0;
+    plain_over_joint = 0;
+    for (int round = 0; round < 10; round++) begin
+      current = {};
+      for (int k = 0; k < 6; k++) begin
+        job_c j;
+        int   lw;
+        int   lh;
+        lw = (round + k) % 4;
+        lh = (round + 2 * k) % 4;
+        if (k % 3 == 2) begin
+          j = new_job(lw, lh, 1'(round % 2), 0);
+        end else begin
+          j = new_joint(lw, lh, 1'((round + k) % 5 == 0), 1 + (round + k) % 3, 1'(k % 2),
+                        (round + k) % 3);
+        end
+        job_joint[j.id] = (j.joint != 0);
+        current.push_back(j);
+      end
+      // The checks above can end past a falling edge, where a request
+      // raised now could be taken before the reader's ready is sampled
+      settle(1);
+      fork
+        begin
+          foreach (previous[k]) begin
+            automatic int   lane = k;
+            automatic job_c j = previous[k];
+            fork
+              read_job(j, lane, round % 2, "joint page reuse");
+            join_none
+          end
+          wait fork;
+        end
+        begin
+          fork
+            foreach (current[k]) announce(current[k]);
+            foreach (current[k])
+            send_block(current[k], current[k].tag, current[k].beats, current[k].beats - 1);
+          join
+        end
+      join
+      foreach (current[k]) check_done(current[k], $sformatf("joint page reuse round %0d", round));
+      previous = current;
+    end
+    foreach (previous[k]) read_job(previous[k], k, 0, "joint page reuse");
+    gap_pct = 20;
+    settle(20);
+    check(credits == NumPages, "joint page reuse: every credit returned");
+    $display(
+        "NOTE: joint page reuse: %0d pages taken by a joint block over a joint one, %0d by an ordinary block",
+        joint_over_joint, plain_over_joint);
+    check(joint_over_joint > 0 && plain_over_joint > 0, $sformatf(
+          "joint page reuse: %0d pages taken by a joint block and %0d by an ordinary block after a joint one",
+          joint_over_joint,
+          plain_over_joint
+          ));
   endtask
 
   // Checks a block that ended with a length error
@@ -1840,13 +2120,20 @@ module dtq_coef_buf_tb;
     test_report_to_tile();
     test_first_tile_copy();
     test_div_five();
+    test_mod_five();
+    test_square();
     test_joint_reference();
+    test_joint_worked_blocks();
     test_joint_modes();
     test_joint_extremes();
+    test_joint_psum_extremes();
     test_joint_framing();
     test_joint_drop();
     test_joint_back_to_back();
     test_joint_report_to_tile();
+    test_joint_page_reuse();
+    $display("NOTE: %0d tiles read with a nonzero remainder", rho_tiles);
+    check(rho_tiles > 100, $sformatf("%0d tiles read with a nonzero remainder", rho_tiles));
     settle(20);
     check(credits == NumPages, "every credit returned before reset");
     test_reset_mid_block();
