@@ -295,6 +295,13 @@ package dtq_pkg;
     dtq_qparam_t  q;
   } dtq_job_t;
 
+  // Fields of the parameters that a block announcement takes, answered early
+  typedef struct packed {
+    logic [CoefW-1:0] zero_thr;
+    dtq_joint_e       joint;
+    logic             csign;
+  } dtq_qp_early_t;
+
   // ---------------------------------------------------------------------------
   // Block summary from the coefficient writer
   // ---------------------------------------------------------------------------
@@ -897,6 +904,13 @@ package dtq_pkg;
     flags.sdh    = (method == MethodSdh) && !ts;
     flags.dq     = (method == MethodDq) && !ts;
     return flags;
+  endfunction
+
+  // Sign of the exact joint value x = c + rho / k. It follows c, and the
+  // remainder where c is 0, so an ordinary job keeps the sign of c.
+  function automatic logic dtq_x_negative(input logic signed [CoefW-1:0] coef,
+                                          input logic signed [JointRhoW-1:0] rho);
+    return coef[CoefW-1] || ((coef == '0) && rho[JointRhoW-1]);
   endfunction
 
   // Golomb-Rice remainder length in bits, prefix cutoff 5 then Exp-Golomb
