@@ -400,8 +400,8 @@ module dtq_coef_writer
   // ---------------------------------------------------------------------------
   // A beat enters as the beat record and its tile. Stage 1 forms the
   // magnitude of each position, for a joint tile from the held Cb terms and
-  // the Cr beat. Stage 2 divides, stage 3 closes the block summary and forms
-  // the stored tile, stages 4 and 5 add its sum of squares.
+  // the Cr beat. Stages 1 and 2 divide, stage 3 closes the block summary
+  // and forms the stored tile, stages 4 and 5 add its sum of squares.
   //
   // A joint tile needs two beats, which leaves room to share. Its dividers
   // serve half a tile per cycle: the first half is summed as its Cr beat
