@@ -96,6 +96,11 @@ module dtq_coef_pages_check
       end
     end
     take_mask[spare_page_o] = take_i;
+
+    // A block that ends in the cycle it takes a page returns that page too
+    if (end_valid_i && !end_hold_i && take_i && (take_job_i == end_job_i)) begin
+      release_mask[spare_page_o] = 1'b1;
+    end
     if (end_valid_i && !end_hold_i) begin
       credits = credits + PageCountW'(end_credits_i);
     end
@@ -118,7 +123,7 @@ module dtq_coef_pages_check
       credits_q    <= '0;
       rd_wait_q    <= '0;
     end else begin
-      owned_q   <= (owned_q & ~release_mask) | take_mask;
+      owned_q   <= (owned_q | take_mask) & ~release_mask;
       pool_q    <= ~owned_q;
       credits_q <= credits;
       if (take_i) begin
