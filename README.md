@@ -55,13 +55,18 @@ SystemVerilog for one 400 MHz clock on ASAP7.
   table images into the shadow bank while jobs run.
 - Joint Cb-Cr residual quantization (TuCResMode 1, 2 and 3 with the
   picture's CSign): the coefficient writer forms the joint block from the Cb
-  and Cr tiles of one stream block (2N beats), with the /5 by a constant
-  multiply, a saturation flag and the orthogonal total. The QP unit derives
+  and Cr tiles of one stream block (2N beats), rounds each joint coefficient
+  and keeps its rounding remainder (3 bits) beside it in the coefficient
+  buffer. The remainder travels with its coefficient through the lane, so
+  every decision (candidate levels, zero and skip-edge distortions, the cost
+  binary point, sign hiding and the sign of every level) is taken on the
+  exact joint value in fixed point with 6 fraction bits. The QP unit derives
   Qp'CbCr from the image's CbCr table in the standard's order, takes lambda
   at Qp'Cb (modes 1 and 2) or Qp'Cr (mode 3) and weighs the inverse lambda
-  and distortion scale by 2 or 5/4. The lanes run a joint job as a chroma
-  job, and the output unit reports the weighted D with the joint and
-  saturation bits on the metric beat.
+  and distortion scale by 2 or 5/4. The output unit reports D as the two
+  components' exact error in the transform domain, formed from the lane's
+  energy and remainder sums and the writer's totals, with the joint and
+  saturation bits on the metric beat (saturation in modes 1 and 3 only).
 
 ## Layout
 
@@ -97,7 +102,10 @@ flow in `FLOW_HOME`.
 
 ## Release 1.0
 
-This tree is release 1.0 of Dunbar-TQ. It has the features above and meets
+Release 1.0 of Dunbar-TQ is the tree of commit 6c98be5. This tree adds
+joint Cb-Cr quantization, whose closure has not been done (section Joint
+Cb-Cr quantization), so the statement below is that of release 1.0. It has
+the features above but joint Cb-Cr quantization and meets
 every target of the requirements that could be measured here but the layout of
 the whole design, each with its figure, the make target that measured it and
 the commit in section Measured results. `.ci/run` passes on a clean clone of
