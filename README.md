@@ -97,7 +97,7 @@ flow in `FLOW_HOME`.
 | `make mutants` | Runs the mutant table against the named tests |
 | `make quality` | 10,000 seeded blocks through `dtq_top`, J of the emitted levels against the double-precision trellis (outside CI) |
 | `make synth` | OpenROAD flow synthesis on ASAP7 and post-synthesis timing: the lane alone, then the top with the lanes as black boxes, timed together (`DESIGN_NAME` selects a single unit instead) |
-| `make pnr`, `make pnr-report` | Layout of one unit (`DESIGN_NAME`) and a table of every layout's cells, area, utilization, slack at both corners, DRC count and unrouted nets (outside CI) |
+| `make pnr`, `make pnr-report` | Layout of one unit (`DESIGN_NAME`) and a table of every layout's cells, area, utilization, slack at both corners, DRC count, unrouted nets and pins over the maximum slew and capacitance limits (outside CI) |
 | `make gate-synth`, `make gate-reset`, `make gate-reset-jobq`, `make gate-smoke` | Netlist of the one-lane top, its reset from X in Icarus, the same for the job queue alone, and the `smoke` test on the netlist (outside CI) |
 
 ## Release 1.0
@@ -439,36 +439,73 @@ them, are given below.
 ## Joint Cb-Cr quantization
 
 Joint Cb-Cr quantization is specified in the functional specification
-(section Joint Cb-Cr Blocks) and the interface. Its closure (quality run
-with joint jobs, new mutant rows, full timing, layouts of the changed units
-and gate level) has not been done yet, so the release statement above is
-that of release 1.0. The figures below were measured on commit e0572b6,
-whose RTL is that of this tree.
+(section Joint Cb-Cr Blocks) and the interface. The coefficient writer keeps
+the rounding remainder rho = t - k c of every joint coefficient in a
+remainder RAM beside the tile, and rho travels with its coefficient through
+the candidate generator, the survivor records, traceback and the group
+decision to the dequantizer. Every decision is taken on the exact joint value
+x = c + rho / k in fixed point (6 fraction bits, exact in mode 2 and within
+1/160 of a coefficient unit in modes 1 and 3), and the cost binary point of a
+joint job is taken from max |c| + 1. D is the two components' exact squared
+error in the transform domain, floored, formed by the output unit from the
+lane's energy E and remainder sum Q and the writer's totals P and orth (a
+lower bound for a block with a clipped coefficient, which only modes 1 and 3
+can have, and which the metric beat flags). The joint totals reach the output
+unit from the coefficient buffer's block report, so the job queue no longer
+carries them, and its ports fell from 5,897 to 3,356 bits. The QP unit is
+split into its QP and quantizer part and its lambda and cost-scale part, and
+it answers the fields of the block announcement after 7 cycles, ahead of its
+full answer after 11.
+
+The closure of the feature (the 10,000-block quality run with joint jobs, new
+mutant rows on the joint lines, full timing, layouts of the changed units,
+gate level and a release statement) has not been done, so the release
+statement above is that of release 1.0. The figures below were measured on
+commit c0cf82e, whose code is that of this tree, unless another commit is
+named.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Top-level tests against the model | all pass | 114 passed, 3 failed, the 3 now listed as known issues | `make test` (test list of e0572b6) |
+| Top-level tests against the model | all pass | 123 passed, 0 failed, no known issue | `make test` |
 | Unit testbenches | all pass | 10 of 10 pass | `make test` |
-| Fixed-mix throughput, 90% ready, eight seeds | at least 4.0 | 4.148 (slowest seed 3.931, slowest batch 3.417) | test `throughput`, `combined` line |
-| The same with scaling lists | at least 4.0 | 4.216 (slowest seed 4.075, slowest batch 3.429) | test `throughput_lists`, `combined` line |
+| Fixed-mix throughput, 90% ready, eight seeds | at least 4.0 | 4.158 over eight seeds (921,600 coefficients in 221,626 cycles); slowest seed 3.936, slowest batch 3.434 | test `throughput`, `combined` line |
+| The same with scaling lists | at least 4.0 | 4.217 over eight seeds (921,600 coefficients in 218,519 cycles); slowest seed 4.086, slowest batch 3.396 | test `throughput_lists`, `combined` line |
 | Latency of a dense 16x16 | at most 720 | 605 cycles for every method | test `latency` |
-| Dense joint 32x32, last Cr beat to first loop position | at most 8 | 8 and 7 cycles on the two arrival phases | test `joint_residence_32x32` |
-| Dense 32x32, last loop position to metric beat | at most 200 | 181 cycles | test `residence_32x32` |
+| Dense 32x32, last input beat to first loop position, and last loop position to metric beat | at most 8 and at most 200 | 8 and 181 cycles (the worse of the two arrival phases) | test `residence_32x32` |
+| Dense joint 32x32, last Cr beat to first loop position | at most 8 | 8 and 7 cycles on the two arrival phases; 185 cycles from the last loop position to the metric beat | test `joint_residence_32x32` |
+| Joint blocks within 0.1% of the double-precision J, model only | none set (the 99% target applies to the 10,000-block quality run) | 1,149 of 1,200 (95.75%); 1,103 of the 1,113 blocks without a clipped coefficient (99.10%) | `make -f dv/model/model.mk joint-share` (in `make test`) |
 
-Synthesis of the changed units alone (`make synth DESIGN_NAME=<unit>`,
-port paths carry both constraint delays) gave at every internal endpoint at
-least +478.2 ps for the job queue (35,084 cells), +653.5 ps for the
-coefficient writer (90,073 cells, 40,395 before), +552.5 ps for the QP unit
-and +873.9 ps for the metric unit. The whole design was not synthesized or
-timed after the change. On commit ff56911, `make pnr` laid out the table
-loader (6,213 cells, setup +606.2 / +956.7 ps, hold +83.3 / +38.3 ps) and
-the table store (26,949 cells, setup +568.0 / +1,170.0 ps, hold +104.3 /
-+49.8 ps), both with no DRC, no unrouted net and no slew, capacitance or
-fanout violation in their flow reports. On commit ef24cf9, whose candidate
-generator RTL is that of this tree, the candidate generator was laid out
-whole for the first time: 52,545 cells, 40.8% utilization, setup +468.5 /
-+1,140.5 ps, hold +65.0 / +31.3 ps, no DRC, no unrouted net and no slew
-violation, in 1.34 h at a peak of 15.3 GB with 4 router threads.
+Every joint job of every top-level test has its D checked by the testbench
+against the two components' error computed from the Cb and Cr blocks it sent
+and the joint reconstruction it received (equal without the saturation flag,
+no greater with it). Of the 51 joint-share misses, 41 are blocks with a
+clipped coefficient, which the double-precision trellis sees unclipped. Nine
+of the other ten are blocks of modes 1 and 3 at QP 7 or below where a
+near-tie decision falls the other way because x carries 6 fraction bits (in
+a model copy with 20 fraction bits all nine met the double-precision J), and
+one is a full-scale block at a cost binary point of 2, which misses by 3.8%
+as an ordinary Cb job too.
+
+Synthesis of the changed units alone (`make synth DESIGN_NAME=<unit>`, in
+which a port-to-port path carries both constraint delays) gave the figures
+below. The whole design was not synthesized or timed after the change, and
+no changed unit was laid out again. On commit 16d26bc, whose RTL of the
+table units is that of this tree, `make pnr` laid out the table loader
+(6,213 cells, setup +606.2 / +956.7 ps, hold +83.3 / +38.3 ps, 0.16 h, 3.7
+GB) and the registers (2,528 cells, setup +378.6 / +720.9 ps, hold +81.5 /
++37.3 ps, 0.06 h, 1.9 GB), both with no DRC, no unrouted net and no pin over
+the slew or capacitance limit in `make pnr-report`. A layout of the table
+store on the same commit was killed by the kernel in detailed routing at 9.8
+GB while other builds shared the machine, and was not run again.
+
+| Unit | Cells | Worst setup slack |
+| --- | --- | --- |
+| `dtq_cand_gen` | 54,723 (51,466 before) | +892.8 ps at `s9_prod_q`, an unchanged stage; the new stages at +895.1 ps or more |
+| `dtq_dequant` | 65,769 | +750.3 ps at the port `in_ready_o`, +876.3 ps inside; the Q stages at +1,058.1 ps or more |
+| `dtq_out_metric` | 45,581 | +300.2 ps on the port-to-port path `acct_valid_i` to `acct_ready_o`, +500.6 ps inside |
+| `dtq_qp_step` | 4,773 | +767.9 ps |
+| `dtq_qp_lambda` | 18,126 | +765.6 ps at the port `cost_o`, +1,102.9 ps inside |
+| `dtq_coef_writer` | WRITER_FIGURE | WRITER_SLACK |
 
 ## Known issues
 
@@ -499,12 +536,14 @@ Each line gives a known issue and its reason.
   are held to the +400 ps synthesis margin. Detailed routing needs 11 to 18
   GB for units of 28,000 to 64,000 cells, at any thread count.
   The result ring meets fast-corner hold by +9.5 ps with about 1,670 hold
-  buffers, and the survivor memory by +24.6 ps. `make pnr-report` does not
-  check maximum slew. The final job queue has 10 pins above the 320 ps
-  limit (the worst at 364.6 ps) and the survivor memory one (365 ps), read
-  from their flow reports. The other layouts of commit c65cc48 and the
-  settle stage's of d5bec9a have none, and the slew of the older rows was
-  not read.
+  buffers, and the survivor memory by +24.6 ps. `make pnr-report` now
+  reads the counts of pins over the maximum slew and capacitance limits
+  from each layout's final metrics and fails a layout that has any, but the
+  layouts of the table above were made before that and their folders are
+  gone. The final job queue has 10 pins above the 320 ps limit (the worst at
+  364.6 ps) and the survivor memory one (365 ps), read from their flow
+  reports then. The other layouts of commit c65cc48 and the settle stage's
+  of d5bec9a have none, and the slew of the older rows was not read.
 - Gate level: the one-lane netlists of this RTL have passed 72 of the 87
   test names of the list. The 14 tests that wait on the lane probes cannot
   run on a netlist, the throughput `combined` lines have not run there, and
@@ -557,24 +596,26 @@ Each line gives a known issue and its reason.
   the precondition of `chain_small` (the next block's data must be in time)
   was restated with the block report when dispatch moved ahead of the last
   input beat.
-- Joint Cb-Cr: `finish_queue`, which passed before the feature, no longer
-  reaches its directed case, because the QP unit now answers after 11
-  cycles (7 before) and the held tiles are ready later; `joint_validation`
-  and `joint_cancel` fail on wrong expectations of the tests themselves (a
-  64x64 luma joint job is a field error, not a size error, and the expected
-  status of cancelled jobs). All three are listed as known issues.
-- Joint Cb-Cr: D is defined on the rounded joint coefficient, so it departs
-  from the two components' error where c is rounded, most for small
-  residuals (design review row 46). A model-only run of the double-precision
-  trellis on unrounded joint coefficients gave 229 of 298 joint blocks within
-  0.1% of J, the misses at QP below 20 and at saturation.
-- Joint Cb-Cr: the job queue exports the joint totals of every job in its
-  job view, which raised its port bits from 3,203 to 4,816, about 96% of the
-  pin slots of its laid-out die, and the coefficient writer more than doubled
-  (90,073 cells), too large to route whole here. `dtq_qp_scale` holds about
-  630 lines of logic, past the style's split point.
-- Joint Cb-Cr: cover point C49's `c49_joint_short` (a short joint block
-  ending on a Cr beat) is not hit, because no test of the list sends one yet,
-  and is listed as a known issue in `dv/coverage/exclusions`. `make coverage`
-  on commit 020e37f gave 98.4% of lines, 97.8% of branches and 45 of 46 cover
-  points met.
+- Joint Cb-Cr: the closure of the feature has not been done. The quality
+  run holds no joint blocks, no mutant row lies on a line the joint work
+  added, the whole design has not been synthesized or timed since, and the
+  changed units (job queue, coefficient writer and buffer, QP unit, lane
+  units, metric unit) have not been laid out again, so their layout rows
+  above are of the earlier RTL.
+- Joint Cb-Cr: the model-only joint share is 95.75% (1,149 of 1,200 blocks,
+  `make -f dv/model/model.mk joint-share`), below the 99% that the quality
+  target asks of the whole run, because of clipped coefficients in modes 1
+  and 3 (41 misses) and the 6 fraction bits of x at the lowest QPs (9
+  misses).
+- Joint Cb-Cr: the metric unit alone has +300.2 ps on the port-to-port path
+  from its accountant handshake inputs to its ready outputs, below the +400
+  ps margin where it is not laid out again. That path runs between the
+  accountants and the metric unit in the linked design, which has not been
+  timed since the change.
+- Joint Cb-Cr: `finish_queue` reaches its directed case (two finished
+  blocks of one slot waiting together for the traceback) by an overlap of 8
+  cycles, so a later timing change of a few cycles can lose the case again.
+  `joint_chain_pages` infers page reuse from port timing, because pages are
+  not visible at the ports.
+- `dtq_job_queue.sv` holds 666 lines of logic, past the style's split point
+  of about 600.
