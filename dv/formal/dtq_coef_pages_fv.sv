@@ -100,8 +100,12 @@ module dtq_coef_pages_fv
   // Writer: takes the spare for the next page of a block whose job holds none,
   // ends a block with its reservation (1 to 4 credits, at least the pages
   // taken), keeps the pages of a whole block, and returns the taken pages of
-  // any other block. Readers: a free request is held until it is granted.
+  // any other block. The beat that ends a block may take its last page, which
+  // then counts as taken at the end. Readers: a free request is held until it
+  // is granted.
   logic [ NumJobs-1:0][       2:0] taken_count;
+  logic                            end_take;
+  logic [         2:0]             end_count;
   logic                            end_pages_ok;
   logic [NumLanes-1:0]             rd_valid_q;
   logic [NumLanes-1:0]             rd_ready_q;
@@ -114,13 +118,21 @@ module dtq_coef_pages_fv
         taken_count[j] = taken_count[j] + 3'(u_check.taken_q[j][k]);
       end
     end
+    end_take     = take_i && (take_job_i == end_job_i);
+    end_count    = taken_count[end_job_i] + 3'(end_take);
     end_pages_ok = 1'b1;
     for (int unsigned k = 0; k < MaxJobPages; k++) begin
-      if (end_free_i[k] != u_check.taken_q[end_job_i][k]) begin
-        end_pages_ok = 1'b0;
-      end
-      if (end_free_i[k] && (end_pages_i[k] != u_check.table_q[end_job_i][k])) begin
-        end_pages_ok = 1'b0;
+      if (end_take && (32'(take_index_i) == k)) begin
+        if (!end_free_i[k] || (end_pages_i[k] != spare_page)) begin
+          end_pages_ok = 1'b0;
+        end
+      end else begin
+        if (end_free_i[k] != u_check.taken_q[end_job_i][k]) begin
+          end_pages_ok = 1'b0;
+        end
+        if (end_free_i[k] && (end_pages_i[k] != u_check.table_q[end_job_i][k])) begin
+          end_pages_ok = 1'b0;
+        end
       end
     end
   end
@@ -140,16 +152,15 @@ module dtq_coef_pages_fv
   TakeSpare :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
       !take_i || (spare_valid && !u_check.holds_q[take_job_i]
-                  && (32'(take_index_i) == 32'(taken_count[take_job_i]))
-                  && !(end_valid_i && (end_job_i == take_job_i))));
+                  && (32'(take_index_i) == 32'(taken_count[take_job_i]))));
   EndCredits :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
       !end_valid_i || ((end_credits_i != '0) && (32'(end_credits_i) <= MaxJobPages)
-                       && (end_credits_i >= taken_count[end_job_i])
+                       && (end_credits_i >= end_count)
                        && !u_check.holds_q[end_job_i]));
   EndHoldWhole :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
-      !(end_valid_i && end_hold_i) || (end_credits_i == taken_count[end_job_i]));
+      !(end_valid_i && end_hold_i) || (end_credits_i == end_count));
   EndFreeTaken :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
       !(end_valid_i && !end_hold_i) || end_pages_ok);
@@ -174,6 +185,9 @@ module dtq_coef_pages_fv
       && u_check.holds_q[cancel_free_job_i]);
   CoverPoolEmpty :
   cover property (@(posedge clk_i) disable iff (!rst_ni) (u_check.owned_q == '1) && !spare_valid);
+  CoverEndTake :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      end_valid_i && end_take && !end_hold_i && (end_count == 3'd2));
   CoverShortBlock :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       end_valid_i && !end_hold_i && (end_free_i != '0) && (pages_freed_count != '0));

@@ -41,6 +41,9 @@ module dtq_coef_pages_check
   // ===========================================================================
   // A page is in the pool or owned by one job, from the take of the spare
   // until the end of a block that returns it, a cancel free or a reader free.
+  // The beat that ends a block can take a page too (a one-tile block, or a
+  // block cut short on the beat that opens a page), and a block that is not
+  // kept returns that page in the same cycle.
   logic [  NumPages-1:0]                             owned_q;
   logic [  NumPages-1:0]                             pool_q;
   logic [   NumJobs-1:0][MaxJobPages-1:0]            taken_q;
@@ -72,11 +75,13 @@ module dtq_coef_pages_check
   // Releases of this cycle
   logic                  cancel_release;
   logic                  rd_release;
+  logic                  end_take;
   logic [  NumPages-1:0] release_mask;
   logic [  NumPages-1:0] take_mask;
   logic [PageCountW-1:0] credits;
 
   assign cancel_release = cancel_free_valid_i && holds_q[cancel_free_job_i];
+  assign end_take = take_i && end_valid_i && (take_job_i == end_job_i);
   assign rd_release = rd_grant && holds_q[rd_job]
                    && !(cancel_free_valid_i && (cancel_free_job_i == rd_job));
 
@@ -96,6 +101,9 @@ module dtq_coef_pages_check
       end
     end
     take_mask[spare_page_o] = take_i;
+    if (end_take && !end_hold_i) begin
+      release_mask[spare_page_o] = 1'b1;
+    end
     if (end_valid_i && !end_hold_i) begin
       credits = credits + PageCountW'(end_credits_i);
     end
@@ -118,8 +126,10 @@ module dtq_coef_pages_check
       credits_q    <= '0;
       rd_wait_q    <= '0;
     end else begin
-      owned_q   <= (owned_q & ~release_mask) | take_mask;
-      pool_q    <= ~owned_q;
+      owned_q   <= (owned_q | take_mask) & ~release_mask;
+      // A page taken and returned in one cycle reaches the spare a cycle
+      // later, so it joins the pool then
+      pool_q    <= ~(owned_q | take_mask);
       credits_q <= credits;
       if (take_i) begin
         taken_q[take_job_i][take_index_i] <= 1'b1;
