@@ -4,6 +4,9 @@
 
 `timescale 1ns / 1ps
 
+// Page ownership and credit checks of the page list
+bind dtq_coef_pages dtq_coef_pages_check u_coef_pages_check (.*);
+
 module dtq_coef_buf_tb;
   import dtq_pkg::*;
 
@@ -951,6 +954,22 @@ module dtq_coef_buf_tb;
       check(len_errors == count_before + 1, "cut block: one pulse");
     end
 
+    // Short blocks ending on the beat that opens a page, which takes the
+    // page and returns it in one cycle
+    for (int k = 0; k < 2; k++) begin
+      count_before = len_errors;
+      j            = new_job(3, 3, 1'b0, 0);
+      fork
+        announce(j);
+        send_block(j, j.tag, 16 * k + 1, 16 * k);
+      join
+      wait_done(j, seen);
+      settle(10);
+      check(seen && done_err[j.id], $sformatf("block cut on beat %0d: length error", 16 * k));
+      check(len_errors == count_before + 1, "block cut on a page beat: one pulse");
+      check(credits == credit_before, "block cut on a page beat: credits returned");
+    end
+
     // Next block is clean
     j = new_job(2, 3, 1'b0, 1);
     run_job(j, 5, 0, "after length errors");
@@ -1855,6 +1874,18 @@ module dtq_coef_buf_tb;
     check(credits == credit_before, "TLAST on a Cb beat: credits returned");
     good = new_joint(1, 1, 1'b0, 1, 1'b0, 3);
     run_job(good, 0, 0, "after TLAST on a Cb beat");
+
+    // TLAST on the first Cr beat, which stores the first tile in its page
+    errors_before = len_errors;
+    bad           = new_joint(2, 2, 1'b0, 2, 1'b0, 0);
+    fork
+      announce(bad);
+      send_block(bad, bad.tag, 2, 1);
+    join
+    check_len_error(bad, errors_before, "TLAST on the first Cr beat");
+    check(credits == credit_before, "TLAST on the first Cr beat: credits returned");
+    good = new_joint(2, 2, 1'b0, 2, 1'b0, 0);
+    run_job(good, 2, 1, "after TLAST on the first Cr beat");
 
     // TLAST on a Cr beat before the last
     errors_before = len_errors;
