@@ -505,7 +505,7 @@ GB while other builds shared the machine, and was not run again.
 | `dtq_out_metric` | 45,581 | +300.2 ps on the port-to-port path `acct_valid_i` to `acct_ready_o`, +500.6 ps inside |
 | `dtq_qp_step` | 4,773 | +767.9 ps |
 | `dtq_qp_lambda` | 18,126 | +765.6 ps at the port `cost_o`, +1,102.9 ps inside |
-| `dtq_coef_writer` | WRITER_FIGURE | WRITER_SLACK |
+| `dtq_coef_writer` | 70,139 (90,864 before) | +633.2 ps inside, at `psum2_q`; +271.3 ps on the port-to-port paths from `cancel_free_job_i` to the block-end outputs, whose logic is unchanged (+316.5 ps before) |
 
 ## Known issues
 
@@ -617,5 +617,15 @@ Each line gives a known issue and its reason.
   cycles, so a later timing change of a few cycles can lose the case again.
   `joint_chain_pages` infers page reuse from port timing, because pages are
   not visible at the ports.
-- `dtq_job_queue.sv` holds 666 lines of logic, past the style's split point
-  of about 600.
+- `dtq_job_queue.sv` holds 666 lines of logic and `dtq_coef_writer.sv` 776,
+  past the style's split point of about 600. A split of the writer into the
+  tile path and a block-summary module was synthesized at 69,278 cells but
+  with only +407.3 ps at its worst internal endpoint, against +633.2 ps
+  whole, and was not taken.
+- The coefficient writer alone has +271.3 ps on port-to-port paths from its
+  cancel input to its block-end outputs, below the +400 ps margin; the logic
+  on them did not change (+316.5 ps before), and inside the coefficient
+  buffer they end in the page unit's registers.
+- Each remainder RAM (256 x 48 bits) maps to two `fakeram7_256x32` macros,
+  so the top's own macros grow by 8; a 64-bit macro of the platform would
+  halve that but is not in the flow configuration.
