@@ -31,23 +31,35 @@ else
 NETLISTS      = $(WORK_HOME)/$(call RESULTS,$(DESIGN_NAME))
 endif
 
-.PHONY: synth sta pnr
+.PHONY: synth netlists synth-lane synth-acct synth-top flow-home sta pnr
+
+synth: netlists
+	$(MAKE) sta
 
 # The flow is stopped at the netlist, because its database step cannot read
-# the top's black-box lanes
-synth:
-	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+# the top's black-box lanes. The three parts of dtq_top are independent, so
+# make -j2 netlists builds two at a time.
 ifeq ($(DESIGN_NAME),dtq_top)
+netlists: synth-lane synth-acct synth-top
+else
+netlists: flow-home
+	$(ORFS) DESIGN_NAME=$(DESIGN_NAME) WORK_HOME=$(WORK_HOME) $(WORK_HOME)/$(call RESULTS,$(DESIGN_NAME))
+endif
+
+synth-lane: flow-home
 	$(ORFS) DESIGN_NAME=dtq_lane WORK_HOME=$(LANE_HOME) $(LANE_HOME)/$(call RESULTS,dtq_lane)
+
+synth-acct: flow-home
 	$(ORFS) DESIGN_NAME=dtq_rate_acct WORK_HOME=$(ACCT_HOME) $(ACCT_HOME)/$(call RESULTS,dtq_rate_acct)
+
+synth-top: flow-home
 	$(ORFS) DESIGN_NAME=dtq_top WORK_HOME=$(WORK_HOME) SYNTH_BLACKBOXES="dtq_lane dtq_rate_acct" \
 	  SYNTH_HIERARCHICAL=0 $(WORK_HOME)/$(call RESULTS,dtq_top)
 	perl -0pe 's/\b(dtq_lane|dtq_rate_acct) #\((?:[^()]|\([^()]*\))*\)/$$1/g' \
 	  $(WORK_HOME)/$(call RESULTS,dtq_top) > $(WORK_HOME)/dtq_top_linked.v
-else
-	$(ORFS) DESIGN_NAME=$(DESIGN_NAME) WORK_HOME=$(WORK_HOME) $(WORK_HOME)/$(call RESULTS,$(DESIGN_NAME))
-endif
-	$(MAKE) sta
+
+flow-home:
+	@test -n "$(FLOW_HOME)" || { echo "syn: FLOW_HOME is not set"; exit 1; }
 
 # The lane and accountant instances lose their parameter values above,
 # because the timing reader takes none on a cell. The accountant's are all
@@ -55,17 +67,16 @@ endif
 # which only sets a field that the output unit checks in simulation.
 sta:
 	@for f in $(NETLISTS); do test -f $$f || { echo "sta: missing netlist $$f"; exit 1; }; done
-	DESIGN_NAME=$(DESIGN_NAME) NETLISTS="$(NETLISTS)" PROJECT_ROOT=$(PROJECT_ROOT) \
-	  sta -no_init -exit $(PROJECT_ROOT)/syn/sta.tcl | tee $(WORK_HOME)/sta.log
-	grep -q '^wns' $(WORK_HOME)/sta.log
-	grep -q '^unit ' $(WORK_HOME)/sta.log
 	grep -H 'Chip area for \(top \)\?module\|^ *[0-9]* *[0-9.E+]* cells$$\|fake' \
 	  $(WORK_HOME)/$(call STAT,$(DESIGN_NAME)) \
 	  $(if $(filter dtq_top,$(DESIGN_NAME)),$(LANE_HOME)/$(call STAT,dtq_lane) \
 	    $(ACCT_HOME)/$(call STAT,dtq_rate_acct)) \
 	  | grep -v submodules | tee $(WORK_HOME)/area.log
+	DESIGN_NAME=$(DESIGN_NAME) NETLISTS="$(NETLISTS)" PROJECT_ROOT=$(PROJECT_ROOT) \
+	  sta -no_init -exit $(PROJECT_ROOT)/syn/sta.tcl | tee $(WORK_HOME)/sta.log
+	grep -q '^check PASS' $(WORK_HOME)/sta.log
 
 # PNR_TARGET stops the flow at a step (grt), and a later run goes on from it
-pnr:
-	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+pnr: flow-home
 	$(ORFS) DESIGN_NAME=$(DESIGN_NAME) WORK_HOME=$(WORK_HOME) $(PNR_TARGET)
+

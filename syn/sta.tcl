@@ -1,5 +1,5 @@
 # =============================================================================
-# sta.tcl : post-synthesis timing at the slow corner
+# sta.tcl : post-synthesis timing at the slow corner and its margin check
 # =============================================================================
 
 set platform $env(FLOW_HOME)/platforms/asap7
@@ -16,53 +16,233 @@ foreach netlist $env(NETLISTS) {
 link_design $env(DESIGN_NAME)
 read_sdc $env(PROJECT_ROOT)/syn/constraint.sdc
 
-# Worst path in full, then the worst endpoints of each path group. The
-# asynchronous group holds the recovery checks of the reset tree, which the
-# flow builds only after placement, so it is reported apart from the units.
-report_checks -path_delay max -path_group core_clock -format full_clock_expanded -digits 1
-report_checks -path_delay max -group_path_count 30 -endpoint_path_count 1 -format end -digits 1
-report_checks -path_delay min -group_path_count 5 -endpoint_path_count 1 -format end -digits 1
+# =============================================================================
+# Margin and the units laid out clean
+# =============================================================================
 
-# Worst setup slack of every unit, reset pins left out: the first instance name of the endpoint's
-# path (u_*), and for a lane the lane's unit under it, lanes folded together
-# A unit missing from the list has no endpoint among the worst STA_ENDPOINTS,
-# so its slack is above the last one printed.
+# Every endpoint outside a unit laid out clean must keep this much setup slack
+# at the slow corner, because placement and routing take slack that synthesis
+# cannot see. It is the largest loss from synthesis to a finished layout
+# measured on unchanged RTL, rounded up to 10 ps: dtq_dequant lost 514.8 ps
+# (+821.1 ps alone in synthesis on 388568b, +306.3 ps laid out on c65cc48),
+# ahead of dtq_trellis_ts with 474.0 ps (+777.9 ps on 66f6c4b, +303.9 ps on
+# c8fcae1). make pnr-report gives the loss of every later layout.
+set margin_ps 520
+
 set endpoints 200000
 if {[info exists env(STA_ENDPOINTS)]} {
   set endpoints $env(STA_ENDPOINTS)
 }
+
+# Rows are kept as instance-path prefixes relative to the design timed here.
+# A row whose module chain does not hold the design does not apply, and a
+# row that ends in the design itself covers all of it.
+set problems {}
+set clean_prefixes {}
+set list_file $env(PROJECT_ROOT)/syn/laid_out_clean.txt
+if {[catch {open $list_file} list_chan]} {
+  lappend problems "laid-out list unreadable: $list_file"
+} else {
+  set row_count 0
+  foreach line [split [read $list_chan] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string index $line 0] eq "#"} {
+      continue
+    }
+    set fields [regexp -all -inline {\S+} $line]
+    lassign $fields path modules commit
+    set names [split $path /]
+    set cells [split $modules /]
+    if {[llength $fields] != 3 || [llength $names] != [llength $cells]
+        || ![regexp {^[0-9a-f]{7,40}$} $commit]} {
+      lappend problems "unparsed row in laid_out_clean.txt: $line"
+      continue
+    }
+    incr row_count
+    if {$env(DESIGN_NAME) eq "dtq_top"} {
+      lappend clean_prefixes $path
+    } elseif {[set level [lsearch -exact $cells $env(DESIGN_NAME)]] >= 0} {
+      lappend clean_prefixes [join [lrange $names [expr {$level + 1}] end] /]
+    }
+  }
+  close $list_chan
+  set shown {}
+  foreach prefix $clean_prefixes {
+    lappend shown [expr {$prefix eq "" ? "(whole design)" : $prefix}]
+  }
+  puts "laid out clean: $row_count rows, [llength $shown] inside $env(DESIGN_NAME): [join $shown {, }]"
+}
+
+# The u_ names along an endpoint's instance path, flattened levels included
+proc unit_path {pin} {
+  set names {}
+  foreach part [split [file dirname $pin] /.] {
+    if {[string match u_* $part]} {
+      lappend names $part
+    }
+  }
+  return [join $names /]
+}
+
+proc laid_out_clean {path prefixes} {
+  foreach prefix $prefixes {
+    if {$prefix eq "" || $path eq $prefix || [string match $prefix/* $path]} {
+      return 1
+    }
+  }
+  return 0
+}
+
+# =============================================================================
+# Reports
+# =============================================================================
+
+# Worst path in full, then the worst endpoints of each path group. The
+# asynchronous group holds the recovery and removal checks of the reset tree,
+# which the flow builds only after placement, so it is reported apart from
+# the units and left out of the check.
+report_checks -path_delay max -path_group core_clock -format full_clock_expanded -digits 1
+report_checks -path_delay max -group_path_count 30 -endpoint_path_count 1 -format end -digits 1
+report_checks -path_delay min -group_path_count 5 -endpoint_path_count 1 -format end -digits 1
+
+# =============================================================================
+# Setup of every endpoint
+# =============================================================================
+
+# The worst STA_ENDPOINTS endpoints of each path group, worst first. A unit's
+# name is the first u_ name of the endpoint's path, and for a lane the lane's
+# unit under it, lanes folded together. A unit missing from the table has no
+# endpoint among them, so its slack is above the last one printed.
 set worst [dict create]
-set last_slack 0.0
+set failing [dict create]
+set group_count [dict create]
+set group_last [dict create]
+set setup_worst ""
+set recovery_worst ""
 foreach path_end [find_timing_paths -path_delay max -group_path_count $endpoints \
                     -endpoint_path_count 1 -sort_by_slack] {
   set pin [get_full_name [$path_end pin]]
-  if {[regexp {/(SETN|RESETN)$} $pin]} {
+  set slack [expr {[$path_end slack] * 1e12}]
+  set role [$path_end check_role]
+  if {$role eq "recovery"} {
+    if {$recovery_worst eq ""} {
+      set recovery_worst [list $slack $pin]
+    }
     continue
   }
-  set names [regexp -all -inline {u_[A-Za-z0-9_]+} [file dirname $pin]]
-  if {[llength $names] == 0} {
+  if {[$path_end is_path_delay]} {
+    set group "path delay"
+  } elseif {[string match "clock gating*" $role]} {
+    set group "gated clock"
+  } else {
+    set group clock
+  }
+  dict incr group_count $group
+  dict set group_last $group $slack
+  if {$setup_worst eq ""} {
+    set setup_worst [list $slack $pin]
+  }
+
+  set path [unit_path $pin]
+  set names [split $path /]
+  if {[file dirname $pin] eq "."} {
+    set unit (ports)
+  } elseif {$path eq ""} {
     set unit (top)
   } elseif {[lindex $names 0] eq "u_lane" && [llength $names] > 1} {
     set unit u_lane/[lindex $names 1]
   } else {
     set unit [lindex $names 0]
   }
-  if {[file dirname $pin] eq "."} {
-    set unit (ports)
-  }
-  set slack [$path_end slack]
-  set last_slack $slack
   if {![dict exists $worst $unit] || $slack < [lindex [dict get $worst $unit] 0]} {
     dict set worst $unit [list $slack $pin]
+  }
+
+  set clean [laid_out_clean $path $clean_prefixes]
+  if {$slack < 0 || (!$clean && $slack < $margin_ps)} {
+    set limit [expr {$clean ? 0 : $margin_ps}]
+    set key [list $unit $limit]
+    if {[dict exists $failing $key]} {
+      dict set failing $key [lreplace [dict get $failing $key] 2 2 \
+                               [expr {[lindex [dict get $failing $key] 2] + 1}]]
+    } else {
+      dict set failing $key [list $slack $pin 1]
+    }
   }
 }
 foreach unit [lsort [dict keys $worst]] {
   lassign [dict get $worst $unit] slack pin
-  puts [format "unit %-34s %8.1f ps  %s" $unit [expr {$slack * 1e12}] $pin]
+  puts [format "unit %-34s %8.1f ps  %s" $unit $slack $pin]
 }
 
-puts [format "unit (others)                            above %.1f ps" [expr {$last_slack * 1e12}]]
+# An endpoint past the last one found may still be below the margin
+dict for {group count} $group_count {
+  set last [dict get $group_last $group]
+  if {$count >= $endpoints && $last < $margin_ps} {
+    lappend problems [format "%s group: the %d endpoints found end at %.1f ps, below the\
+                              margin, so raise STA_ENDPOINTS" $group $count $last]
+  } elseif {$count >= $endpoints} {
+    puts [format "unit (others)                            above %.1f ps" $last]
+  }
+}
+if {$setup_worst eq ""} {
+  lappend problems "no setup path found"
+} else {
+  puts [format "%-8s %8.1f ps  %s" setup {*}$setup_worst]
+}
+if {$recovery_worst ne ""} {
+  puts [format "%-8s %8.1f ps  %s (reset tree not built, not checked)" recovery {*}$recovery_worst]
+}
 
-report_wns -digits 1
+# =============================================================================
+# Hold
+# =============================================================================
+
+# Removal checks are left out as recovery is: the reset pins take their hold
+# buffers from the flow's repair after placement.
+set hold_worst ""
+set removal_worst ""
+foreach path_end [find_timing_paths -path_delay min -group_path_count 1 -endpoint_path_count 1 \
+                    -sort_by_slack] {
+  set pin [get_full_name [$path_end pin]]
+  set slack [expr {[$path_end slack] * 1e12}]
+  if {[$path_end check_role] eq "removal"} {
+    if {$removal_worst eq ""} {
+      set removal_worst [list $slack $pin]
+    }
+  } elseif {$hold_worst eq ""} {
+    set hold_worst [list $slack $pin]
+  }
+}
+if {$hold_worst eq ""} {
+  lappend problems "no hold path found"
+} else {
+  puts [format "%-8s %8.1f ps  %s" hold {*}$hold_worst]
+  if {[lindex $hold_worst 0] < 0} {
+    lappend problems [format "hold %.1f ps at %s" {*}$hold_worst]
+  }
+}
+if {$removal_worst ne ""} {
+  puts [format "%-8s %8.1f ps  %s (reset tree not built, not checked)" removal {*}$removal_worst]
+}
+
 report_tns -digits 1
-report_worst_slack -min -digits 1
+
+# =============================================================================
+# Verdict
+# =============================================================================
+
+dict for {key value} $failing {
+  lassign $key unit limit
+  lassign $value slack pin count
+  puts [format "fail %-34s %8.1f ps  %s (%d endpoints below %s ps)" $unit $slack $pin \
+          $count $limit]
+}
+foreach problem $problems {
+  puts "fail $problem"
+}
+if {[dict size $failing] || [llength $problems]} {
+  puts "check FAIL: margin $margin_ps ps outside the units laid out clean, 0 ps inside"
+  exit 1
+}
+puts "check PASS: margin $margin_ps ps outside the units laid out clean, 0 ps inside"
