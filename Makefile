@@ -16,7 +16,7 @@ YOSYS        ?= yosys
 RTL_FILES    := $(shell grep -v '^+' $(TOP_F))
 
 .PHONY: all ci lint lint-verilator lint-slang lint-format elab test test-unit test-top \
-        test-model synth pnr pnr-report gate-synth gate-reset gate-reset-jobq \
+        test-model synth pnr pnr-corners pnr-report gate-synth gate-reset gate-reset-jobq \
         gate-smoke clean
 
 all: ci
@@ -79,6 +79,10 @@ synth:
 
 pnr:
 	$(MAKE) -C syn pnr SYN_HOME=$(abspath $(BUILD))/syn
+
+# The corner report of a finished layout again, from its final database
+pnr-corners:
+	$(MAKE) -C syn pnr-corners SYN_HOME=$(abspath $(BUILD))/syn
 
 # Table of every layout under BUILD (a flow folder with a floorplan log)
 PNR_HOMES ?= $(shell ls -d $(BUILD)/syn/*/logs/asap7/*/base/2_1_floorplan.log 2>/dev/null | \

@@ -31,7 +31,7 @@ else
 NETLISTS      = $(WORK_HOME)/$(call RESULTS,$(DESIGN_NAME))
 endif
 
-.PHONY: synth netlists synth-lane synth-acct synth-top flow-home sta pnr
+.PHONY: synth netlists synth-lane synth-acct synth-top flow-home sta pnr pnr-corners
 
 synth: netlists
 	$(MAKE) sta
@@ -80,3 +80,9 @@ sta:
 pnr: flow-home
 	$(ORFS) DESIGN_NAME=$(DESIGN_NAME) WORK_HOME=$(WORK_HOME) $(PNR_TARGET)
 
+# 6_corners.rpt again from a finished layout's final database, without a flow step
+pnr-corners: flow-home
+	@test -f $(WORK_HOME)/results/asap7/$(DESIGN_NAME)/base/6_final.odb || \
+	  { echo "pnr-corners: no final database in $(WORK_HOME)"; exit 1; }
+	$(ORFS) DESIGN_NAME=$(DESIGN_NAME) WORK_HOME=$(WORK_HOME) run \
+	  RUN_SCRIPT=$(PROJECT_ROOT)/syn/corner_report.tcl RUN_LOG_NAME_STEM=6_corners
