@@ -226,7 +226,6 @@ if {$removal_worst ne ""} {
   puts [format "%-8s %8.1f ps  %s (reset tree not built, not checked)" removal {*}$removal_worst]
 }
 
-report_tns -digits 1
 
 # =============================================================================
 # Verdict
