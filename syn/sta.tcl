@@ -112,7 +112,8 @@ report_checks -path_delay min -group_path_count 5 -endpoint_path_count 1 -format
 # The worst STA_ENDPOINTS endpoints of each path group, worst first. A unit's
 # name is the first u_ name of the endpoint's path, and for a lane the lane's
 # unit under it, lanes folded together. A unit missing from the table has no
-# endpoint among them, so its slack is above the last one printed.
+# endpoint among them, so its slack is above the last one printed. Failing
+# endpoints are grouped by their whole path of u_ names, as the list is.
 set worst [dict create]
 set failing [dict create]
 set group_count [dict create]
@@ -161,7 +162,7 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count $endpoints
   set clean [laid_out_clean $path $clean_prefixes]
   if {$slack < 0 || (!$clean && $slack < $margin_ps)} {
     set limit [expr {$clean ? 0 : $margin_ps}]
-    set key [list $unit $limit]
+    set key [list [expr {$path eq "" ? $unit : $path}] $limit]
     if {[dict exists $failing $key]} {
       dict set failing $key [lreplace [dict get $failing $key] 2 2 \
                                [expr {[lindex [dict get $failing $key] 2] + 1}]]
@@ -234,7 +235,7 @@ if {$removal_worst ne ""} {
 dict for {key value} $failing {
   lassign $key unit limit
   lassign $value slack pin count
-  puts [format "fail %-34s %8.1f ps  %s (%d endpoints below %s ps)" $unit $slack $pin \
+  puts [format "fail %-40s %8.1f ps  %s (%d endpoints below %s ps)" $unit $slack $pin \
           $count $limit]
 }
 foreach problem $problems {
