@@ -211,6 +211,10 @@ package dtq_pkg;
     StatusLenError   = 4'd7
   } dtq_status_e;
 
+  // Jobs that take an error status in one cycle, at most one admitted and one
+  // on a length error
+  localparam int unsigned JobErrorCountW = 2;
+
   // Joint Cb-Cr mode, numbered as the standard's TuCResMode
   typedef enum logic [1:0] {
     JointNone  = 2'd0,

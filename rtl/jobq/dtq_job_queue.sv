@@ -93,9 +93,9 @@ module dtq_job_queue
     output logic              [NumBanks-1:0] bank_busy_o,
 
     // Events
-    output logic cancel_done_o,
-    output logic cancel_drop_o,
-    output logic job_error_o
+    output logic                      cancel_done_o,
+    output logic                      cancel_drop_o,
+    output logic [JobErrorCountW-1:0] job_error_o
 );
 
   // ===========================================================================
@@ -161,7 +161,6 @@ module dtq_job_queue
   logic          [PageCountW-1:0] self_return_pages_q;
   logic                           cancel_done_q;
   logic                           cancel_drop_q;
-  logic                           job_error_q;
 
   // ===========================================================================
   // Descriptor check and admission
@@ -356,6 +355,11 @@ module dtq_job_queue
   // A length error abandons a job chosen before its block ended.
   logic [NumJobs-1:0] abandon_ready;
   logic [NumJobs-1:0] len_abandon;
+  logic               len_error_set;
+
+  // The job takes StatusLenError unless a cancel of the same cycle wins
+  assign len_error_set = blk_fire && blk_done_len_err_i && (status_q[blk_ptr_q] == StatusOk)
+                      && !cancel_match[blk_ptr_q];
 
   always_comb begin
     len_abandon = '0;
@@ -656,6 +660,9 @@ module dtq_job_queue
   // ===========================================================================
   // Requests and events
   // ===========================================================================
+  // Jobs that took an error status in the cycle before
+  logic [JobErrorCountW-1:0] job_error_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       qp_req_valid_q      <= 1'b0;
@@ -684,7 +691,8 @@ module dtq_job_queue
       end
       cancel_done_q <= cancel_hit;
       cancel_drop_q <= cancel_fire && !cancel_hit;
-      job_error_q   <= admit && (chk_status != StatusOk);
+      job_error_q   <= JobErrorCountW'(admit && (chk_status != StatusOk))
+                     + JobErrorCountW'(len_error_set);
     end
   end
 
@@ -707,6 +715,15 @@ module dtq_job_queue
   logic [  JobIdW-1:0] disp_offset;
   logic [  JobIdW-1:0] disp_prev;
   logic [RingCntW-1:0] bank_total;
+  logic [ NumJobs-1:0] len_error_job;
+  logic [ NumJobs-1:0] len_error_status;
+
+  always_comb begin
+    for (int unsigned j = 0; j < NumJobs; j++) begin
+      len_error_job[j]    = len_error_set && (blk_ptr_q == JobIdW'(j));
+      len_error_status[j] = (status_q[j] == StatusLenError);
+    end
+  end
 
   assign ann_offset  = ann_ptr_q - head_q;
   assign blk_offset  = blk_ptr_q - head_q;
@@ -810,6 +827,12 @@ module dtq_job_queue
   end
   `DTQ_ASSERT(AbandonPickLive, abandon_pick |-> valid_q[abandon_pick_job])
 
+  // Length-error events, one per job whose status changes to StatusLenError
+  for (genvar j = 0; j < NumJobs; j++) begin : g_len_error_assert
+    `DTQ_ASSERT(LenErrorEventSetsStatus, len_error_job[j] |=> len_error_status[j])
+    `DTQ_ASSERT(LenErrorStatusHasEvent, $rose(len_error_status[j]) |-> $past(len_error_job[j]))
+  end
+
   // Cancel outcome, one event per cancel one cycle later
   `DTQ_ASSERT(CancelOutcomeOne, cancel_fire |=> cancel_done_o != cancel_drop_o)
   `DTQ_ASSERT(CancelOutcomeExclusive, !(cancel_done_o && cancel_drop_o))
@@ -829,6 +852,7 @@ module dtq_job_queue
   `DTQ_COVER(CoverCancelLost, cancel_fire && |(commit_i & valid_q & ~committed_q))
   `DTQ_COVER(CoverAbandonDeferred, |abandon_q && disp_busy && abandon_q[disp_job])
   `DTQ_COVER(CoverLenErrorAbandon, |len_abandon)
+  `DTQ_COVER(CoverTwoJobErrors, job_error_o == JobErrorCountW'(2))
   `DTQ_COVER(CoverReportAtChoice, disp_choose && rep_fresh)
   `DTQ_COVER(CoverCreditStall, desc_full && !ring_full && !chk_wait && !admit)
   `DTQ_COVER(CoverDescBackToBack, desc_fire && admit)
