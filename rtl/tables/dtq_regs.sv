@@ -46,13 +46,13 @@ module dtq_regs
     output logic [8:0] dz_intra_o,
     output logic [8:0] dz_inter_o,
 
-    // Event pulses
-    input logic job_done_i,
-    input logic job_error_i,
-    input logic cancel_done_i,
-    input logic cancel_drop_i,
-    input logic tid_mismatch_i,
-    input logic len_error_i,
+    // Event pulses, and a count of the jobs that took an error status
+    input logic                      job_done_i,
+    input logic [JobErrorCountW-1:0] job_error_i,
+    input logic                      cancel_done_i,
+    input logic                      cancel_drop_i,
+    input logic                      tid_mismatch_i,
+    input logic                      len_error_i,
 
     output logic irq_o
 );
@@ -173,7 +173,7 @@ module dtq_regs
     irq_events[IrqLoadError]   = load_finish_i && (load_result_i != LoadOk);
     irq_events[IrqLoadRefused] = load_refused_i;
     irq_events[IrqBankSwap]    = swap_i;
-    irq_events[IrqJobError]    = job_error_i;
+    irq_events[IrqJobError]    = (job_error_i != '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -242,13 +242,20 @@ module dtq_regs
   // ---------------------------------------------------------------------------
   // Event counters
   // ---------------------------------------------------------------------------
-  logic [   CounterW-1:0] counter_q      [NumCounters];
-  logic [NumCounters-1:0] counter_events;
+  logic [CounterW-1:0] counter_q   [NumCounters];
+  logic [CounterW-1:0] counter_incr[NumCounters];
 
   assign counter_clear = wr && (addr == AddrCtrl) && pwdata_i[0];
-  assign counter_events = {
-    len_error_i, tid_mismatch_i, cancel_drop_i, cancel_done_i, job_error_i, job_done_i
-  };
+
+  // Increments in register order, two for two jobs in error in one cycle
+  always_comb begin
+    counter_incr[0] = CounterW'(job_done_i);
+    counter_incr[1] = CounterW'(job_error_i);
+    counter_incr[2] = CounterW'(cancel_done_i);
+    counter_incr[3] = CounterW'(cancel_drop_i);
+    counter_incr[4] = CounterW'(tid_mismatch_i);
+    counter_incr[5] = CounterW'(len_error_i);
+  end
 
   for (genvar i = 0; i < NumCounters; i++) begin : g_counter
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -256,8 +263,8 @@ module dtq_regs
         counter_q[i] <= '0;
       end else if (counter_clear || (wr && counter_sel && counter_idx == 3'(i))) begin
         counter_q[i] <= '0;
-      end else if (counter_events[i]) begin
-        counter_q[i] <= counter_q[i] + 1'b1;
+      end else if (counter_incr[i] != '0) begin
+        counter_q[i] <= counter_q[i] + counter_incr[i];
       end
     end
   end
