@@ -218,7 +218,6 @@ module dtq_top
 
   logic                                 cancel_done;
   logic                                 cancel_drop;
-  logic                                 job_error;
   logic              [      StageW-1:0] slot_left          [ NumLaneSlots];
   logic                                 tid_mismatch;
   logic                                 len_error;
@@ -236,6 +235,9 @@ module dtq_top
       end
     end
   end
+
+  // Jobs that took an error status in the cycle before
+  logic [JobErrorCountW-1:0] job_error;
 
   dtq_job_queue u_job_queue (
       .clk_i               (clk_i),

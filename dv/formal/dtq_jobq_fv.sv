@@ -75,7 +75,6 @@ module dtq_jobq_fv
   logic              [    NumBanks-1:0] bank_busy;
   logic                                 cancel_done;
   logic                                 cancel_drop;
-  logic                                 job_error;
 
   logic              [      StageW-1:0] slot_left          [NumLaneSlots];
   logic              [  RingCountW-1:0] ring_free          [    NumLanes];
@@ -129,6 +128,8 @@ module dtq_jobq_fv
       slice_params[b].bit_depth = 4'd8;
     end
   end
+
+  logic [JobErrorCountW-1:0] job_error;
 
   dtq_job_queue u_dut (
       .clk_i               (clk_i),

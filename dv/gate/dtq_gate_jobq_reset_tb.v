@@ -32,7 +32,7 @@ module dtq_gate_jobq_reset_tb;
   wire [ 1:0] bank_busy;
   wire        cancel_done;
   wire        cancel_drop;
-  wire        job_error;
+  wire [ 1:0] job_error;
 
   always #HalfPeriod clk = ~clk;
 
