@@ -163,9 +163,9 @@ ready are single-cycle pulses unless stated otherwise.
      - Active bank (level), swap pulse, bank holds a job in flight (level)
    * - ``cancel_done_o``, ``cancel_drop_o``, ``job_error_o``
      - out
-     - 1, 1, 1
-     - Event pulses to the counters: a cancel honoured, a cancel dropped, an
-       error admission
+     - 1, 1, ``JobErrorCountW``
+     - Events to the counters: a cancel honoured, a cancel dropped, and the
+       number of jobs that took an error status
 
 Descriptor
 ----------
@@ -303,9 +303,13 @@ still has ``StatusOk``. A job that is already cancelled keeps
 ``StatusCancelled``.
 
 Error jobs take a ring entry and no pages, make no parameter request, consume
-their block and complete with one metric beat. ``job_error_o`` pulses in the
-cycle after a descriptor is admitted with an error status. Length errors are
-counted by the coefficient buffer instead.
+their block and complete with one metric beat.
+
+``job_error_o`` gives, in each cycle, the number of jobs that took an error
+status in the cycle before. A descriptor admitted with an error status counts
+one, and a ``StatusOk`` job that takes ``StatusLenError`` at its block report
+counts one. The two can fall in one cycle, and ``job_error_o`` is then 2. A
+job whose cancel wins over its length error is not counted.
 
 Admission and Back-pressure
 ---------------------------
@@ -717,7 +721,10 @@ given below.
      - The offer is not changed. The lane slot takes the summary from the
        coefficient buffer's report.
    * - Cancel and a length error for the same job in one cycle
-     - The cancel wins. The status is ``StatusCancelled``.
+     - The cancel wins. The status is ``StatusCancelled``, and
+       ``job_error_o`` does not count the job.
+   * - Error admission and a length error of another job in one cycle
+     - ``job_error_o`` is 2 in the next cycle.
    * - Cancel and a descriptor with the same tag in one cycle
      - The new descriptor is not yet in the ring, so the cancel does not
        match it.

@@ -121,12 +121,14 @@ round a level up past the nearest reconstruction, which no encoder wants.
 
 A write of any value to a counter clears it. An event in the same cycle as the
 clearing write is lost. Every counter counts one per event pulse, with at most
-one event of each kind per cycle.
+one event of each kind per cycle, except CNT_JOBS_ERROR. It adds the number of
+jobs that took an error status in the cycle, which is 2 when an error
+admission and a length error fall in one cycle.
 
 CNT_CANCEL_DONE and CNT_CANCEL_DROP count the job queue's ``cancel_done_o``
 and ``cancel_drop_o`` pulses, and every cancel transfer gives exactly one of
 the two. The abandon of a job after a length error of its block counts in
-CNT_LEN_ERROR only.
+CNT_LEN_ERROR and CNT_JOBS_ERROR, and in neither cancel counter.
 
 Load Results
 ~~~~~~~~~~~~
@@ -425,7 +427,7 @@ active_bank_i          in    1                              Active bank
 swap_i                 in    1                              Pulse, the job queue swapped banks
 dz_intra_o, dz_inter_o out   9 each                         Dead-zone offsets, at most 256
 job_done_i             in    1                              Pulse, a job completed
-job_error_i            in    1                              Pulse, a job completed with an error status
+job_error_i            in    JobErrorCountW                 Jobs that took an error status, 0 to 2
 cancel_done_i          in    1                              Pulse, a cancel was honoured
 cancel_drop_i          in    1                              Pulse, a cancel was dropped
 tid_mismatch_i         in    1                              Pulse, a block was dropped on a TID mismatch
