@@ -24,72 +24,72 @@ module dtq_jobq_tb;
   // ===========================================================================
   // Design under test
   // ===========================================================================
-  logic                                 clk;
-  logic                                 rst_n;
+  logic                                   clk;
+  logic                                   rst_n;
 
-  logic                                 desc_valid;
-  logic                                 desc_ready;
-  dtq_desc_t                            desc;
-  logic                                 cancel_valid;
-  logic                                 cancel_ready;
-  logic              [        TagW-1:0] cancel_tag;
-  logic                                 qp_req_valid;
-  logic              [      JobIdW-1:0] qp_req_job;
-  dtq_desc_t                            qp_req_desc;
-  logic                                 qp_req_bank;
-  logic                                 qp_early_valid;
-  logic              [      JobIdW-1:0] qp_early_job;
-  dtq_qp_early_t                        qp_early;
-  logic                                 qp_resp_valid;
-  logic              [      JobIdW-1:0] qp_resp_job;
-  dtq_job_t                             qp_resp;
-  logic                                 blk_job_valid;
-  dtq_blk_job_t                         blk_job;
-  logic                                 blk_start_valid;
-  logic              [      JobIdW-1:0] blk_start_job;
-  logic                                 disp_reported;
-  logic                                 blk_done_valid;
-  logic              [      JobIdW-1:0] blk_done_job;
-  logic                                 blk_done_len_err;
-  dtq_blk_info_t                        blk_done_info;
-  logic                                 pages_freed_valid;
-  logic              [  PageCountW-1:0] pages_freed_count;
-  logic                                 cancel_free_valid;
-  logic              [      JobIdW-1:0] cancel_free_job;
-  logic              [NumLaneSlots-1:0] disp_valid;
-  logic              [NumLaneSlots-1:0] disp_ready;
-  dtq_dispatch_t                        disp;
-  dtq_scaling_list_t                    disp_list;
-  logic                                 sl_rd_en;
-  logic                                 sl_rd_bank;
-  logic              [             4:0] sl_rd_id;
-  dtq_scaling_list_t                    sl_rd_list;
-  logic              [      StageW-1:0] slot_left          [NumLaneSlots];
-  logic              [  RingCountW-1:0] ring_free          [    NumLanes];
-  logic              [   RingAddrW-1:0] ring_base          [    NumLanes];
-  logic                                 ring_reserve_valid;
-  logic              [       LaneW-1:0] ring_reserve_lane;
-  logic              [  RingCountW-1:0] ring_reserve_tiles;
-  logic                                 abandon_valid;
-  logic              [      JobIdW-1:0] abandon_job;
-  logic                                 lane_abandon_valid [    NumLanes];
-  logic              [      JobIdW-1:0] lane_abandon_job   [    NumLanes];
-  logic              [     NumJobs-1:0] jobs_held;
-  dtq_job_out_t                         job_info           [     NumJobs];
-  logic              [      JobIdW-1:0] head;
-  logic              [      JobIdW-1:0] tail;
-  logic              [     NumJobs-1:0] commit;
-  logic              [     NumJobs-1:0] stream_done        [           3];
-  logic                                 retire_valid;
-  logic              [      JobIdW-1:0] retire_job;
-  dtq_bank_state_t                      bank_state         [    NumBanks];
-  dtq_slice_params_t                    slice_params       [    NumBanks];
-  logic                                 active_bank;
-  logic                                 swap;
-  logic              [    NumBanks-1:0] bank_busy;
-  logic                                 cancel_done;
-  logic                                 cancel_drop;
-  logic                                 job_error;
+  logic                                   desc_valid;
+  logic                                   desc_ready;
+  dtq_desc_t                              desc;
+  logic                                   cancel_valid;
+  logic                                   cancel_ready;
+  logic              [          TagW-1:0] cancel_tag;
+  logic                                   qp_req_valid;
+  logic              [        JobIdW-1:0] qp_req_job;
+  dtq_desc_t                              qp_req_desc;
+  logic                                   qp_req_bank;
+  logic                                   qp_early_valid;
+  logic              [        JobIdW-1:0] qp_early_job;
+  dtq_qp_early_t                          qp_early;
+  logic                                   qp_resp_valid;
+  logic              [        JobIdW-1:0] qp_resp_job;
+  dtq_job_t                               qp_resp;
+  logic                                   blk_job_valid;
+  dtq_blk_job_t                           blk_job;
+  logic                                   blk_start_valid;
+  logic              [        JobIdW-1:0] blk_start_job;
+  logic                                   disp_reported;
+  logic                                   blk_done_valid;
+  logic              [        JobIdW-1:0] blk_done_job;
+  logic                                   blk_done_len_err;
+  dtq_blk_info_t                          blk_done_info;
+  logic                                   pages_freed_valid;
+  logic              [    PageCountW-1:0] pages_freed_count;
+  logic                                   cancel_free_valid;
+  logic              [        JobIdW-1:0] cancel_free_job;
+  logic              [  NumLaneSlots-1:0] disp_valid;
+  logic              [  NumLaneSlots-1:0] disp_ready;
+  dtq_dispatch_t                          disp;
+  dtq_scaling_list_t                      disp_list;
+  logic                                   sl_rd_en;
+  logic                                   sl_rd_bank;
+  logic              [               4:0] sl_rd_id;
+  dtq_scaling_list_t                      sl_rd_list;
+  logic              [        StageW-1:0] slot_left          [NumLaneSlots];
+  logic              [    RingCountW-1:0] ring_free          [    NumLanes];
+  logic              [     RingAddrW-1:0] ring_base          [    NumLanes];
+  logic                                   ring_reserve_valid;
+  logic              [         LaneW-1:0] ring_reserve_lane;
+  logic              [    RingCountW-1:0] ring_reserve_tiles;
+  logic                                   abandon_valid;
+  logic              [        JobIdW-1:0] abandon_job;
+  logic                                   lane_abandon_valid [    NumLanes];
+  logic              [        JobIdW-1:0] lane_abandon_job   [    NumLanes];
+  logic              [       NumJobs-1:0] jobs_held;
+  dtq_job_out_t                           job_info           [     NumJobs];
+  logic              [        JobIdW-1:0] head;
+  logic              [        JobIdW-1:0] tail;
+  logic              [       NumJobs-1:0] commit;
+  logic              [       NumJobs-1:0] stream_done        [           3];
+  logic                                   retire_valid;
+  logic              [        JobIdW-1:0] retire_job;
+  dtq_bank_state_t                        bank_state         [    NumBanks];
+  dtq_slice_params_t                      slice_params       [    NumBanks];
+  logic                                   active_bank;
+  logic                                   swap;
+  logic              [      NumBanks-1:0] bank_busy;
+  logic                                   cancel_done;
+  logic                                   cancel_drop;
+  logic              [JobErrorCountW-1:0] job_error;
 
   dtq_job_queue u_dut (
       .clk_i               (clk),
@@ -280,6 +280,7 @@ module dtq_jobq_tb;
   bit                              exp_cfree;
   int                              exp_cfree_job;
   bit                              exp_drop;
+  bit                              exp_len_error;
   bit                              exp_reserve;
   int                              exp_reserve_lane;
   int                              exp_reserve_tiles;
@@ -360,6 +361,12 @@ module dtq_jobq_tb;
   int                              blocks_started;
   int                              blocks_done;
   int                              len_abandons;
+  int                              len_error_events;
+  int                              len_cancel_races;
+  int                              double_errors;
+  int                              done_cancel_tag;
+  int                              pair_tag;
+  dtq_desc_t                       pair_desc;
   int                              early_disp;
   int                              start_before_full;
   int                              choice_held_full;
@@ -584,19 +591,20 @@ module dtq_jobq_tb;
       l_free[l] = RingTiles;
       l_base[l] = 0;
     end
-    out_ptr     = 0;
-    race_armed  = 0;
-    race_cancel = 0;
-    exp_done    = 0;
-    exp_cfree   = 0;
-    exp_drop    = 0;
-    exp_reserve = 0;
-    s_jobs_held = '0;
-    p_jobs_held = '0;
-    desc_valid  = 1'b0;
-    desc_taken  = 0;
-    load_req    = 0;
-    load_phase  = 0;
+    out_ptr       = 0;
+    race_armed    = 0;
+    race_cancel   = 0;
+    exp_done      = 0;
+    exp_cfree     = 0;
+    exp_drop      = 0;
+    exp_len_error = 0;
+    exp_reserve   = 0;
+    s_jobs_held   = '0;
+    p_jobs_held   = '0;
+    desc_valid    = 1'b0;
+    desc_taken    = 0;
+    load_req      = 0;
+    load_phase    = 0;
   endtask
 
   // ===========================================================================
@@ -697,8 +705,24 @@ module dtq_jobq_tb;
         blk_done_info.any_sig = 1'b1;
         blk_done_info.last_cg = CgIdxW'(int'(m_tag[blk_active]) % m_tiles[blk_active]);
       end else begin
+        // An error descriptor taken now is admitted with the block report
+        if (blk_count == 1 && int'(m_tag[blk_active]) == pair_tag && !desc_valid
+            && desc_src_q.size() == 0) begin
+          desc_valid = 1'b1;
+          desc       = pair_desc;
+          want_src_q.push_back(-1);
+          pair_tag = -1;
+        end
         blk_count--;
       end
+    end
+
+    // Cancel in the cycle of the job's block report
+    if (blk_done_valid && int'(m_tag[blk_active]) == done_cancel_tag && cancel_src_q.size() == 0)
+        begin
+      cancel_valid    = 1'b1;
+      cancel_tag      = TagW'(done_cancel_tag);
+      done_cancel_tag = -1;
     end
 
     // Cancel timed against one job's choice (mode 1), first offer cycle with
@@ -838,11 +862,13 @@ module dtq_jobq_tb;
     int          adm;
     int          j;
     bit          found;
+    bit          adm_error;
     dtq_desc_t   d;
     dtq_status_e st;
 
     // ---- 1. Admission at the last edge -------------------------------------
-    adm = (int'(tail) - s_tail + NumJobs) % NumJobs;
+    adm_error = 0;
+    adm       = (int'(tail) - s_tail + NumJobs) % NumJobs;
     if (adm == 0 && m_count == NumJobs - 1 && job_info[s_tail].valid && !m_valid[s_tail]) adm = 1;
     check(adm <= 1, "at most one admission per cycle");
     if (adm == 1) begin
@@ -871,6 +897,7 @@ module dtq_jobq_tb;
         end
       end
       if (st != StatusOk) errors_seen++;
+      adm_error = (st != StatusOk);
       if (st == StatusOk && d.joint != 0) joint_ok_seen++;
       if (m_ann_joint[j] != 0) joint_reuse_seen++;
       m_ann_joint[j] = 0;
@@ -913,7 +940,6 @@ module dtq_jobq_tb;
       m_tail           = (m_tail + 1) % NumJobs;
       m_count++;
       issue_tags.push_back(int'(d.tag));
-      check(job_error == (st != StatusOk), "job_error pulse follows an error admission");
       check(qp_req_valid == (st == StatusOk), "QP request follows a valid admission");
       if (st == StatusOk) begin
         check(qp_req_job == JobIdW'(j) && qp_req_desc == d && qp_req_bank == bank[0],
@@ -923,11 +949,20 @@ module dtq_jobq_tb;
         qp_data_q.push_back(make_params(j, d, bank[0]));
       end
     end else begin
-      check(!job_error && !qp_req_valid, "no admission pulses without an admission");
+      check(!qp_req_valid, "no QP request without an admission");
       check(!s_swap, "no swap without an admission");
     end
 
     // ---- 2. Registered pulses from the cycle before ------------------------
+    // One job error for an error admission and one for a length error
+    check(int'(job_error) == int'(adm_error) + int'(exp_len_error), $sformatf(
+          "job_error count %0d, expected %0d from an admission and %0d from a length error",
+          job_error,
+          adm_error,
+          exp_len_error
+          ));
+    if (exp_len_error && int'(job_error) == int'(adm_error) + 1) len_error_events++;
+    if (job_error == 2) double_errors++;
     check(cancel_drop == exp_drop, "cancel_drop pulse");
     check(cancel_done == exp_done, "cancel_done pulse only for an honoured cancel");
     if (cancel_done) dones_seen++;
@@ -961,10 +996,11 @@ module dtq_jobq_tb;
         end
       end
     end
-    exp_done    = 0;
-    exp_drop    = 0;
-    exp_cfree   = 0;
-    exp_reserve = 0;
+    exp_done      = 0;
+    exp_drop      = 0;
+    exp_len_error = 0;
+    exp_cfree     = 0;
+    exp_reserve   = 0;
 
     // ---- 3. Ring state against the reference view --------------------------
     for (int k = 0; k < NumJobs; k++) begin
@@ -1196,9 +1232,13 @@ module dtq_jobq_tb;
       j            = blk_active;
       m_blkdone[j] = 1;
       m_info[j]    = blk_done_info;
+      if (blk_done_len_err && m_status[j] == StatusCancelled && m_status_at[j] == cycle) begin
+        len_cancel_races++;
+      end
       if (blk_done_len_err && m_status[j] == StatusOk) begin
         m_status[j]    = StatusLenError;
         m_status_at[j] = cycle;
+        exp_len_error  = 1;
         // A job chosen before its block ended is abandoned
         if (m_issued[j]) begin
           m_abandon_exp[j] = 1;
@@ -1560,6 +1600,11 @@ module dtq_jobq_tb;
     blocks_started    = 0;
     blocks_done       = 0;
     len_abandons      = 0;
+    len_error_events  = 0;
+    len_cancel_races  = 0;
+    double_errors     = 0;
+    done_cancel_tag   = -1;
+    pair_tag          = -1;
     early_disp        = 0;
     start_before_full = 0;
     choice_held_full  = 0;
@@ -1918,6 +1963,53 @@ module dtq_jobq_tb;
             "length error of a chosen job abandoned (%0d)", len_abandons - base_len));
       check(dones_seen == base_dones && drops_seen == base_drops,
             "no cancel event for a length-error abandon");
+    end
+
+    // Job errors of length errors: one for a length error, none when a cancel
+    // in the cycle of the block report wins, and two when an error admission
+    // meets the report
+    begin
+      int base_events;
+      int base_races;
+      int base_double;
+      int base_dones;
+      base_events           = len_error_events;
+      len_err_tag[tag_next] = 1;
+      send(make_desc(tag_next++, 3, 3, 0, 30, 3, 0), StatusOk);
+      wait_idle(3000, "length error event");
+      len_err_tag.delete(tag_next - 1);
+      check(len_error_events == base_events + 1, $sformatf(
+            "one job error for a length error (%0d)", len_error_events - base_events));
+
+      base_events           = len_error_events;
+      base_races            = len_cancel_races;
+      base_dones            = dones_seen;
+      len_err_tag[tag_next] = 1;
+      done_cancel_tag       = tag_next;
+      send(make_desc(tag_next++, 3, 3, 0, 30, 3, 0), StatusOk);
+      wait_idle(3000, "cancel with a length error");
+      len_err_tag.delete(tag_next - 1);
+      check(
+          done_cancel_tag == -1 && len_cancel_races == base_races + 1
+            && dones_seen == base_dones + 1,
+          "cancel honoured in the cycle of a length error");
+      check(len_error_events == base_events, "no job error when the cancel wins");
+
+      base_events           = len_error_events;
+      base_double           = double_errors;
+      len_err_tag[tag_next] = 1;
+      pair_tag              = tag_next;
+      pair_desc             = make_desc(tag_next + 1, 1, 3, 0, 30, 3, 0);
+      send(make_desc(tag_next, 3, 3, 0, 30, 3, 0), StatusOk);
+      tag_next += 2;
+      wait_idle(3000, "error admission with a length error");
+      len_err_tag.delete(tag_next - 2);
+      check(
+          pair_tag == -1 && len_error_events == base_events + 1 && double_errors == base_double + 1,
+          $sformatf(
+          "error admission and length error in one cycle count two (%0d)",
+          double_errors - base_double
+          ));
     end
 
     // ---- Bank swap while jobs of the old set are in flight -------------------
@@ -2341,12 +2433,16 @@ module dtq_jobq_tb;
     check(len_abandons >= 1, $sformatf("length errors of chosen jobs abandoned (%0d)", len_abandons
           ));
     check(errors_seen >= 30, $sformatf("error jobs completed (%0d)", errors_seen));
+    check(len_error_events >= 5, $sformatf("job errors of length errors (%0d)", len_error_events));
     check(joint_ok_seen >= 50 && joint_ann_seen >= 50, $sformatf(
           "joint jobs admitted (%0d) and announced (%0d)", joint_ok_seen, joint_ann_seen));
     check_credits_full("random part");
     $display(
         "blocks matched before the full answer %0d, choices held for it %0d, full answers out of order %0d",
         start_before_full, choice_held_full, full_out_of_order);
+    $display(
+        "job errors of length errors %0d, cancels winning over a length error %0d, counts of two %0d",
+        len_error_events, len_cancel_races, double_errors);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
