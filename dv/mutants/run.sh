@@ -5,7 +5,8 @@
 # Usage: dv/mutants/run.sh [ID ...]   (all rows when no id is given)
 # A mutant is killed when its test fails (exit status, closing line or the
 # cycle watchdog). A build error or the wall-clock limit is reported as such
-# and is no kill.
+# and is no kill, and so is a row whose line is gone or that apply.py cannot
+# put in.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -23,10 +24,18 @@ run_one() {
   cp -r rtl dv "$copy"/
 
   # Replace the occurrence of the old text nearest the recorded line
-  if ! python3 dv/mutants/apply.py "$copy/$file" "$line" "$old" "$new"; then
-    echo -e "$id\tgone\t$test"
-    return
-  fi
+  python3 dv/mutants/apply.py "$copy/$file" "$line" "$old" "$new"
+  case $? in
+    0) ;;
+    1)
+      echo -e "$id\tgone\t$test"
+      return
+      ;;
+    *)
+      echo -e "$id\tapply-error\t$test"
+      return
+      ;;
+  esac
 
   if ! make -C "$copy" -f dv/unit/unit.mk BUILD=build/unit JOBS=2 \
        "build/unit/$test/V$test" > "$copy/build.log" 2>&1; then
