@@ -479,6 +479,31 @@ The tests are listed below.
    * - ``len_and_tid``
      - A short block (length error) and a block with a wrong TID, with their
        counters
+   * - ``len_error_counts``
+     - An 8x8 SDH slice-start job with tag 52, with only JOB_ERROR enabled,
+       whose block ends with TLAST on its second beat of four. Its metric
+       beat must carry LEN_ERROR, CNT_LEN_ERROR must read 1 and
+       CNT_JOBS_ERROR must rise by one. JOB_ERROR must be pending in IRQ_RAW
+       and IRQ_STATUS, and ``irq_o`` must rise after the last beat and at
+       most 8 cycles after the metric beat. A QP error, sent once JOB_ERROR
+       is cleared, must do the same and leave CNT_LEN_ERROR at 1.
+   * - ``len_error_with_desc``
+     - 23 short 8x8 blocks, each held after its first beat and then ended
+       by TLAST on its second. A QP-error descriptor is transferred from 8
+       cycles before to 14 cycles after each last beat, so that its
+       admission meets the block report of the length error. After each
+       trial CNT_JOBS_ERROR must have risen by two and equal the number of
+       metric beats with an error status, and JOB_ERROR must be pending.
+       Every offset from -4 to 10 must have had a trial.
+   * - ``len_error_with_cancel``
+     - The same short blocks, each cancelled from 8 cycles before to 14
+       cycles after its last beat. The status must be CANCELLED up to the
+       cycle of the block report, 4 cycles after the last beat, and
+       LEN_ERROR from the cycle after it. CNT_JOBS_ERROR and JOB_ERROR must
+       follow LEN_ERROR alone, CNT_CANCEL_DONE or CNT_CANCEL_DROP must count
+       the cancel by its outcome, and CNT_LEN_ERROR must rise by at most
+       one, and by one on LEN_ERROR. Every offset from -4 to 10 must have
+       had a trial.
    * - ``reset_mid_block``
      - Reset in mid-block with the source finishing the block, then reload
        and traffic

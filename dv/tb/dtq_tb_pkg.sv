@@ -225,7 +225,10 @@ package dtq_tb_pkg;
     dtq_tb_block_t             exp_recon;
     int unsigned               exp_metric        [MetricWords];
     bit                        model_run;
-    bit                        status_free;
+
+    // A cancel may meet the block's length error, and CANCELLED is then
+    // accepted in place of the forced status
+    bit                        cancel_may_win;
     bit                        cancel_sent;
     longint                    cancel_cycle;
     int                        force_status;
@@ -721,8 +724,11 @@ package dtq_tb_pkg;
   // ===========================================================================
   class dtq_tb_apb;
     virtual dtq_tb_if vif;
-    semaphore         lock     = new(1);
-    int               timeouts = 0;
+    semaphore         lock               = new(1);
+    int               timeouts           = 0;
+
+    // CNT_JOBS_ERROR cleared since the last reset, by its own write or by CTRL
+    bit               jobs_error_cleared = 0;
 
     function new(virtual dtq_tb_if v);
       vif         = v;
@@ -739,6 +745,9 @@ package dtq_tb_pkg;
                  output logic [31:0] rdata, output bit slverr, input int limit = 1000);
       int waited = 0;
       lock.get();
+      if (write && (addr[ApbAddrW-1:2] == RegCntJobsError[ApbAddrW-1:2] ||
+                    (addr[ApbAddrW-1:2] == RegCtrl[ApbAddrW-1:2] && wdata[0])))
+        jobs_error_cleared = 1;
       @(negedge vif.clk);
       vif.psel    = 1;
       vif.penable = 0;
@@ -1299,6 +1308,9 @@ package dtq_tb_pkg;
     int           cancels_honoured                = 0;
     int           cancels_lost                    = 0;
     int           early_completions               = 0;
+
+    // Metric beats with a status other than OK and CANCELLED since the last reset
+    int           error_beats                     = 0;
     int           flushed                         = 0;
     longint       coefs_done                      = 0;
     longint       last_activity                   = 0;
@@ -1327,10 +1339,11 @@ package dtq_tb_pkg;
         if (!jobs[i].completed) flushed++;
         jobs[i].completed = 1;
       end
-      jobs     = {};
-      waiting  = {};
-      ptr      = '{0, 0, 0};
-      admitted = 0;
+      jobs        = {};
+      waiting     = {};
+      ptr         = '{0, 0, 0};
+      admitted    = 0;
+      error_beats = 0;
       foreach (by_id[i]) by_id[i] = {};
       bank_state     = '{BankInvalid, BankInvalid};
       bank_tables[0] = null;
@@ -1493,6 +1506,8 @@ package dtq_tb_pkg;
       int        k = int'(kind);
       last_activity = cycle;
       if (kind == StreamMetric) begin
+        int status = int'(unpack_metric(data).status);
+        if (status != StatusOk && status != StatusCancelled) error_beats++;
         if (ptr[k] >= jobs.size()) begin
           dtq_tb_log::error($sformatf("metric beat for tag %0d with no job outstanding", tid));
           return;
@@ -1628,7 +1643,8 @@ package dtq_tb_pkg;
       honoured = job.cancel_sent &&
           (job.first_valid_cycle < 0 || job.cancel_cycle < job.first_valid_cycle);
       if (job.cancel_sent) begin
-        if (honoured && job.exp_status == StatusOk) begin
+        if (honoured && (job.exp_status == StatusOk ||
+                         (job.cancel_may_win && got.status == StatusCancelled))) begin
           cancels_honoured++;
           if (got.status != StatusCancelled)
             dtq_tb_log::error($sformatf(
@@ -2384,6 +2400,7 @@ package dtq_tb_pkg;
       if (!source_continues) src.abort_req = 1;
       sb.flush();
       probe.flush();
+      apb.jobs_error_cleared = 0;
       repeat (cycles) @(negedge vif.clk);
       vif.rst_n = 1;
     endtask

@@ -3688,6 +3688,9 @@ module dtq_tb_top;
       "dispatch_report_offer":    test_dispatch_report_offer();
       "soak_random":              test_soak_random();
       "cancel_traceback_sweep":   test_cancel_traceback_sweep();
+      "len_error_counts":         test_len_error_counts();
+      "len_error_with_desc":      test_len_error_with_desc();
+      "len_error_with_cancel":    test_len_error_with_cancel();
       default: begin
         bit found;
         run_joint_test(name, found);
@@ -4915,6 +4918,309 @@ module dtq_tb_top;
                           SweepCaseLeast
                           ));
     end
+  endtask
+
+  // ===========================================================================
+  // Job errors and their counters
+  // ===========================================================================
+  // JOB_ERROR must raise irq_o within IrqBound cycles of the job's metric beat.
+  // Each sweep trial holds an 8x8 block after its first beat and then sends
+  // its second beat with TLAST, so the block ends short. The descriptor or
+  // cancel that meets it is queued a swept number of cycles before or after
+  // the release, and the offset from the last beat is measured afterwards.
+  localparam int IrqBound = 8;
+  localparam int MeetFirst = -8;
+  localparam int MeetLast = 14;
+  localparam int MeetLeast = -4;
+  localparam int MeetMost = 10;
+  localparam int MeetSettle = 40;
+  localparam int MeetTail = 40;
+  localparam int CancelWinsLast = 4;
+  localparam logic [ApbAddrW-1:0] MeetCounters[4] = '{
+      RegCntJobsError,
+      RegCntLenError,
+      RegCntCancelDone,
+      RegCntCancelDrop
+  };
+
+  // 8x8 SDH job whose block ends with TLAST on its second beat of four
+  function automatic dtq_tb_job short_job(bit slice_start = 0, int tag = -1);
+    /*verilator no_inline_task*/
+    dtq_tb_job job = new_job(ProfileRandom, 3, 3, 0, 30, MethodSdh, 0, 1, 31, slice_start, 1, tag);
+    job.coef_beats   = 2;
+    job.force_status = StatusLenError;
+    return job;
+  endfunction
+
+  // Cycle of the first irq_o seen high from now until the metric beat of a
+  // job and IrqBound cycles after it, or -1
+  task automatic watch_irq(dtq_tb_job job, output longint rise, input int limit);
+    longint deadline = now() + limit;
+    rise = -1;
+    while (now() < deadline && !(job.met_done && (rise >= 0 || now() > job.met_cycle + IrqBound)))
+    begin
+      @(negedge clk);
+      if (rise < 0 && tb_if.irq === 1'b1) rise = now();
+    end
+  endtask
+
+  task automatic expect_irq(dtq_tb_job job, longint rise, longint earliest, string what);
+    /*verilator no_inline_task*/
+    if (!job.met_done)
+      dtq_tb_log::error($sformatf("len_error_counts: no metric beat of %s", job.name()));
+    else if (rise < 0)
+      dtq_tb_log::error($sformatf(
+                        "len_error_counts: irq_o low through %0d cycles after the metric beat of %s at cycle %0d",
+                        IrqBound,
+                        job.name(),
+                        job.met_cycle
+                        ));
+    else if (rise <= earliest)
+      dtq_tb_log::error(
+          $sformatf(
+          "len_error_counts: irq_o high at cycle %0d, before %s at cycle %0d", rise, what, earliest
+          ));
+    else
+      $display(
+          "NOTE: len_error_counts: irq_o high %0d cycles after the metric beat of %s",
+          rise - job.met_cycle,
+          job.name()
+      );
+  endtask
+
+  // A short block with only JOB_ERROR enabled, then a descriptor error
+  task automatic test_len_error_counts();
+    dtq_tb_job          job;
+    dtq_tb_job          bad;
+    dtq_metric_t        metric;
+    logic        [31:0] jobs_error;
+    longint             rise;
+    bring_up();
+    expect_reg(RegStatus, 32'h0070_0000, 32'(LoadOk) << 20, "len_error_counts: LOAD_RESULT");
+    env.apb.write(RegIrqStatus, 32'h1F);
+    env.apb.write(RegIrqEnable, 32'h10);
+    env.apb.read(RegCntJobsError, jobs_error);
+    if (tb_if.irq !== 1'b0) dtq_tb_log::error("len_error_counts: irq_o high before any job");
+
+    // Tag 52, slice start on the loaded set, TLAST on the second beat
+    job = short_job(1, 52);
+    env.issuer.push(job);
+    watch_irq(job, rise, 20000);
+    expect_irq(job, rise, job.last_coef_cycle, "the last beat of its block");
+    metric = dtq_tb_scoreboard::unpack_metric(job.got_metric);
+    if (metric.status != StatusLenError)
+      dtq_tb_log::error($sformatf(
+                        "len_error_counts: metric status %0d, expected %0d, %s",
+                        metric.status,
+                        StatusLenError,
+                        job.name()
+                        ));
+    env.wait_idle(20000);
+    expect_reg(RegCntLenError, 32'hFFFF_FFFF, 32'd1, "len_error_counts: CNT_LEN_ERROR");
+    expect_reg(RegIrqRaw, 32'h10, 32'h10, "len_error_counts: IRQ_RAW after the length error");
+    expect_reg(RegIrqStatus, 32'h1F, 32'h10, "len_error_counts: IRQ_STATUS after the length error");
+    expect_reg(RegCntJobsError, 32'hFFFF_FFFF, jobs_error + 1,
+               "len_error_counts: CNT_JOBS_ERROR after the length error");
+
+    // A QP error for comparison, with JOB_ERROR cleared first
+    env.apb.write(RegIrqStatus, 32'h10);
+    expect_reg(RegIrqRaw, 32'h10, 32'h0, "len_error_counts: IRQ_RAW after the clear");
+    if (tb_if.irq !== 1'b0) dtq_tb_log::error("len_error_counts: irq_o high after the clear");
+    bad = issue(ProfileRandom, 3, 3, 0, -20, MethodSdh);
+    watch_irq(bad, rise, 20000);
+    expect_irq(bad, rise, bad.accept_cycle, "its descriptor transfer");
+    metric = dtq_tb_scoreboard::unpack_metric(bad.got_metric);
+    if (metric.status != StatusQpError)
+      dtq_tb_log::error($sformatf(
+                        "len_error_counts: metric status %0d, expected %0d, %s",
+                        metric.status,
+                        StatusQpError,
+                        bad.name()
+                        ));
+    env.wait_idle(20000);
+    expect_reg(RegIrqRaw, 32'h10, 32'h10, "len_error_counts: IRQ_RAW after the QP error");
+    expect_reg(RegCntLenError, 32'hFFFF_FFFF, 32'd1,
+               "len_error_counts: CNT_LEN_ERROR after the QP error");
+    expect_reg(RegCntJobsError, 32'hFFFF_FFFF, jobs_error + 2,
+               "len_error_counts: CNT_JOBS_ERROR after the QP error");
+  endtask
+
+  // Issue a short job and wait until its first beat has been taken
+  task automatic start_short(dtq_tb_job job, string name);
+    longint deadline = now() + 20000;
+    job.pause_beat = 1;
+    job.pause_hold = 1;
+    env.issuer.push(job);
+    while (job.first_coef_cycle < 0 && now() < deadline) @(negedge clk);
+    if (job.first_coef_cycle < 0)
+      dtq_tb_log::error($sformatf("%s: first beat of %s not taken", name, job.name()));
+    wait_cycles(MeetSettle);
+  endtask
+
+  // Every offset from MeetLeast to MeetMost must have had a trial
+  function automatic void expect_offsets(string name, ref int trials[int]);
+    /*verilator no_inline_task*/
+    for (int offset = MeetLeast; offset <= MeetMost; offset++)
+    if (!trials.exists(offset))
+      dtq_tb_log::error($sformatf("%s: no trial at %0d cycles from the last beat", name, offset));
+  endfunction
+
+  // A descriptor error admitted around the block report of a length error.
+  // Both jobs take an error status, so CNT_JOBS_ERROR must rise by two.
+  task automatic test_len_error_with_desc();
+    logic  [31:0] count;
+    logic  [31:0] previous;
+    int           trials        [int];
+    string        outcomes = "";
+    bring_up();
+    void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDz, 0, 1, 31, 1, 1));
+    env.wait_idle(20000);
+    env.apb.read(RegCntJobsError, previous);
+    for (int target = MeetFirst; target <= MeetLast; target++) begin
+      dtq_tb_job victim = short_job();
+      dtq_tb_job bad = new_job(ProfileRandom, 3, 3, 0, -20, MethodSdh);
+      longint    offset;
+      env.apb.write(RegIrqStatus, 32'h10);
+      start_short(victim, "len_error_with_desc");
+      if (target < 0) begin
+        env.issuer.push(bad);
+        wait_cycles(-target);
+        victim.pause_hold = 0;
+      end else begin
+        victim.pause_hold = 0;
+        wait_cycles(target);
+        env.issuer.push(bad);
+      end
+      env.wait_idle(20000);
+      wait_cycles(MeetTail);
+
+      offset = bad.accept_cycle - victim.last_coef_cycle;
+      if (bad.accept_cycle >= 0 && victim.last_coef_cycle >= 0) trials[int'(offset)] = 1;
+      outcomes = {outcomes, $sformatf(" %0d", offset)};
+      env.apb.read(RegCntJobsError, count);
+      if (count != 32'(env.sb.error_beats) || count != previous + 2)
+        dtq_tb_log::error($sformatf(
+                          "len_error_with_desc: descriptor error %0d cycles from the last beat of %s, CNT_JOBS_ERROR %0d (up %0d), %0d metric beats with an error status",
+                          offset,
+                          victim.name(),
+                          count,
+                          count - previous,
+                          env.sb.error_beats
+                          ));
+      expect_reg(RegIrqRaw, 32'h10, 32'h10, $sformatf(
+                 "len_error_with_desc: IRQ_RAW, offset %0d", offset));
+      previous = count;
+    end
+    expect_reg(RegCntLenError, 32'hFFFF_FFFF, 32'(MeetLast - MeetFirst + 1),
+               "len_error_with_desc: CNT_LEN_ERROR");
+    $display("NOTE: len_error_with_desc: descriptor transfers at%s cycles from the last beat",
+             outcomes);
+    expect_offsets("len_error_with_desc", trials);
+  endtask
+
+  // A cancel of the short job around its last beat. It wins up to the cycle
+  // of the block report, CancelWinsLast cycles after the last beat, and is
+  // dropped after it. Only LEN_ERROR counts in CNT_JOBS_ERROR and JOB_ERROR.
+  task automatic test_len_error_with_cancel();
+    logic   [31:0] count                     [4];
+    logic   [31:0] previous                  [4];
+    logic   [31:0] raw;
+    int            trials                    [int];
+    int            cancelled = 0;
+    int            length_errors = 0;
+    longint        last_cancelled = -1000;
+    longint        first_length_error = 1000;
+    string         outcomes = "";
+    string         len_counted = "";
+    bring_up();
+    void'(issue(ProfileRandom, 2, 2, 0, 30, MethodDz, 0, 1, 31, 1, 1));
+    env.wait_idle(20000);
+    foreach (MeetCounters[i]) env.apb.read(MeetCounters[i], previous[i]);
+    for (int target = MeetFirst; target <= MeetLast; target++) begin
+      dtq_tb_job   victim = short_job();
+      dtq_metric_t metric;
+      longint      offset;
+      bit          length_error;
+      victim.cancel_may_win = 1;
+      env.apb.write(RegIrqStatus, 32'h10);
+      start_short(victim, "len_error_with_cancel");
+      if (target < 0) begin
+        env.issuer.cancel(victim.desc.tag, victim, 0, 0);
+        wait_cycles(-target);
+        victim.pause_hold = 0;
+      end else begin
+        victim.pause_hold = 0;
+        wait_cycles(target);
+        env.issuer.cancel(victim.desc.tag, victim, 0, 0);
+      end
+      env.wait_idle(20000);
+      wait_cycles(MeetTail);
+
+      // Outcome and the counters that follow from it
+      metric       = dtq_tb_scoreboard::unpack_metric(victim.got_metric);
+      offset       = victim.cancel_cycle - victim.last_coef_cycle;
+      length_error = metric.status == StatusLenError;
+      if (!victim.cancel_sent || !victim.met_done ||
+          (metric.status != StatusCancelled && metric.status != StatusLenError)) begin
+        dtq_tb_log::error($sformatf(
+                          "len_error_with_cancel: cancel %0d cycles from the last beat of %s, sent %0d, metric beat %0d, status %0d",
+                          offset,
+                          victim.name(),
+                          victim.cancel_sent,
+                          victim.met_done,
+                          metric.status
+                          ));
+        continue;
+      end
+      trials[int'(offset)] = 1;
+      outcomes             = {outcomes, $sformatf(" %0d:%0d", offset, metric.status)};
+      if (length_error) begin
+        length_errors++;
+        if (offset < first_length_error) first_length_error = offset;
+      end else begin
+        cancelled++;
+        if (offset > last_cancelled) last_cancelled = offset;
+      end
+      foreach (MeetCounters[i]) env.apb.read(MeetCounters[i], count[i]);
+      env.apb.read(RegIrqRaw, raw);
+      if (count[1] != previous[1]) len_counted = {len_counted, $sformatf(" %0d", offset)};
+      if (count[0] != previous[0] + 32'(length_error) || count[0] != 32'(env.sb.error_beats) ||
+          count[2] != previous[2] + 32'(!length_error) ||
+          count[3] != previous[3] + 32'(length_error) ||
+          count[1] - previous[1] > 1 || (length_error && count[1] != previous[1] + 1) ||
+          raw[4] != length_error)
+        dtq_tb_log::error($sformatf(
+                          "len_error_with_cancel: cancel %0d cycles from the last beat of %s, status %0d: CNT_JOBS_ERROR up %0d (%0d error beats in all), CNT_LEN_ERROR up %0d, CNT_CANCEL_DONE up %0d, CNT_CANCEL_DROP up %0d, JOB_ERROR %0d",
+                          offset,
+                          victim.name(),
+                          metric.status,
+                          count[0] - previous[0],
+                          env.sb.error_beats,
+                          count[1] - previous[1],
+                          count[2] - previous[2],
+                          count[3] - previous[3],
+                          raw[4]
+                          ));
+      previous = count;
+    end
+    $display(
+        "NOTE: len_error_with_cancel: %0d cancelled, %0d length errors; offset:status of each trial%s; CNT_LEN_ERROR counted at offsets%s",
+        cancelled, length_errors, outcomes, len_counted);
+    expect_offsets("len_error_with_cancel", trials);
+    if (last_cancelled >= first_length_error)
+      dtq_tb_log::error($sformatf(
+                        "len_error_with_cancel: a cancel at %0d cycles from the last beat won and one at %0d lost",
+                        last_cancelled,
+                        first_length_error
+                        ));
+    if (last_cancelled != CancelWinsLast || first_length_error != CancelWinsLast + 1)
+      dtq_tb_log::error($sformatf(
+                        "len_error_with_cancel: the last winning cancel came %0d cycles after the last beat and the first losing one %0d, expected %0d and %0d",
+                        last_cancelled,
+                        first_length_error,
+                        CancelWinsLast,
+                        CancelWinsLast + 1
+                        ));
   endtask
 
   // verilator lint_on IMPURE
