@@ -3699,6 +3699,34 @@ module dtq_tb_top;
     endcase
   endtask
 
+  // CNT_JOBS_ERROR against the metric beats with an error status, once every
+  // job has completed. A clear of the counter since the last reset leaves the
+  // count unknown, because an event in the cycle of the clear is lost.
+  task automatic check_jobs_error();
+    logic  [31:0] count;
+    string        reason = "";
+    if (env.sb.accepted_jobs == 0) reason = "no descriptor was accepted";
+    else if (tb_if.rst_n !== 1'b1) reason = "the design is in reset";
+    else if (env.sb.outstanding() > 0 || env.issuer.pending > 0 || env.src.busy)
+      reason = "jobs are outstanding";
+    else if (env.apb.jobs_error_cleared) reason = "the counter was cleared";
+    if (reason != "") begin
+      $display("NOTE: CNT_JOBS_ERROR not checked at the end, %s", reason);
+      return;
+    end
+    env.apb.read(RegCntJobsError, count);
+    if (count != 32'(env.sb.error_beats))
+      dtq_tb_log::error($sformatf(
+                        "CNT_JOBS_ERROR %0d at the end, %0d metric beats with an error status",
+                        count,
+                        env.sb.error_beats
+                        ));
+    else
+      $display(
+          "NOTE: CNT_JOBS_ERROR %0d at the end equals the metric beats with an error status", count
+      );
+  endtask
+
   task automatic end_test(string reason);
     /*verilator no_inline_task*/
     env.sb.report();
@@ -3754,6 +3782,7 @@ module dtq_tb_top;
     fork
       begin
         run_test(test_name);
+        check_jobs_error();
         end_test("");
       end
       begin
