@@ -721,6 +721,10 @@ given below.
    * - Cancel and a descriptor with the same tag in one cycle
      - The new descriptor is not yet in the ring, so the cancel does not
        match it.
+   * - Cancel in the cycle the job is admitted
+     - The job is not yet in the ring, so the cancel does not match it and,
+       unless an older job in the ring holds the tag, is dropped and
+       ``cancel_drop_o`` pulses.
    * - Two cancels of the same tag
      - The first is honoured and the second is dropped.
    * - Cancels or length errors of several jobs close together

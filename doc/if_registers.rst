@@ -89,7 +89,8 @@ STATUS           15:12  BANK1_SET_ID     RO     0           Set id of bank 1 (va
 STATUS           16     ACTIVE_BANK      RO     0           Bank used by jobs without slice start
 STATUS           17     LOAD_BUSY        RO     0           A LOAD is in progress
 STATUS           18     LOAD_WAITING     RO     0           The LOAD waits for jobs in flight on its target bank
-STATUS           19     SWAP_SEEN        W1C    0           A slice start swapped the banks
+STATUS           19     SWAP_SEEN        W1C    0           A slice start swapped the banks. A swap in the
+                                                            cycle of a clearing write sets the bit.
 STATUS           22:20  LOAD_RESULT      RO     0           Result of the last finished LOAD (section Load Results)
 IRQ_STATUS       0      LOAD_DONE        W1C    0           A LOAD finished and its bank is ready
 IRQ_STATUS       1      LOAD_ERROR       W1C    0           A LOAD finished with an error
@@ -230,8 +231,8 @@ ARPROT     3'b010       Unprivileged, non-secure, data
 A burst ends at the next 256-byte boundary or at the end of the image,
 whichever comes first. The image starts on a 16-byte boundary, so every burst
 after the first starts on a 256-byte boundary and no burst crosses a 4 KB
-boundary. At most 4 bursts are outstanding, and a new address is presented at
-most every second cycle. ``RREADY`` is high for the whole fetch, so the
+boundary. At most 4 bursts are outstanding, and ARVALID is low for at least one cycle
+after each address handshake. ``RREADY`` is high for the whole fetch, so the
 loader never stalls the read data channel, and low at any other time.
 
 A beat with any RRESP other than OKAY is an error. The loader stops issuing

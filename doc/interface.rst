@@ -132,6 +132,11 @@ released, every ready output (``desc_ready_o``, ``cancel_ready_o``,
 are low, so no port accepts or offers a transfer while the logic behind it is
 in reset. ``irq_o`` is low.
 
+The AXI read port is reset with ``rst_ni``. The interconnect port must be
+reset with the block, or the block must not be reset while STATUS.LOAD_BUSY
+is set, so that no read data of a burst issued before a reset arrives after
+it.
+
 A source that was part-way through a block when the reset arrived may go on
 sending the rest of it. The coefficient writer discards every beat until one
 with TUSER high, so the tail of an old block is never taken as a new block

@@ -1201,10 +1201,25 @@ The coefficients and levels cover the coded region in raster order, the
 levels are those emitted on the level stream, and the metric fields are those
 of the emitted metric beat. Component 0 is Y, 1 Cb and 2 Cr, method 0 DZ, 1
 RDOQ, 2 SDH and 3 DQ, and scaling id 31 is flat. ``dv/model/dtq_quality.py``
-reads the file, recomputes J in double precision for the emitted levels and
-for the levels of the double-precision trellis, and counts a block as within
-target when the first is at most 0.1% above the second. It skips DZ blocks
-and jobs with a status other than OK, and prints every miss.
+reads the file, computes J for the emitted levels and for the levels of the
+double-precision trellis, and counts a block as within target when the first
+is at most 0.1% above the second. It skips DZ blocks and jobs with a status
+other than OK, and prints every miss.
+
+For either set of levels of an ordinary block, J = D + lambda R in double
+precision. D is the squared error of the normative reconstruction of the
+levels against the input coefficients, R is the rate model's bits for the
+levels, and lambda = kappa Delta0^2, with kappa from the image's lambda
+entry and Delta0 the flat step, both at qPl (section Lambda and Cost Scales
+of the specification). The trellis searches the design's nodes (the four DQ
+states or the one scalar state, and the uncoded state) and its candidates
+(zero and the two nonzero levels of each quantizer), with a template for
+each survivor and the same rate model. Its costs are real-valued, and the
+distortion of a candidate is its squared error against the unrounded
+reconstruction, which is the candidate's reconstruction in steps times the
+real-valued step with its scaling weight. SDH levels then take the parity
+fix-up in double precision, and a transform-skip block takes a forward
+trellis with one coded state.
 
 ``make -f dv/tb.mk tb-quality`` runs both steps, whatever the outcome of the
 first, and fails if the testbench run fails (an error, no PASS line or a
