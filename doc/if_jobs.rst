@@ -163,9 +163,9 @@ ready are single-cycle pulses unless stated otherwise.
      - Active bank (level), swap pulse, bank holds a job in flight (level)
    * - ``cancel_done_o``, ``cancel_drop_o``, ``job_error_o``
      - out
-     - 1, 1, 1
-     - Event pulses to the counters: a cancel honoured, a cancel dropped, an
-       error admission
+     - 1, 1, ``JobErrorCountW``
+     - Events to the counters: a cancel honoured, a cancel dropped, and the
+       number of jobs that took an error status (0 to 2)
 
 Descriptor
 ----------
@@ -303,9 +303,10 @@ still has ``StatusOk``. A job that is already cancelled keeps
 ``StatusCancelled``.
 
 Error jobs take a ring entry and no pages, make no parameter request, consume
-their block and complete with one metric beat. ``job_error_o`` pulses in the
-cycle after a descriptor is admitted with an error status. Length errors are
-counted by the coefficient buffer instead.
+their block and complete with one metric beat. ``job_error_o`` gives the
+number of jobs that took an error status in the cycle before. These are a
+descriptor admitted with an error status and a ``StatusOk`` job that takes
+``StatusLenError`` at its block report.
 
 Admission and Back-pressure
 ---------------------------

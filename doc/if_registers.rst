@@ -58,7 +58,7 @@ Offset Name             Access  Content
 0x030  DZ_OFFSET        RW      Dead-zone offsets for intra and inter jobs
 0x034  IMAGE_INFO       RO      Rate-row geometry for image builders
 0x040  CNT_JOBS_DONE    RO/WC   Jobs completed
-0x044  CNT_JOBS_ERROR   RO/WC   Jobs completed with an error status
+0x044  CNT_JOBS_ERROR   RO/WC   Jobs that took an error status
 0x048  CNT_CANCEL_DONE  RO/WC   Cancels honoured
 0x04C  CNT_CANCEL_DROP  RO/WC   Cancels dropped
 0x050  CNT_TID_MISMATCH RO/WC   Coefficient blocks dropped on a TID mismatch
@@ -96,7 +96,7 @@ IRQ_STATUS       0      LOAD_DONE        W1C    0           A LOAD finished and 
 IRQ_STATUS       1      LOAD_ERROR       W1C    0           A LOAD finished with an error
 IRQ_STATUS       2      LOAD_REFUSED     W1C    0           A LOAD was refused
 IRQ_STATUS       3      BANK_SWAP        W1C    0           A slice start swapped the banks
-IRQ_STATUS       4      JOB_ERROR        W1C    0           A job completed with an error status
+IRQ_STATUS       4      JOB_ERROR        W1C    0           A job took an error status
 IRQ_ENABLE       4:0    ENABLE           RW     0           One enable per IRQ_STATUS bit
 IRQ_RAW          4:0    RAW              RO     0           Pending bits, whatever the enables
 LOAD_ADDR_LO     31:0   ADDR_LO          RW     0           Image byte address bits 31:0, bits 3:0 must be zero
@@ -121,13 +121,22 @@ back 256. An offset of 256 is rounding to nearest, and a larger one would
 round a level up past the nearest reconstruction, which no encoder wants.
 
 A write of any value to a counter clears it. An event in the same cycle as the
-clearing write is lost. Every counter counts one per event pulse, with at most
-one event of each kind per cycle.
+clearing write is lost. Every counter other than CNT_JOBS_ERROR counts one
+per event pulse, with at most one event of each kind per cycle.
 
 CNT_CANCEL_DONE and CNT_CANCEL_DROP count the job queue's ``cancel_done_o``
 and ``cancel_drop_o`` pulses, and every cancel transfer gives exactly one of
 the two. The abandon of a job after a length error of its block counts in
-CNT_LEN_ERROR only.
+neither.
+
+JOB_ERROR is set, and CNT_JOBS_ERROR counts one, when a job takes a status
+other than OK or CANCELLED. For a descriptor error the job queue counts the
+job on ``job_error_o`` in the cycle after admission. For LEN_ERROR it counts
+the job in the cycle after the block report, 5 cycles after the cycle in
+which the block ends (section Block Outcomes of the coefficient port), and
+CNT_LEN_ERROR also counts the block. Both registers read as changed from the
+cycle after ``job_error_o`` is nonzero, and CNT_JOBS_ERROR adds two when two
+jobs are counted in one cycle.
 
 Load Results
 ~~~~~~~~~~~~
@@ -166,7 +175,7 @@ LOAD_DONE    A LOAD finishing with result OK
 LOAD_ERROR   A LOAD finishing with result BUS_ERROR, MALFORMED or BAD_COMMAND
 LOAD_REFUSED A LOAD_CMD write with START while a LOAD is in progress
 BANK_SWAP    A slice start that swaps the banks (also sets STATUS.SWAP_SEEN)
-JOB_ERROR    A job completing with a status other than OK or CANCELLED
+JOB_ERROR    A job taking a status other than OK or CANCELLED (section Fields)
 ============ ==========================================================================
 
 Table Loader
@@ -408,7 +417,7 @@ dtq_regs
 ~~~~~~~~
 
 The register block's ports besides ``clk_i`` and ``rst_ni`` are listed below.
-Event inputs are single-cycle pulses.
+Event inputs are single-cycle pulses, except ``job_error_i``, which is a count.
 
 ====================== ===== ============================== ============================================
 Port                   Dir   Width                          Function
@@ -426,7 +435,7 @@ active_bank_i          in    1                              Active bank
 swap_i                 in    1                              Pulse, the job queue swapped banks
 dz_intra_o, dz_inter_o out   9 each                         Dead-zone offsets, at most 256
 job_done_i             in    1                              Pulse, a job completed
-job_error_i            in    1                              Pulse, a job completed with an error status
+job_error_i            in    JobErrorCountW                 Jobs that took an error status, 0 to 2
 cancel_done_i          in    1                              Pulse, a cancel was honoured
 cancel_drop_i          in    1                              Pulse, a cancel was dropped
 tid_mismatch_i         in    1                              Pulse, a block was dropped on a TID mismatch

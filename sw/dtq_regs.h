@@ -116,7 +116,7 @@
 #define DTQ_IRQ_STATUS_BANK_SWAP_SHIFT           3u
 #define DTQ_IRQ_STATUS_BANK_SWAP_MASK            0x00000008u
 #define DTQ_IRQ_STATUS_BANK_SWAP_RESET           0x0u
-/* Job completed with an error status (W1C) */
+/* A job took an error status (W1C) */
 #define DTQ_IRQ_STATUS_JOB_ERROR_SHIFT           4u
 #define DTQ_IRQ_STATUS_JOB_ERROR_MASK            0x00000010u
 #define DTQ_IRQ_STATUS_JOB_ERROR_RESET           0x0u
@@ -172,7 +172,7 @@
 #define DTQ_CNT_JOBS_DONE_COUNT_SHIFT            0u
 #define DTQ_CNT_JOBS_DONE_COUNT_MASK             0xFFFFFFFFu
 #define DTQ_CNT_JOBS_DONE_COUNT_RESET            0x0u
-/* Jobs completed with an error status (WC) */
+/* Jobs that took an error status (WC) */
 #define DTQ_CNT_JOBS_ERROR_COUNT_SHIFT           0u
 #define DTQ_CNT_JOBS_ERROR_COUNT_MASK            0xFFFFFFFFu
 #define DTQ_CNT_JOBS_ERROR_COUNT_RESET           0x0u
