@@ -165,7 +165,7 @@ ready are single-cycle pulses unless stated otherwise.
      - out
      - 1, 1, ``JobErrorCountW``
      - Events to the counters: a cancel honoured, a cancel dropped, and the
-       number of jobs that took an error status
+       number of jobs that took an error status (0 to 2)
 
 Descriptor
 ----------
@@ -728,6 +728,10 @@ given below.
    * - Cancel and a descriptor with the same tag in one cycle
      - The new descriptor is not yet in the ring, so the cancel does not
        match it.
+   * - Cancel in the cycle the job is admitted
+     - The job is not yet in the ring, so the cancel does not match it and,
+       unless an older job in the ring holds the tag, is dropped and
+       ``cancel_drop_o`` pulses.
    * - Two cancels of the same tag
      - The first is honoured and the second is dropped.
    * - Cancels or length errors of several jobs close together
