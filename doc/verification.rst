@@ -52,8 +52,11 @@ so the design sees stable inputs at every rising edge.
    * - Scoreboard
      - Keeps the accepted jobs in issue order, binds each to a table bank,
        asks the model for the levels, reconstruction and metric beat of each,
-       and compares every beat. It writes the quality dump when asked
-       (section Quality Run).
+       and compares every beat. At the end of a test with no job
+       outstanding and no clearing write of the counter since the last reset,
+       CNT_JOBS_ERROR must equal the number of metric beats since that reset
+       whose status is neither OK nor CANCELLED. It writes the quality dump
+       when asked (section Quality Run).
    * - Bank model
      - Keeps the two table banks and the loader of the register interface
        (section Table Banks in the Scoreboard).
@@ -821,7 +824,7 @@ The tests with a scalar variant are listed below.
        ``table_swap_in_flight``, ``table_swap_back``, ``table_unused_set``,
        ``table_load_fail_waiting``, ``table_load_other_waiting``
    * - Measurements
-     - ``latency`` (``throughput_scalar`` runs from ``tb-run`` only, section
+     - ``latency``, ``throughput`` (eight seeds and a combined line, section
        Measurements)
 
 The tests that already use only scalar methods without transform skip
@@ -1142,12 +1145,9 @@ the mean residence of every job size and the parts of a dense 32x32 job's
 residence complete the breakdown.
 
 The scalar variant ``throughput_scalar`` runs the same sizes, QPs and order
-with the DQ jobs spread over DZ, RDOQ and SDH. It is not in the list,
-because every method takes one loop position per slot turn and the same
-traceback and back end, so it repeats the timing of ``throughput`` under
-another name. With seed 28 both gave 29,038 cycles for batches two to five
-and batch 4 at 3.570 as the slowest. The scalar path under load is covered
-by the scalar variants of the traffic tests.
+with the DQ jobs spread over DZ, RDOQ and SDH, on eight seeds (128, 1128 and
+so on to 7128), and the line ``combined throughput_scalar 4.0`` holds its
+combined rate to the target in the same way.
 
 The throughput, turnover, dispatch and cancel tests probe names inside
 each lane, which the design keeps for that purpose: ``issue`` and ``cg_in`` (a record entering the candidate generator,
