@@ -675,7 +675,7 @@ module dtq_job_queue
       self_return_pages_q <= '0;
       cancel_done_q       <= 1'b0;
       cancel_drop_q       <= 1'b0;
-      job_error_q         <= 1'b0;
+      job_error_q         <= '0;
     end else begin
       qp_req_valid_q <= admit_ok;
       if (admit_ok) begin
