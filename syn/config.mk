@@ -102,11 +102,15 @@ endif
 
 # The result ring's register files have a 50 ps hold time at their read
 # enable, and their clock pins sit about 20 ps later on the tree than the
-# flops that drive them. Hold repaired to zero on estimated parasitics came
-# out at -4.6 ps at the fast corner after detailed routing, so hold is
-# repaired with a margin here.
+# flops that drive them, so hold is repaired with a margin here. With the
+# default clock tree one leaf buffer drove the clock pins of four macros
+# (121 fF, 350 ps of slew), a macro's clock came 147 ps after that buffer,
+# and a read address missed hold at the fast corner by -1.4 ps after detailed
+# routing. Each macro gets its own leaf, as in the survivor memory.
 ifeq ($(DESIGN_NAME),dtq_out_ring)
 export HOLD_SLACK_MARGIN   = 20
+export CTS_ARGS            = -sink_clustering_enable -repair_clock_nets \
+                             -macro_clustering_size 2 -macro_clustering_max_diameter 5
 endif
 
 # The survivor memory's 36 register files stand in rows along the die edges,
