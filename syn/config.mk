@@ -62,9 +62,15 @@ endef
 # the pins fill two thirds of them and a full stretch carries half the wires
 # it did. The wider macro halo keeps the macro pins, which sit on one side,
 # clear of the port pins at the die edge.
+# Parameter inputs are written into the parameter register files straight
+# from their ports. Those macros have a 50 ps hold time, and after detailed
+# routing their clock pins came 10 ps after the port reference, so with the
+# unit's 25 ps input hold budget hold missed by -18 ps although global
+# routing had shown none. Hold is repaired with a margin.
 ifeq ($(DESIGN_NAME),dtq_job_queue)
 $(eval $(call pin_sized_die,140,138.92,4))
 export MACRO_PLACE_HALO    = 6 6
+export HOLD_SLACK_MARGIN   = 30
 endif
 
 # The lane slot has 2,605 port bits, mostly the scaling list and the tile
