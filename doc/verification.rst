@@ -52,8 +52,11 @@ so the design sees stable inputs at every rising edge.
    * - Scoreboard
      - Keeps the accepted jobs in issue order, binds each to a table bank,
        asks the model for the levels, reconstruction and metric beat of each,
-       and compares every beat. It writes the quality dump when asked
-       (section Quality Run).
+       and compares every beat. At the end of a test with no job
+       outstanding and no clearing write of the counter since the last reset,
+       CNT_JOBS_ERROR must equal the number of metric beats since that reset
+       whose status is neither OK nor CANCELLED. It writes the quality dump
+       when asked (section Quality Run).
    * - Bank model
      - Keeps the two table banks and the loader of the register interface
        (section Table Banks in the Scoreboard).
@@ -479,6 +482,31 @@ The tests are listed below.
    * - ``len_and_tid``
      - A short block (length error) and a block with a wrong TID, with their
        counters
+   * - ``len_error_counts``
+     - An 8x8 SDH slice-start job with tag 52, with only JOB_ERROR enabled,
+       whose block ends with TLAST on its second beat of four. Its metric
+       beat must carry LEN_ERROR, CNT_LEN_ERROR must read 1 and
+       CNT_JOBS_ERROR must rise by one. JOB_ERROR must be pending in IRQ_RAW
+       and IRQ_STATUS, and ``irq_o`` must rise after the last beat and at
+       most 8 cycles after the metric beat. A QP error, sent once JOB_ERROR
+       is cleared, must do the same and leave CNT_LEN_ERROR at 1.
+   * - ``len_error_with_desc``
+     - 23 short 8x8 blocks, each held after its first beat and then ended
+       by TLAST on its second. A QP-error descriptor is transferred from 8
+       cycles before to 14 cycles after each last beat, so that its
+       admission meets the block report of the length error. After each
+       trial CNT_JOBS_ERROR must have risen by two and equal the number of
+       metric beats with an error status, and JOB_ERROR must be pending.
+       Every offset from -4 to 10 must have had a trial.
+   * - ``len_error_with_cancel``
+     - The same short blocks, each cancelled from 8 cycles before to 14
+       cycles after its last beat. The status must be CANCELLED up to the
+       cycle of the block report, 4 cycles after the last beat, and
+       LEN_ERROR from the cycle after it. CNT_JOBS_ERROR and JOB_ERROR must
+       follow LEN_ERROR alone, CNT_CANCEL_DONE or CNT_CANCEL_DROP must count
+       the cancel by its outcome, and CNT_LEN_ERROR must rise by at most
+       one, and by one on LEN_ERROR. Every offset from -4 to 10 must have
+       had a trial.
    * - ``reset_mid_block``
      - Reset in mid-block with the source finishing the block, then reload
        and traffic
@@ -796,7 +824,7 @@ The tests with a scalar variant are listed below.
        ``table_swap_in_flight``, ``table_swap_back``, ``table_unused_set``,
        ``table_load_fail_waiting``, ``table_load_other_waiting``
    * - Measurements
-     - ``latency`` (``throughput_scalar`` runs from ``tb-run`` only, section
+     - ``latency``, ``throughput`` (eight seeds and a combined line, section
        Measurements)
 
 The tests that already use only scalar methods without transform skip
@@ -1117,12 +1145,9 @@ the mean residence of every job size and the parts of a dense 32x32 job's
 residence complete the breakdown.
 
 The scalar variant ``throughput_scalar`` runs the same sizes, QPs and order
-with the DQ jobs spread over DZ, RDOQ and SDH. It is not in the list,
-because every method takes one loop position per slot turn and the same
-traceback and back end, so it repeats the timing of ``throughput`` under
-another name. With seed 28 both gave 29,038 cycles for batches two to five
-and batch 4 at 3.570 as the slowest. The scalar path under load is covered
-by the scalar variants of the traffic tests.
+with the DQ jobs spread over DZ, RDOQ and SDH, on eight seeds (128, 1128 and
+so on to 7128), and the line ``combined throughput_scalar 4.0`` holds its
+combined rate to the target in the same way.
 
 The throughput, turnover, dispatch and cancel tests probe names inside
 each lane, which the design keeps for that purpose: ``issue`` and ``cg_in`` (a record entering the candidate generator,
@@ -1201,10 +1226,25 @@ The coefficients and levels cover the coded region in raster order, the
 levels are those emitted on the level stream, and the metric fields are those
 of the emitted metric beat. Component 0 is Y, 1 Cb and 2 Cr, method 0 DZ, 1
 RDOQ, 2 SDH and 3 DQ, and scaling id 31 is flat. ``dv/model/dtq_quality.py``
-reads the file, recomputes J in double precision for the emitted levels and
-for the levels of the double-precision trellis, and counts a block as within
-target when the first is at most 0.1% above the second. It skips DZ blocks
-and jobs with a status other than OK, and prints every miss.
+reads the file, computes J for the emitted levels and for the levels of the
+double-precision trellis, and counts a block as within target when the first
+is at most 0.1% above the second. It skips DZ blocks and jobs with a status
+other than OK, and prints every miss.
+
+For either set of levels of an ordinary block, J = D + lambda R in double
+precision. D is the squared error of the normative reconstruction of the
+levels against the input coefficients, R is the rate model's bits for the
+levels, and lambda = kappa Delta0^2, with kappa from the image's lambda
+entry and Delta0 the flat step, both at qPl (section Lambda and Cost Scales
+of the specification). The trellis searches the design's nodes (the four DQ
+states or the one scalar state, and the uncoded state) and its candidates
+(zero and the two nonzero levels of each quantizer), with a template for
+each survivor and the same rate model. Its costs are real-valued, and the
+distortion of a candidate is its squared error against the unrounded
+reconstruction, which is the candidate's reconstruction in steps times the
+real-valued step with its scaling weight. SDH levels then take the parity
+fix-up in double precision, and a transform-skip block takes a forward
+trellis with one coded state.
 
 ``make -f dv/tb.mk tb-quality`` runs both steps, whatever the outcome of the
 first, and fails if the testbench run fails (an error, no PASS line or a

@@ -62,9 +62,15 @@ endef
 # the pins fill two thirds of them and a full stretch carries half the wires
 # it did. The wider macro halo keeps the macro pins, which sit on one side,
 # clear of the port pins at the die edge.
+# Parameter inputs are written into the parameter register files straight
+# from their ports. Those macros have a 50 ps hold time, and after detailed
+# routing their clock pins came 10 ps after the port reference, so with the
+# unit's 25 ps input hold budget hold missed by -18 ps although global
+# routing had shown none. Hold is repaired with a margin.
 ifeq ($(DESIGN_NAME),dtq_job_queue)
 $(eval $(call pin_sized_die,140,138.92,4))
 export MACRO_PLACE_HALO    = 6 6
+export HOLD_SLACK_MARGIN   = 30
 endif
 
 # The lane slot has 2,605 port bits, mostly the scaling list and the tile
@@ -102,11 +108,15 @@ endif
 
 # The result ring's register files have a 50 ps hold time at their read
 # enable, and their clock pins sit about 20 ps later on the tree than the
-# flops that drive them. Hold repaired to zero on estimated parasitics came
-# out at -4.6 ps at the fast corner after detailed routing, so hold is
-# repaired with a margin here.
+# flops that drive them, so hold is repaired with a margin here. With the
+# default clock tree one leaf buffer drove the clock pins of four macros
+# (121 fF, 350 ps of slew), a macro's clock came 147 ps after that buffer,
+# and a read address missed hold at the fast corner by -1.4 ps after detailed
+# routing. Each macro gets its own leaf, as in the survivor memory.
 ifeq ($(DESIGN_NAME),dtq_out_ring)
 export HOLD_SLACK_MARGIN   = 20
+export CTS_ARGS            = -sink_clustering_enable -repair_clock_nets \
+                             -macro_clustering_size 2 -macro_clustering_max_diameter 5
 endif
 
 # The survivor memory's 36 register files stand in rows along the die edges,
