@@ -139,8 +139,12 @@ endif
 # The metric unit came out of global routing with +4.8 ps of hold slack,
 # about what the result ring lost in detailed routing, so its hold is
 # repaired with the same margin.
+# After the joint D stages it came out of detailed routing with 38 input
+# pins up to 37 ps over the 320 ps slew limit, so its nets are repaired to
+# 20% below the limit.
 ifeq ($(DESIGN_NAME),dtq_out_metric)
 export HOLD_SLACK_MARGIN   = 20
+export SLEW_MARGIN         = 20
 endif
 
 # Per-corner slack and unrouted nets, written after the flow's final report
