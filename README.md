@@ -96,87 +96,80 @@ flow in `FLOW_HOME`.
 | `make formal` | SymbiYosys proofs of job order, page ownership and survivor pages at reduced sizes |
 | `make mutants` | Runs the mutant table against the named tests |
 | `make quality` | 10,000 seeded blocks through `dtq_top`, J of the emitted levels against the double-precision trellis (outside CI) |
-| `make synth` | OpenROAD flow synthesis on ASAP7 and post-synthesis timing: the lane alone, then the top with the lanes as black boxes, timed together (`DESIGN_NAME` selects a single unit instead) |
-| `make pnr`, `make pnr-report` | Layout of one unit (`DESIGN_NAME`) and a table of every layout's cells, area, utilization, slack at both corners, DRC count, unrouted nets and pins over the maximum slew and capacitance limits (outside CI) |
+| `make synth` | OpenROAD flow synthesis on ASAP7 and post-synthesis timing: the lane alone, then the top with the lanes as black boxes, timed together (`DESIGN_NAME` selects a single unit instead); fails on negative slack, or on an endpoint below the synthesis margin outside the units listed in `syn/laid_out_clean.txt` |
+| `make pnr`, `make pnr-corners`, `make pnr-report` | Layout of one unit (`DESIGN_NAME`), its corner report again from the final database, and a table of every layout's cells, area, utilization, slack before placement and at both corners, reset recovery and removal, port hold budgets, DRC count, unrouted nets and pins over the maximum slew and capacitance limits (outside CI) |
 | `make gate-synth`, `make gate-reset`, `make gate-reset-jobq`, `make gate-smoke` | Netlist of the one-lane top, its reset from X in Icarus, the same for the job queue alone, and the `smoke` test on the netlist (outside CI) |
 
 ## Release 1.0
 
-Release 1.0 of Dunbar-TQ is the tree of commit 6c98be5. This tree adds
-joint Cb-Cr quantization, whose closure has not been done (section Joint
-Cb-Cr quantization), so the statement below is that of release 1.0. It has
-the features above but joint Cb-Cr quantization and meets
-every target of the requirements that could be measured here but the layout of
-the whole design, each with its figure, the make target that measured it and
-the commit in section Measured results. `.ci/run` passes on a clean clone of
-commit 6c98be5, whose code and tests are those of this tree, in 12 min 21 s at
-a peak of 8.2 GB. Its sign-off is not complete. The items below are unmet, not
-waived, and each is described again under Known issues.
+Release 1.0 of Dunbar-TQ is the tree of commit 6c98be5. It met every target
+of the requirements that could be measured here but the layout of the whole
+design, and its sign-off was not complete: not every unit was laid out, the
+layout report did not check maximum slew, the whole design was timed only
+after synthesis, gate level ran on a one-lane top, and two proofs were
+bounded. This tree adds joint Cb-Cr quantization, whose closure has not been
+done (section Joint Cb-Cr quantization), and changes the layout constraints,
+so that every unit layout times its reset release and the hold budgets of
+both sides of a port meet. The layouts and the synthesis margin of release
+1.0 no longer describe it. The state of its sign-off is below, and each
+unmet item is described again under Known issues.
 
 | Sign-off item | State |
 | --- | --- |
-| Layout of every unit at both corners | 23 units and parts are laid out clean. The loop, the rate estimator, the group decision, the coefficient buffer, the accountant's tile stage and the candidate generator are not laid out whole (too large for this machine's 23 GB, or, for the candidate generator, not attempted), and the glue logic of the lane, the output unit and the top has no layout of its own. Their paths meet the +400 ps synthesis margin that stands in for a layout (section Layout and gate level, with their global-route figures and the memory measured). |
-| Maximum slew in the layouts | Not checked by `make pnr-report`. The job queue has 10 pins and the survivor memory one above the 320 ps limit, by up to 45 ps. |
-| Timing after placement of the whole design | Not run. The whole design is timed after synthesis only, at the slow corner with an ideal clock. |
-| Gate level | The one-lane netlists of this RTL pass the reset check and 72 of the 87 test names of the list. Tests that wait on the lane probes cannot run on a netlist, and the gate-level model is of the one-lane top. |
+| Layout of every unit at both corners with this tree's constraints | Ten units and parts laid out: seven clean (the job queue at its second attempt, the registers, the QP unit, the coefficient buffer's page unit, reader and walker, the done tracker), three with one miss each (result ring hold -1.4 ps at the fast corner, metric unit and survivor memory over the slew limit). Every other unit has no layout with these constraints, and the largest units have none that this machine can route (section Layout and gate level). |
+| Synthesis margin | 520 ps, the largest loss from synthesis to layout measured, at every endpoint outside a unit laid out clean. The timing step of `make synth` fails on this tree: 13 endpoints of the coefficient writer (+462.7 ps at worst) and 68 of the metric unit (+475.9 ps) are below the margin, and neither unit has a clean layout with this tree's constraints. |
+| Reset release | Timed from the reset port in every unit layout. The net from the top's synchronizer to the units is timed nowhere. |
+| Hold between units | One 25 ps budget on both sides of every unit port. Clock skew between units is in no figure. |
+| Gate level | The job queue's netlist of this tree passes its reset check from X. The one-lane top of this tree has not been run at gate level. |
 | Proofs | The dispatch order and progress properties are proved to a bounded depth only, and the output unit has no proof. |
 
-The waivers of this release are those of the requirements' rules, each with
-its reason under Known issues: mutant m53, and the coverage points C7, C10
-and C41, which cannot be seen at the ports. No check of `.ci/run` is
-skipped.
+The waivers are those of the requirements' rules, each with its reason
+under Known issues: mutant m53, and the coverage points C7, C10 and C41,
+which cannot be seen at the ports. No check of `.ci/run` is skipped.
 
 ## Measured results
 
 The figures below were measured in this repository by the make target named
 beside each. `make test`, `make coverage`, `make formal` and `make mutants`
-ran in `.ci/run` on a clean clone of commit 6c98be5. The other figures name
-their commit, whose RTL is that of this tree, but for assertions of the
-coefficient buffer that synthesis does not read. The targets are the
-requirements' figures.
+ran in `.ci/run` on a clean clone of commit fa5654d, whose code and tests
+are those of this tree (later commits change only the flow configuration,
+the list of units laid out clean and this file), with CI=true and an empty HOME, in 34 min 29 s. The other figures name their commit. The targets are
+the requirements' figures.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Sustained throughput on the fixed mix, every output ready on 90% of cycles, batches two to five of six, added over eight seeds | at least 4.0 coefficients per cycle | 4.135 over eight seeds (921,600 coefficients in 222,881 cycles); slowest seed 3.935, slowest single batch 3.420 | `make test`, test `throughput` and its `combined` line |
-| The same with a scaling list on every job | at least 4.0 coefficients per cycle | 4.236 over eight seeds (921,600 coefficients in 217,564 cycles); slowest seed 4.082, slowest single batch 3.720 | `make test`, test `throughput_lists` and its `combined` line |
-| Latency of a dense 16x16 block into an idle lane, first input beat to last level | at most 720 cycles | 606 cycles for every method | `make test`, tests `latency` and `latency_scalar` |
-| Double-precision J within 0.1% of a double-precision trellis | 99% of 10,000 blocks | 99.88% (9,298 of 9,309 blocks of DQ, RDOQ and SDH; 11 misses printed) | `make quality` on f1ded8b (5 min 32 s) |
-| Post-synthesis setup slack at 400 MHz, ASAP7 slow corner, ideal clock | at least 0; the architecture's margin of +400 ps at every endpoint in a unit not laid out clean | +567.7 ps for the whole design, at a port (`desc_ready_o`), and +583.8 ps at the worst internal endpoint (the loop's stage 1 register); every unit at or above +567.7 ps; hold +47.7 ps | `make synth` on f1ded8b (full linked timing, table under Synthesis) |
-| Top-level tests against the reference model | all pass | 102 passed, 0 failed, no known issue | `make test` |
+| Sustained throughput on the fixed mix, every output ready on 90% of cycles, batches two to five of six, added over eight seeds | at least 4.0 coefficients per cycle | 4.158 over eight seeds (921,600 coefficients in 221,626 cycles); slowest seed 3.936, slowest single batch 3.434 | `make test`, test `throughput` and its `combined` line |
+| The same with the DQ jobs spread over the scalar methods | at least 4.0 coefficients per cycle | 4.275 over eight seeds (921,600 coefficients in 215,571 cycles); slowest seed 4.211, slowest single batch 3.920 | `make test`, test `throughput_scalar` and its `combined` line |
+| The same with a scaling list on every job | at least 4.0 coefficients per cycle | 4.217 over eight seeds (921,600 coefficients in 218,519 cycles); slowest seed 4.086, slowest single batch 3.396 | `make test`, test `throughput_lists` and its `combined` line |
+| Latency of a dense 16x16 block into an idle lane, first input beat to last level | at most 720 cycles | 605 cycles for every method | `make test`, tests `latency` and `latency_scalar` |
+| Double-precision J within 0.1% of a double-precision trellis | 99% of 10,000 blocks | 99.88% (9,298 of 9,309 blocks of DQ, RDOQ and SDH; 11 misses printed) on the RTL of release 1.0, not run on this tree | `make quality` on f1ded8b (5 min 32 s) |
+| Post-synthesis setup slack at 400 MHz, ASAP7 slow corner, ideal clock | at least 0, and the synthesis margin of 520 ps at every endpoint outside a unit laid out clean | +434.1 ps at the worst endpoint, a walker's `skipped_q` in a part laid out clean; hold +7.6 ps. The margin check fails: 13 endpoints of the coefficient writer (`psum2_q`, +462.7 ps at worst) and 68 of the metric unit (`orth_ext`, +475.9 ps) are below 520 ps | `make synth` on e4629ab (table under Synthesis) |
+| Top-level tests against the reference model | all pass | 135 passed, 0 failed, no known issue | `make test` |
 | Unit testbenches | all pass | 10 of 10 pass | `make test` |
-| Line and branch coverage of `rtl/` | 90% each, every cover point hit | 98.3% of lines (5,001 of 5,087) and 97.7% of branches (1,876 of 1,921), 43 of 43 cover points met and 3 waived, 90 lines and 25 branches excluded | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each, every cover point hit | 98.3% of lines (5,591 of 5,689) and 97.6% of branches (2,090 of 2,142), 46 of 46 cover points met and 3 waived, 69 lines and 23 branches excluded; 105 of the 106 RTL cover properties hit | `make coverage` |
 | Proofs | all pass | 8 passed, 0 failed: 3 unbounded proofs, 2 bounded at 20 and 16 steps, 3 cover runs | `make formal` |
-| Mutants (30 deliberate one-line faults) | every one killed, at most two waived | 28 killed, 1 proved equivalent by eqy (m24), 1 waived (m53) | `make mutants` |
-| Layout at 400 MHz, both corners | routed, no DRC, no negative slack | 23 units and parts complete and clean, among them the traceback, survivor memory and job queue of this RTL and the coefficient buffer's four parts; the dequantizer whole; the loop, rate estimator, group decision, coefficient buffer, accountant's tile stage and candidate generator not laid out whole, and not met as a whole (section Release 1.0) | `make pnr`, `make pnr-report` on the commits in the layout table |
+| Mutants (31 deliberate one-line faults, 16 of them in control logic) | every one killed, at most two waived | 29 killed, 1 proved equivalent by eqy (m24), 1 waived (m53) | `make mutants` |
+| Layout at 400 MHz, both corners, with this tree's constraints | routed, no DRC, no negative slack, no slew or capacitance violation | Ten units and parts laid out: seven clean (job queue, registers, QP unit, coefficient page unit, reader and walker, done tracker), the result ring missing hold at the fast corner by -1.4 ps, the metric unit and the survivor memory over the slew limit. Every other unit has no layout with these constraints (section Layout and gate level) | `make pnr`, `make pnr-report` on the commits in the layout table |
 
 The throughput tests run six shuffled batches of the fixed mix back to back.
 Each seed's line divides the coefficients of batches two to five by the
 cycles between the last beats of the first and fifth batches, and the
 `combined` line of `dv/tests.list` adds coefficients and cycles over the
 eight seeds, which is the figure held to 4.0. Single seeds of `throughput`
-span 3.935 to 4.362 and single batches fall to 3.420, so one seed of six
-batches says little on its own. The figure was 4.158 before the traceback's
-survivor reads were registered for timing (section Synthesis). Each read now
-reaches the survivor memory a cycle after it is decided, which adds a cycle
-between the last beat of a block and the first beat of the block queued
-behind it in the traceback, and a cycle from the hand-off of a block to an
-idle traceback to its first beat. The eight seeds moved by -117 to +779
-cycles each, unevenly, which suggests that the extra cycle also changes
-the order of dispatch.
+span 3.936 to 4.371 and single batches fall to 3.434, so one seed of six
+batches says little on its own.
 
 The residence of a dense 32x32 DQ job in an idle design (test
 `residence_32x32`, which holds the budgets of the verification plan) is 64
 cycles of input, 8 from the last input beat to the first loop position
-(budget 8), 2,047 in the loop, and 180 from the last loop position to the
-metric beat (budget 200). The test's intervals after the loop are 17 cycles
-to the traceback hand-off, 23 more to the first level beat, 139 level beats
-and 2 cycles from the last level beat to the metric beat. The test runs the
-job on both phases of the slots' alternating issue turns, and the 8 cycles
-before the loop are those of the worse phase (7 on the other). A dense
-transform-skip 32x32 of each method (test `residence_ts_32x32`) takes 8 and
-7 cycles before the loop on the two phases and 181 after it, because the
-coefficient buffer now holds the first tile of the latest whole block as
-well as its top tile, so a forward walk starts without an SRAM read.
+(budget 8), 2,047 in the loop, and 181 from the last loop position to the
+metric beat (budget 200). The test runs the job on both phases of the
+slots' alternating issue turns, and the 8 cycles before the loop are those
+of the worse phase (7 on the other). A dense transform-skip 32x32 of each
+method (test `residence_ts_32x32`) takes 8 and 7 cycles before the loop on
+the two phases and 182 after it, because the coefficient buffer holds the
+first tile of the latest whole block as well as its top tile, so a forward
+walk starts without an SRAM read.
 
 ### Synthesis
 
@@ -188,71 +181,75 @@ netlists are linked and timed together at the slow corner with an ideal
 clock. The flow maps logic with its own ABC pass even with
 `SYNTH_ARGS = -noabc`, which only skips Yosys's own quick mapping, so the
 cell counts are of mapped ASAP7 cells. The table below gives the sizes of
-the netlists of one `make synth` run on commit f1ded8b, whose RTL is that of
+the netlists of one `make synth` run on commit e4629ab, whose RTL is that of
 this tree.
 
 | Part | Cells | Area | Macros |
 | --- | --- | --- | --- |
-| Top, own logic | 269,682 | 80,440.4 um2 | 4 `fakeram7_256x256`, 8 `fakeram7_256x32`, 114 `fakeregfile_128x64` |
-| Lane, one of six | 663,053 | 97,266.8 um2 | 50 `fakeregfile_128x64` |
-| Rate accountant, one of six | 148,440 | 21,593.0 um2 | 14 `fakeregfile_128x64` |
-| Whole design | 5,138,640 | 793,599.1 um2 | 498 `fakeregfile_128x64`, 4 `fakeram7_256x256`, 8 `fakeram7_256x32` |
+| Top, own logic | 343,688 | 92,680.1 um2 | 4 `fakeram7_256x256`, 16 `fakeram7_256x32`, 114 `fakeregfile_128x64` |
+| Lane, one of six | 672,122 | 98,612.4 um2 | 50 `fakeregfile_128x64` |
+| Rate accountant, one of six | 148,339 | 21,597.1 um2 | 14 `fakeregfile_128x64` |
+| Whole design | 5,266,454 | 813,937.2 um2 | 498 `fakeregfile_128x64`, 4 `fakeram7_256x256`, 16 `fakeram7_256x32` |
 
-The whole design meets 400 MHz with +567.7 ps of setup slack, and hold is
-met at +47.7 ps. Every figure of the table below comes from one run of the
-timing step of `make synth` (`syn/sta.tcl` on the three linked netlists),
-which took 3 min 43 s and 14.8 GB. Its per-unit list takes the worst
-endpoint of each unit among the worst 200,000 endpoints of the design, and
-every unit has one there, so no row is a bound. The lane synthesis took 18
-min 18 s in 2.6 GB, the top 7 min 26 s and the accountant 2 min 42 s. The
-steps of this run were those of `make synth`, with the timing step held
-until no layout was in detailed routing, for memory. The figures equal
-those of the run before it, on the lane of commit 4c3bbd6 and the top of
-6c7ff2d, whose logic is the same. The
-recovery checks of the unbuffered reset tree are reported apart from the
-clock group, because the flow builds that tree only after placement.
+The timing step (`syn/sta.tcl`) fails unless every setup endpoint has at
+least 0 ps of slack, every endpoint outside the units and parts listed in
+`syn/laid_out_clean.txt` has at least the synthesis margin of 520 ps, and
+hold is met. The list holds the units laid out clean on the RTL and
+constraints of this tree (section Layout and gate level). The margin is the
+largest loss of setup slack from synthesis to a finished layout that has
+been measured on unchanged RTL, rounded up to 10 ps: `dtq_dequant` went from
++821.1 ps synthesized alone (388568b) to +306.3 ps laid out (c65cc48), 514.8
+ps, and `dtq_trellis_ts` from +777.9 ps (66f6c4b) to +303.9 ps (c8fcae1),
+474.0 ps. The architecture's margin of +400 ps is below both, so it is not
+used. The layouts of this tree lost at most 439.7 ps (`dtq_out_ring`) from the floorplan
+stage to the finished layout (`make pnr-report`). The recovery and removal
+checks of the top's reset net are left out of the check, because the net is
+one unbuffered wire until placement. Each unit layout times its own reset
+release from its port (section Layout and gate level).
+
+The run on e4629ab took 7 min 43 s and 15.1 GB for the timing step, whose
+check failed. Every endpoint has positive setup slack, the worst at +434.1
+ps in a walker of the coefficient buffer, which is laid out clean, and hold
+is met at +7.6 ps. Two parts that are not laid out clean with this tree's
+constraints have endpoints below the margin: 13 in the coefficient writer
+(`psum2_q`, +462.7 ps at worst) and 68 in the metric unit (`orth_ext` and
+`energy_ext`, +475.9 ps at worst). The table below gives the worst endpoint
+of each unit in that run. The job queue's row of the list was added after
+the run, and its endpoints are at +853.9 ps or more.
 
 | Unit | Worst setup slack | Endpoint |
 | --- | --- | --- |
-| Ports | +567.7 ps | `desc_ready_o` |
-| `u_lane/u_trellis` | +583.8 ps | the loop's stage 1 register `s1_q` |
-| `u_output` | +626.0 ps | the metric unit's `part_q` |
-| `u_coef_buf` | +652.7 ps | a walker's `skipped_q` |
-| `u_qp_scale` | +691.9 ps | `s5_q` |
-| `u_regs` | +716.5 ps | `counter_q` |
-| `u_lane/u_rate_est` | +729.0 ps | `b_q` |
-| `u_lane/u_group_dec` | +750.2 ps | `u_cost/c3_down_q` |
-| `u_table_store` | +832.3 ps | `sl_dc_rd_q` |
-| `u_lane/u_cand_gen` | +835.8 ps | `s9_prod_q` |
-| `u_lane/u_dequant` | +858.9 ps | `s5_sum_q` |
-| `u_table_loader` | +886.0 ps | `rate_row_q` |
-| `u_job_queue` | +954.3 ps | `credits_q` |
-| `u_lane/u_survivor` | +971.3 ps | `free_pages_o` |
-| Lane glue | +1,120.6 ps | the traceback queue's `older_q` |
-| `u_lane/u_slot` | +1,200.5 ps | `run_q` |
-| `u_lane/u_traceback` | +1,285.3 ps | `rd_take_page_q` |
-| Rate accountants | above +1,433.2 ps | no endpoint among the worst 200,000 |
+| Ports | +564.1 ps | `prdata_o[8]` |
+| `u_coef_buf` | +434.1 ps | a walker's `skipped_q`, in a part laid out clean |
+| `u_output` | +475.9 ps | the metric unit's `orth_ext` |
+| `u_qp_scale` | +651.6 ps | `u_lambda.s6_q` |
+| `u_regs` | +651.9 ps | `counter_q` |
+| `u_lane/u_trellis` | +678.3 ps | `u_rec.surv_rec_o` |
+| `u_lane/u_rate_est` | +693.7 ps | `b_q` |
+| `u_table_loader` | +702.0 ps | `tbl_wr_o` |
+| `u_lane/u_dequant` | +702.4 ps | `s3_err_q` |
+| `u_job_queue` | +853.9 ps | `credits_q` |
+| `u_lane/u_cand_gen` | +865.6 ps | `s4_zero_lo_q` |
+| `u_lane/u_group_dec` | +899.8 ps | `u_cost.c2_sp_q` |
+| `u_table_store` | +1,021.9 ps | `sl_dc_rd_q` |
+| `u_lane/u_survivor` | +1,049.6 ps | `free_pages_o` |
+| Lane glue | +1,182.3 ps | the traceback queue's `older_q` |
+| `u_lane/u_slot` | +1,264.9 ps | `setup_q` |
+| `u_lane/u_traceback` | +1,310.5 ps | `u_out.hdr_wr_q` |
+| Rate accountants | above +1,450.3 ps | no endpoint among the worst 200,000 |
 
-The previous full run, on a lane of commit c8fcae1, had its worst path at
-+182.3 ps at the survivor memory's read address: one gate drove the address
-pins of all 36 survivor macros, behind about 1.9 ns of logic from the lane's
-abandon input through the slot match and the traceback's page select. The
-traceback now decides each read a cycle before the memory takes it, and the
-memory holds the read's enable and address, and likewise each row write, in
-one kept register copy per macro column, so no gate drives more than one
-column's pins. The rate estimator's `b_q` (+335.6 ps from a rate RAM read)
-now adds 16-bit table entries before it shifts them to the cost point, and
-forms the sig sums a stage later. The units below were synthesized alone
-(`make synth DESIGN_NAME=<unit>`) on the commit named beside each, where a
-port path takes the constraint file's input and output delays.
+The units below were synthesized alone (`make synth DESIGN_NAME=<unit>`) on
+the commit named beside each, where a port-to-port path takes the
+constraint file's input and output delays. Only the job queue's row is of
+this tree's RTL and constraints.
 
 | Unit | Cells | Worst setup slack | Commit |
 | --- | --- | --- | --- |
+| `dtq_job_queue` | 29,664 | +128.5 ps on a port-to-port path (`bank_state_i` to `swap_o`) | 520f444 |
 | `dtq_survivor_mem` | 11,167 with 36 `fakeregfile_128x64` | +314.1 ps on a port-to-port path (`alloc_req_i` to `alloc_gnt_o`); +2,257.9 ps or more at every macro pin | dd5551f |
 | `dtq_traceback` | | +477.3 ps at the port `rd_page_o`, +929.4 ps inside | 2bfeb73 |
 | `dtq_rate_est` | 137,157 | +299.9 ps on a port path into stage A; +694.9 ps at `b_q` | aaa40f6 |
 | `dtq_coef_buf` | 117,769 | +532.8 ps at the port `coef_tready_o`; +1,019.5 ps or more on the paths of the held first tile | fd94624 |
-| `dtq_job_queue` | 28,044 | +116.4 ps on a port-to-port path (`bank_state_i` to `swap_o`) | 888ed7c |
 | `dtq_group_dec` | 133,490 | +768.1 ps | edec7a4 |
 | `dtq_dequant` | 62,672 | +821.1 ps | 388568b |
 | `dtq_trellis` | 195,960 | +177.6 ps | 66f6c4b |
@@ -260,132 +257,114 @@ port path takes the constraint file's input and output delays.
 
 A port-to-port path of a unit alone carries the input and output delays of
 both ends, so in the linked design it is a path between two units, which
-the table above times.
+the table above it times.
 
 ### Layout and gate level
 
 Each unit is laid out alone by `make pnr DESIGN_NAME=<unit>` from
 `syn/config.mk` and `syn/constraint.sdc`, at 400 MHz with the slow (WC) and
-fast (BC) corners. Port delays are taken from the clock pin of one flip-flop
-of the unit, because the neighbouring units launch and capture on the same
-clock tree. `make pnr-report` reads each layout's reports and gives the
-table below. Cells are the standard cells of the final layout, or after
-global routing where the layout did not finish. Wall time is the sum of the
-flow steps, and peak memory is that of the largest step. The rows come from
-runs on four commits: c65cc48 for the rows marked so, 814f560 and d5bec9a
-for the rows without a commit, and 4fbb93f or c8fcae1 for the earlier rows
-marked so. The RTL of each laid-out unit at those commits is that of this
-tree, but for formatting at 814f560, 4fbb93f and c8fcae1, and for the
-traceback, job queue, survivor memory and accountant settle stage, which
-were laid out again on c65cc48 or d5bec9a after their RTL changed.
+fast (BC) corners. Port delays are taken from the clock pin of one
+flip-flop of the unit, because the neighbouring units launch and capture on
+the same clock tree. Every input has a maximum delay of 30% of the period,
+the reset included, so a unit's reset release is timed from its `rst_ni`
+port by recovery and removal checks. Only the top's own reset port, which
+enters through the synchronizer, is false-pathed. Hold has one budget of
+25 ps for both sides of a port between two units: an output must not change
+earlier than 25 ps after the edge (a minimum output delay of -25 ps), and an
+input is credited with exactly that. The budget is below a flip-flop's
+clock-to-output delay at the fast corner, so an output driven straight from
+a flip-flop needs no hold buffers.
 
-| Unit | Cells | Utilization | Setup WC / BC | Hold WC / BC | DRC | Unrouted | Wall time, peak memory | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `dtq_traceback` (c65cc48) | 43,043 | 41.5% | +254.1 / +668.4 ps | +84.7 / +38.4 ps | 0 | 0 | 0.82 h, 13.1 GB | complete, rerun after its RTL change |
-| `dtq_survivor_mem` (c65cc48) | 30,051 and 36 macros | 43.1% | +186.6 / +618.5 ps | +89.0 / +24.6 ps | 0 | 0 | 0.74 h, 11.8 GB | complete, third attempt |
-| `dtq_job_queue` (c65cc48) | 36,467 and 3 macros | 26.6% | +83.8 / +556.3 ps | +82.1 / +37.3 ps | 0 | 0 | 0.64 h, 13.9 GB | complete, third attempt |
-| `dtq_dequant` (c65cc48) | 63,931 | 40.8% | +306.3 / +840.0 ps | +76.9 / +34.1 ps | 0 | 0 | 0.66 h, 17.6 GB | complete, whole unit, 8 router threads |
-| `dtq_coef_pages` (c65cc48) | 10,606 | 44.7% | +442.9 / +818.2 ps | +105.6 / +47.5 ps | 0 | 0 | 0.33 h, 4.1 GB | complete |
-| `dtq_coef_walker` (c65cc48) | 5,790 | 47.1% | +719.6 / +878.2 ps | +79.7 / +35.8 ps | 0 | 0 | 0.09 h, 2.8 GB | complete, one of twelve |
-| `dtq_coef_reader` (c65cc48) | 12,328 | 44.8% | +545.0 / +794.9 ps | +77.5 / +33.1 ps | 0 | 0 | 0.29 h, 4.4 GB | complete, one of six |
-| `dtq_coef_writer` (c65cc48) | 42,012 | 41.5% | +64.6 / +576.8 ps | +43.0 / +15.8 ps | 0 | 0 | 0.49 h, 12.5 GB | complete |
-| `dtq_group_tree` (c65cc48) | 7,540 | 43.9% | +809.7 / +1,305.4 ps | +103.1 / +50.9 ps | 0 | 0 | 0.18 h, 3.2 GB | complete |
-| `dtq_out_metric` | 22,691 | 42.1% | +64.8 / +501.5 ps | +50.7 / +23.5 ps | 0 | 0 | 0.24 h, 7.9 GB | complete |
-| `dtq_qp_scale` | 18,237 | 41.2% | +265.8 / +671.2 ps | +88.0 / +41.6 ps | 0 | 0 | 0.15 h, 5.7 GB | complete |
-| `dtq_table_store` | 21,341 | 42.4% | +628.5 / +1,205.1 ps | +102.3 / +47.0 ps | 0 | 0 | 0.24 h, 8.4 GB | complete |
-| `dtq_acct_cg` | 28,080 | 41.6% | +299.2 / +678.0 ps | +84.5 / +38.2 ps | 0 | 0 | 0.37 h, 11.4 GB | complete |
-| `dtq_lane_slot` | 12,719 | 35.0% | +386.2 / +728.0 ps | +91.1 / +40.0 ps | 0 | 0 | 0.13 h, 4.8 GB | complete |
-| `dtq_out_tile_stream` | 18,266 | 19.8% | +116.0 / +577.2 ps | +71.9 / +31.2 ps | 0 | 0 | 0.24 h, 7.8 GB | complete, second attempt |
-| `dtq_out_ring` | 12,338 and 16 macros | 42.7% | +511.4 / +1,169.0 ps | +69.0 / +9.5 ps | 0 | 0 | 0.24 h, 7.7 GB | complete, rerun at 8 router threads |
-| `dtq_acct_settle` (d5bec9a) | 8,398 | 44.9% | +477.1 / +748.3 ps | +84.2 / +38.4 ps | 0 | 0 | 0.10 h, 5.4 GB | complete, rerun after its RTL change |
-| `dtq_trellis_ts` (c8fcae1) | 18,123 | 41.0% | +303.9 / +856.2 ps | +81.7 / +37.0 ps | 0 | 0 | 1.91 h, 7.0 GB | complete |
-| `dtq_trellis_rec` (4fbb93f) | 9,162 | 43.0% | +303.6 / +1,449.0 ps | +71.1 / +32.4 ps | 0 | 0 | 0.99 h, 2.7 GB | complete |
-| `dtq_table_loader` (4fbb93f) | 6,028 | 46.9% | +815.2 / +956.7 ps | +87.6 / +39.0 ps | 0 | 0 | 0.34 h, 2.3 GB | complete |
-| `dtq_cand_setup` (4fbb93f) | 4,109 | 42.9% | +463.3 / +719.6 ps | +94.7 / +46.4 ps | 0 | 0 | 0.34 h, 1.9 GB | complete |
-| `dtq_regs` (4fbb93f) | 2,605 | 45.3% | +410.7 / +724.5 ps | +84.6 / +37.8 ps | 0 | 0 | 0.16 h, 1.7 GB | complete |
-| `dtq_out_done` (4fbb93f) | 305 | 55.6% | +1,506.2 / +1,640.5 ps | +100.2 / +46.2 ps | 0 | 0 | 0.08 h, 0.9 GB | complete |
+`make pnr-report` reads each layout's reports and fails a layout with a
+missing or unparsed section, an unrouted net, a DRC, negative slack at
+either corner, a reset release with no timed path, port budgets that do not
+meet, or a pin over the maximum slew or capacitance limit. `make
+pnr-corners` writes the corner report of a finished layout again from its
+final database. The table below gives the layouts made with this tree's
+constraints, on the commit beside each, whose RTL of the unit is that of
+this tree. Before placement is the slow-corner setup slack after
+floorplanning, and loss is what the layout took from it. Wall time is the
+sum of the flow steps, and peak memory is that of the largest step, with
+other builds sharing the machine.
 
-The survivor memory's second attempt routed clean but missed fast-corner hold
-by -77.3 ps, from a write copy register to a macro's `wdata_in`. Its 36
-register files stand in rows along the die edges with 2 um halos, so no cell
-row lay beside their clock pins, and each clock leaf buffer of four macros
-stood 30 to 50 um away. Those macros were clocked about 200 ps after the
-registers that feed them, and hold repair stopped at -120 ps. The third
-attempt widens the side halo to 4 um, gives each macro its own clock leaf and
-repairs hold with a 20 ps margin (`syn/config.mk`). The job queue's third
-attempt, with no other detailed route on the machine, routed clean at a peak
-of 13.9 GB. Its second was killed by the kernel at 12.8 GB while other work
-shared the machine. The coefficient reader has 2,338 port bits, so its die is
-sized from its pins as the tile stream's is.
+| Unit (commit) | Cells | Before placement | Setup WC / BC | Loss | Hold WC / BC | Recovery WC / BC | Removal WC / BC | Pins over slew limit | Wall time, peak memory | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `dtq_out_done` (9265788) | 305 | +1,579.0 ps | +1,506.2 / +1,640.5 ps | 72.8 ps | +17.4 / +22.2 ps | +1,618.2 / +1,695.3 ps | +17.4 / +22.2 ps | 0 | 0.03 h, 1.1 GB | clean |
+| `dtq_regs` (e4629ab) | 2,580 | +646.5 ps | +394.3 / +723.6 ps | 252.2 ps | +29.7 / +26.2 ps | +1,424.3 / +1,597.5 ps | +29.7 / +26.2 ps | 0 | 0.07 h, 2.8 GB | clean |
+| `dtq_coef_walker` (9265788) | 6,126 | +816.8 ps | +589.5 / +877.8 ps | 227.3 ps | +26.4 / +20.1 ps | +1,524.1 / +1,654.9 ps | +26.4 / +20.1 ps | 0 | 0.22 h, 3.9 GB | clean, one of twelve |
+| `dtq_coef_pages` (9265788) | 10,610 | +601.8 ps | +452.7 / +815.8 ps | 149.1 ps | +17.6 / +20.2 ps | +1,139.1 / +1,444.8 ps | +17.6 / +20.2 ps | 0 | 0.43 h, 5.3 GB | clean |
+| `dtq_coef_reader` (9265788) | 13,440 | +663.0 ps | +527.6 / +791.6 ps | 135.4 ps | +10.6 / +13.3 ps | +1,389.1 / +1,570.1 ps | +10.6 / +13.3 ps | 0 | 0.40 h, 5.6 GB | clean, one of six |
+| `dtq_qp_scale` (e3db52f) | 25,034 | +694.0 ps | +589.9 / +1,219.4 ps | 104.1 ps | +22.5 / +15.5 ps | +1,606.2 / +1,683.5 ps | +22.5 / +15.5 ps | 0 | 0.52 h, 8.5 GB | clean |
+| `dtq_out_ring` (9265788) | 13,269 and 16 macros | +929.0 ps | +489.2 / +1,137.4 ps | 439.7 ps | +31.7 / -1.4 ps | +1,419.8 / +1,586.5 ps | +31.7 / +16.2 ps | 0 | 0.69 h, 8.0 GB | hold missed at BC |
+| `dtq_survivor_mem` (9265788) | 30,364 and 36 macros | +290.6 ps | +146.6 / +617.8 ps | 144.0 ps | +52.5 / +12.9 ps | +1,381.2 / +1,553.6 ps | +55.3 / +39.7 ps | 3, up to 3.8% over | 0.75 h, 13.2 GB | slew missed |
+| `dtq_job_queue` (0b3ee15) | 38,385 and 3 macros | +128.5 ps | +52.9 / +557.1 ps | 75.6 ps | +36.1 / +9.4 ps | +1,019.4 / +1,370.7 ps | +43.1 / +33.6 ps | 0 | 0.54 h, 15.2 GB | clean, second attempt |
+| `dtq_job_queue` (e4629ab) | 37,761 and 3 macros | +128.5 ps | +52.3 / +561.3 ps | 76.2 ps | -17.1 / -18.3 ps | +1,032.8 / +1,385.1 ps | +16.4 / +19.0 ps | 0 | 0.80 h, 15.5 GB | hold missed at both corners, first attempt |
+| `dtq_out_metric` (9265788) | 48,544 | +273.1 ps | +46.0 / +615.6 ps | 227.1 ps | +28.0 / +8.1 ps | +1,386.2 / +1,562.5 ps | +28.0 / +21.1 ps | 38, up to 11.6% over | 0.81 h, 15.7 GB | slew missed |
+
+Every layout in the table is routed with no DRC and no unrouted net, and
+no pin is over the capacitance limit. Seven units are clean, and four
+layouts miss one check:
+
+- `dtq_out_ring`: one leaf buffer of the default clock tree drove the clock
+  pins of four register files (121 fF, 350 ps of slew), so a macro's clock
+  came 147 ps after that buffer and a read address missed the macro's 50 ps
+  hold time by -1.4 ps at the fast corner. `syn/config.mk` now gives each
+  macro its own leaf, as the survivor memory's configuration does (commit
+  df46bc9). That layout was started and stopped in global placement for
+  lack of time, so it has not run.
+- `dtq_job_queue`: parameter inputs are written into the parameter register
+  files straight from their ports, and with the 25 ps input budget hold
+  missed by -17.1 / -18.3 ps after detailed routing, where global routing
+  had shown none. `syn/config.mk` now repairs its hold with a 30 ps margin
+  (commit 0b3ee15), and the second attempt with it is clean (+36.1 / +9.4
+  ps of hold). Its detailed route was killed by the kernel once, when it
+  shared the machine with `.ci/run`, and was run again from its global
+  route.
+- `dtq_out_metric`: 38 input pins behind one net are up to 37 ps over the
+  320 ps slew limit. `syn/config.mk` now repairs its nets to 20% below the
+  limit (commit 6d9ed27). That layout was stopped before detailed routing
+  for lack of time, so it has not run.
+- `dtq_survivor_mem`: 3 pins are up to 12 ps over the slew limit. Its
+  configuration was not changed, and it was not laid out again.
+
+The loss from before placement to the finished layout was at most 439.7 ps
+(`dtq_out_ring`), below the synthesis margin.
 
 Detailed routing is the step that limits this machine. Every step before it
-stays near 1 GB, while detailed routing needs 5 to 18 GB for units of 12,000
-to 64,000 cells. Its memory hardly depends on the router's thread count, as
-the table below shows for `dtq_out_ring`, whose detailed route was run three
-times from one global route with `NUM_CORES` set to 2, 4 and 8, while other
-builds ran beside it. The units laid out on commits 814f560, d5bec9a and
-c65cc48 used 4 threads, except the `dtq_out_ring` row above.
+stays near 1 to 3 GB, while detailed routing needed up to 15.7 GB in the
+runs above and 17.6 GB for the dequantizer's 63,931 cells in an earlier
+run. Its memory hardly depends on the router's thread count (`dtq_out_ring`
+on one global route: 6.0 GB at 2 threads, 6.8 GB at 4 and 8.2 GB at 8).
 
-| Router threads | Detailed route wall time | Peak memory |
+The units and parts below have no layout with this tree's constraints. Their
+latest layouts (commits c65cc48, d5bec9a, 814f560, c8fcae1 and 4fbb93f)
+were made with a constraint file that false-pathed every unit's reset and
+credited each input with a 125 ps hold budget that no sending unit was held
+to, and most of them on earlier RTL, so none counts as laid out clean and
+their endpoints are held to the synthesis margin.
+
+| Unit or part | Latest layout or global route | State |
 | --- | --- | --- |
-| 2 | 15 min 24 s | 6.0 GB |
-| 4 | 8 min 52 s | 6.8 GB |
-| 8 | 5 min 56 s | 8.2 GB |
+| `dtq_coef_writer` | global route on e3db52f: 71,878 cells, 40.9%, setup +84.5 ps, hold +12.2 ps in the flow's global-route metrics | detailed routing stopped before it finished, to free the router for the units above |
+| `dtq_dequant` | clean on c65cc48 (63,931 cells, +306.3 / +840.0 ps) | not laid out again |
+| `dtq_traceback` | clean on c65cc48 (43,043 cells, +254.1 / +668.4 ps) | not laid out again |
+| `dtq_acct_cg`, `dtq_acct_settle`, `dtq_out_tile_stream`, `dtq_lane_slot`, `dtq_table_store`, `dtq_table_loader`, `dtq_group_tree`, `dtq_trellis_ts`, `dtq_trellis_rec`, `dtq_cand_setup` | clean on c65cc48, d5bec9a, 814f560, 16d26bc, c8fcae1 or 4fbb93f | not laid out again |
+| Loop `dtq_trellis` (195,960 cells), rate estimator (137,157), group decision (133,490), coefficient buffer whole (117,769), accountant's tile stage (97,057), candidate generator (54,723) | global routes only, of parts or the whole, on c65cc48 (front part of the loop -40.0 ps on port-to-port paths) | too large to route on this machine's 23 GB, or not attempted (the candidate generator) |
 
-The metric unit's hold is repaired with a 20 ps margin, as the result
-ring's is, because it had +4.8 ps after global routing. The tile stream has
-4,492 port bits. Its first attempt sized the die from its pins at the job
-queue's spacing of four tracks (185 um), which left the cells at 6%
-utilization, stretched its port wires and was killed by the kernel at 16.2
-GB in detailed routing. Its pins now sit two tracks apart on two layers per
-edge of a 100 um die, 63% of the slots filled, and it routes clean in 7.8
-GB.
-
-The units in the table below are not laid out whole. The candidate
-generator's detailed route was not attempted, and the others are too large
-for this machine, so they are laid out by their parts where a part has
-ports of its own. Their
-paths, and those of the glue logic of the lane, the output unit and the top,
-are held to the +400 ps margin in synthesis instead, which the full timing
-run meets (table under Synthesis). Cells are those of the unit synthesized
-alone. Global routes were run by `make pnr DESIGN_NAME=<unit>
-PNR_TARGET=grt` on commit c65cc48 with two threads, and their slack is read
-from the global-route database with its estimated parasitics at both
-corners. No global route left overflow. Detailed routing has measured 17.6
-GB for the dequantizer's 63,931 cells, 13.1 GB for the traceback's 43,043, 11.8 GB for the survivor memory's
-30,051 and 11.4 GB for the accountant's CG stage's 28,080, and the machine
-has 23 GB in all.
-
-| Unit | Cells | Full-run setup slack | Parts laid out clean | Global route of a part or the whole | Not laid out |
-| --- | --- | --- | --- | --- | --- |
-| Loop `dtq_trellis` | 195,960 | +583.8 ps | `dtq_trellis_ts`, `dtq_trellis_rec` | `dtq_trellis_front`: 85,062 cells, 38.6%, setup -40.0 / +429.5 ps, hold +103.7 / +51.2 ps, 35.7 min, 2.26 GB | the front part past global route; the add-compare-select and edge parts, which are combinational and timed only inside the loop |
-| Rate estimator `dtq_rate_est` | 137,157 | +729.0 ps | none | not run | the whole unit, which has no part but its rate RAM wrapper |
-| Group decision `dtq_group_dec` | 133,490 | +750.2 ps | `dtq_group_tree` | `dtq_group_cost`: 94,858 cells, 40.4%, setup +514.7 / +1,302.8 ps, hold +72.3 / +28.8 ps, 23.3 min, 2.25 GB | the cost part past global route; the unit's own logic |
-| Coefficient buffer `dtq_coef_buf` | 117,769 | +652.7 ps | `dtq_coef_pages`, `dtq_coef_walker`, `dtq_coef_reader`, `dtq_coef_writer` | | the unit's own logic (the SRAM banks, the held tiles and the read arbitration) |
-| Accountant's tile stage `dtq_acct_tile` | 97,057 | above +1,433.2 ps | none | not run | the whole stage |
-| Candidate generator `dtq_cand_gen` | 51,616 | +835.8 ps | `dtq_cand_setup` | whole: 52,545 cells, 40.8%, setup +411.0 / +1,081.8 ps, hold +64.8 / +23.3 ps, 15.3 min, 1.35 GB | detailed routing, not attempted |
-
-The front part of the loop misses setup at the slow corner by -40.0 ps after
-global routing on its 30 port-to-port paths, from `rd_slot_i` through the
-slot read multiplexer to `class15_o` and `skip_class15_o`. A part alone
-carries both ports' constraint delays on such a path. In the loop these are
-paths from the loop's phase register to its stage 1 register `s1_q`, which
-the full timing run times at +583.8 ps (the design's worst internal
-endpoint), and the front part's paths into its own registers have +475.0
-ps after global routing. The dequantizer (62,672 cells in synthesis, 63,931
-after global routing, +243.4 / +813.3 ps there) was routed whole with the
-machine otherwise idle, at a peak of 17.6 GB with 8 router threads (table
-above). Detailed routing of the candidate generator was not attempted for
-lack of time.
+The gate-level runs below used the netlists of release 1.0 (commits 6c7ff2d
+and 4c3bbd6) and have not been repeated on this tree, but for `make
+gate-reset-jobq`.
 
 `make gate-reset` starts the one-lane top (`SYNTH_LANES=1`) from X in Icarus
 Verilog with the platform's cell models and passes. Its 10 control outputs
 (every TVALID and TREADY, `desc_ready_o`, `cancel_ready_o`, `pready_o`,
 `m_axi_arvalid_o`, `m_axi_rready_o` and `irq_o`) are known from the second
 reset cycle through 200 cycles after reset. `make gate-reset-jobq` makes the
-same check on the job queue alone and passes for its 24 control outputs,
-among them the six lane copies of the abandon and `cancel_done_o` (netlist
-of commit 888ed7c, +116.4 ps of setup slack alone, at a port path).
+same check on the job queue alone and passes for its control outputs, among
+them the six lane copies of the abandon, `cancel_done_o` and both bits of
+`job_error_o` (netlist of commit 520f444, whose job queue differs from this
+tree's only in the width of one reset constant, +128.5 ps of setup slack
+alone, at a port path).
 
 `make gate-smoke` runs the `smoke` test (seed 1, random initial state) on
 the same netlists in Verilator and passes against the reference model. The
@@ -458,20 +437,12 @@ it answers the fields of the block announcement after 7 cycles, ahead of its
 full answer after 11.
 
 The closure of the feature (the 10,000-block quality run with joint jobs, new
-mutant rows on the joint lines, full timing, layouts of the changed units,
-gate level and a release statement) has not been done, so the release
-statement above is that of release 1.0. The figures below were measured on
-commit c0cf82e, whose code is that of this tree, unless another commit is
-named.
+mutant rows on the joint lines, layouts of every changed unit, gate level
+and a release statement) has not been done. The joint figures below were
+measured in the `.ci/run` of section Measured results.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Top-level tests against the model | all pass | 123 passed, 0 failed, no known issue | `make test` |
-| Unit testbenches | all pass | 10 of 10 pass | `make test` |
-| Fixed-mix throughput, 90% ready, eight seeds | at least 4.0 | 4.158 over eight seeds (921,600 coefficients in 221,626 cycles); slowest seed 3.936, slowest batch 3.434 | test `throughput`, `combined` line |
-| The same with scaling lists | at least 4.0 | 4.217 over eight seeds (921,600 coefficients in 218,519 cycles); slowest seed 4.086, slowest batch 3.396 | test `throughput_lists`, `combined` line |
-| Latency of a dense 16x16 | at most 720 | 605 cycles for every method | test `latency` |
-| Dense 32x32, last input beat to first loop position, and last loop position to metric beat | at most 8 and at most 200 | 8 and 181 cycles (the worse of the two arrival phases) | test `residence_32x32` |
 | Dense joint 32x32, last Cr beat to first loop position | at most 8 | 8 and 7 cycles on the two arrival phases; 185 cycles from the last loop position to the metric beat | test `joint_residence_32x32` |
 | Joint blocks within 0.1% of the double-precision J, model only | none set (the 99% target applies to the 10,000-block quality run) | 1,149 of 1,200 (95.75%); 1,103 of the 1,113 blocks without a clipped coefficient (99.10%) | `make -f dv/model/model.mk joint-share` (in `make test`) |
 
@@ -486,17 +457,11 @@ a model copy with 20 fraction bits all nine met the double-precision J), and
 one is a full-scale block at a cost binary point of 2, which misses by 3.8%
 as an ordinary Cb job too.
 
-Synthesis of the changed units alone (`make synth DESIGN_NAME=<unit>`, in
-which a port-to-port path carries both constraint delays) gave the figures
-below. The whole design was not synthesized or timed after the change, and
-no changed unit was laid out again. On commit 16d26bc, whose RTL of the
-table units is that of this tree, `make pnr` laid out the table loader
-(6,213 cells, setup +606.2 / +956.7 ps, hold +83.3 / +38.3 ps, 0.16 h, 3.7
-GB) and the registers (2,528 cells, setup +378.6 / +720.9 ps, hold +81.5 /
-+37.3 ps, 0.06 h, 1.9 GB), both with no DRC, no unrouted net and no pin over
-the slew or capacitance limit in `make pnr-report`. A layout of the table
-store on the same commit was killed by the kernel in detailed routing at 9.8
-GB while other builds shared the machine, and was not run again.
+Synthesis of the changed units alone (`make synth DESIGN_NAME=<unit>` on
+commit c0cf82e, in which a port-to-port path carries both constraint delays)
+gave the figures below. The whole design of this tree is timed in section
+Synthesis, and the changed units laid out with this tree's constraints are
+in section Layout and gate level.
 
 | Unit | Cells | Worst setup slack |
 | --- | --- | --- |
@@ -512,39 +477,43 @@ GB while other builds shared the machine, and was not run again.
 Each line gives a known issue and its reason.
 
 - Timing: synthesis is checked before placement with an ideal clock and no
-  buffering, so the reset tree and the buffer trees of high-fan-out nets are
-  in no figure, and only the slow corner is timed. The full timing step
-  needs 14.8 GB. The unit-alone figures below +400 ps in the table under
-  Synthesis are port-to-port paths that carry both ends' constraint delays,
-  and the linked run times those paths between units at +567.7 ps or more.
-- Throughput: the combined figure is 4.135, above the 4.0 target, but one
-  seed of the eight (4028) gives 3.935 and single batches fall to 3.420.
-  Registering the survivor reads cost a cycle at every traceback turnover
-  (4.158 before). Deciding the next block's first read before the current
-  block ends would win it back, but needs the state of two blocks and new
-  abandon and page-return rules in the traceback, and was not done.
-- Layout: 23 units and parts are laid out clean at both corners,
-  and the rest of the design is not (section Layout and gate level). The
-  loop, the rate estimator, the group decision, the coefficient buffer, the
-  accountant's tile stage and the candidate generator are not laid out
-  whole (the dequantizer is). The parts of them that have ports of their
-  own and fit are laid out, but the loop's front part, the group decision's
-  cost part and the candidate generator have global routes
-  only, and the rate estimator and the accountant's tile stage have none.
-  The units' own logic and the glue logic of the lane, the output unit and
-  the top cannot be laid out apart from the parts they hold. All of these
-  are held to the +400 ps synthesis margin. Detailed routing needs 11 to 18
-  GB for units of 28,000 to 64,000 cells, at any thread count.
-  The result ring meets fast-corner hold by +9.5 ps with about 1,670 hold
-  buffers, and the survivor memory by +24.6 ps. `make pnr-report` now
-  reads the counts of pins over the maximum slew and capacitance limits
-  from each layout's final metrics and fails a layout that has any, but the
-  layouts of the table above were made before that and their folders are
-  gone. The final job queue has 10 pins above the 320 ps limit (the worst at
-  364.6 ps) and the survivor memory one (365 ps), read from their flow
-  reports then. The other layouts of commit c65cc48 and the settle stage's
-  of d5bec9a have none, and the slew of the older rows was not read.
-- Gate level: the one-lane netlists of this RTL have passed 72 of the 87
+  buffering, at the slow corner only. The timing step of `make synth` fails its margin check on this tree (section Synthesis) in the coefficient writer and the metric unit, which have no clean layout. The full timing step
+  needs about 15 GB.
+- Reset: every unit layout times its reset release from its `rst_ni` port,
+  which the 30% input budget gives 750 ps after the edge. The net from the
+  top's reset synchronizer to the units' reset ports is timed nowhere,
+  because the whole design is not laid out and before placement that net is
+  one unbuffered wire to every reset pin. Nothing shows that it reaches
+  every unit's port within that budget.
+- Hold between units: each unit is laid out with a 25 ps hold budget at its
+  ports, taken from the clock pin of one of its own flip-flops. Clock skew
+  between two units at the top is in no figure.
+- Throughput: the combined figure is 4.158, above the 4.0 target, but one
+  seed of the eight (4028) gives 3.936 and single batches fall to 3.434.
+  Deciding the next block's first survivor read before the current block
+  ends would win back a cycle at every traceback turnover, but needs the
+  state of two blocks and new abandon and page-return rules in the
+  traceback, and was not done.
+- Layout: ten units and parts are laid out with this tree's constraints,
+  seven of them clean, and the rest of the design is not (section Layout and
+  gate level). The result ring misses hold at the fast corner by -1.4 ps,
+  the metric unit has 38 pins and the survivor memory 3 pins over the 320
+  ps slew limit. Flow settings that address the first two are committed,
+  but those units were not laid out with them for lack of time. The job
+  queue is clean at its second attempt, with a 30 ps hold margin. The coefficient
+  writer's detailed route was stopped before it finished. The dequantizer,
+  the traceback and the other units laid out for release 1.0 were not laid
+  out again. The loop, the rate estimator, the group decision, the
+  coefficient buffer, the accountant's tile stage and the candidate
+  generator are not laid out whole, and the glue logic of the lane, the
+  output unit and the top cannot be laid out apart from the parts they
+  hold. All of these are held to the synthesis margin of 520 ps, which is
+  the largest loss measured but is no layout. Detailed routing needs up to
+  18 GB for units of 30,000 to 64,000 cells, at any thread count, and was
+  killed by the kernel once when it shared the machine with `.ci/run`.
+- Gate level: only the job queue's netlist of this tree has been checked
+  (`make gate-reset-jobq`). `make gate-reset` and `make gate-smoke` have not
+  run on this tree. The one-lane netlists of release 1.0 passed 72 of its 87
   test names of the list. The 14 tests that wait on the lane probes cannot
   run on a netlist, the throughput `combined` lines have not run there, and
   no six-lane netlist has been simulated. The Icarus compile of `make
@@ -570,14 +539,11 @@ Each line gives a known issue and its reason.
   reset as an edge and logic behind a synchronizer flop that starts at 0
   clears only on the first clock edge (verification plan, Limitations).
 - Coverage: C7, C10 and C41 cannot be seen at the ports and are waived in
-  `dv/coverage/exclusions`. Two RTL cover properties have no hit at the top
-  level. `ReportWhileOffered` (`dtq_lane_slot`) is aimed at by
+  `dv/coverage/exclusions`. One RTL cover property of 106 has no hit.
+  `ReportWhileOffered` (`dtq_lane_slot`) is aimed at by
   `dispatch_report_offer`, but at the top an offer is taken in its first
   cycle by the dispatch rules, as it is for `CoverDispOfferHeld`, which only
-  the job-queue unit testbench hits. `AbandonWithLastReadTaken`
-  (`dtq_traceback`), an abandon in the cycle the survivor memory takes the
-  last read of a page, is aimed at by the lane unit testbench, whose hits the
-  figure does not count. The unit coverage builds use `-O1`, because GCC 12
+  the job-queue unit testbench hits. The unit coverage builds use `-O1`, because GCC 12
   crashes at `-Os` on the lane testbench's largest function. The lines and
   branches not hit are listed in the verification plan, section Coverage.
 - Formal: the dispatch order and dispatch progress properties are proved to
@@ -585,8 +551,10 @@ Each line gives a known issue and its reason.
   unit has no proof, and the lane side of the dispatch handshake is checked
   in simulation only.
 - Mutant m53 is waived: its line drives only a cover point inside the
-  assertion block of the dispatcher. Rows m44 to m54 were drawn to bring the
-  table back to 30 after eleven rows left with their lines.
+  assertion block of the dispatcher. 24 rows have left the table because
+  their lines are gone, and later draws added rows m31 to m55. Row m09 left
+  once for a line that had only changed its spacing and is back, so the
+  table holds 31 rows, 16 of them in control logic.
 - Quality: the double-precision trellis and the C model come from one reading
   of the specification. Misses gather at a small cost binary point (large
   coefficients below about QP 10), which the random mix holds few of.
@@ -598,20 +566,17 @@ Each line gives a known issue and its reason.
   input beat.
 - Joint Cb-Cr: the closure of the feature has not been done. The quality
   run holds no joint blocks, no mutant row lies on a line the joint work
-  added, the whole design has not been synthesized or timed since, and the
-  changed units (job queue, coefficient writer and buffer, QP unit, lane
-  units, metric unit) have not been laid out again, so their layout rows
-  above are of the earlier RTL.
+  added, and the coefficient writer, the dequantizer, the candidate
+  generator, the traceback and the other lane parts have no layout with the
+  RTL and constraints of this tree.
 - Joint Cb-Cr: the model-only joint share is 95.75% (1,149 of 1,200 blocks,
   `make -f dv/model/model.mk joint-share`), below the 99% that the quality
   target asks of the whole run, because of clipped coefficients in modes 1
   and 3 (41 misses) and the 6 fraction bits of x at the lowest QPs (9
   misses).
 - Joint Cb-Cr: the metric unit alone has +300.2 ps on the port-to-port path
-  from its accountant handshake inputs to its ready outputs, below the +400
-  ps margin where it is not laid out again. That path runs between the
-  accountants and the metric unit in the linked design, which has not been
-  timed since the change.
+  from its accountant handshake inputs to its ready outputs. In the linked
+  design its worst endpoint has +475.9 ps (`orth_ext`).
 - Joint Cb-Cr: `finish_queue` reaches its directed case (two finished
   blocks of one slot waiting together for the traceback) by an overlap of 8
   cycles, so a later timing change of a few cycles can lose the case again.
@@ -623,9 +588,10 @@ Each line gives a known issue and its reason.
   with only +407.3 ps at its worst internal endpoint, against +633.2 ps
   whole, and was not taken.
 - The coefficient writer alone has +271.3 ps on port-to-port paths from its
-  cancel input to its block-end outputs, below the +400 ps margin; the logic
-  on them did not change (+316.5 ps before), and inside the coefficient
-  buffer they end in the page unit's registers.
+  cancel input to its block-end outputs. Inside the coefficient buffer they
+  end in the page unit's registers, which are laid out clean. In the linked
+  design 13 of the writer's own `psum2_q` endpoints have +462.7 to +478.3
+  ps, below the synthesis margin.
 - Each remainder RAM (256 x 48 bits) maps to two `fakeram7_256x32` macros,
   so the top's own macros grow by 8; a 64-bit macro of the platform would
   halve that but is not in the flow configuration.
