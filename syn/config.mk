@@ -128,12 +128,15 @@ endif
 # and hold repair stopped at -120 ps. A 4 um side halo leaves a row in each
 # channel beside the pins. Each macro gets its own leaf buffer, which also
 # gives the macro tree a second level, so no branch net spans half the die.
-# Hold is repaired with the result ring's margin.
+# Hold is repaired with the result ring's margin. With these settings 3
+# pins came out of detailed routing up to 12 ps over the 320 ps slew limit,
+# so its nets are repaired to 20% below the limit, as the metric unit's are.
 ifeq ($(DESIGN_NAME),dtq_survivor_mem)
 export MACRO_PLACE_HALO    = 4 2
 export CTS_ARGS            = -sink_clustering_enable -repair_clock_nets \
                              -macro_clustering_size 2 -macro_clustering_max_diameter 5
 export HOLD_SLACK_MARGIN   = 20
+export SLEW_MARGIN         = 20
 endif
 
 # The metric unit came out of global routing with +4.8 ps of hold slack,
