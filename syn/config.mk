@@ -144,10 +144,14 @@ endif
 # repaired with the same margin.
 # After the joint D stages it came out of detailed routing with 38 input
 # pins up to 37 ps over the 320 ps slew limit, so its nets are repaired to
-# 20% below the limit.
+# 20% below the limit. With that margin 34 pins still came out up to 36 ps
+# over, all on one net where a BUFx6f placed by the resizer drove 89 inputs,
+# so the unit's nets are held to a fanout of 24 (set_max_fanout in
+# constraint.sdc), which the resizer repairs like slew.
 ifeq ($(DESIGN_NAME),dtq_out_metric)
 export HOLD_SLACK_MARGIN   = 20
 export SLEW_MARGIN         = 20
+export MAX_FANOUT          = 24
 endif
 
 # Per-corner slack and unrouted nets, written after the flow's final report

@@ -53,3 +53,8 @@ set_output_delay -min [expr {-$hold_budget}] {*}$port_ref [all_outputs]
 if {$top_reset} {
   set_false_path -from [get_ports rst_ni]
 }
+
+# Fanout limit of a unit whose configuration sets one
+if {[info exists ::env(MAX_FANOUT)]} {
+  set_max_fanout $::env(MAX_FANOUT) [current_design]
+}
