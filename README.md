@@ -293,48 +293,62 @@ other builds sharing the machine.
 | `dtq_regs` (e4629ab) | 2,580 | +646.5 ps | +394.3 / +723.6 ps | 252.2 ps | +29.7 / +26.2 ps | +1,424.3 / +1,597.5 ps | +29.7 / +26.2 ps | 0 | 0.07 h, 2.8 GB | clean |
 | `dtq_coef_walker` (9265788) | 6,126 | +816.8 ps | +589.5 / +877.8 ps | 227.3 ps | +26.4 / +20.1 ps | +1,524.1 / +1,654.9 ps | +26.4 / +20.1 ps | 0 | 0.22 h, 3.9 GB | clean, one of twelve |
 | `dtq_coef_pages` (9265788) | 10,610 | +601.8 ps | +452.7 / +815.8 ps | 149.1 ps | +17.6 / +20.2 ps | +1,139.1 / +1,444.8 ps | +17.6 / +20.2 ps | 0 | 0.43 h, 5.3 GB | clean |
+| `dtq_lane_slot` (612f3b8) | 13,128 | +583.5 ps | +407.3 / +744.5 ps | 176.2 ps | +33.7 / +24.4 ps | +1,553.1 / +1,659.0 ps | +33.7 / +24.4 ps | 0 | 0.22 h, 6.0 GB | clean, one of two |
 | `dtq_coef_reader` (9265788) | 13,440 | +663.0 ps | +527.6 / +791.6 ps | 135.4 ps | +10.6 / +13.3 ps | +1,389.1 / +1,570.1 ps | +10.6 / +13.3 ps | 0 | 0.40 h, 5.6 GB | clean, one of six |
 | `dtq_qp_scale` (e3db52f) | 25,034 | +694.0 ps | +589.9 / +1,219.4 ps | 104.1 ps | +22.5 / +15.5 ps | +1,606.2 / +1,683.5 ps | +22.5 / +15.5 ps | 0 | 0.52 h, 8.5 GB | clean |
-| `dtq_out_ring` (9265788) | 13,269 and 16 macros | +929.0 ps | +489.2 / +1,137.4 ps | 439.7 ps | +31.7 / -1.4 ps | +1,419.8 / +1,586.5 ps | +31.7 / +16.2 ps | 0 | 0.69 h, 8.0 GB | hold missed at BC |
-| `dtq_survivor_mem` (9265788) | 30,364 and 36 macros | +290.6 ps | +146.6 / +617.8 ps | 144.0 ps | +52.5 / +12.9 ps | +1,381.2 / +1,553.6 ps | +55.3 / +39.7 ps | 3, up to 3.8% over | 0.75 h, 13.2 GB | slew missed |
-| `dtq_job_queue` (0b3ee15) | 38,385 and 3 macros | +128.5 ps | +52.9 / +557.1 ps | 75.6 ps | +36.1 / +9.4 ps | +1,019.4 / +1,370.7 ps | +43.1 / +33.6 ps | 0 | 0.54 h, 15.2 GB | clean, second attempt |
 | `dtq_job_queue` (e4629ab) | 37,761 and 3 macros | +128.5 ps | +52.3 / +561.3 ps | 76.2 ps | -17.1 / -18.3 ps | +1,032.8 / +1,385.1 ps | +16.4 / +19.0 ps | 0 | 0.80 h, 15.5 GB | hold missed at both corners, first attempt |
-| `dtq_out_metric` (9265788) | 48,544 | +273.1 ps | +46.0 / +615.6 ps | 227.1 ps | +28.0 / +8.1 ps | +1,386.2 / +1,562.5 ps | +28.0 / +21.1 ps | 38, up to 11.6% over | 0.81 h, 15.7 GB | slew missed |
+| `dtq_job_queue` (0b3ee15) | 38,385 and 3 macros | +128.5 ps | +52.9 / +557.1 ps | 75.6 ps | +36.1 / +9.4 ps | +1,019.4 / +1,370.7 ps | +43.1 / +33.6 ps | 0 | 0.54 h, 15.2 GB | clean, second attempt |
+| `dtq_traceback` (612f3b8) | 44,229 | +400.6 ps | +235.7 / +649.9 ps | 164.9 ps | +10.1 / +11.4 ps | +1,414.7 / +1,580.4 ps | +10.1 / +11.4 ps | 0 | 0.62 h, 14.3 GB | clean |
+| `dtq_dequant` (612f3b8) | 67,428 | +750.3 ps | +371.5 / +825.6 ps | 378.8 ps | +16.1 / +20.2 ps | +1,333.7 / +1,549.3 ps | +16.1 / +20.2 ps | 0 | 0.81 h, 19.3 GB | clean |
+| `dtq_coef_writer` (612f3b8) | 71,878 | +271.3 ps | +115.8 / +596.7 ps | 155.5 ps | +4.9 / +12.0 ps | +1,212.5 / +1,454.6 ps | +4.9 / +12.0 ps | 0 | 0.76 h, 21.4 GB | clean |
+| `dtq_out_metric` (9265788) | 48,544 | +273.1 ps | +46.0 / +615.6 ps | 227.1 ps | +28.0 / +8.1 ps | +1,386.2 / +1,562.5 ps | +28.0 / +21.1 ps | 38, up to 11.6% over | 0.81 h, 15.7 GB | slew missed, first attempt |
+| `dtq_out_metric` (612f3b8) | 48,522 | +273.1 ps | +40.5 / +617.8 ps | 232.6 ps | +38.0 / +7.7 ps | +1,390.7 / +1,564.7 ps | +38.0 / +28.7 ps | 34, up to 11.4% over | 0.65 h, 15.9 GB | slew missed, second attempt |
+| `dtq_out_metric` (ae2d4bf) | 49,222 | +273.1 ps | +43.6 / +614.2 ps | 229.4 ps | +38.4 / +10.2 ps | +1,366.0 / +1,572.9 ps | +38.4 / +28.0 ps | 0 | 0.75 h, 15.7 GB | clean, third attempt |
+| `dtq_out_ring` (9265788) | 13,269 and 16 macros | +929.0 ps | +489.2 / +1,137.4 ps | 439.7 ps | +31.7 / -1.4 ps | +1,419.8 / +1,586.5 ps | +31.7 / +16.2 ps | 0 | 0.69 h, 8.0 GB | hold missed at BC, first attempt |
+| `dtq_out_ring` (612f3b8) | 12,555 and 16 macros | +929.0 ps | +528.8 / +1,165.3 ps | 400.2 ps | +35.0 / +16.8 ps | +1,423.5 / +1,588.7 ps | +35.0 / +17.4 ps | 1, 1.4% over | 0.28 h, 7.8 GB | slew missed, second attempt |
+| `dtq_survivor_mem` (9265788) | 30,364 and 36 macros | +290.6 ps | +146.6 / +617.8 ps | 144.0 ps | +52.5 / +12.9 ps | +1,381.2 / +1,553.6 ps | +55.3 / +39.7 ps | 3, up to 3.8% over | 0.75 h, 13.2 GB | slew missed, first attempt |
+| `dtq_survivor_mem` (612f3b8) | 30,293 and 36 macros | +290.6 ps | +153.6 / +621.8 ps | 137.0 ps | +48.4 / +16.1 ps | +1,379.5 / +1,542.5 ps | +59.1 / +38.5 ps | 3, up to 24.8% over | 0.48 h, 13.4 GB | slew missed, second attempt |
 
 Every layout in the table is routed with no DRC and no unrouted net, and
-no pin is over the capacitance limit. Seven units are clean, and four
-layouts miss one check:
+no pin is over the capacitance limit. Twelve units and parts are clean. The
+commits 612f3b8 and ae2d4bf differ from this tree only in flow settings of
+the survivor memory and the metric unit. Two units miss the slew limit at
+their second attempt, and their best layouts are those of 612f3b8:
 
-- `dtq_out_ring`: one leaf buffer of the default clock tree drove the clock
-  pins of four register files (121 fF, 350 ps of slew), so a macro's clock
-  came 147 ps after that buffer and a read address missed the macro's 50 ps
-  hold time by -1.4 ps at the fast corner. `syn/config.mk` now gives each
-  macro its own leaf, as the survivor memory's configuration does (commit
-  df46bc9). That layout was started and stopped in global placement for
-  lack of time, so it has not run.
-- `dtq_job_queue`: parameter inputs are written into the parameter register
-  files straight from their ports, and with the 25 ps input budget hold
-  missed by -17.1 / -18.3 ps after detailed routing, where global routing
-  had shown none. `syn/config.mk` now repairs its hold with a 30 ps margin
-  (commit 0b3ee15), and the second attempt with it is clean (+36.1 / +9.4
-  ps of hold). Its detailed route was killed by the kernel once, when it
-  shared the machine with `.ci/run`, and was run again from its global
-  route.
-- `dtq_out_metric`: 38 input pins behind one net are up to 37 ps over the
-  320 ps slew limit. `syn/config.mk` now repairs its nets to 20% below the
-  limit (commit 6d9ed27). That layout was stopped before detailed routing
-  for lack of time, so it has not run.
-- `dtq_survivor_mem`: 3 pins are up to 12 ps over the slew limit. Its
-  configuration was not changed, and it was not laid out again.
+- `dtq_out_ring`: the first attempt missed hold at the fast corner by -1.4
+  ps, because one leaf buffer of the default clock tree drove the clock pins
+  of four register files. With one leaf per macro (`syn/config.mk`) hold is
+  met, but the branch net `clknet_1_0__leaf_clk_i` drives seven BUFx24 leaf
+  buffers and one macro clock pin across about 100 um, and the input of one
+  leaf buffer sees 324.3 ps of slew against the 320 ps limit.
+- `dtq_survivor_mem`: the first attempt had 3 data pins up to 12 ps over the
+  limit. With its nets repaired to 20% below the limit, the second attempt
+  has 2 data pins up to 10.4 ps over and one clock leaf buffer input at
+  399.3 ps, on a branch net of the same per-macro clock tree as the result
+  ring's.
+
+Both misses are on clock branch nets built by the per-macro clock tree
+settings, which the slew margin of the resizer does not reach. Neither unit
+was laid out a third time.
+
+The metric unit's first two attempts had 38 and 34 input pins up to 37 ps
+over the slew limit, all on one net where a BUFx6f placed by the resizer
+drove 89 inputs. Its nets are now held to a fanout of 24 (`MAX_FANOUT` in
+`syn/config.mk`, applied by `syn/constraint.sdc` to that unit alone), and
+the third attempt is clean. The job queue is clean at its second attempt
+with a 30 ps hold margin, after the first missed hold where parameter inputs
+are written into register files straight from their ports. The coefficient
+writer's detailed routing peaked at 21.4 GB, close to this machine's 23 GB.
 
 The loss from before placement to the finished layout was at most 439.7 ps
 (`dtq_out_ring`), below the synthesis margin.
 
 Detailed routing is the step that limits this machine. Every step before it
-stays near 1 to 3 GB, while detailed routing needed up to 15.7 GB in the
-runs above and 17.6 GB for the dequantizer's 63,931 cells in an earlier
-run. Its memory hardly depends on the router's thread count (`dtq_out_ring`
-on one global route: 6.0 GB at 2 threads, 6.8 GB at 4 and 8.2 GB at 8).
+stays near 1 to 3 GB, while detailed routing needed up to 21.4 GB in the
+runs above (the coefficient writer's 71,878 cells), so the largest units
+were routed one at a time. Its memory hardly depends on the router's thread
+count (`dtq_out_ring` on one global route: 6.0 GB at 2 threads, 6.8 GB at 4
+and 8.2 GB at 8).
 
 The units and parts below have no layout with this tree's constraints. Their
 latest layouts (commits c65cc48, d5bec9a, 814f560, c8fcae1 and 4fbb93f)
@@ -345,10 +359,8 @@ their endpoints are held to the synthesis margin.
 
 | Unit or part | Latest layout or global route | State |
 | --- | --- | --- |
-| `dtq_coef_writer` | global route on e3db52f: 71,878 cells, 40.9%, setup +84.5 ps, hold +12.2 ps in the flow's global-route metrics | detailed routing stopped before it finished, to free the router for the units above |
-| `dtq_dequant` | clean on c65cc48 (63,931 cells, +306.3 / +840.0 ps) | not laid out again |
-| `dtq_traceback` | clean on c65cc48 (43,043 cells, +254.1 / +668.4 ps) | not laid out again |
-| `dtq_acct_cg`, `dtq_acct_settle`, `dtq_out_tile_stream`, `dtq_lane_slot`, `dtq_table_store`, `dtq_table_loader`, `dtq_group_tree`, `dtq_trellis_ts`, `dtq_trellis_rec`, `dtq_cand_setup` | clean on c65cc48, d5bec9a, 814f560, 16d26bc, c8fcae1 or 4fbb93f | not laid out again |
+| `dtq_acct_cg` | global route on 612f3b8; clean on c65cc48 (28,080 cells, +299.2 / +678.0 ps) | detailed routing not started, to leave the router to the metric unit |
+| `dtq_acct_settle`, `dtq_out_tile_stream`, `dtq_table_store`, `dtq_table_loader`, `dtq_group_tree`, `dtq_trellis_ts`, `dtq_trellis_rec`, `dtq_cand_setup` | clean on c65cc48, d5bec9a, 814f560, c8fcae1 or 4fbb93f | not laid out again |
 | Loop `dtq_trellis` (195,960 cells), rate estimator (137,157), group decision (133,490), coefficient buffer whole (117,769), accountant's tile stage (97,057), candidate generator (54,723) | global routes only, of parts or the whole, on c65cc48 (front part of the loop -40.0 ps on port-to-port paths) | too large to route on this machine's 23 GB, or not attempted (the candidate generator) |
 
 The gate-level runs below used the netlists of release 1.0 (commits 6c7ff2d
