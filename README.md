@@ -116,8 +116,8 @@ unmet item is described again under Known issues.
 
 | Sign-off item | State |
 | --- | --- |
-| Layout of every unit at both corners with this tree's constraints | Ten units and parts laid out: seven clean (the job queue at its second attempt, the registers, the QP unit, the coefficient buffer's page unit, reader and walker, the done tracker), three with one miss each (result ring hold -1.4 ps at the fast corner, metric unit and survivor memory over the slew limit). Every other unit has no layout with these constraints, and the largest units have none that this machine can route (section Layout and gate level). |
-| Synthesis margin | 520 ps, the largest loss from synthesis to layout measured, at every endpoint outside a unit laid out clean. The timing step of `make synth` fails on this tree: 13 endpoints of the coefficient writer (+462.7 ps at worst) and 68 of the metric unit (+475.9 ps) are below the margin, and neither unit has a clean layout with this tree's constraints. |
+| Layout of every unit at both corners with this tree's constraints | Twelve units and parts laid out clean (the coefficient writer, dequantizer, traceback, metric unit, job queue, QP unit, lane slot, registers, and the coefficient buffer's page unit, reader and walker, and the done tracker). The result ring and the survivor memory miss the slew limit on a clock branch net at their second attempt. The accountant's coefficient-group stage and eight smaller units and parts have no layout with these constraints, and the largest units have none that this machine can route (section Layout and gate level). |
+| Synthesis margin | 520 ps, the largest loss from synthesis to layout measured, at every endpoint outside a unit laid out clean. The timing step of `make synth` passes its check on this tree: the worst endpoint outside those units has +564.1 ps, and the worst inside them +434.1 ps. The margin stands for the loss of a layout that was not made, and is no layout. |
 | Reset release | Timed from the reset port in every unit layout. The net from the top's synchronizer to the units is timed nowhere. |
 | Hold between units | One 25 ps budget on both sides of every unit port. Clock skew between units is in no figure. |
 | Gate level | The job queue's netlist of this tree passes its reset check from X. The one-lane top of this tree has not been run at gate level. |
@@ -143,13 +143,13 @@ the requirements' figures.
 | The same with a scaling list on every job | at least 4.0 coefficients per cycle | 4.217 over eight seeds (921,600 coefficients in 218,519 cycles); slowest seed 4.086, slowest single batch 3.396 | `make test`, test `throughput_lists` and its `combined` line |
 | Latency of a dense 16x16 block into an idle lane, first input beat to last level | at most 720 cycles | 605 cycles for every method | `make test`, tests `latency` and `latency_scalar` |
 | Double-precision J within 0.1% of a double-precision trellis | 99% of 10,000 blocks | 99.88% (9,298 of 9,309 blocks of DQ, RDOQ and SDH; 11 misses printed) on the RTL of release 1.0, not run on this tree | `make quality` on f1ded8b (5 min 32 s) |
-| Post-synthesis setup slack at 400 MHz, ASAP7 slow corner, ideal clock | at least 0, and the synthesis margin of 520 ps at every endpoint outside a unit laid out clean | +434.1 ps at the worst endpoint, a walker's `skipped_q` in a part laid out clean; hold +7.6 ps. The margin check fails: 13 endpoints of the coefficient writer (`psum2_q`, +462.7 ps at worst) and 68 of the metric unit (`orth_ext`, +475.9 ps) are below 520 ps | `make synth` on e4629ab (table under Synthesis) |
+| Post-synthesis setup slack at 400 MHz, ASAP7 slow corner, ideal clock | at least 0, and the synthesis margin of 520 ps at every endpoint outside a unit laid out clean | +434.1 ps at the worst endpoint, a walker's `skipped_q` in a part laid out clean; +564.1 ps at the worst endpoint outside those parts (`prdata_o[8]`); hold +7.6 ps. The margin check passes | `make synth` on e4629ab, its timing step run again on 2b337fd (table under Synthesis) |
 | Top-level tests against the reference model | all pass | 135 passed, 0 failed, no known issue | `make test` |
 | Unit testbenches | all pass | 10 of 10 pass | `make test` |
 | Line and branch coverage of `rtl/` | 90% each, every cover point hit | 98.3% of lines (5,591 of 5,689) and 97.6% of branches (2,090 of 2,142), 46 of 46 cover points met and 3 waived, 69 lines and 23 branches excluded; 105 of the 106 RTL cover properties hit | `make coverage` |
 | Proofs | all pass | 8 passed, 0 failed: 3 unbounded proofs, 2 bounded at 20 and 16 steps, 3 cover runs | `make formal` |
 | Mutants (31 deliberate one-line faults, 16 of them in control logic) | every one killed, at most two waived | 29 killed, 1 proved equivalent by eqy (m24), 1 waived (m53) | `make mutants` |
-| Layout at 400 MHz, both corners, with this tree's constraints | routed, no DRC, no negative slack, no slew or capacitance violation | Ten units and parts laid out: seven clean (job queue, registers, QP unit, coefficient page unit, reader and walker, done tracker), the result ring missing hold at the fast corner by -1.4 ps, the metric unit and the survivor memory over the slew limit. Every other unit has no layout with these constraints (section Layout and gate level) | `make pnr`, `make pnr-report` on the commits in the layout table |
+| Layout at 400 MHz, both corners, with this tree's constraints | routed, no DRC, no negative slack, no slew or capacitance violation | Twelve units and parts clean, among them the coefficient writer (71,878 cells) and the dequantizer (67,428). The result ring (one pin 4.3 ps over the slew limit) and the survivor memory (three pins, up to 79.3 ps over) miss at their second attempt. Nine units and parts have no layout with these constraints, and the largest units have none (section Layout and gate level) | `make pnr`, `make pnr-report` on the commits in the layout table |
 
 The throughput tests run six shuffled batches of the fixed mix back to back.
 Each seed's line divides the coefficients of batches two to five by the
@@ -207,21 +207,20 @@ checks of the top's reset net are left out of the check, because the net is
 one unbuffered wire until placement. Each unit layout times its own reset
 release from its port (section Layout and gate level).
 
-The run on e4629ab took 7 min 43 s and 15.1 GB for the timing step, whose
-check failed. Every endpoint has positive setup slack, the worst at +434.1
-ps in a walker of the coefficient buffer, which is laid out clean, and hold
-is met at +7.6 ps. Two parts that are not laid out clean with this tree's
-constraints have endpoints below the margin: 13 in the coefficient writer
-(`psum2_q`, +462.7 ps at worst) and 68 in the metric unit (`orth_ext` and
-`energy_ext`, +475.9 ps at worst). The table below gives the worst endpoint
-of each unit in that run. The job queue's row of the list was added after
-the run, and its endpoints are at +853.9 ps or more.
+The synthesis of e4629ab took 7 min 43 s and 15.1 GB for its timing step,
+and that step was run again on the same netlists at commit 2b337fd, whose
+RTL is that of e4629ab and whose list of units laid out clean is this
+tree's (4 min 31 s, 15.1 GB). Its check passes. Every endpoint has positive
+setup slack, the worst at +434.1 ps in a walker of the coefficient buffer,
+which is laid out clean, and hold is met at +7.6 ps. The worst endpoint
+outside the units laid out clean is the register read port `prdata_o[8]`
+at +564.1 ps. The table below gives the worst endpoint of each unit.
 
 | Unit | Worst setup slack | Endpoint |
 | --- | --- | --- |
 | Ports | +564.1 ps | `prdata_o[8]` |
 | `u_coef_buf` | +434.1 ps | a walker's `skipped_q`, in a part laid out clean |
-| `u_output` | +475.9 ps | the metric unit's `orth_ext` |
+| `u_output` | +475.9 ps | the metric unit's `orth_ext`, in a unit laid out clean |
 | `u_qp_scale` | +651.6 ps | `u_lambda.s6_q` |
 | `u_regs` | +651.9 ps | `counter_q` |
 | `u_lane/u_trellis` | +678.3 ps | `u_rec.surv_rec_o` |
@@ -489,8 +488,8 @@ in section Layout and gate level.
 Each line gives a known issue and its reason.
 
 - Timing: synthesis is checked before placement with an ideal clock and no
-  buffering, at the slow corner only. The timing step of `make synth` fails its margin check on this tree (section Synthesis) in the coefficient writer and the metric unit, which have no clean layout. The full timing step
-  needs about 15 GB.
+  buffering, at the slow corner only. The full timing step needs about 15
+  GB.
 - Reset: every unit layout times its reset release from its `rst_ni` port,
   which the 30% input budget gives 750 ps after the edge. The net from the
   top's reset synchronizer to the units' reset ports is timed nowhere,
@@ -506,23 +505,21 @@ Each line gives a known issue and its reason.
   ends would win back a cycle at every traceback turnover, but needs the
   state of two blocks and new abandon and page-return rules in the
   traceback, and was not done.
-- Layout: ten units and parts are laid out with this tree's constraints,
-  seven of them clean, and the rest of the design is not (section Layout and
-  gate level). The result ring misses hold at the fast corner by -1.4 ps,
-  the metric unit has 38 pins and the survivor memory 3 pins over the 320
-  ps slew limit. Flow settings that address the first two are committed,
-  but those units were not laid out with them for lack of time. The job
-  queue is clean at its second attempt, with a 30 ps hold margin. The coefficient
-  writer's detailed route was stopped before it finished. The dequantizer,
-  the traceback and the other units laid out for release 1.0 were not laid
-  out again. The loop, the rate estimator, the group decision, the
-  coefficient buffer, the accountant's tile stage and the candidate
-  generator are not laid out whole, and the glue logic of the lane, the
-  output unit and the top cannot be laid out apart from the parts they
-  hold. All of these are held to the synthesis margin of 520 ps, which is
-  the largest loss measured but is no layout. Detailed routing needs up to
-  18 GB for units of 30,000 to 64,000 cells, at any thread count, and was
-  killed by the kernel once when it shared the machine with `.ci/run`.
+- Layout: twelve units and parts are laid out clean with this tree's
+  constraints, and the rest of the design is not (section Layout and gate
+  level). The result ring and the survivor memory miss the slew limit at
+  their second attempt, by 4.3 ps and 79.3 ps at a clock leaf buffer's
+  input. The accountant's coefficient-group stage got as far as global
+  routing, and eight smaller units and parts laid out for release 1.0 were
+  not laid out again, for lack of machine time. The loop, the rate
+  estimator, the group decision, the coefficient buffer, the accountant's
+  tile stage and the candidate generator are not laid out whole, and the
+  glue logic of the lane, the output unit and the top cannot be laid out
+  apart from the parts they hold. All of these are held to the synthesis
+  margin of 520 ps, which is the largest loss measured but is no layout.
+  Detailed routing needs up to 21.4 GB for units of 30,000 to 72,000 cells,
+  at any thread count, so the largest units are routed one at a time and
+  never beside `.ci/run`.
 - Gate level: only the job queue's netlist of this tree has been checked
   (`make gate-reset-jobq`). `make gate-reset` and `make gate-smoke` have not
   run on this tree. The one-lane netlists of release 1.0 passed 72 of its 87
@@ -600,10 +597,10 @@ Each line gives a known issue and its reason.
   with only +407.3 ps at its worst internal endpoint, against +633.2 ps
   whole, and was not taken.
 - The coefficient writer alone has +271.3 ps on port-to-port paths from its
-  cancel input to its block-end outputs. Inside the coefficient buffer they
-  end in the page unit's registers, which are laid out clean. In the linked
-  design 13 of the writer's own `psum2_q` endpoints have +462.7 to +478.3
-  ps, below the synthesis margin.
+  cancel input to its block-end outputs after synthesis. Inside the
+  coefficient buffer they end in the page unit's registers. Both units are
+  laid out clean, but the path between them is timed only by their port
+  budgets.
 - Each remainder RAM (256 x 48 bits) maps to two `fakeram7_256x32` macros,
   so the top's own macros grow by 8; a 64-bit macro of the platform would
   halve that but is not in the flow configuration.
