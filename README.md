@@ -596,11 +596,6 @@ Each line gives a known issue and its reason.
   tile path and a block-summary module was synthesized at 69,278 cells but
   with only +407.3 ps at its worst internal endpoint, against +633.2 ps
   whole, and was not taken.
-- The coefficient writer alone has +271.3 ps on port-to-port paths from its
-  cancel input to its block-end outputs after synthesis. Inside the
-  coefficient buffer they end in the page unit's registers. Both units are
-  laid out clean, but the path between them is timed only by their port
-  budgets.
 - Each remainder RAM (256 x 48 bits) maps to two `fakeram7_256x32` macros,
   so the top's own macros grow by 8; a 64-bit macro of the platform would
   halve that but is not in the flow configuration.
