@@ -116,7 +116,7 @@ unmet item is described again under Known issues.
 
 | Sign-off item | State |
 | --- | --- |
-| Layout of every unit at both corners with this tree's constraints | Twelve units and parts laid out clean (the coefficient writer, dequantizer, traceback, metric unit, job queue, QP unit, lane slot, registers, and the coefficient buffer's page unit, reader and walker, and the done tracker). The result ring and the survivor memory miss the slew limit on a clock branch net at their second attempt. The accountant's coefficient-group stage and eight smaller units and parts have no layout with these constraints, and the largest units have none that this machine can route (section Layout and gate level). |
+| Layout of every unit at both corners with this tree's constraints | Fifteen units and parts laid out clean (the coefficient writer, dequantizer, traceback, metric unit, job queue, QP unit, lane slot, registers, the coefficient buffer's page unit, reader and walker, the done tracker, the accountant's settle stage, the group tree and the candidate set-up). The result ring and the survivor memory miss the slew limit on a clock branch net at their second attempt. The accountant's coefficient-group stage and five smaller units and parts have no layout with these constraints, and the largest units have none that this machine can route (section Layout and gate level). |
 | Synthesis margin | 520 ps, the largest loss from synthesis to layout measured, at every endpoint outside a unit laid out clean. The timing step of `make synth` passes its check on this tree: the worst endpoint outside those units has +564.1 ps, and the worst inside them +434.1 ps. The margin stands for the loss of a layout that was not made, and is no layout. |
 | Reset release | Timed from the reset port in every unit layout. The net from the top's synchronizer to the units is timed nowhere. |
 | Hold between units | One 25 ps budget on both sides of every unit port. Clock skew between units is in no figure. |
@@ -131,9 +131,9 @@ which cannot be seen at the ports. No check of `.ci/run` is skipped.
 
 The figures below were measured in this repository by the make target named
 beside each. `make test`, `make coverage`, `make formal` and `make mutants`
-ran in `.ci/run` on a clean clone of commit fa5654d, whose code and tests
-are those of this tree (later commits change only the flow configuration,
-the list of units laid out clean and this file), with CI=true and an empty HOME, in 34 min 29 s. The other figures name their commit. The targets are
+ran in `.ci/run` on a clean clone of commit 3a8e952, whose code and tests
+are those of this tree (later commits change only the list of units laid
+out clean and this file), with CI=true and an empty HOME, in 35 min 38 s. The other figures name their commit. The targets are
 the requirements' figures.
 
 | Figure | Target | Measured | Measured by |
@@ -149,7 +149,7 @@ the requirements' figures.
 | Line and branch coverage of `rtl/` | 90% each, every cover point hit | 98.3% of lines (5,591 of 5,689) and 97.6% of branches (2,090 of 2,142), 46 of 46 cover points met and 3 waived, 69 lines and 23 branches excluded; 105 of the 106 RTL cover properties hit | `make coverage` |
 | Proofs | all pass | 8 passed, 0 failed: 3 unbounded proofs, 2 bounded at 20 and 16 steps, 3 cover runs | `make formal` |
 | Mutants (31 deliberate one-line faults, 16 of them in control logic) | every one killed, at most two waived | 29 killed, 1 proved equivalent by eqy (m24), 1 waived (m53) | `make mutants` |
-| Layout at 400 MHz, both corners, with this tree's constraints | routed, no DRC, no negative slack, no slew or capacitance violation | Twelve units and parts clean, among them the coefficient writer (71,878 cells) and the dequantizer (67,428). The result ring (one pin 4.3 ps over the slew limit) and the survivor memory (three pins, up to 79.3 ps over) miss at their second attempt. Nine units and parts have no layout with these constraints, and the largest units have none (section Layout and gate level) | `make pnr`, `make pnr-report` on the commits in the layout table |
+| Layout at 400 MHz, both corners, with this tree's constraints | routed, no DRC, no negative slack, no slew or capacitance violation | Fifteen units and parts clean, among them the coefficient writer (71,878 cells) and the dequantizer (67,428). The result ring (one pin 4.3 ps over the slew limit) and the survivor memory (three pins, up to 79.3 ps over) miss at their second attempt. Six units and parts have no layout with these constraints, and the largest units have none (section Layout and gate level) | `make pnr`, `make pnr-report` on the commits in the layout table |
 
 The throughput tests run six shuffled batches of the fixed mix back to back.
 Each seed's line divides the coefficients of batches two to five by the
@@ -209,8 +209,10 @@ release from its port (section Layout and gate level).
 
 The synthesis of e4629ab took 7 min 43 s and 15.1 GB for its timing step,
 and that step was run again on the same netlists at commit 2b337fd, whose
-RTL is that of e4629ab and whose list of units laid out clean is this
-tree's (4 min 31 s, 15.1 GB). Its check passes. Every endpoint has positive
+RTL is that of e4629ab (4 min 31 s, 15.1 GB). Its check passes. The list
+of units laid out clean gained the settle stage, the group tree and the
+candidate set-up after that run, and their endpoints were above the margin
+in it (table below). Every endpoint has positive
 setup slack, the worst at +434.1 ps in a walker of the coefficient buffer,
 which is laid out clean, and hold is met at +7.6 ps. The worst endpoint
 outside the units laid out clean is the register read port `prdata_o[8]`
@@ -290,7 +292,10 @@ other builds sharing the machine.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `dtq_out_done` (9265788) | 305 | +1,579.0 ps | +1,506.2 / +1,640.5 ps | 72.8 ps | +17.4 / +22.2 ps | +1,618.2 / +1,695.3 ps | +17.4 / +22.2 ps | 0 | 0.03 h, 1.1 GB | clean |
 | `dtq_regs` (e4629ab) | 2,580 | +646.5 ps | +394.3 / +723.6 ps | 252.2 ps | +29.7 / +26.2 ps | +1,424.3 / +1,597.5 ps | +29.7 / +26.2 ps | 0 | 0.07 h, 2.8 GB | clean |
+| `dtq_cand_setup` (612f3b8) | 4,338 | +773.2 ps | +483.6 / +740.4 ps | 289.7 ps | +33.9 / +22.2 ps | +1,560.8 / +1,675.6 ps | +33.9 / +22.2 ps | 0 | 0.18 h, 3.3 GB | clean |
 | `dtq_coef_walker` (9265788) | 6,126 | +816.8 ps | +589.5 / +877.8 ps | 227.3 ps | +26.4 / +20.1 ps | +1,524.1 / +1,654.9 ps | +26.4 / +20.1 ps | 0 | 0.22 h, 3.9 GB | clean, one of twelve |
+| `dtq_group_tree` (612f3b8) | 7,541 | +1,038.1 ps | +810.8 / +1,305.0 ps | 227.3 ps | +22.7 / +20.8 ps | +1,725.9 / +1,735.8 ps | +22.7 / +20.8 ps | 0 | 0.27 h, 4.3 GB | clean |
+| `dtq_acct_settle` (612f3b8) | 8,774 | +683.4 ps | +533.4 / +790.7 ps | 150.1 ps | +40.4 / +29.1 ps | +1,568.9 / +1,658.8 ps | +40.4 / +29.1 ps | 0 | 0.19 h, 4.3 GB | clean |
 | `dtq_coef_pages` (9265788) | 10,610 | +601.8 ps | +452.7 / +815.8 ps | 149.1 ps | +17.6 / +20.2 ps | +1,139.1 / +1,444.8 ps | +17.6 / +20.2 ps | 0 | 0.43 h, 5.3 GB | clean |
 | `dtq_lane_slot` (612f3b8) | 13,128 | +583.5 ps | +407.3 / +744.5 ps | 176.2 ps | +33.7 / +24.4 ps | +1,553.1 / +1,659.0 ps | +33.7 / +24.4 ps | 0 | 0.22 h, 6.0 GB | clean, one of two |
 | `dtq_coef_reader` (9265788) | 13,440 | +663.0 ps | +527.6 / +791.6 ps | 135.4 ps | +10.6 / +13.3 ps | +1,389.1 / +1,570.1 ps | +10.6 / +13.3 ps | 0 | 0.40 h, 5.6 GB | clean, one of six |
@@ -309,7 +314,7 @@ other builds sharing the machine.
 | `dtq_survivor_mem` (612f3b8) | 30,293 and 36 macros | +290.6 ps | +153.6 / +621.8 ps | 137.0 ps | +48.4 / +16.1 ps | +1,379.5 / +1,542.5 ps | +59.1 / +38.5 ps | 3, up to 24.8% over | 0.48 h, 13.4 GB | slew missed, second attempt |
 
 Every layout in the table is routed with no DRC and no unrouted net, and
-no pin is over the capacitance limit. Twelve units and parts are clean. The
+no pin is over the capacitance limit. Fifteen units and parts are clean. The
 commits 612f3b8 and ae2d4bf differ from this tree only in flow settings of
 the survivor memory and the metric unit. Two units miss the slew limit at
 their second attempt, and their best layouts are those of 612f3b8:
@@ -359,7 +364,7 @@ their endpoints are held to the synthesis margin.
 | Unit or part | Latest layout or global route | State |
 | --- | --- | --- |
 | `dtq_acct_cg` | global route on 612f3b8; clean on c65cc48 (28,080 cells, +299.2 / +678.0 ps) | detailed routing not started, to leave the router to the metric unit |
-| `dtq_acct_settle`, `dtq_out_tile_stream`, `dtq_table_store`, `dtq_table_loader`, `dtq_group_tree`, `dtq_trellis_ts`, `dtq_trellis_rec`, `dtq_cand_setup` | clean on c65cc48, d5bec9a, 814f560, c8fcae1 or 4fbb93f | not laid out again |
+| `dtq_out_tile_stream`, `dtq_table_store`, `dtq_table_loader`, `dtq_trellis_ts`, `dtq_trellis_rec` | clean on c65cc48, 814f560, c8fcae1 or 4fbb93f | not laid out again for lack of machine time |
 | Loop `dtq_trellis` (195,960 cells), rate estimator (137,157), group decision (133,490), coefficient buffer whole (117,769), accountant's tile stage (97,057), candidate generator (54,723) | global routes only, of parts or the whole, on c65cc48 (front part of the loop -40.0 ps on port-to-port paths) | too large to route on this machine's 23 GB, or not attempted (the candidate generator) |
 
 The gate-level runs below used the netlists of release 1.0 (commits 6c7ff2d
@@ -505,12 +510,12 @@ Each line gives a known issue and its reason.
   ends would win back a cycle at every traceback turnover, but needs the
   state of two blocks and new abandon and page-return rules in the
   traceback, and was not done.
-- Layout: twelve units and parts are laid out clean with this tree's
+- Layout: fifteen units and parts are laid out clean with this tree's
   constraints, and the rest of the design is not (section Layout and gate
   level). The result ring and the survivor memory miss the slew limit at
   their second attempt, by 4.3 ps and 79.3 ps at a clock leaf buffer's
   input. The accountant's coefficient-group stage got as far as global
-  routing, and eight smaller units and parts laid out for release 1.0 were
+  routing, and five smaller units and parts laid out for release 1.0 were
   not laid out again, for lack of machine time. The loop, the rate
   estimator, the group decision, the coefficient buffer, the accountant's
   tile stage and the candidate generator are not laid out whole, and the
