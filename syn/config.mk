@@ -128,9 +128,8 @@ endif
 # and hold repair stopped at -120 ps. A 4 um side halo leaves a row in each
 # channel beside the pins. Each macro gets its own leaf buffer, which also
 # gives the macro tree a second level, so no branch net spans half the die.
-# Hold is repaired with the result ring's margin. With these settings 3
-# pins came out of detailed routing up to 12 ps over the 320 ps slew limit,
-# so its nets are repaired to 20% below the limit, as the metric unit's are.
+# Hold is repaired with the result ring's margin, and nets 20% below the
+# slew limit, as the metric unit's are.
 ifeq ($(DESIGN_NAME),dtq_survivor_mem)
 export MACRO_PLACE_HALO    = 4 2
 export CTS_ARGS            = -sink_clustering_enable -repair_clock_nets \
@@ -139,15 +138,11 @@ export HOLD_SLACK_MARGIN   = 20
 export SLEW_MARGIN         = 20
 endif
 
-# The metric unit came out of global routing with +4.8 ps of hold slack,
-# about what the result ring lost in detailed routing, so its hold is
-# repaired with the same margin.
-# After the joint D stages it came out of detailed routing with 38 input
-# pins up to 37 ps over the 320 ps slew limit, so its nets are repaired to
-# 20% below the limit. With that margin 34 pins still came out up to 36 ps
-# over, all on one net where a BUFx6f placed by the resizer drove 89 inputs,
-# so the unit's nets are held to a fanout of 24 (set_max_fanout in
-# constraint.sdc), which the resizer repairs like slew.
+# The metric unit's hold is repaired with the result ring's margin, since
+# its global-route hold slack is about what detailed routing takes. Its
+# nets are repaired 20% below the slew limit and held to a fanout of 24
+# (set_max_fanout in constraint.sdc), because a resizer buffer that drove 89
+# inputs came out of detailed routing over the slew limit.
 ifeq ($(DESIGN_NAME),dtq_out_metric)
 export HOLD_SLACK_MARGIN   = 20
 export SLEW_MARGIN         = 20

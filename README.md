@@ -315,8 +315,8 @@ other builds sharing the machine.
 
 Every layout in the table is routed with no DRC and no unrouted net, and
 no pin is over the capacitance limit. Fifteen units and parts are clean. The
-commits 612f3b8 and ae2d4bf differ from this tree only in flow settings of
-the survivor memory and the metric unit. Two units miss the slew limit at
+commit 612f3b8 differs from this tree only in the metric unit's fanout
+limit, which no other unit's layout reads. Two units miss the slew limit at
 their second attempt, and their best layouts are those of 612f3b8:
 
 - `dtq_out_ring`: the first attempt missed hold at the fast corner by -1.4
