@@ -76,12 +76,40 @@ sta:
 	  sta -no_init -exit $(PROJECT_ROOT)/syn/sta.tcl | tee $(WORK_HOME)/sta.log
 	grep -q '^check PASS' $(WORK_HOME)/sta.log
 
+# dtq_top is laid out unit by unit, since no single layout of it fits: the
+# blocks that route whole, the parts of those that do not, and then those
+# blocks whole. Units go one at a time, because detailed routing takes most
+# of the memory, and a unit that fails does not stop the rest.
+PNR_UNITS  ?= dtq_rst_sync dtq_regs dtq_table_loader dtq_table_store dtq_qp_scale \
+              dtq_job_queue dtq_coef_pages dtq_coef_reader dtq_coef_writer \
+              dtq_lane_slot dtq_cand_setup dtq_dequant dtq_group_tree dtq_survivor_mem \
+              dtq_traceback dtq_trellis_ts dtq_trellis_rec dtq_out_tile_stream \
+              dtq_out_metric dtq_out_ring dtq_acct_cg dtq_acct_settle \
+              dtq_trellis_front dtq_trellis_acs dtq_trellis_edge dtq_group_cost \
+              dtq_acct_tile dtq_rate_est \
+              dtq_cand_gen dtq_coef_buf dtq_group_dec dtq_rate_acct dtq_trellis
+PNR_FAILED  = $(SYN_HOME)/pnr_failed.txt
+
 # PNR_TARGET stops the flow at a step (grt), and a later run goes on from it
+ifeq ($(DESIGN_NAME),dtq_top)
+$(if $(filter dtq_top,$(PNR_UNITS)),$(error PNR_UNITS must not hold dtq_top))
+pnr: flow-home
+	@mkdir -p $(SYN_HOME) && rm -f $(PNR_FAILED)
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) pnr DESIGN_NAME=$$unit WORK_HOME=$(SYN_HOME)/$$unit || echo $$unit >> $(PNR_FAILED); \
+	done
+ifeq ($(PNR_TARGET),)
+	python3 layout_report.py $(addprefix $(SYN_HOME)/,$(PNR_UNITS)) || echo report >> $(PNR_FAILED)
+endif
+	@test ! -f $(PNR_FAILED) || { echo "pnr: failed:" $$(cat $(PNR_FAILED)); exit 1; }
+else
 pnr: flow-home
 	$(ORFS) DESIGN_NAME=$(DESIGN_NAME) WORK_HOME=$(WORK_HOME) $(PNR_TARGET)
+endif
 
 # 6_corners.rpt again from a finished layout's final database, without a flow step
 pnr-corners: flow-home
+	@test $(DESIGN_NAME) != dtq_top || { echo "pnr-corners: DESIGN_NAME names the unit"; exit 1; }
 	@test -f $(WORK_HOME)/results/asap7/$(DESIGN_NAME)/base/6_final.odb || \
 	  { echo "pnr-corners: no final database in $(WORK_HOME)"; exit 1; }
 	$(ORFS) DESIGN_NAME=$(DESIGN_NAME) WORK_HOME=$(WORK_HOME) run \
