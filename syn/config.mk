@@ -149,5 +149,11 @@ export SLEW_MARGIN         = 20
 export MAX_FANOUT          = 24
 endif
 
+# The reset synchronizer's nine cells give a die of a few rows at 40%
+# utilization, where detailed placement found no site for its flip-flops
+ifeq ($(DESIGN_NAME),dtq_rst_sync)
+$(eval $(call pin_sized_die,10,8.92,4))
+endif
+
 # Per-corner slack and unrouted nets, written after the flow's final report
 export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/corner_report.tcl
