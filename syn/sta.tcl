@@ -23,11 +23,11 @@ read_sdc $env(PROJECT_ROOT)/syn/constraint.sdc
 # Every endpoint outside a unit laid out clean must keep this much setup slack
 # at the slow corner, because placement and routing take slack that synthesis
 # cannot see. It is the largest loss from synthesis to a finished layout
-# measured on unchanged RTL, rounded up to 10 ps: dtq_dequant lost 514.8 ps
-# (+821.1 ps alone in synthesis on 388568b, +306.3 ps laid out on c65cc48),
-# ahead of dtq_trellis_ts with 474.0 ps (+777.9 ps on 66f6c4b, +303.9 ps on
-# c8fcae1). make pnr-report gives the loss of every later layout.
-set margin_ps 520
+# measured on unchanged RTL, rounded up to 10 ps: dtq_trellis_ts lost 540.8
+# ps (+777.9 ps before placement, +237.1 ps laid out on 60266ea), ahead of
+# dtq_dequant with 514.8 ps (+821.1 ps alone in synthesis on 388568b, +306.3
+# ps laid out on c65cc48). make pnr-report gives the loss of every layout.
+set margin_ps 550
 
 set endpoints 200000
 if {[info exists env(STA_ENDPOINTS)]} {

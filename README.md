@@ -97,7 +97,7 @@ flow in `FLOW_HOME`.
 | `make mutants` | Runs the mutant table against the named tests |
 | `make quality` | 10,000 seeded blocks through `dtq_top`, J of the emitted levels against the double-precision trellis (outside CI) |
 | `make synth` | OpenROAD flow synthesis on ASAP7 and post-synthesis timing: the lane alone, then the top with the lanes as black boxes, timed together (`DESIGN_NAME` selects a single unit instead); fails on negative slack, or on an endpoint below the synthesis margin outside the units listed in `syn/laid_out_clean.txt` |
-| `make pnr`, `make pnr-corners`, `make pnr-report` | Layout of one unit (`DESIGN_NAME`), its corner report again from the final database, and a table of every layout's cells, area, utilization, slack before placement and at both corners, reset recovery and removal, port hold budgets, DRC count, unrouted nets and pins over the maximum slew and capacitance limits (outside CI) |
+| `make pnr`, `make pnr-corners`, `make pnr-report` | Layout of the design unit by unit with the layout checks on every unit, or of one unit (`DESIGN_NAME`), a unit's corner report again from its final database, and a table of every layout's cells, area, utilization, slack before placement and at both corners, reset recovery and removal, port hold budgets, DRC count, unrouted nets and pins over the maximum slew and capacitance limits (outside CI) |
 | `make gate-synth`, `make gate-reset`, `make gate-reset-jobq`, `make gate-smoke` | Netlist of the one-lane top, its reset from X in Icarus, the same for the job queue alone, and the `smoke` test on the netlist (outside CI) |
 
 ## Release 1.0
@@ -117,7 +117,7 @@ unmet item is described again under Known issues.
 | Sign-off item | State |
 | --- | --- |
 | Layout of every unit at both corners with this tree's constraints | Fifteen units and parts laid out clean (the coefficient writer, dequantizer, traceback, metric unit, job queue, QP unit, lane slot, registers, the coefficient buffer's page unit, reader and walker, the done tracker, the accountant's settle stage, the group tree and the candidate set-up). The result ring and the survivor memory miss the slew limit on a clock branch net at their second attempt. The accountant's coefficient-group stage and five smaller units and parts have no layout with these constraints, and the largest units have none that this machine can route (section Layout and gate level). |
-| Synthesis margin | 520 ps, the largest loss from synthesis to layout measured, at every endpoint outside a unit laid out clean. The timing step of `make synth` passes its check on this tree: the worst endpoint outside those units has +564.1 ps, and the worst inside them +434.1 ps. The margin stands for the loss of a layout that was not made, and is no layout. |
+| Synthesis margin | 550 ps, the largest loss from synthesis to layout measured (540.8 ps, `dtq_trellis_ts`), at every endpoint outside a unit laid out clean. The timing step of `make synth` passed its check on this tree with the margin at 520 ps, before that loss was measured. The worst endpoint outside the units then laid out clean had +564.1 ps, above 550 ps as well, and the worst inside them +434.1 ps, but the check has not been run with 550 ps. The margin stands for the loss of a layout that was not made, and is no layout. |
 | Reset release | Timed from the reset port in every unit layout. The net from the top's synchronizer to the units is timed nowhere. |
 | Hold between units | One 25 ps budget on both sides of every unit port. Clock skew between units is in no figure. |
 | Gate level | The job queue's netlist of this tree passes its reset check from X. The one-lane top of this tree has not been run at gate level. |
@@ -143,7 +143,7 @@ the requirements' figures.
 | The same with a scaling list on every job | at least 4.0 coefficients per cycle | 4.217 over eight seeds (921,600 coefficients in 218,519 cycles); slowest seed 4.086, slowest single batch 3.396 | `make test`, test `throughput_lists` and its `combined` line |
 | Latency of a dense 16x16 block into an idle lane, first input beat to last level | at most 720 cycles | 605 cycles for every method | `make test`, tests `latency` and `latency_scalar` |
 | Double-precision J within 0.1% of a double-precision trellis | 99% of 10,000 blocks | 99.88% (9,298 of 9,309 blocks of DQ, RDOQ and SDH; 11 misses printed) on the RTL of release 1.0, not run on this tree | `make quality` on f1ded8b (5 min 32 s) |
-| Post-synthesis setup slack at 400 MHz, ASAP7 slow corner, ideal clock | at least 0, and the synthesis margin of 520 ps at every endpoint outside a unit laid out clean | +434.1 ps at the worst endpoint, a walker's `skipped_q` in a part laid out clean; +564.1 ps at the worst endpoint outside those parts (`prdata_o[8]`); hold +7.6 ps. The margin check passes | `make synth` on e4629ab, its timing step run again on 2b337fd (table under Synthesis) |
+| Post-synthesis setup slack at 400 MHz, ASAP7 slow corner, ideal clock | at least 0, and the synthesis margin of 550 ps at every endpoint outside a unit laid out clean | +434.1 ps at the worst endpoint, a walker's `skipped_q` in a part laid out clean; +564.1 ps at the worst endpoint outside those parts (`prdata_o[8]`); hold +7.6 ps. The margin check passed with the margin at 520 ps and has not been run at 550 ps, which every endpoint outside those parts meets in the same run | `make synth` on e4629ab, its timing step run again on 2b337fd (table under Synthesis) |
 | Top-level tests against the reference model | all pass | 135 passed, 0 failed, no known issue | `make test` |
 | Unit testbenches | all pass | 10 of 10 pass | `make test` |
 | Line and branch coverage of `rtl/` | 90% each, every cover point hit | 98.3% of lines (5,591 of 5,689) and 97.6% of branches (2,090 of 2,142), 46 of 46 cover points met and 3 waived, 69 lines and 23 branches excluded; 105 of the 106 RTL cover properties hit | `make coverage` |
@@ -193,26 +193,29 @@ this tree.
 
 The timing step (`syn/sta.tcl`) fails unless every setup endpoint has at
 least 0 ps of slack, every endpoint outside the units and parts listed in
-`syn/laid_out_clean.txt` has at least the synthesis margin of 520 ps, and
+`syn/laid_out_clean.txt` has at least the synthesis margin of 550 ps, and
 hold is met. The list holds the units laid out clean on the RTL and
 constraints of this tree (section Layout and gate level). The margin is the
 largest loss of setup slack from synthesis to a finished layout that has
-been measured on unchanged RTL, rounded up to 10 ps: `dtq_dequant` went from
-+821.1 ps synthesized alone (388568b) to +306.3 ps laid out (c65cc48), 514.8
-ps, and `dtq_trellis_ts` from +777.9 ps (66f6c4b) to +303.9 ps (c8fcae1),
-474.0 ps. The architecture's margin of +400 ps is below both, so it is not
-used. The layouts of this tree lost at most 439.7 ps (`dtq_out_ring`) from the floorplan
-stage to the finished layout (`make pnr-report`). The recovery and removal
+been measured on unchanged RTL, rounded up to 10 ps: `dtq_trellis_ts` went
+from +777.9 ps before placement to +237.1 ps laid out (60266ea), 540.8 ps,
+and `dtq_dequant` from +821.1 ps synthesized alone (388568b) to +306.3 ps
+laid out (c65cc48), 514.8 ps. The architecture's margin of +400 ps is below
+both, so it is not used. The other layouts of this tree lost at most 439.7
+ps (`dtq_out_ring`) from the floorplan stage to the finished layout (`make
+pnr-report`). The recovery and removal
 checks of the top's reset net are left out of the check, because the net is
 one unbuffered wire until placement. Each unit layout times its own reset
 release from its port (section Layout and gate level).
 
 The synthesis of e4629ab took 7 min 43 s and 15.1 GB for its timing step,
 and that step was run again on the same netlists at commit 2b337fd, whose
-RTL is that of e4629ab (4 min 31 s, 15.1 GB). Its check passes. The list
-of units laid out clean gained the settle stage, the group tree and the
-candidate set-up after that run, and their endpoints were above the margin
-in it (table below). Every endpoint has positive
+RTL is that of e4629ab (4 min 31 s, 15.1 GB). Its check passed with the
+margin at 520 ps, which was raised to 550 ps when the layout of the loop's
+transform-skip stage lost 540.8 ps. Every endpoint outside the units laid
+out clean had at least +564.1 ps in that run, but the check has not been run
+again at 550 ps. The list of units laid out clean has gained units since
+that run, and their endpoints were above the margin in it (table below). Every endpoint has positive
 setup slack, the worst at +434.1 ps in a walker of the coefficient buffer,
 which is laid out clean, and hold is met at +7.6 ps. The worst endpoint
 outside the units laid out clean is the register read port `prdata_o[8]`
@@ -262,7 +265,16 @@ the table above it times.
 
 ### Layout and gate level
 
-Each unit is laid out alone by `make pnr DESIGN_NAME=<unit>` from
+No single layout of the whole design fits this machine, so `make pnr`
+lays it out unit by unit (`PNR_UNITS` in `syn/Makefile`): the blocks that
+route whole, then the parts of those that do not, then those blocks whole.
+The units are laid out one at a time, a unit whose flow fails does not stop
+the rest, and the target ends with the checks of `make pnr-report` on every
+unit of the list, so it passes only when all of them are clean. The glue
+logic of the lane, the output unit and the top is in no unit of the list.
+`make pnr DESIGN_NAME=<unit>` lays out one unit.
+
+Each unit is laid out alone from
 `syn/config.mk` and `syn/constraint.sdc`, at 400 MHz with the slow (WC) and
 fast (BC) corners. Port delays are taken from the clock pin of one
 flip-flop of the unit, because the neighbouring units launch and capture on
@@ -521,7 +533,7 @@ Each line gives a known issue and its reason.
   tile stage and the candidate generator are not laid out whole, and the
   glue logic of the lane, the output unit and the top cannot be laid out
   apart from the parts they hold. All of these are held to the synthesis
-  margin of 520 ps, which is the largest loss measured but is no layout.
+  margin of 550 ps, which is the largest loss measured but is no layout.
   Detailed routing needs up to 21.4 GB for units of 30,000 to 72,000 cells,
   at any thread count, so the largest units are routed one at a time and
   never beside `.ci/run`.
