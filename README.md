@@ -116,7 +116,7 @@ unmet item is described again under Known issues.
 
 | Sign-off item | State |
 | --- | --- |
-| Layout of every unit at both corners with this tree's constraints | Fifteen units and parts laid out clean (the coefficient writer, dequantizer, traceback, metric unit, job queue, QP unit, lane slot, registers, the coefficient buffer's page unit, reader and walker, the done tracker, the accountant's settle stage, the group tree and the candidate set-up). The result ring and the survivor memory miss the slew limit on a clock branch net at their second attempt. The accountant's coefficient-group stage and five smaller units and parts have no layout with these constraints, and the largest units have none that this machine can route (section Layout and gate level). |
+| Layout of every unit at both corners with this tree's constraints | Twenty-one units and parts laid out clean (the coefficient writer, dequantizer, traceback, metric unit, job queue, QP unit, lane slot, registers, the coefficient buffer's page unit, reader and walker, the done tracker, the accountant's settle and coefficient-group stages, the group tree, the candidate set-up, the reset synchronizer, the table loader, the tile stream and the loop's transform-skip and record stages). The result ring and the survivor memory miss the slew limit on a clock branch net at their second attempt. The largest units and parts have no layout that this machine can route, so `make pnr` does not pass here (section Layout and gate level). |
 | Synthesis margin | 550 ps, the largest loss from synthesis to layout measured (540.8 ps, `dtq_trellis_ts`), at every endpoint outside a unit laid out clean. The timing step of `make synth` passed its check on this tree with the margin at 520 ps, before that loss was measured. The worst endpoint outside the units then laid out clean had +564.1 ps, above 550 ps as well, and the worst inside them +434.1 ps, but the check has not been run with 550 ps. The margin stands for the loss of a layout that was not made, and is no layout. |
 | Reset release | Timed from the reset port in every unit layout. The net from the top's synchronizer to the units is timed nowhere. |
 | Hold between units | One 25 ps budget on both sides of every unit port. Clock skew between units is in no figure. |
@@ -149,7 +149,7 @@ the requirements' figures.
 | Line and branch coverage of `rtl/` | 90% each, every cover point hit | 98.3% of lines (5,591 of 5,689) and 97.6% of branches (2,090 of 2,142), 46 of 46 cover points met and 3 waived, 69 lines and 23 branches excluded; 105 of the 106 RTL cover properties hit | `make coverage` |
 | Proofs | all pass | 8 passed, 0 failed: 3 unbounded proofs, 2 bounded at 20 and 16 steps, 3 cover runs | `make formal` |
 | Mutants (31 deliberate one-line faults, 16 of them in control logic) | every one killed, at most two waived | 29 killed, 1 proved equivalent by eqy (m24), 1 waived (m53) | `make mutants` |
-| Layout at 400 MHz, both corners, with this tree's constraints | routed, no DRC, no negative slack, no slew or capacitance violation | Fifteen units and parts clean, among them the coefficient writer (71,878 cells) and the dequantizer (67,428). The result ring (one pin 4.3 ps over the slew limit) and the survivor memory (three pins, up to 79.3 ps over) miss at their second attempt. Six units and parts have no layout with these constraints, and the largest units have none (section Layout and gate level) | `make pnr`, `make pnr-report` on the commits in the layout table |
+| Layout at 400 MHz, both corners, with this tree's constraints | routed, no DRC, no negative slack, no slew or capacitance violation | Twenty-one units and parts clean, among them the coefficient writer (71,878 cells) and the dequantizer (67,428). The result ring (one pin 4.3 ps over the slew limit) and the survivor memory (three pins, up to 79.3 ps over) miss at their second attempt. The largest units and parts have no layout, so `make pnr` does not pass (section Layout and gate level) | `make pnr DESIGN_NAME=<unit>` or `make pnr PNR_UNITS=<units>`, and `make pnr-report`, on the commits in the layout table |
 
 The throughput tests run six shuffled batches of the fixed mix back to back.
 Each seed's line divides the coefficients of batches two to five by the
@@ -324,11 +324,20 @@ other builds sharing the machine.
 | `dtq_out_ring` (612f3b8) | 12,555 and 16 macros | +929.0 ps | +528.8 / +1,165.3 ps | 400.2 ps | +35.0 / +16.8 ps | +1,423.5 / +1,588.7 ps | +35.0 / +17.4 ps | 1, 1.4% over | 0.28 h, 7.8 GB | slew missed, second attempt |
 | `dtq_survivor_mem` (9265788) | 30,364 and 36 macros | +290.6 ps | +146.6 / +617.8 ps | 144.0 ps | +52.5 / +12.9 ps | +1,381.2 / +1,553.6 ps | +55.3 / +39.7 ps | 3, up to 3.8% over | 0.75 h, 13.2 GB | slew missed, first attempt |
 | `dtq_survivor_mem` (612f3b8) | 30,293 and 36 macros | +290.6 ps | +153.6 / +621.8 ps | 137.0 ps | +48.4 / +16.1 ps | +1,379.5 / +1,542.5 ps | +59.1 / +38.5 ps | 3, up to 24.8% over | 0.48 h, 13.4 GB | slew missed, second attempt |
+| `dtq_rst_sync` (d57c571) | 70 | +1,648.3 ps | +1,613.9 / +1,688.8 ps | 34.4 ps | +11.2 / +15.8 ps | +1,745.8 / +1,747.7 ps | +11.2 / +15.8 ps | 0 | 0.04 h, 0.9 GB | clean |
+| `dtq_table_loader` (60266ea) | 6,213 | +969.3 ps | +602.6 / +956.5 ps | 366.8 ps | +14.5 / +13.0 ps | +1,555.4 / +1,651.4 ps | +14.5 / +13.0 ps | 0 | 0.56 h, 2.8 GB | clean |
+| `dtq_trellis_rec` (60266ea) | 8,028 | +630.3 ps | +331.0 / +1,333.7 ps | 299.3 ps | +12.7 / +17.4 ps | +1,711.3 / +1,733.6 ps | +12.7 / +17.4 ps | 0 | 0.88 h, 3.4 GB | clean |
+| `dtq_trellis_ts` (60266ea) | 18,109 | +777.9 ps | +237.1 / +841.8 ps | 540.8 ps | +17.9 / +20.0 ps | +1,311.2 / +1,531.6 ps | +17.9 / +20.0 ps | 0 | 1.05 h, 6.2 GB | clean |
+| `dtq_out_tile_stream` (60266ea) | 18,486 | +436.5 ps | +137.3 / +577.6 ps | 299.2 ps | +17.5 / +18.4 ps | +1,440.4 / +1,584.0 ps | +17.5 / +18.4 ps | 0 | 1.42 h, 7.7 GB | clean, one of two |
+| `dtq_acct_cg` (60266ea) | 28,071 | +496.8 ps | +269.9 / +661.0 ps | 226.9 ps | +13.4 / +17.3 ps | +1,510.0 / +1,641.5 ps | +13.4 / +17.3 ps | 0 | 2.09 h, 9.4 GB | clean |
 
 Every layout in the table is routed with no DRC and no unrouted net, and
-no pin is over the capacitance limit. Fifteen units and parts are clean. The
-commit 612f3b8 differs from this tree only in the metric unit's fanout
-limit, which no other unit's layout reads. Two units miss the slew limit at
+no pin is over the capacitance limit. Twenty-one units and parts are clean.
+Every layout was made with the RTL and unit settings of this tree, but for
+the metric unit's fanout limit, which 612f3b8 lacks and only the metric
+unit's layout reads. The units of 60266ea were laid out by `make pnr
+PNR_UNITS=<units>`, two units to a run and three runs side by side, so
+their wall times are long. Two units miss the slew limit at
 their second attempt, and their best layouts are those of 612f3b8:
 
 - `dtq_out_ring`: the first attempt missed hold at the fast corner by -1.4
@@ -356,8 +365,8 @@ with a 30 ps hold margin, after the first missed hold where parameter inputs
 are written into register files straight from their ports. The coefficient
 writer's detailed routing peaked at 21.4 GB, close to this machine's 23 GB.
 
-The loss from before placement to the finished layout was at most 439.7 ps
-(`dtq_out_ring`), below the synthesis margin.
+The largest loss from before placement to the finished layout was 540.8 ps
+(`dtq_trellis_ts`), which set the synthesis margin of 550 ps.
 
 Detailed routing is the step that limits this machine. Every step before it
 stays near 1 to 3 GB, while detailed routing needed up to 21.4 GB in the
@@ -366,18 +375,26 @@ were routed one at a time. Its memory hardly depends on the router's thread
 count (`dtq_out_ring` on one global route: 6.0 GB at 2 threads, 6.8 GB at 4
 and 8.2 GB at 8).
 
-The units and parts below have no layout with this tree's constraints. Their
-latest layouts (commits c65cc48, d5bec9a, 814f560, c8fcae1 and 4fbb93f)
-were made with a constraint file that false-pathed every unit's reset and
-credited each input with a 125 ps hold budget that no sending unit was held
-to, and most of them on earlier RTL, so none counts as laid out clean and
-their endpoints are held to the synthesis margin.
+The units and parts of `make pnr` below have no layout with this tree's
+constraints. Layouts made of some of them for release 1.0 used a constraint
+file that false-pathed every unit's reset and credited each input with a
+125 ps hold budget that no sending unit was held to, so none counts as laid
+out clean, and their endpoints are held to the synthesis margin. Cell counts
+are those of this tree's synthesis.
 
-| Unit or part | Latest layout or global route | State |
-| --- | --- | --- |
-| `dtq_acct_cg` | global route on 612f3b8; clean on c65cc48 (28,080 cells, +299.2 / +678.0 ps) | detailed routing not started, to leave the router to the metric unit |
-| `dtq_out_tile_stream`, `dtq_table_store`, `dtq_table_loader`, `dtq_trellis_ts`, `dtq_trellis_rec` | clean on c65cc48, 814f560, c8fcae1 or 4fbb93f | not laid out again for lack of machine time |
-| Loop `dtq_trellis` (195,960 cells), rate estimator (137,157), group decision (133,490), coefficient buffer whole (117,769), accountant's tile stage (97,057), candidate generator (54,723) | global routes only, of parts or the whole, on c65cc48 (front part of the loop -40.0 ps on port-to-port paths) | too large to route on this machine's 23 GB, or not attempted (the candidate generator) |
+| Unit or part | State |
+| --- | --- |
+| Table store `dtq_table_store` (22,734 cells) | clean on 814f560 with the old constraint file. Its layout on 60266ea was stopped in detailed routing, to leave the memory to `.ci/run` |
+| Loop's add-compare-select stage `dtq_trellis_acs` (14,677 cells) | 10,298 port bits. On a die sized from its cells the pin placer had 2,648 slots (PPL-0024 on d57c571), so it needs a die sized from its pins, which it does not have |
+| Loop's edge stage `dtq_trellis_edge` (35,611 cells), candidate generator `dtq_cand_gen` (54,723) | not attempted, for lack of machine time |
+| Loop's front stage `dtq_trellis_front` (93,137 cells), group cost stage `dtq_group_cost` (94,505), accountant's tile stage `dtq_acct_tile` (97,057), rate estimator `dtq_rate_est` (140,261), and whole, the group decision `dtq_group_dec` (135,566), coefficient buffer `dtq_coef_buf` (156,962), rate accountant `dtq_rate_acct` and loop `dtq_trellis` | larger than the coefficient writer, whose detailed routing took 21.4 GB of this machine's 23 GB. The loop, the rate estimator, the group decision, the coefficient buffer and the accountant's tile stage, or parts of them, had global routes for release 1.0 (c65cc48) |
+
+`make pnr` has not been run over its whole list on this machine, and it
+cannot pass here while the units above have no clean layout. A run of the
+whole list stopped after synthesis (`make pnr PNR_TARGET=synth` on
+60266ea) read the netlists of 31 of its 33 units into the flow's database
+with no error. It was stopped before the rate accountant and the loop, each
+whole, for lack of machine time.
 
 The gate-level runs below used the netlists of release 1.0 (commits 6c7ff2d
 and 4c3bbd6) and have not been repeated on this tree, but for `make
@@ -522,21 +539,22 @@ Each line gives a known issue and its reason.
   ends would win back a cycle at every traceback turnover, but needs the
   state of two blocks and new abandon and page-return rules in the
   traceback, and was not done.
-- Layout: fifteen units and parts are laid out clean with this tree's
+- Layout: twenty-one units and parts are laid out clean with this tree's
   constraints, and the rest of the design is not (section Layout and gate
-  level). The result ring and the survivor memory miss the slew limit at
-  their second attempt, by 4.3 ps and 79.3 ps at a clock leaf buffer's
-  input. The accountant's coefficient-group stage got as far as global
-  routing, and five smaller units and parts laid out for release 1.0 were
-  not laid out again, for lack of machine time. The loop, the rate
-  estimator, the group decision, the coefficient buffer, the accountant's
-  tile stage and the candidate generator are not laid out whole, and the
-  glue logic of the lane, the output unit and the top cannot be laid out
-  apart from the parts they hold. All of these are held to the synthesis
-  margin of 550 ps, which is the largest loss measured but is no layout.
-  Detailed routing needs up to 21.4 GB for units of 30,000 to 72,000 cells,
-  at any thread count, so the largest units are routed one at a time and
-  never beside `.ci/run`.
+  level), so `make pnr` does not pass. The result ring and the survivor
+  memory miss the slew limit at their second attempt, by 4.3 ps and 79.3 ps
+  at a clock leaf buffer's input. The loop's add-compare-select stage needs
+  a die sized from its 10,298 port bits, and its edge stage and the
+  candidate generator were not attempted, for lack of machine time. The
+  loop's front stage, the group cost stage, the rate estimator and the
+  accountant's tile stage, and the loop, group decision, coefficient buffer
+  and rate accountant whole, are larger than this machine can route. The
+  glue logic of the lane, the output unit and the top is in no unit of
+  `make pnr`. All of these are held to the synthesis margin of 550 ps,
+  which is the largest loss measured but is no layout. Detailed routing
+  needs up to 21.4 GB for units of 30,000 to 72,000 cells, at any thread
+  count, so the largest units are routed one at a time and never beside
+  `.ci/run`.
 - Gate level: only the job queue's netlist of this tree has been checked
   (`make gate-reset-jobq`). `make gate-reset` and `make gate-smoke` have not
   run on this tree. The one-lane netlists of release 1.0 passed 72 of its 87
