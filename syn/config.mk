@@ -150,7 +150,8 @@ export MAX_FANOUT          = 24
 endif
 
 # The reset synchronizer's nine cells give a die of a few rows at 40%
-# utilization, where detailed placement found no site for its flip-flops
+# utilization, where detailed placement found no site for its flip-flops, so
+# its die is set from the pin-sized floorplan at 10 um
 ifeq ($(DESIGN_NAME),dtq_rst_sync)
 $(eval $(call pin_sized_die,10,8.92,4))
 endif
