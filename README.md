@@ -393,8 +393,8 @@ are those of this tree's synthesis.
 cannot pass here while the units above have no clean layout. A run of the
 whole list stopped after synthesis (`make pnr PNR_TARGET=synth` on
 60266ea) read the netlists of 31 of its 33 units into the flow's database
-with no error. It was stopped before the rate accountant and the loop, each
-whole, for lack of machine time.
+with no error. It was stopped during the synthesis of the rate accountant
+whole, before the loop whole, for lack of machine time.
 
 The gate-level runs below used the netlists of release 1.0 (commits 6c7ff2d
 and 4c3bbd6) and have not been repeated on this tree, but for `make
